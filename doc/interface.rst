@@ -1,0 +1,940 @@
+Skomer-HTM interface specification
+==================================
+
+Skomer-HTM translates addresses and runs best-effort hardware transactions for
+a cluster of up to eight RV64 cores. Every core has its own translation,
+transaction and shootdown ports on ``skh_top``. The block reaches the shared L2
+and memory (the home) through one set of coherent cluster channels, and
+software configures it over APB. This page specifies what is seen at those
+ports and registers, and the interfaces between the units inside the block.
+The build status of each part is given in the README.
+
+Clock, reset and parameters
+---------------------------
+
+The block runs on one clock ``clk`` (target 533 MHz in ASAP7). ``rst_n`` is an
+active-low asynchronous reset whose deassertion is synchronized inside the
+block, so the block leaves reset two to three cycles after ``rst_n`` rises.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - range
+     - default
+     - meaning
+   * - ``CORES``
+     - 2 to 8
+     - 8
+     - cores served, each with its own port set
+   * - ``L2TLB_ENTRIES``
+     - 512, 1024 or 2048
+     - 2048
+     - entries of the L2 TLB banks (four banks, 8 ways)
+   * - ``WALKERS``
+     - 2 to 8
+     - 6
+     - page walkers
+
+Per-core signals are packed into vectors with core ``c`` at slice ``c``. The
+DTLB and transactional-access ports have two lanes a core, and lane ``l`` of
+core ``c`` is at slice ``2*c+l``. Widths and codes are the localparams of
+``rtl/include/skh_defs.vh``.
+
+Reset
+~~~~~
+
+While the block is in reset, every ``ready`` output and every response or event
+valid is low, ``link_active_o`` is low, APB ``pready_o`` is low and no port
+accepts a transfer. A core must not present requests during reset, and any
+request outstanding when ``rst_n`` falls is never answered. After reset every
+TLB, walk cache, read set, write set and log is empty, no transaction is
+active, every counter is zero and every credit count is zero. RAM contents
+are not reset. A request presented in the first cycle after reset is handled
+normally. Committed write-set lines that had not drained when the reset came
+are lost, so a reset of the block alone loses data that software believed
+committed. The home must apply the link reset rule below.
+
+Ports
+-----
+
+Translation lookups
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width a lane
+     - meaning
+   * - ``itlb_req_valid_i`` / ``itlb_req_ready_o``
+     - in / out
+     - 1
+     - ITLB lookup handshake, one lane a core
+   * - ``itlb_req_vaddr_i``
+     - in
+     - 64
+     - fetch address
+   * - ``itlb_req_tx_i``
+     - in
+     - 1
+     - transactional lookup
+   * - ``itlb_req_tag_i``
+     - in
+     - 6
+     - tag returned with the answer
+   * - ``dtlb_req_valid_i`` / ``dtlb_req_ready_o``
+     - in / out
+     - 1
+     - DTLB lookup handshake, two lanes a core
+   * - ``dtlb_req_vaddr_i``
+     - in
+     - 64
+     - load or store address
+   * - ``dtlb_req_store_i``
+     - in
+     - 1
+     - 1 for a store (or an AMO), 0 for a load
+   * - ``dtlb_req_tx_i``, ``dtlb_req_tag_i``
+     - in
+     - 1, 6
+     - as for the ITLB
+   * - ``*_rsp_valid_o``
+     - out
+     - 1
+     - answer pulse, always accepted
+   * - ``*_rsp_tag_o``
+     - out
+     - 6
+     - tag of the answered lookup
+   * - ``*_rsp_paddr_o``
+     - out
+     - 48
+     - physical address, valid when the fault is none
+   * - ``*_rsp_fault_o``
+     - out
+     - 2
+     - 0 none, 1 page fault, 2 guest-page fault, 3 access fault
+   * - ``*_rsp_gpa_o``
+     - out
+     - 50
+     - faulting guest physical address for a guest-page fault, else 0
+   * - ``*_rsp_aborted_o``
+     - out
+     - 1
+     - transactional lookup refused because its transaction has aborted
+   * - ``ctx_i``
+     - in
+     - 201 a core
+     - translation context, sampled with every accepted lookup
+
+The context bundle holds, from bit 0: effective privilege (2 bits, U=0, S=1,
+M=3, with MPRV already applied by the core for data accesses), V, sstatus.SUM,
+sstatus.MXR, vsstatus.SUM, vsstatus.MXR, menvcfg.ADUE, henvcfg.ADUE, then satp,
+vsatp and hgatp of 64 bits each in the layout of the privileged architecture.
+The block keeps no other copy of these registers, so a core can change them
+in any cycle and each lookup is translated with the value it was accepted
+with. As usual, a core must issue a shootdown when it changes a page table or
+reuses an ASID or VMID.
+
+Tags must be unique among a core's outstanding ITLB lookups, and among its
+outstanding DTLB lookups over both lanes. Each answer comes back on the lane
+of its lookup. Answers can come out of order.
+
+Transaction operations and abort events
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width a core
+     - meaning
+   * - ``txop_valid_i`` / ``txop_ready_o``
+     - in / out
+     - 1
+     - operation handshake, one operation outstanding a core
+   * - ``txop_op_i``
+     - in
+     - 2
+     - 0 BEGIN, 1 END, 2 ABORT, 3 TEST
+   * - ``txop_code_i``
+     - in
+     - 8
+     - ABORT code
+   * - ``txop_rsp_valid_o``
+     - out
+     - 1
+     - answer pulse
+   * - ``txop_rsp_status_o``
+     - out
+     - 2
+     - 0 OK, 1 not in a transaction, 2 aborted
+   * - ``txop_rsp_depth_o``
+     - out
+     - 3
+     - nesting depth after the operation
+   * - ``txab_valid_o``
+     - out
+     - 1
+     - abort event pulse, one per aborted transaction
+   * - ``txab_reason_o``
+     - out
+     - 4
+     - abort reason, table below
+   * - ``txab_code_o``
+     - out
+     - 8
+     - the ABORT code for an explicit abort, else 0
+   * - ``txab_retry_o``
+     - out
+     - 1
+     - retry hint
+   * - ``txab_token_o``
+     - out
+     - 1
+     - the core has requested the serialization token, so its next BEGIN waits for the grant
+
+Transactional accesses
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width a lane
+     - meaning
+   * - ``txa_req_valid_i`` / ``txa_req_ready_o``
+     - in / out
+     - 1
+     - access handshake, two lanes a core
+   * - ``txa_req_store_i``
+     - in
+     - 1
+     - 1 store, 0 load
+   * - ``txa_req_addr_i``
+     - in
+     - 48
+     - physical address, naturally aligned to its size
+   * - ``txa_req_size_i``
+     - in
+     - 2
+     - log2 of the size in bytes (1 to 8 bytes)
+   * - ``txa_req_wdata_i``, ``txa_req_mask_i``
+     - in
+     - 64, 8
+     - store data and byte mask, placed in the byte lanes of the aligned 8-byte word
+   * - ``txa_req_tag_i``
+     - in
+     - 4
+     - tag, unique among the core's outstanding accesses
+   * - ``txa_rsp_valid_o``, ``txa_rsp_tag_o``
+     - out
+     - 1, 4
+     - answer pulse and tag, always accepted
+   * - ``txa_rsp_status_o``
+     - out
+     - 2
+     - 0 DATA, 1 CACHE, 2 STORED, 3 ABORTED
+   * - ``txa_rsp_rdata_o``
+     - out
+     - 64
+     - load data in its byte lanes, valid with DATA
+
+Shootdown commands
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width a core
+     - meaning
+   * - ``sd_req_valid_i`` / ``sd_req_ready_o``
+     - in / out
+     - 1
+     - command handshake, one command outstanding a core (ready stays low until its ack)
+   * - ``sd_req_type_i``
+     - in
+     - 3
+     - 0 ADDR_ASID, 1 ADDR, 2 ASID, 3 VMID, 4 GPA, 5 GLOBAL, 6 and 7 reserved
+   * - ``sd_req_virt_i``, ``sd_req_vmid_i``
+     - in
+     - 1, 14
+     - context: the host (virt=0) or one guest (virt=1 and its VMID)
+   * - ``sd_req_asid_i``
+     - in
+     - 16
+     - ASID for ADDR_ASID and ASID
+   * - ``sd_req_addr_i``
+     - in
+     - 64
+     - virtual address for ADDR_ASID and ADDR, guest physical address for GPA
+   * - ``sd_ack_valid_o``, ``sd_ack_err_o``
+     - out
+     - 1, 1
+     - completion pulse, with error for a reserved type
+
+Cluster channels
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``req_valid_o``
+     - out
+     - 1
+     - one request, sent only with a REQ credit in hand
+   * - ``req_credit_i``
+     - in
+     - 1
+     - one REQ credit returned by the home
+   * - ``req_op_o``
+     - out
+     - 3
+     - 0 ReadOnce, 2 ReadUnique, 3 WriteBack, 4 CAS (1 ReadShared is used only by other agents)
+   * - ``req_addr_o``
+     - out
+     - 48
+     - line address (low six bits zero), or the 8-byte aligned address of a CAS
+   * - ``req_src_o``
+     - out
+     - 5
+     - requesting agent, the index of the core the request is for
+   * - ``req_txid_o``
+     - out
+     - 10
+     - transaction id, unique among the block's outstanding requests, echoed on RSP
+   * - ``wdat_valid_o``, ``wdat_credit_i``
+     - out, in
+     - 1, 1
+     - one data beat, credited per beat like REQ
+   * - ``wdat_data_o``, ``wdat_be_o``, ``wdat_last_o``
+     - out
+     - 256, 32, 1
+     - beat data, byte enables and last beat
+   * - ``rsp_valid_i``
+     - in
+     - 1
+     - response beat, always accepted
+   * - ``rsp_op_i``
+     - in
+     - 2
+     - 0 data, 1 WriteBack done, 2 CAS result
+   * - ``rsp_txid_i``, ``rsp_beat_i``, ``rsp_err_i``
+     - in
+     - 10, 1, 1
+     - transaction id, beat number, error
+   * - ``rsp_data_i``
+     - in
+     - 256
+     - data beat, or the old value in bits 63:0 for a CAS result
+   * - ``snp_valid_i``, ``snp_credit_o``
+     - in, out
+     - 1, 1
+     - one snoop, sent only with a SNP credit, and one credit returned by the block
+   * - ``snp_op_i``
+     - in
+     - 2
+     - 0 SnpOnce, 1 SnpShared, 2 SnpUnique
+   * - ``snp_line_i``, ``snp_src_i``, ``snp_id_i``
+     - in
+     - 42, 5, 6
+     - line address bits 47:6, requesting agent, snoop id
+   * - ``srsp_valid_o``
+     - out
+     - 1
+     - snoop response beat, always accepted
+   * - ``srsp_id_o``, ``srsp_resp_o``
+     - out
+     - 6, 2
+     - snoop id and response: 0 ACK, 1 ACK_DATA, 2 RETRY
+   * - ``srsp_data_o``, ``srsp_beat_o``
+     - out
+     - 256, 1
+     - line data for ACK_DATA, beat 0 then beat 1 in consecutive cycles
+   * - ``link_active_o``
+     - out
+     - 1
+     - the block takes cluster traffic
+
+APB and interrupt
+~~~~~~~~~~~~~~~~~
+
+``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i`` (12 bits), ``pwdata_i``,
+``pstrb_i``, ``pprot_i``, ``prdata_o``, ``pready_o`` and ``pslverr_o`` form a
+32-bit APB4 slave. ``irq_o`` is a level interrupt, high while an enabled
+sticky error is set.
+
+Translation
+-----------
+
+Translation follows the RISC-V privileged architecture: Sv39 and Sv48 for a
+single stage or the VS-stage, Sv39x4 and Sv48x4 for the G-stage, 16-bit ASIDs,
+14-bit VMIDs and 4 KiB, 2 MiB and 1 GiB pages. Physical addresses are 48 bits.
+
+Which translation applies
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - privilege and V
+     - translation
+   * - M-mode, or V=0 with satp Bare
+     - none, the physical address is the virtual address
+   * - V=0 with satp Sv39 or Sv48
+     - single stage from satp
+   * - V=1
+     - VS-stage from vsatp (may be Bare) and G-stage from hgatp (may be Bare)
+
+Without translation, an address with any of bits 63:48 set gets an access
+fault. An Sv39 address whose bits 63:39 differ from bit 38, or an Sv48
+address whose bits 63:48 differ from bit 47, gets a page fault. With V=1 and
+vsatp Bare, the address is a guest physical address, and one beyond 41 bits
+(Sv39x4) or 50 bits (Sv48x4) gets a guest-page fault.
+
+Permissions and faults
+~~~~~~~~~~~~~~~~~~~~~~
+
+Fetches need X, loads need R (or X with MXR) and stores need W. For the
+VS-stage, MXR is vsstatus.MXR or sstatus.MXR, and SUM is vsstatus.SUM. For
+a single stage, both come from sstatus. The G-stage uses sstatus.MXR alone and
+treats every access as a U-mode access. An S-mode data access to a U page
+needs SUM, an S-mode fetch from a U page faults, and a U-mode access needs U.
+
+A PTE is invalid, and the walk faults, when V is clear, when W is set without
+R, when any of bits 60:54 is set, when PBMT is not zero (Svpbmt is not
+supported), or when N is set (Svnapot is not supported). A non-leaf PTE with
+A, D or U set, a non-leaf PTE at the last level and a superpage whose low PPN
+bits are not zero fault too. A leaf whose PPN reaches beyond 48 physical
+address bits, and a PTE read that ends with an error on RSP, give an access
+fault. Stage-1 problems are page faults and G-stage problems are guest-page
+faults, including the G-stage translation of a VS-stage PTE address.
+
+For a guest-page fault, ``*_rsp_gpa_o`` gives the guest physical address that
+faulted: the final guest physical address of the access (the page offset taken
+from the virtual address), or the guest physical address of the PTE whose
+implicit G-stage translation faulted. Faults are never cached.
+
+Accessed and dirty bits
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With the relevant ADUE clear (menvcfg.ADUE for single-stage and G-stage PTEs,
+henvcfg.ADUE for VS-stage PTEs), an access to a page whose A is clear, or a
+store to a page whose D is clear, faults as Svade requires. With ADUE set, a
+walk for a plain lookup sets A (and D for a store) by a compare-and-set of the
+whole PTE on the cluster channels, and walks again from the root if the PTE
+changed. The update is made only for an access that the PTE permits. A walk
+for a transactional lookup never writes. It logs the update in the core's
+deferred log (eight entries, updates of one PTE merged) and the update is
+applied at END, before the commit point, by a compare-and-set through the
+core's write set. A mismatch aborts the transaction with the A/D-conflict
+reason, and a ninth update aborts it with the A/D-log capacity reason. An
+aborted transaction leaves no A or D bit set in memory.
+
+Setting A or D in a VS-stage PTE is a store to the guest page that holds the
+PTE. The G-stage translation of that page must permit writes, or the walk
+ends with a guest-page fault for the PTE's address, and the G-stage PTE of that
+page gets its own D set (plain walk) or logged (transactional walk) in the
+same way as a data store.
+
+Timing
+~~~~~~
+
+A lookup accepted in cycle 0 that hits the L1 is answered in cycle 2. A lookup
+that misses the L1 and hits the L2 TLB is answered in cycle 8, six cycles after
+the L1 found the miss, when no other lookup competes for its L2 bank. These
+are the figures the testbench measures. Walk latency depends on memory.
+Lookups that translate without an entry, and non-canonical addresses, are
+answered in cycle 2.
+
+The DTLB accepts two lookups a cycle and the ITLB one. A lookup that misses
+waits in a miss buffer (four in the DTLB, two in the ITLB). When every miss
+buffer is busy, ready drops until one frees.
+
+Transactional-use marks
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A lookup with the transactional flag, made while the core's transaction is
+active, marks the L1 entry it used. Marked entries are never replaced. A
+refill for a transactional lookup that finds every entry of that TLB marked
+aborts the transaction with the TLB-capacity reason, so a transaction that
+needs a 49th DTLB (or 33rd ITLB) translation aborts. A transactional lookup
+that faults aborts the transaction with the fault reason, and the lookup is
+still answered with its fault. A transactional lookup made while no
+transaction is active, or after the transaction aborted, is answered with
+``aborted`` set and no translation. Marks are cleared at commit and at abort.
+
+A translation obtained by a transactional walk that logged a deferred A/D
+update is filled only into the requesting core's L1, marked and flagged
+deferred. At abort, deferred entries are invalidated.
+
+At an abort, every transactional miss and walk of the core becomes dead. A
+dead walk finishes its outstanding reads but never logs an update, fills a
+TLB or merges with a later miss, and its requesters are answered with
+``aborted`` set.
+
+Transactions
+------------
+
+A core runs at most one transaction. Nesting is flattened to a depth of
+seven.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operation
+     - outside a transaction
+     - inside, depth d
+   * - BEGIN
+     - starts a transaction at depth 1, status OK
+     - depth d+1, status OK; at d=7 the transaction aborts with the nesting reason and the status is aborted
+   * - END
+     - status not in a transaction
+     - d>1: depth d-1, status OK; d=1: commit, status OK and depth 0 once the commit has landed, or aborted if an abort came first
+   * - ABORT
+     - status not in a transaction
+     - the transaction aborts with the explicit reason and the given code, status OK, depth 0
+   * - TEST
+     - status OK, depth 0
+     - status OK, depth d
+
+BEGIN at depth 0 waits for the serialization token when the core has
+requested it, and no BEGIN or transactional lookup is accepted until the
+clears of the previous commit have landed.
+
+Abort reasons
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - reason
+     - retry hint
+   * - 1
+     - conflict with another agent's request
+     - 1
+   * - 2
+     - shootdown of a marked translation
+     - 1
+   * - 3
+     - A/D conflict at END
+     - 1
+   * - 4
+     - read capacity, a ninth line in one read-set set
+     - 0
+   * - 5
+     - write capacity, a 33rd written line
+     - 0
+   * - 6
+     - TLB capacity
+     - 0
+   * - 7
+     - A/D-log capacity, a ninth deferred update
+     - 0
+   * - 8
+     - nesting deeper than seven
+     - 0
+   * - 9
+     - fault on a transactional lookup
+     - 0
+   * - 10
+     - memory error on a ReadUnique
+     - 0
+   * - 11
+     - explicit ABORT
+     - bit 7 of the code
+
+An abort clears the read set, the speculative write-set lines, the marks, the
+deferred log and the deferred L1 entries, and raises exactly one abort event.
+Outstanding transactional lookups and accesses are answered with the aborted
+flag or status.
+
+Transactional loads and stores
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A load inserts its line into the read set (16 sets of 8 ways) and checks the
+write set. If the write set holds every byte of the access, the load is
+answered DATA with the bytes. Otherwise it is answered CACHE, and the core
+reads its own L1 data cache. The CACHE answer is sent only once the insert is
+visible to snoop checks. A load that needs bytes of a written line whose fill
+has not arrived waits for it.
+
+A store allocates a write-set line (32 a core) on its first store to the line,
+writes its bytes and is answered STORED. The block issues a ReadUnique for the
+line at once. The line is owned once that response has arrived. Lines taken
+for deferred A/D updates count toward the 32.
+
+END at depth 1 starts the commit. Deferred A/D updates are applied, then the
+commit waits until every written line is owned. The commit point makes every
+written line visible at once. After it, the line is committed and drains to
+the home by WriteBack. A snoop that hits a committed line gets its data. A
+new transaction can begin while lines drain, but its stores to a draining
+line wait until that line has drained.
+
+The commit decision is taken one cycle ahead of the commit point from
+registered state. The core's snoop check is held from the decision cycle
+through the commit cycle, and no decision is taken while one of the core's
+conflict verdicts waits for its merged result. So every snoop is judged
+wholly before or wholly after the commit point, and a conflict judged before
+it always aborts the transaction.
+
+Snoops and conflicts
+~~~~~~~~~~~~~~~~~~~~
+
+Every snoop is checked by every core's read and write set. The agent named by
+``snp_src_i`` is the requester. Requests of the block's own side of a core
+(agent ``c``) and of the core's L1 data cache (agent ``8 + c``) are that
+core's own: they are never conflicts for that core's read set or speculative
+lines. Committed lines are checked for every requester, the core's own
+included, and are answered with their data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - snoop
+     - read-set hit
+     - speculative line hit
+     - committed line hit
+   * - SnpOnce
+     - nothing
+     - nothing, no data
+     - ACK_DATA, line kept
+   * - SnpShared
+     - nothing
+     - conflict
+     - ACK_DATA, line freed
+   * - SnpUnique
+     - conflict
+     - conflict
+     - ACK_DATA, line freed
+
+A conflict aborts the transaction (the requester wins), except at the holder
+of the serialization token, which answers RETRY. The verdicts of every core
+are merged before any core acts on the snoop. If any core answers RETRY, the
+response is RETRY, no committed line gives data or is freed, and only the
+conflicts of other cores abort. The holder's delay timer starts at its first
+RETRY. Once it reaches the snoop-delay limit (at most 512 cycles), the next
+conflicting snoop aborts the holder with the conflict reason.
+
+Serialization token
+~~~~~~~~~~~~~~~~~~~
+
+A core counts its consecutive conflict aborts, and a commit clears the count.
+At the threshold it requests the token and its next BEGIN waits for the grant.
+Grants are round-robin, and at most one core holds the token. The holder keeps
+it for one transaction, which ends by commit or abort. A grant that sees no
+BEGIN within the grant timeout is released together with the core's request.
+
+Shootdowns
+----------
+
+A shootdown names a type and a context, the host (virt=0) or one guest
+(virt=1 with a VMID).
+
+.. list-table::
+   :header-rows: 1
+
+   * - type
+     - TLB entries invalidated
+     - walk-cache entries invalidated
+     - walks made stale
+   * - ADDR_ASID
+     - non-global entries of the ASID in the context that map the address
+     - VS-stage or single-stage non-leaf entries of the ASID covering the address
+     - walks of the ASID in the same 1 GiB region
+   * - ADDR
+     - every entry of the context that maps the address
+     - non-leaf entries of the context covering the address
+     - walks of the context in the same 1 GiB region
+   * - ASID
+     - non-global entries of the ASID in the context
+     - non-leaf entries of the ASID
+     - walks of the ASID
+   * - VMID
+     - every entry of the context, and for a guest its G-stage entries
+     - every entry of the context
+     - walks of the context
+   * - GPA
+     - every entry of the VMID
+     - G-stage entries of the VMID mapping the guest physical page
+     - walks of the VMID
+   * - GLOBAL
+     - everything
+     - everything
+     - every walk
+
+An entry maps an address when the address falls in the entry's stage-1 page.
+A GPA command over-invalidates, as the privileged architecture permits, and
+so aborts every transaction of the VM that holds a marked guest translation.
+A reserved type is acknowledged with ``sd_ack_err_o`` and invalidates nothing.
+
+The acknowledge means that no TLB, walk cache or in-flight walk can return the
+old translation from then on, and that every transaction whose marked entry
+matched has aborted. A transaction whose commit point came before the
+shootdown's apply cycle is not affected. A lookup accepted before the
+acknowledge can still return the old translation. Shootdowns of one context
+never touch another context's entries, walks or transactions.
+
+A walk made stale is not restarted from the root at once. It keeps the
+addresses and values of the PTEs it has read, re-reads them after the apply
+cycle together with its next read, continues if all are unchanged, and
+restarts only if one differs. A stale walk of a core beyond its walker quota
+gives up its walker and returns its miss to waiting instead.
+
+An ADDR_ASID or ADDR command completes within 48 cycles of acceptance, and an
+ASID or VMID command within 120 cycles, while every core translates at full
+rate against a 60-cycle memory.
+
+Cluster channels
+----------------
+
+REQ and WDAT are credited by the home. ``req_credit_i`` and ``wdat_credit_i``
+each return one credit a pulse, and the block counts credits from zero after
+reset. The block sends a request only while it holds a REQ credit, and a
+WriteBack or CAS only while it also holds the WDAT credits for all its beats.
+WDAT beats are sent in the order of their requests: two beats for a WriteBack
+(byte enables all set) and one for a CAS, with the compare value in bits 63:0,
+the new value in bits 127:64 and those sixteen byte enables set.
+
+The home reserves a response buffer when it accepts a request, so RSP is never
+held back. A ReadOnce or ReadUnique is answered by two data beats (beat 0 holds
+bytes 0 to 31), which can be separated by other responses. A WriteBack is
+answered by one WriteBack-done beat and a CAS by one CAS-result beat whose data
+bits 63:0 hold the old value. The CAS succeeded when the old value equals the
+compare value. ``rsp_err_i`` on any beat marks the response as failed.
+
+SNP is credited by the block, which returns one credit for each snoop it has
+finished. Every snoop gets exactly one response on SRSP: ACK, ACK_DATA with two
+beats in consecutive cycles, or RETRY. SRSP never waits for REQ or WDAT
+credits.
+
+The home must:
+
+* serialize requests per line, and may have snoops to different lines
+  outstanding at once;
+* before it sends a SnpUnique for a line to the block, collect the
+  invalidation answer of every L1 data cache for that line, so no core can
+  read an old copy of a line that its transaction has just inserted into its
+  read set;
+* on RETRY, put the retried request behind every other request queued for that
+  line, the token holder's own among them, before snooping for it again;
+* ignore a WriteBack from an agent that no longer owns the line, and answer it
+  with WriteBack done;
+* follow the link reset rule.
+
+Link reset rule
+~~~~~~~~~~~~~~~
+
+``link_active_o`` is low in reset and until the block can take traffic. While
+it is low the block ignores RSP and SNP, and the home must drop or complete the
+block's outstanding requests, count the block's outstanding snoops as ACK,
+zero its SNP credits and hold its REQ and WDAT credits. When it rises, the home
+returns its full REQ and WDAT credit counts and the block returns its full SNP
+credit count (four).
+
+Registers
+---------
+
+Every register is 32 bits wide. An access to an unmapped address, or a write
+to a read-only register, ends with ``pslverr_o`` and changes nothing. Writes
+take effect from the next cycle. Walks and fills in progress keep the partition
+and masks they started with.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields and reset value
+   * - 0x000
+     - ID
+     - RO
+     - 0x534B4801
+   * - 0x004
+     - BUILD
+     - RO
+     - CORES in 3:0, WALKERS in 7:4, L2TLB_ENTRIES in 23:8
+   * - 0x008
+     - TOKEN_THRESHOLD
+     - RW
+     - consecutive conflict aborts before a token request, 7:0, reset 4
+   * - 0x00C
+     - SNOOP_LIMIT
+     - RW
+     - holder's snoop-delay limit in cycles, 9:0, reset 512, writes above 512 store 512
+   * - 0x010
+     - GRANT_TIMEOUT
+     - RW
+     - cycles a grant waits for BEGIN, 15:0, reset 1024
+   * - 0x014
+     - TOKEN_STATUS
+     - RO
+     - bit 0 token held, 6:4 holder
+   * - 0x018
+     - ERR_STATUS
+     - W1C
+     - bit 0 WriteBack error, bit 1 second error while bit 0 was set
+   * - 0x01C, 0x020
+     - ERR_ADDR_LO, ERR_ADDR_HI
+     - RO
+     - line address of the first WriteBack error (47:0 over both words)
+   * - 0x024
+     - IRQ_ENABLE
+     - RW
+     - bit 0 enables ``irq_o`` for ERR_STATUS bit 0, reset 0
+   * - 0x040 + 4c
+     - CORE_QUOTA[c]
+     - RW
+     - walkers core c may hold while others wait, 3:0, reset 2
+   * - 0x060 + 4c
+     - CORE_WEIGHT[c]
+     - RW
+     - weight of core c on REQ, 3:0, reset 1
+   * - 0x080 + 4e
+     - PART_MAP[e]
+     - RW
+     - entry e of the partition table: bit 0 valid, 14:1 VMID, 16:15 partition, reset 0
+   * - 0x0C0 + 8p
+     - PART_MASK[p]
+     - RW
+     - partition p: L2 way mask 7:0, superpage group mask 15:8, context group mask 23:16, walk-cache group mask 31:24, reset 0xFFFFFFFF
+   * - 0x0C4 + 8p
+     - PART_QUOTA[p]
+     - RW
+     - walkers partition p may hold while another partition waits, 3:0, reset 8
+   * - 0x400 + 0x40c + 4k
+     - COUNT[c][k]
+     - RO
+     - core c counters: k=0 commits, k=1 to 11 aborts by reason code k, k=12 walks, k=13 walk reads, k=14 shootdowns issued, k=15 reads 0
+
+Core-indexed registers of cores at or above ``CORES`` are unmapped. There are
+four partitions. The host and any VMID not in the partition table use
+partition 0. Counters wrap. The register header ``include/skh_regs.h`` gives
+these offsets to software.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - two DTLB lanes look up one page in the same cycle
+     - both are answered with the same translation, each on its own lane, in either order
+   * - a lookup and a refill of its page in the same cycle
+     - the lookup is answered correctly, from the refill or after a miss of its own
+   * - a lookup and a shootdown apply in the same cycle
+     - the lookup may return the old translation and counts as a use of it (a transactional lookup marks it, and the transaction aborts)
+   * - misses of several cores to one page and context
+     - plain misses share one walk, and a transactional miss shares a walk only with misses of the same core and transaction
+   * - shootdowns from several cores
+     - served round-robin, one new command a cycle; the order of their acks is free
+   * - a snoop and the commit point of a core
+     - the snoop is judged wholly before or wholly after the commit point
+   * - a snoop and a transactional load to one line
+     - if the CACHE answer was sent, the snoop sees the line in the read set
+   * - transactions of two cores on one line
+     - the request that the home serializes later wins and the other transaction aborts, unless it holds the token
+   * - a walk's CAS and another agent's store to the PTE
+     - the CAS fails and the walk starts again from the root
+   * - requests of several cores for REQ
+     - weighted round-robin by CORE_WEIGHT; walker requests count for the core whose miss they serve
+   * - an APB write and traffic that uses the register
+     - the new value holds from the next cycle for new requests
+
+Internal interfaces
+-------------------
+
+The units are connected as in ``rtl/skh_top.v``. Everything below is on
+``clk``. A pulse is high for one cycle, and a valid and ready pair transfers in
+a cycle where both are high.
+
+L1 to L2 miss requests
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each core's L1 has one request port into the L2 (``l2_req_*``), shared by its
+DTLB and ITLB. A request carries the virtual page number (address bits 49:12),
+the miss buffer id (0 to 3 DTLB, 4 and 5 ITLB), the access kind, the
+transactional flag and the whole context. The L1 keeps the miss buffer until
+an answer names its id.
+
+L2 answers
+~~~~~~~~~~
+
+``l1_rsp_*`` answers a core with one pulse, always accepted, and ``ids`` names
+every miss buffer of that core that the answer serves. The answer carries the
+combined entry, the walk fault, the guest physical address with ``gpa_imp``,
+and the ``deferred`` and ``aborted`` flags. ``gpa_imp`` set means the address
+is the exact address of a faulting implicit PTE access, and clear means it is
+the guest physical base of the combined page, to which the L1 adds the page
+offset. The L1 checks every requester against the entry itself. An L1 hit
+whose permission or A/D check fails is treated as a miss, so every fault is
+reported from an answer of the L2.
+
+The combined entry (``L1E_*`` fields) holds the page number of the combined
+page, its PPN, V, VMID, ASID, global bit, combined page size, stage-1 page
+size, whether stage 1 is active, the stage-1 R, W, X, U, A and D bits and the
+G-stage R, W, X, A and D bits. Bits of a stage that is not active are all set.
+
+Miss queue and walker pool
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mq_wait_o`` flags the miss-queue entries waiting for a walker, with their
+core and partition. The walker pool takes one entry a cycle with
+``walk_start_valid``; the L2 drives that entry's fields on ``mq_rd_*`` in the
+same cycle, and the entry stops waiting in the next. ``walk_requeue`` returns
+entries to waiting after a cancel or a stale walk. ``walk_done_*`` (valid and
+ready) ends a walk with its result and whether it may be filled into the L2.
+``tx_abort`` of a core kills its transactional entries and walks.
+
+Walker reads and the memory port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The walker pool asks for the PTE at an address with the core it serves and an
+8-bit id. The memory port sends a ReadOnce for the line and returns both beats
+with the id and the error flag.
+
+Shootdown broadcast
+~~~~~~~~~~~~~~~~~~~
+
+``inv_valid`` broadcasts a command with the issuer's core number as tag to
+every L1, the L2 and the walker pool, which answer ``inv_done`` with the tag
+once they have applied it, in command order.
+
+L1 and the transaction controller
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tx_active`` enables marks, ``tx_hold`` stops every lookup, ``tx_commit``
+clears marks and deferred flags, and ``tx_abort`` clears marks, drops deferred
+entries and answers transactional misses as aborted. The L1 raises
+``tx_abort_req`` with the shootdown, TLB-capacity or fault reason.
+
+Snoop fan-out
+~~~~~~~~~~~~~
+
+The memory port broadcasts each snoop to every core and waits for exactly one
+verdict from each core, in order: none, conflict, retry, or data for a
+committed line. It then pulses the merged result to every core (retry if any
+core said retry) and sends the SRSP, with the data of the core that has the
+committed line unless the result is retry.
+
+Configuration bundle
+~~~~~~~~~~~~~~~~~~~~
+
+The register block drives ``cfg`` with the partition table, the partition
+masks and quotas, the core quotas and weights and the token controls, in the
+``CFG_*`` layout of ``skh_defs.vh``. Until the register block exists the bundle
+holds the reset values of the register map.

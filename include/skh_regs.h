@@ -1,0 +1,67 @@
+/* Skomer-HTM register map */
+#ifndef SKH_REGS_H
+#define SKH_REGS_H
+
+#define SKH_ID                  0x000u
+#define SKH_ID_VALUE            0x534B4801u
+#define SKH_BUILD               0x004u
+#define SKH_TOKEN_THRESHOLD     0x008u
+#define SKH_SNOOP_LIMIT         0x00Cu
+#define SKH_GRANT_TIMEOUT       0x010u
+#define SKH_TOKEN_STATUS        0x014u
+#define SKH_ERR_STATUS          0x018u
+#define SKH_ERR_ADDR_LO         0x01Cu
+#define SKH_ERR_ADDR_HI         0x020u
+#define SKH_IRQ_ENABLE          0x024u
+#define SKH_CORE_QUOTA(c)       (0x040u + 4u * (c))
+#define SKH_CORE_WEIGHT(c)      (0x060u + 4u * (c))
+#define SKH_PART_MAP(e)         (0x080u + 4u * (e))
+#define SKH_PART_MASK(p)        (0x0C0u + 8u * (p))
+#define SKH_PART_QUOTA(p)       (0x0C4u + 8u * (p))
+#define SKH_COUNT(c, k)         (0x400u + 0x40u * (c) + 4u * (k))
+
+/* BUILD fields */
+#define SKH_BUILD_CORES(v)      ((v) & 0xFu)
+#define SKH_BUILD_WALKERS(v)    (((v) >> 4) & 0xFu)
+#define SKH_BUILD_L2TLB(v)      (((v) >> 8) & 0xFFFFu)
+
+/* TOKEN_STATUS fields */
+#define SKH_TOKEN_HELD          0x1u
+#define SKH_TOKEN_HOLDER(v)     (((v) >> 4) & 0x7u)
+
+/* ERR_STATUS bits */
+#define SKH_ERR_WRITEBACK       0x1u
+#define SKH_ERR_OVERFLOW        0x2u
+
+/* PART_MAP fields */
+#define SKH_PART_MAP_VALID      0x1u
+#define SKH_PART_MAP_VMID(v)    (((v) & 0x3FFFu) << 1)
+#define SKH_PART_MAP_PART(p)    (((p) & 0x3u) << 15)
+
+/* PART_MASK fields */
+#define SKH_PART_MASK_WAY(m)    ((m) & 0xFFu)
+#define SKH_PART_MASK_SP(m)     (((m) & 0xFFu) << 8)
+#define SKH_PART_MASK_CTX(m)    (((m) & 0xFFu) << 16)
+#define SKH_PART_MASK_WC(m)     (((m) & 0xFFu) << 24)
+
+/* COUNT indices */
+#define SKH_COUNT_COMMITS       0u
+#define SKH_COUNT_ABORTS(r)     (r)
+#define SKH_COUNT_WALKS         12u
+#define SKH_COUNT_WALK_READS    13u
+#define SKH_COUNT_SHOOTDOWNS    14u
+
+/* Abort reasons */
+#define SKH_ABORT_CONFLICT      1u
+#define SKH_ABORT_SHOOTDOWN     2u
+#define SKH_ABORT_AD_CONFLICT   3u
+#define SKH_ABORT_READ_CAP      4u
+#define SKH_ABORT_WRITE_CAP     5u
+#define SKH_ABORT_TLB_CAP       6u
+#define SKH_ABORT_ADLOG_CAP     7u
+#define SKH_ABORT_NESTING       8u
+#define SKH_ABORT_FAULT         9u
+#define SKH_ABORT_MEM_ERROR     10u
+#define SKH_ABORT_EXPLICIT      11u
+
+#endif
