@@ -1,0 +1,1 @@
+dv/models/fakeram7_64x256.v
