@@ -1,0 +1,93 @@
+# Skomer-HTM checks
+include tools/tools.mk
+
+SHELL := /bin/bash
+.SHELLFLAGS := -euo pipefail -c
+.DEFAULT_GOAL := ci
+
+BUILD := build
+TOP := skh_top
+RTL_LIST := rtl/skh_top.f
+MACRO_MODELS := dv/models/models.f
+LINT_WAIVERS := rtl/lint/waivers.vlt
+
+# Port-only views of the PDK macros, read as black boxes
+PLATFORM_DIR = $(FLOW_HOME)/platforms/asap7
+MACRO_VIEWS = $(PLATFORM_DIR)/verilog/fakeram7_64x256.sv
+
+# Lint corners as NAME-VALUE, so that make can take them as target names
+LINT_TOP := $(TOP)
+LINT_LIST := $(RTL_LIST)
+LINT_CORNERS := CORES-2 CORES-8 L2TLB_ENTRIES-512 L2TLB_ENTRIES-2048 WALKERS-2 WALKERS-8
+LINT_RUNS = default $(LINT_CORNERS)
+corner_params = $(if $(filter default,$(1)),,$(subst -,=,$(1)))
+
+ELAB_TOP := $(TOP)
+ELAB_LIST := $(RTL_LIST)
+
+MODEL_DIR := dv/protocol
+MODELS = $(wildcard $(MODEL_DIR)/*.m)
+
+export SIM_CHECK SIM_RUN
+
+.PHONY: ci lint test elab model mutants tools-check clean
+
+ci: lint test elab mutants
+
+# Lint
+lint: $(foreach run,$(LINT_RUNS),lint-verilator.$(run) lint-slang.$(run))
+
+lint-verilator.%:
+	@mkdir -p $(BUILD)/lint
+	@log=$(BUILD)/lint/verilator.$*.log; \
+	if $(call verilator_lint,$(LINT_LIST) $(MACRO_MODELS),$(LINT_TOP),$(call corner_params,$*),$(LINT_WAIVERS)) >$$log 2>&1; \
+	then echo "lint verilator $*: clean"; \
+	else cat $$log; echo "lint verilator $*: FAILED"; exit 1; fi
+
+lint-slang.%:
+	@mkdir -p $(BUILD)/lint
+	@log=$(BUILD)/lint/slang.$*.log; \
+	if $(call slang_lint,$(LINT_LIST) $(MACRO_MODELS),$(LINT_TOP),$(call corner_params,$*)) >$$log 2>&1; \
+	then echo "lint slang $*: clean"; \
+	else cat $$log; echo "lint slang $*: FAILED"; exit 1; fi
+
+# Simulation
+test:
+	@T='$(T)' TEST_OUT=$(BUILD)/test dv/run_tests.sh
+
+# Synthesis lint of the whole design
+elab:
+	@test -n "$(FLOW_HOME)" || { echo "elab: FLOW_HOME is not set"; exit 1; }
+	@for view in $(MACRO_VIEWS); do test -f $$view || { echo "elab: missing macro view $$view"; exit 1; }; done
+	@mkdir -p $(BUILD)/elab
+	@log=$(BUILD)/elab/elab.log; \
+	if $(call syn_lint,$(ELAB_LIST),$(ELAB_TOP),$(ELAB_PARAMS),$(MACRO_VIEWS)) >$$log 2>&1; \
+	then echo "elab $(ELAB_TOP): clean"; \
+	else cat $$log; echo "elab $(ELAB_TOP): FAILED"; exit 1; fi
+
+# Protocol models, outside CI
+model: $(patsubst $(MODEL_DIR)/%.m,model.%,$(MODELS))
+	@test -n "$(MODELS)" || { echo "model: no models in $(MODEL_DIR)"; exit 1; }
+
+model.%:
+	@dir=$(BUILD)/model/$*; mkdir -p $$dir; \
+	$(call model_gen,$(MODEL_DIR)/$*.m,$$dir/$*.c) >$$dir/gen.log 2>&1 || { cat $$dir/gen.log; echo "model $*: does not translate"; exit 1; }; \
+	$(call model_cc,$$dir/$*.c,$$dir/$*) >$$dir/cc.log 2>&1 || { cat $$dir/cc.log; echo "model $*: does not compile"; exit 1; }; \
+	status=0; timeout $(MODEL_TIMEOUT) $$dir/$* >$$dir/check.log 2>&1 || status=$$?; \
+	tail -n 5 $$dir/check.log; \
+	if [ $$status -eq 124 ]; then echo "model $*: FAILED, not finished in $(MODEL_TIMEOUT) s"; exit 1; \
+	elif [ $$status -ne 0 ] || ! grep -q '$(MODEL_PASS_TEXT)' $$dir/check.log; then echo "model $*: FAILED, see $$dir/check.log"; exit 1; \
+	else echo "model $*: passed"; fi
+
+# Mutants of the drawn table
+mutants:
+	@MUTANT_DIR=$(BUILD)/mutants dv/mutants/run.sh
+
+# Tools that come with the machine
+tools-check:
+	@missing=0; for tool in $(CI_TOOLS); do \
+	  command -v $$tool >/dev/null || { echo "tools-check: $$tool is not on PATH"; missing=1; }; \
+	done; exit $$missing
+
+clean:
+	rm -rf $(BUILD)
