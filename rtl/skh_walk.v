@@ -1,0 +1,374 @@
+// Walker pool
+// WALKERS page walkers are shared by every core. The allocator starts at most
+// one waiting miss a cycle and may take a walker over from a walk held beyond
+// its quota. PTE reads leave through one registered request port with the id
+// {generation, walker}, and finished walks are offered one at a time on the
+// done port, where the offered walker stays locked until the transfer.
+module skh_walk #(
+    parameter CORES   = 8,
+    parameter WALKERS = 6
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Miss queue
+    input  wire [ 15:0] mq_wait_i,
+    input  wire [ 47:0] mq_core_i,
+    input  wire [ 31:0] mq_part_i,
+    output wire         walk_start_valid_o,
+    output wire [  3:0] walk_start_mq_o,
+    input  wire [ 37:0] mq_rd_vpn_i,
+    input  wire [200:0] mq_rd_ctx_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The access mask chooses A and D updates, which this build does not make.
+    input  wire [  2:0] mq_rd_accmask_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire         mq_rd_tx_i,
+    input  wire [  2:0] mq_rd_core_i,
+    output wire [ 15:0] walk_requeue_o,
+    output wire         walk_done_valid_o,
+    input  wire         walk_done_ready_i,
+    output wire [  3:0] walk_done_mq_o,
+    output wire [121:0] walk_done_entry_o,
+    output wire [  1:0] walk_done_fault_o,
+    output wire [ 49:0] walk_done_gpa_o,
+    output wire         walk_done_gpa_imp_o,
+    output wire         walk_done_fill_o,
+    output wire         walk_done_deferred_o,
+    output wire         walk_done_aborted_o,
+
+    // PTE reads
+    output wire         mem_req_valid_o,
+    input  wire         mem_req_ready_i,
+    output wire [ 47:0] mem_req_addr_o,
+    output wire [  2:0] mem_req_core_o,
+    output wire [  7:0] mem_req_id_o,
+    input  wire         mem_rsp_valid_i,
+    input  wire [  7:0] mem_rsp_id_i,
+    input  wire [255:0] mem_rsp_data_i,
+    input  wire         mem_rsp_beat_i,
+    input  wire         mem_rsp_err_i,
+
+    // Shootdown
+    input  wire        inv_valid_i,
+    input  wire [97:0] inv_cmd_i,
+    input  wire [ 2:0] inv_tag_i,
+    output wire        inv_done_o,
+    output wire [ 2:0] inv_done_tag_o,
+
+    input wire [CORES-1:0] tx_abort_i,
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the core and partition walker quotas are used here.
+    input wire [377:0] cfg_i
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  `include "skh_defs.vh"
+
+  // Read id, the generation above a three-bit walker index
+  localparam ID_WK_W = 3;
+  localparam ID_GEN = 3;
+
+  integer w;
+  genvar walker;
+  genvar part;
+
+  // Quotas
+  wire [CORES*QUOTA_W-1:0] core_quota = cfg_i[CFG_CQ_LSB+:CORES*QUOTA_W];
+  wire [PARTS*QUOTA_W-1:0] part_quota;
+
+  generate
+    for (part = 0; part < PARTS; part = part + 1) begin : g_part_quota
+      assign part_quota[part*QUOTA_W+:QUOTA_W] = cfg_i[CFG_PM_LSB+part*PM_W+PM_QUOTA_LSB+:QUOTA_W];
+    end
+  endgenerate
+
+  // Per-walker signals
+  wire [WALKERS-1:0] wk_busy;
+  wire [WALKERS-1:0] wk_cancel_ok;
+  wire [WALKERS*MQ_W-1:0] wk_mq;
+  wire [WALKERS-1:0] wk_requeue;
+  wire [WALKERS-1:0] wk_req_valid;
+  wire [WALKERS-1:0] wk_req_grant;
+  wire [WALKERS*PA_W-1:0] wk_req_addr;
+  wire [WALKERS*CORE_W-1:0] wk_req_core;
+  wire [WALKERS-1:0] wk_req_gen;
+  wire [WALKERS-1:0] wk_rsp_valid;
+  wire [WALKERS-1:0] wk_done_valid;
+  wire [WALKERS-1:0] wk_present;
+  wire [WALKERS-1:0] wk_done;
+  wire [WALKERS*L1E_W-1:0] wk_done_entry;
+  wire [WALKERS*FLT_W-1:0] wk_done_fault;
+  wire [WALKERS*GPA_W-1:0] wk_done_gpa;
+  wire [WALKERS-1:0] wk_done_gpa_imp;
+  wire [WALKERS-1:0] wk_done_fill;
+  wire [WALKERS-1:0] wk_done_aborted;
+
+  // Allocation
+  wire alloc_valid;
+  wire [WALKERS-1:0] alloc_walker;
+  wire [MQ_W-1:0] alloc_mq;
+  wire alloc_cancel;
+
+  skh_walk_alloc #(
+      .CORES  (CORES),
+      .WALKERS(WALKERS)
+  ) u_alloc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mq_wait_i(mq_wait_i),
+      .mq_core_i(mq_core_i),
+      .mq_part_i(mq_part_i),
+      .wk_busy_i(wk_busy),
+      .wk_cancel_ok_i(wk_cancel_ok),
+      .wk_mq_i(wk_mq),
+      .core_quota_i(core_quota),
+      .part_quota_i(part_quota),
+      .alloc_valid_o(alloc_valid),
+      .alloc_walker_o(alloc_walker),
+      .alloc_mq_o(alloc_mq),
+      .alloc_cancel_o(alloc_cancel)
+  );
+
+  // A walk loaded now was chosen last cycle, so an abort seen then kills it too
+  reg  [CORES-1:0] tx_abort_q;
+  wire [CORES-1:0] ld_abort = tx_abort_i | tx_abort_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_abort_q <= {CORES{1'b0}};
+    end else begin
+      tx_abort_q <= tx_abort_i;
+    end
+  end
+
+  // Walkers
+  wire rsp_for_pool = (mem_rsp_id_i[7:ID_GEN+1] == {(7 - ID_GEN) {1'b0}});
+
+  generate
+    for (walker = 0; walker < WALKERS; walker = walker + 1) begin : g_walker
+      assign wk_rsp_valid[walker] = mem_rsp_valid_i && rsp_for_pool &&
+          (mem_rsp_id_i[ID_WK_W-1:0] == walker);
+
+      skh_walk_engine #(
+          .CORES(CORES)
+      ) u_engine (
+          .clk(clk),
+          .rst_n(rst_n),
+          .alloc_i(alloc_valid && alloc_walker[walker]),
+          .alloc_mq_i(alloc_mq),
+          .ld_vpn_i(mq_rd_vpn_i),
+          .ld_ctx_i(mq_rd_ctx_i),
+          .ld_tx_i(mq_rd_tx_i),
+          .ld_core_i(mq_rd_core_i),
+          .busy_o(wk_busy[walker]),
+          .cancel_ok_o(wk_cancel_ok[walker]),
+          .mq_o(wk_mq[walker*MQ_W+:MQ_W]),
+          .requeue_o(wk_requeue[walker]),
+          .req_valid_o(wk_req_valid[walker]),
+          .req_grant_i(wk_req_grant[walker]),
+          .req_addr_o(wk_req_addr[walker*PA_W+:PA_W]),
+          .req_core_o(wk_req_core[walker*CORE_W+:CORE_W]),
+          .req_gen_o(wk_req_gen[walker]),
+          .rsp_valid_i(wk_rsp_valid[walker]),
+          .rsp_gen_i(mem_rsp_id_i[ID_GEN]),
+          .rsp_data_i(mem_rsp_data_i),
+          .rsp_beat_i(mem_rsp_beat_i),
+          .rsp_err_i(mem_rsp_err_i),
+          .done_valid_o(wk_done_valid[walker]),
+          .present_i(wk_present[walker]),
+          .done_i(wk_done[walker]),
+          .done_entry_o(wk_done_entry[walker*L1E_W+:L1E_W]),
+          .done_fault_o(wk_done_fault[walker*FLT_W+:FLT_W]),
+          .done_gpa_o(wk_done_gpa[walker*GPA_W+:GPA_W]),
+          .done_gpa_imp_o(wk_done_gpa_imp[walker]),
+          .done_fill_o(wk_done_fill[walker]),
+          .done_aborted_o(wk_done_aborted[walker]),
+          .inv_valid_i(inv_valid_i),
+          .inv_cmd_i(inv_cmd_i),
+          .tx_abort_i(tx_abort_i),
+          .ld_abort_i(ld_abort)
+      );
+    end
+  endgenerate
+
+  // Start and requeue
+  reg start_valid_q;
+  reg [MQ_W-1:0] start_mq_q;
+  reg [MQ_ENTRIES-1:0] requeue_q;
+  reg [MQ_ENTRIES-1:0] requeue_next;
+
+  always @(*) begin
+    requeue_next = {MQ_ENTRIES{1'b0}};
+    for (w = 0; w < WALKERS; w = w + 1) begin
+      if (wk_requeue[w] || (alloc_valid && alloc_cancel && alloc_walker[w])) begin
+        requeue_next[wk_mq[w*MQ_W+:MQ_W]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_valid_q <= 1'b0;
+      start_mq_q <= {MQ_W{1'b0}};
+      requeue_q <= {MQ_ENTRIES{1'b0}};
+    end else begin
+      start_valid_q <= alloc_valid;
+      start_mq_q <= alloc_mq;
+      requeue_q <= requeue_next;
+    end
+  end
+
+  assign walk_start_valid_o = start_valid_q;
+  assign walk_start_mq_o = start_mq_q;
+  assign walk_requeue_o = requeue_q;
+
+  // Read request register
+  wire [WALKERS-1:0] req_gnt;
+  wire req_slot_free = !mem_req_valid_o || mem_req_ready_i;
+  wire req_load = req_slot_free && (|wk_req_valid);
+  reg req_valid_q;
+  reg [PA_W-1:0] req_addr_q;
+  reg [CORE_W-1:0] req_core_q;
+  reg [7:0] req_id_q;
+  reg [PA_W-1:0] req_addr_next;
+  reg [CORE_W-1:0] req_core_next;
+  reg [7:0] req_id_next;
+
+  skh_rr_arb #(
+      .N(WALKERS)
+  ) u_req_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_i(wk_req_valid),
+      .advance_i(req_load),
+      .gnt_o(req_gnt)
+  );
+
+  assign wk_req_grant = req_gnt & {WALKERS{req_load}};
+
+  always @(*) begin
+    req_addr_next = {PA_W{1'b0}};
+    req_core_next = {CORE_W{1'b0}};
+    req_id_next   = 8'd0;
+    for (w = 0; w < WALKERS; w = w + 1) begin
+      if (req_gnt[w]) begin
+        req_addr_next = wk_req_addr[w*PA_W+:PA_W];
+        req_core_next = wk_req_core[w*CORE_W+:CORE_W];
+        req_id_next   = {4'd0, wk_req_gen[w], w[ID_WK_W-1:0]};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+      req_addr_q <= {PA_W{1'b0}};
+      req_core_q <= {CORE_W{1'b0}};
+      req_id_q <= 8'd0;
+    end else if (req_slot_free) begin
+      req_valid_q <= req_load;
+      if (req_load) begin
+        req_addr_q <= req_addr_next;
+        req_core_q <= req_core_next;
+        req_id_q   <= req_id_next;
+      end
+    end
+  end
+
+  assign mem_req_valid_o = req_valid_q;
+  assign mem_req_addr_o = req_addr_q;
+  assign mem_req_core_o = req_core_q;
+  assign mem_req_id_o = req_id_q;
+
+  // Done port
+  // Fill can drop and aborted can rise while a result waits, because a
+  // shootdown or an abort that reaches the offered walk must still reach the L2.
+  wire [WALKERS-1:0] done_gnt;
+  reg lock_q;
+  reg [WALKERS-1:0] lock_sel_q;
+  wire [WALKERS-1:0] done_sel = lock_q ? lock_sel_q : done_gnt;
+  wire done_any = lock_q || (|wk_done_valid);
+  wire done_xfer = done_any && walk_done_ready_i;
+
+  skh_rr_arb #(
+      .N(WALKERS)
+  ) u_done_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_i(wk_done_valid),
+      .advance_i(done_xfer && !lock_q),
+      .gnt_o(done_gnt)
+  );
+
+  assign wk_present = done_sel & {WALKERS{done_any}};
+  assign wk_done = wk_present & {WALKERS{walk_done_ready_i}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_q <= 1'b0;
+      lock_sel_q <= {WALKERS{1'b0}};
+    end else begin
+      lock_q <= done_any && !walk_done_ready_i;
+      lock_sel_q <= done_sel;
+    end
+  end
+
+  reg [MQ_W-1:0] done_mq;
+  reg [L1E_W-1:0] done_entry;
+  reg [FLT_W-1:0] done_fault;
+  reg [GPA_W-1:0] done_gpa;
+  reg done_gpa_imp;
+  reg done_fill;
+  reg done_aborted;
+
+  always @(*) begin
+    done_mq = {MQ_W{1'b0}};
+    done_entry = {L1E_W{1'b0}};
+    done_fault = {FLT_W{1'b0}};
+    done_gpa = {GPA_W{1'b0}};
+    done_gpa_imp = 1'b0;
+    done_fill = 1'b0;
+    done_aborted = 1'b0;
+    for (w = 0; w < WALKERS; w = w + 1) begin
+      if (done_sel[w]) begin
+        done_mq = wk_mq[w*MQ_W+:MQ_W];
+        done_entry = wk_done_entry[w*L1E_W+:L1E_W];
+        done_fault = wk_done_fault[w*FLT_W+:FLT_W];
+        done_gpa = wk_done_gpa[w*GPA_W+:GPA_W];
+        done_gpa_imp = wk_done_gpa_imp[w];
+        done_fill = wk_done_fill[w];
+        done_aborted = wk_done_aborted[w];
+      end
+    end
+  end
+
+  assign walk_done_valid_o = done_any;
+  assign walk_done_mq_o = done_mq;
+  assign walk_done_entry_o = done_entry;
+  assign walk_done_fault_o = done_fault;
+  assign walk_done_gpa_o = done_gpa;
+  assign walk_done_gpa_imp_o = done_gpa_imp;
+  assign walk_done_fill_o = done_fill;
+  assign walk_done_deferred_o = 1'b0;
+  assign walk_done_aborted_o = done_aborted;
+
+  // Shootdown answer, one cycle after the apply cycle
+  reg inv_done_q;
+  reg [SD_TAG_W-1:0] inv_done_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inv_done_q <= 1'b0;
+      inv_done_tag_q <= {SD_TAG_W{1'b0}};
+    end else begin
+      inv_done_q <= inv_valid_i;
+      inv_done_tag_q <= inv_tag_i;
+    end
+  end
+
+  assign inv_done_o = inv_done_q;
+  assign inv_done_tag_o = inv_done_tag_q;
+
+endmodule

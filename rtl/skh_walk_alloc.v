@@ -1,0 +1,276 @@
+// Walker allocation
+// At most one waiting miss is started a cycle, chosen round-robin over
+// partitions, then over the cores of the chosen partition, and then as the
+// lowest waiting entry of that core. A miss whose core or partition is at its
+// quota while another one waits is not eligible. With no free walker, the
+// youngest walk held beyond either quota gives its walker up.
+module skh_walk_alloc #(
+    parameter CORES   = 8,
+    parameter WALKERS = 6
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [15:0] mq_wait_i,
+    input wire [47:0] mq_core_i,
+    input wire [31:0] mq_part_i,
+
+    input wire [  WALKERS-1:0] wk_busy_i,
+    input wire [  WALKERS-1:0] wk_cancel_ok_i,
+    input wire [WALKERS*4-1:0] wk_mq_i,
+
+    input wire [CORES*4-1:0] core_quota_i,
+    input wire [15:0] part_quota_i,
+
+    output wire               alloc_valid_o,
+    output wire [WALKERS-1:0] alloc_walker_o,
+    output wire [        3:0] alloc_mq_o,
+    output wire               alloc_cancel_o
+);
+
+  `include "skh_defs.vh"
+
+  localparam COUNT_W = 4;
+
+  integer                  w;
+  integer                  v;
+  integer                  e;
+  integer                  c;
+  integer                  p;
+
+  // Owner of each walk for quota accounting
+  reg     [    CORE_W-1:0] acct_core_q                  [0:WALKERS-1];
+  reg     [    PART_W-1:0] acct_part_q                  [0:WALKERS-1];
+
+  // Set in older_q[w][v] when walker w started before walker v
+  reg     [   WALKERS-1:0] older_q                      [0:WALKERS-1];
+
+  // Entries no walker owns yet
+  reg     [MQ_ENTRIES-1:0] owned;
+  wire    [MQ_ENTRIES-1:0] waiting = mq_wait_i & ~owned;
+
+  always @(*) begin
+    owned = {MQ_ENTRIES{1'b0}};
+    for (w = 0; w < WALKERS; w = w + 1) begin
+      if (wk_busy_i[w]) begin
+        owned[wk_mq_i[w*MQ_W+:MQ_W]] = 1'b1;
+      end
+    end
+  end
+
+  // Walks held and misses waiting, per core and partition
+  reg [COUNT_W-1:0] core_count[0:CORES-1];
+  reg [COUNT_W-1:0] part_count[0:PARTS-1];
+  reg [  CORES-1:0] core_wait;
+  reg [  PARTS-1:0] part_wait;
+
+  always @(*) begin
+    for (c = 0; c < CORES; c = c + 1) begin
+      core_count[c] = {COUNT_W{1'b0}};
+      for (w = 0; w < WALKERS; w = w + 1) begin
+        if (wk_busy_i[w] && (acct_core_q[w] == c[CORE_W-1:0])) begin
+          core_count[c] = core_count[c] + 1'b1;
+        end
+      end
+      core_wait[c] = 1'b0;
+      for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+        if (waiting[e] && (mq_core_i[e*CORE_W+:CORE_W] == c[CORE_W-1:0])) begin
+          core_wait[c] = 1'b1;
+        end
+      end
+    end
+    for (p = 0; p < PARTS; p = p + 1) begin
+      part_count[p] = {COUNT_W{1'b0}};
+      for (w = 0; w < WALKERS; w = w + 1) begin
+        if (wk_busy_i[w] && (acct_part_q[w] == p[PART_W-1:0])) begin
+          part_count[p] = part_count[p] + 1'b1;
+        end
+      end
+      part_wait[p] = 1'b0;
+      for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+        if (waiting[e] && (mq_part_i[e*PART_W+:PART_W] == p[PART_W-1:0])) begin
+          part_wait[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Quota state
+  reg [CORES-1:0] core_open;
+  reg [CORES-1:0] core_over;
+  reg [PARTS-1:0] part_open;
+  reg [PARTS-1:0] part_over;
+  reg [CORES-1:0] core_others;
+  reg [PARTS-1:0] part_others;
+
+  always @(*) begin
+    for (c = 0; c < CORES; c = c + 1) begin
+      core_others = core_wait;
+      core_others[c] = 1'b0;
+      core_open[c] = (core_count[c] < core_quota_i[c*QUOTA_W+:QUOTA_W]) || !(|core_others);
+      core_over[c] = (core_count[c] > core_quota_i[c*QUOTA_W+:QUOTA_W]) && (|core_others);
+    end
+    for (p = 0; p < PARTS; p = p + 1) begin
+      part_others = part_wait;
+      part_others[p] = 1'b0;
+      part_open[p] = (part_count[p] < part_quota_i[p*QUOTA_W+:QUOTA_W]) || !(|part_others);
+      part_over[p] = (part_count[p] > part_quota_i[p*QUOTA_W+:QUOTA_W]) && (|part_others);
+    end
+  end
+
+  // Eligible misses
+  reg [MQ_ENTRIES-1:0] eligible;
+  reg [MQ_ENTRIES*CORES-1:0] entry_core;
+  reg [MQ_ENTRIES*PARTS-1:0] entry_part;
+  reg [PARTS-1:0] part_req;
+  reg [PARTS*CORES-1:0] core_req;
+
+  always @(*) begin
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      for (c = 0; c < CORES; c = c + 1) begin
+        entry_core[e*CORES+c] = (mq_core_i[e*CORE_W+:CORE_W] == c[CORE_W-1:0]);
+      end
+      for (p = 0; p < PARTS; p = p + 1) begin
+        entry_part[e*PARTS+p] = (mq_part_i[e*PART_W+:PART_W] == p[PART_W-1:0]);
+      end
+      eligible[e] = waiting[e] && (|(entry_core[e*CORES+:CORES] & core_open)) &&
+          (|(entry_part[e*PARTS+:PARTS] & part_open));
+    end
+    for (p = 0; p < PARTS; p = p + 1) begin
+      part_req[p] = 1'b0;
+      for (c = 0; c < CORES; c = c + 1) begin
+        core_req[p*CORES+c] = 1'b0;
+        for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+          if (eligible[e] && entry_part[e*PARTS+p] && entry_core[e*CORES+c]) begin
+            core_req[p*CORES+c] = 1'b1;
+            part_req[p] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Partition, then core
+  wire [PARTS-1:0] part_gnt;
+  wire [PARTS*CORES-1:0] core_gnt_all;
+  reg [CORES-1:0] core_gnt;
+  wire advance;
+
+  skh_rr_arb #(
+      .N(PARTS)
+  ) u_part_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_i(part_req),
+      .advance_i(advance),
+      .gnt_o(part_gnt)
+  );
+
+  genvar part;
+  generate
+    for (part = 0; part < PARTS; part = part + 1) begin : g_part
+      skh_rr_arb #(
+          .N(CORES)
+      ) u_core_arb (
+          .clk(clk),
+          .rst_n(rst_n),
+          .req_i(core_req[part*CORES+:CORES]),
+          .advance_i(advance && part_gnt[part]),
+          .gnt_o(core_gnt_all[part*CORES+:CORES])
+      );
+    end
+  endgenerate
+
+  always @(*) begin
+    core_gnt = {CORES{1'b0}};
+    for (p = 0; p < PARTS; p = p + 1) begin
+      if (part_gnt[p]) begin
+        core_gnt = core_gnt_all[p*CORES+:CORES];
+      end
+    end
+  end
+
+  // Lowest waiting entry of the chosen core and partition
+  reg [MQ_W-1:0] pick_mq;
+  reg pick_valid;
+
+  always @(*) begin
+    pick_mq = {MQ_W{1'b0}};
+    pick_valid = 1'b0;
+    for (e = MQ_ENTRIES - 1; e >= 0; e = e - 1) begin
+      if (eligible[e] && (|(entry_part[e*PARTS+:PARTS] & part_gnt)) &&
+          (|(entry_core[e*CORES+:CORES] & core_gnt))) begin
+        pick_mq = e[MQ_W-1:0];
+        pick_valid = 1'b1;
+      end
+    end
+  end
+
+  // Free walker, else the youngest walk beyond a quota
+  reg [WALKERS-1:0] free_pick;
+  reg [WALKERS-1:0] victims;
+  reg [WALKERS-1:0] victim_pick;
+
+  always @(*) begin
+    free_pick = {WALKERS{1'b0}};
+    for (w = WALKERS - 1; w >= 0; w = w - 1) begin
+      if (!wk_busy_i[w]) begin
+        free_pick = {WALKERS{1'b0}};
+        free_pick[w] = 1'b1;
+      end
+    end
+    for (w = 0; w < WALKERS; w = w + 1) begin
+      victims[w] = 1'b0;
+      for (c = 0; c < CORES; c = c + 1) begin
+        if (core_over[c] && (acct_core_q[w] == c[CORE_W-1:0])) begin
+          victims[w] = wk_busy_i[w] && wk_cancel_ok_i[w];
+        end
+      end
+      for (p = 0; p < PARTS; p = p + 1) begin
+        if (part_over[p] && (acct_part_q[w] == p[PART_W-1:0])) begin
+          victims[w] = wk_busy_i[w] && wk_cancel_ok_i[w];
+        end
+      end
+    end
+    for (w = 0; w < WALKERS; w = w + 1) begin
+      victim_pick[w] = victims[w] && ((older_q[w] & victims) == {WALKERS{1'b0}});
+    end
+  end
+
+  wire any_free = |free_pick;
+  wire any_victim = |victims;
+  wire [WALKERS-1:0] walker = any_free ? free_pick : victim_pick;
+
+  assign advance = pick_valid && (any_free || any_victim);
+
+  // Accounting and age on every allocation
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (w = 0; w < WALKERS; w = w + 1) begin
+        acct_core_q[w] <= {CORE_W{1'b0}};
+        acct_part_q[w] <= {PART_W{1'b0}};
+        older_q[w] <= {WALKERS{1'b0}};
+      end
+    end else if (advance) begin
+      for (w = 0; w < WALKERS; w = w + 1) begin
+        if (walker[w]) begin
+          acct_core_q[w] <= mq_core_i[pick_mq*CORE_W+:CORE_W];
+          acct_part_q[w] <= mq_part_i[pick_mq*PART_W+:PART_W];
+          older_q[w] <= {WALKERS{1'b0}};
+        end else begin
+          for (v = 0; v < WALKERS; v = v + 1) begin
+            if (walker[v]) begin
+              older_q[w][v] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign alloc_valid_o = advance;
+  assign alloc_walker_o = walker;
+  assign alloc_mq_o = pick_mq;
+  assign alloc_cancel_o = !any_free;
+
+endmodule

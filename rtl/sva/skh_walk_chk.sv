@@ -1,0 +1,343 @@
+// Assertions for skh_walk
+module skh_walk_chk #(
+    parameter CORES   = 8,
+    parameter WALKERS = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [15:0] mq_wait_i,
+    input logic [47:0] mq_core_i,
+    input logic [31:0] mq_part_i,
+    input logic walk_start_valid_o,
+    input logic [3:0] walk_start_mq_o,
+    input logic [15:0] walk_requeue_o,
+    input logic walk_done_valid_o,
+    input logic walk_done_ready_i,
+    input logic [3:0] walk_done_mq_o,
+    input logic [121:0] walk_done_entry_o,
+    input logic [1:0] walk_done_fault_o,
+    input logic [49:0] walk_done_gpa_o,
+    input logic walk_done_gpa_imp_o,
+    input logic walk_done_fill_o,
+    input logic walk_done_deferred_o,
+    input logic walk_done_aborted_o,
+    input logic mem_req_valid_o,
+    input logic mem_req_ready_i,
+    input logic [47:0] mem_req_addr_o,
+    input logic [2:0] mem_req_core_o,
+    input logic [7:0] mem_req_id_o,
+    input logic mem_rsp_valid_i,
+    input logic [7:0] mem_rsp_id_i,
+    input logic mem_rsp_beat_i,
+    input logic inv_valid_i,
+    input logic [2:0] inv_tag_i,
+    input logic inv_done_o,
+    input logic [2:0] inv_done_tag_o,
+    input logic [377:0] cfg_i,
+
+    input logic [  WALKERS-1:0] wk_busy,
+    input logic [WALKERS*4-1:0] wk_mq
+);
+
+  `include "skh_defs.vh"
+
+  localparam int IDS = 16;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  // The disable condition only reads the reset, it does not flop it.
+  // verilator lint_off SYNCASYNCNET
+  default disable iff (!rst_n);
+  // verilator lint_on SYNCASYNCNET
+
+  // Walker ownership
+  logic owner_clash;
+
+  always_comb begin
+    owner_clash = 1'b0;
+    for (int w = 0; w < WALKERS; w++) begin
+      for (int v = w + 1; v < WALKERS; v++) begin
+        if (wk_busy[w] && wk_busy[v] && wk_mq[w*MQ_W+:MQ_W] == wk_mq[v*MQ_W+:MQ_W]) begin
+          owner_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_owner_unique :
+  assert property (!owner_clash)
+  else $error("two walkers own one miss-queue entry");
+
+  // Entries walking, as seen at the ports
+  logic [MQ_ENTRIES-1:0] walking;
+  logic [MQ_ENTRIES-1:0] started;
+  logic [MQ_ENTRIES-1:0] finished;
+  logic [CORE_W-1:0] entry_core[MQ_ENTRIES];
+  logic [PART_W-1:0] entry_part[MQ_ENTRIES];
+  logic [MQ_ENTRIES*CORE_W-1:0] mq_core_q;
+  logic [MQ_ENTRIES*PART_W-1:0] mq_part_q;
+  logic [MQ_ENTRIES-1:0] mq_wait_q;
+
+  always_comb begin
+    started  = '0;
+    finished = walk_requeue_o;
+    if (walk_start_valid_o) begin
+      started[walk_start_mq_o] = 1'b1;
+    end
+    if (walk_done_valid_o && walk_done_ready_i) begin
+      finished[walk_done_mq_o] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walking   <= '0;
+      mq_core_q <= '0;
+      mq_part_q <= '0;
+      mq_wait_q <= '0;
+    end else begin
+      walking   <= (walking & ~finished) | started;
+      mq_core_q <= mq_core_i;
+      mq_part_q <= mq_part_i;
+      mq_wait_q <= mq_wait_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < MQ_ENTRIES; e++) begin
+      if (started[e]) begin
+        entry_core[e] <= mq_core_q[e*CORE_W+:CORE_W];
+        entry_part[e] <= mq_part_q[e*PART_W+:PART_W];
+      end
+    end
+  end
+
+  a_start_once :
+  assert property (walk_start_valid_o |-> !walking[walk_start_mq_o])
+  else $error("entry started again while its walk is in flight");
+
+  a_start_waiting :
+  assert property (walk_start_valid_o |-> mq_wait_q[walk_start_mq_o])
+  else $error("entry started that was not waiting");
+
+  a_requeue_walking :
+  assert property ((walk_requeue_o & ~walking) == '0)
+  else $error("requeue of an entry that is not walking");
+
+  a_done_walking :
+  assert property (walk_done_valid_o |-> walking[walk_done_mq_o])
+  else $error("result for an entry that is not walking");
+
+  a_done_requeue_apart :
+  assert property (walk_done_valid_o |-> !walk_requeue_o[walk_done_mq_o])
+  else $error("entry requeued and finished in one cycle");
+
+  a_walkers_enough :
+  assert property ($countones(walking) <= WALKERS)
+  else $error("more walks in flight than walkers");
+
+  // Quotas
+  // A start decided in the previous cycle saw at most the walks in flight
+  // now, so a core or partition that had company then must be under quota.
+  logic [MQ_ENTRIES-1:0] waiting;
+  logic [CORES-1:0] core_company;
+  logic [PARTS-1:0] part_company;
+  logic [CORES-1:0] core_company_q;
+  logic [PARTS-1:0] part_company_q;
+  int core_walks[CORES];
+  int part_walks[PARTS];
+
+  always_comb begin
+    waiting = mq_wait_i & ~walking & ~started;
+    core_company = '0;
+    part_company = '0;
+    for (int c = 0; c < CORES; c++) begin
+      for (int e = 0; e < MQ_ENTRIES; e++) begin
+        if (waiting[e] && mq_core_i[e*CORE_W+:CORE_W] != CORE_W'(c)) core_company[c] = 1'b1;
+      end
+    end
+    for (int p = 0; p < PARTS; p++) begin
+      for (int e = 0; e < MQ_ENTRIES; e++) begin
+        if (waiting[e] && mq_part_i[e*PART_W+:PART_W] != PART_W'(p)) part_company[p] = 1'b1;
+      end
+    end
+    for (int c = 0; c < CORES; c++) begin
+      core_walks[c] = 0;
+    end
+    for (int p = 0; p < PARTS; p++) begin
+      part_walks[p] = 0;
+    end
+    for (int e = 0; e < MQ_ENTRIES; e++) begin
+      if (walking[e]) begin
+        core_walks[entry_core[e]]++;
+        part_walks[entry_part[e]]++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_company_q <= '0;
+      part_company_q <= '0;
+    end else begin
+      core_company_q <= core_company;
+      part_company_q <= part_company;
+    end
+  end
+
+  logic [CORE_W-1:0] start_core;
+  logic [PART_W-1:0] start_part;
+
+  assign start_core = mq_core_q[walk_start_mq_o*CORE_W+:CORE_W];
+  assign start_part = mq_part_q[walk_start_mq_o*PART_W+:PART_W];
+
+  a_core_quota :
+  assert property (walk_start_valid_o && core_company_q[start_core] |->
+      core_walks[start_core] < int'(cfg_i[CFG_CQ_LSB+start_core*QUOTA_W+:QUOTA_W]))
+  else $error("core started a walk beyond its quota while another core waited");
+
+  a_part_quota :
+  assert property (walk_start_valid_o && part_company_q[start_part] |->
+      part_walks[start_part] <
+      int'(cfg_i[CFG_PM_LSB+start_part*PM_W+PM_QUOTA_LSB+:QUOTA_W]))
+  else $error("partition started a walk beyond its quota while another waited");
+
+  // PTE read port
+  a_req_stable :
+  assert property (mem_req_valid_o && !mem_req_ready_i |=> mem_req_valid_o && $stable(
+      mem_req_addr_o
+  ) && $stable(
+      mem_req_core_o
+  ) && $stable(
+      mem_req_id_o
+  ))
+  else $error("PTE read changed or dropped before it was taken");
+
+  a_req_aligned :
+  assert property (mem_req_valid_o |-> mem_req_addr_o[2:0] == 3'd0)
+  else $error("PTE read not 8-byte aligned");
+
+  // Outstanding read ids, both beats each
+  logic [IDS-1:0] outstanding;
+  logic [IDS-1:0] beat0_seen;
+  logic [IDS-1:0] beat1_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+      beat0_seen  <= '0;
+      beat1_seen  <= '0;
+    end else begin
+      if (mem_rsp_valid_i) begin
+        if (mem_rsp_beat_i ? beat0_seen[mem_rsp_id_i[3:0]] : beat1_seen[mem_rsp_id_i[3:0]]) begin
+          outstanding[mem_rsp_id_i[3:0]] <= 1'b0;
+          beat0_seen[mem_rsp_id_i[3:0]]  <= 1'b0;
+          beat1_seen[mem_rsp_id_i[3:0]]  <= 1'b0;
+        end else if (mem_rsp_beat_i) begin
+          beat1_seen[mem_rsp_id_i[3:0]] <= 1'b1;
+        end else begin
+          beat0_seen[mem_rsp_id_i[3:0]] <= 1'b1;
+        end
+      end
+      if (mem_req_valid_o && mem_req_ready_i) begin
+        outstanding[mem_req_id_o[3:0]] <= 1'b1;
+      end
+    end
+  end
+
+  a_req_id_form :
+  assert property (mem_req_valid_o |-> mem_req_id_o[7:4] == 4'd0 &&
+      int'(mem_req_id_o[2:0]) < WALKERS)
+  else $error("PTE read id outside the walker range");
+
+  a_req_id_free :
+  assert property (mem_req_valid_o && mem_req_ready_i |-> !outstanding[mem_req_id_o[3:0]])
+  else $error("PTE read id reused while outstanding");
+
+  a_rsp_id_known :
+  assert property (mem_rsp_valid_i |-> mem_rsp_id_i[7:4] == 4'd0 && outstanding[mem_rsp_id_i[3:0]])
+  else $error("response id matches no outstanding read");
+
+  a_rsp_beat_once :
+  assert property (mem_rsp_valid_i |->
+      !(mem_rsp_beat_i ? beat1_seen[mem_rsp_id_i[3:0]] : beat0_seen[mem_rsp_id_i[3:0]]))
+  else $error("response beat repeated");
+
+  // Done port
+  // Only two bits may move while a result waits: a shootdown can clear
+  // fill, and a transaction abort can set aborted.
+  a_done_stable :
+  assert property (walk_done_valid_o && !walk_done_ready_i |=> walk_done_valid_o && $stable(
+      walk_done_mq_o
+  ) && $stable(
+      walk_done_entry_o
+  ) && $stable(
+      walk_done_fault_o
+  ) && $stable(
+      walk_done_gpa_o
+  ) && $stable(
+      walk_done_gpa_imp_o
+  ) && $stable(
+      walk_done_deferred_o
+  ) && !(walk_done_fill_o && !$past(
+      walk_done_fill_o
+  )) && !(!walk_done_aborted_o && $past(
+      walk_done_aborted_o
+  )))
+  else $error("walk result changed before it was taken");
+
+  a_fill_clean :
+  assert property (walk_done_valid_o && walk_done_fill_o |->
+      walk_done_fault_o == FLT_NONE && !walk_done_aborted_o && !walk_done_deferred_o)
+  else $error("fill allowed on a faulted, aborted or deferred result");
+
+  // Shootdown answer
+  a_inv_done :
+  assert property (inv_valid_i |=> inv_done_o && inv_done_tag_o == $past(inv_tag_i))
+  else $error("shootdown not answered one cycle after its apply cycle");
+
+  a_inv_done_only :
+  assert property (!inv_valid_i |=> !inv_done_o)
+  else $error("shootdown answer without a command");
+
+endmodule
+
+bind skh_walk skh_walk_chk #(
+    .CORES  (CORES),
+    .WALKERS(WALKERS)
+) u_walk_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .mq_wait_i(mq_wait_i),
+    .mq_core_i(mq_core_i),
+    .mq_part_i(mq_part_i),
+    .walk_start_valid_o(walk_start_valid_o),
+    .walk_start_mq_o(walk_start_mq_o),
+    .walk_requeue_o(walk_requeue_o),
+    .walk_done_valid_o(walk_done_valid_o),
+    .walk_done_ready_i(walk_done_ready_i),
+    .walk_done_mq_o(walk_done_mq_o),
+    .walk_done_entry_o(walk_done_entry_o),
+    .walk_done_fault_o(walk_done_fault_o),
+    .walk_done_gpa_o(walk_done_gpa_o),
+    .walk_done_gpa_imp_o(walk_done_gpa_imp_o),
+    .walk_done_fill_o(walk_done_fill_o),
+    .walk_done_deferred_o(walk_done_deferred_o),
+    .walk_done_aborted_o(walk_done_aborted_o),
+    .mem_req_valid_o(mem_req_valid_o),
+    .mem_req_ready_i(mem_req_ready_i),
+    .mem_req_addr_o(mem_req_addr_o),
+    .mem_req_core_o(mem_req_core_o),
+    .mem_req_id_o(mem_req_id_o),
+    .mem_rsp_valid_i(mem_rsp_valid_i),
+    .mem_rsp_id_i(mem_rsp_id_i),
+    .mem_rsp_beat_i(mem_rsp_beat_i),
+    .inv_valid_i(inv_valid_i),
+    .inv_tag_i(inv_tag_i),
+    .inv_done_o(inv_done_o),
+    .inv_done_tag_o(inv_done_tag_o),
+    .cfg_i(cfg_i),
+    .wk_busy(wk_busy),
+    .wk_mq(wk_mq)
+);
