@@ -1,0 +1,290 @@
+// Per-core L1 TLB
+// A 48-entry DTLB with two lookup lanes and a 32-entry ITLB with one, both
+// fully associative and answering a hit in cycle 2. Misses go to the L2 over
+// one shared request port, taken in turn by the two TLBs, and refills come
+// back by miss buffer id. Shootdown commands are applied one cycle after they
+// arrive and acknowledged the cycle after that.
+module skh_l1tlb #(
+    // verilator lint_off UNUSEDPARAM
+    // Every core builds the same logic, so CORE_ID only names the instance
+    parameter CORE_ID = 0
+    // verilator lint_on UNUSEDPARAM
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire        itlb_req_valid_i,
+    output wire        itlb_req_ready_o,
+    input  wire [63:0] itlb_req_vaddr_i,
+    input  wire        itlb_req_tx_i,
+    input  wire [ 5:0] itlb_req_tag_i,
+    output wire        itlb_rsp_valid_o,
+    output wire [ 5:0] itlb_rsp_tag_o,
+    output wire [47:0] itlb_rsp_paddr_o,
+    output wire [ 1:0] itlb_rsp_fault_o,
+    output wire [49:0] itlb_rsp_gpa_o,
+    output wire        itlb_rsp_aborted_o,
+
+    input  wire [  1:0] dtlb_req_valid_i,
+    output wire [  1:0] dtlb_req_ready_o,
+    input  wire [127:0] dtlb_req_vaddr_i,
+    input  wire [  1:0] dtlb_req_store_i,
+    input  wire [  1:0] dtlb_req_tx_i,
+    input  wire [ 11:0] dtlb_req_tag_i,
+    output wire [  1:0] dtlb_rsp_valid_o,
+    output wire [ 11:0] dtlb_rsp_tag_o,
+    output wire [ 95:0] dtlb_rsp_paddr_o,
+    output wire [  3:0] dtlb_rsp_fault_o,
+    output wire [ 99:0] dtlb_rsp_gpa_o,
+    output wire [  1:0] dtlb_rsp_aborted_o,
+
+    input wire [200:0] ctx_i,
+
+    output wire         l2_req_valid_o,
+    input  wire         l2_req_ready_i,
+    output wire [ 37:0] l2_req_vpn_o,
+    output wire [  2:0] l2_req_id_o,
+    output wire [  1:0] l2_req_acc_o,
+    output wire         l2_req_tx_o,
+    output wire [200:0] l2_req_ctx_o,
+
+    input wire         l2_rsp_valid_i,
+    input wire [  5:0] l2_rsp_ids_i,
+    input wire [121:0] l2_rsp_entry_i,
+    input wire [  1:0] l2_rsp_fault_i,
+    input wire [ 49:0] l2_rsp_gpa_i,
+    input wire         l2_rsp_gpa_imp_i,
+    input wire         l2_rsp_deferred_i,
+    input wire         l2_rsp_aborted_i,
+
+    input  wire        inv_valid_i,
+    input  wire [97:0] inv_cmd_i,
+    input  wire [ 2:0] inv_tag_i,
+    output wire        inv_done_o,
+    output wire [ 2:0] inv_done_tag_o,
+
+    input  wire       tx_active_i,
+    input  wire       tx_hold_i,
+    input  wire       tx_commit_i,
+    input  wire       tx_abort_i,
+    output wire       tx_abort_req_o,
+    output wire [3:0] tx_abort_reason_o
+);
+
+  `include "skh_defs.vh"
+
+  localparam DTLB = 0;
+  localparam ITLB = 1;
+
+  // Shootdown pipeline
+  reg                  inv_app_valid_q;
+  reg  [    SDC_W-1:0] inv_app_cmd_q;
+  reg  [ SD_TAG_W-1:0] inv_app_tag_q;
+  reg                  inv_done_q;
+  reg  [ SD_TAG_W-1:0] inv_done_tag_q;
+
+  // Abort requests
+  reg                  abort_req_q;
+  reg  [    ABR_W-1:0] abort_reason_q;
+  wire [          1:0] abort_shoot;
+  wire [          1:0] abort_cap;
+  wire [          1:0] abort_fault;
+
+  // Request port
+  wire [          1:0] l2_want;
+  wire [          1:0] l2_gnt;
+  wire [          1:0] l2_sel;
+  reg                  l2_lock_q;
+  reg  [          1:0] l2_lock_sel_q;
+  wire [    VPN_W-1:0] d_vpn;
+  wire [MISS_ID_W-1:0] d_id;
+  wire [    ACC_W-1:0] d_acc;
+  wire                 d_tx;
+  wire [    CTX_W-1:0] d_ctx;
+  wire [    VPN_W-1:0] i_vpn;
+  wire [MISS_ID_W-1:0] i_id;
+  wire [    ACC_W-1:0] i_acc;
+  wire                 i_tx;
+  wire [    CTX_W-1:0] i_ctx;
+
+  wire [  2*ACC_W-1:0] dtlb_acc;
+
+  assign dtlb_acc[0+:ACC_W] = dtlb_req_store_i[0] ? ACC_STORE : ACC_LOAD;
+  assign dtlb_acc[ACC_W+:ACC_W] = dtlb_req_store_i[1] ? ACC_STORE : ACC_LOAD;
+
+  skh_l1tlb_tlb #(
+      .ENTRIES(DTLB_ENTRIES),
+      .LANES(2),
+      .BUFS(DTLB_MISS_BUFS),
+      .ID_BASE(0)
+  ) u_dtlb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_valid_i(dtlb_req_valid_i),
+      .req_ready_o(dtlb_req_ready_o),
+      .req_vaddr_i(dtlb_req_vaddr_i),
+      .req_acc_i(dtlb_acc),
+      .req_tx_i(dtlb_req_tx_i),
+      .req_tag_i(dtlb_req_tag_i),
+      .rsp_valid_o(dtlb_rsp_valid_o),
+      .rsp_tag_o(dtlb_rsp_tag_o),
+      .rsp_paddr_o(dtlb_rsp_paddr_o),
+      .rsp_fault_o(dtlb_rsp_fault_o),
+      .rsp_gpa_o(dtlb_rsp_gpa_o),
+      .rsp_aborted_o(dtlb_rsp_aborted_o),
+      .ctx_i(ctx_i),
+      .tx_active_i(tx_active_i),
+      .tx_hold_i(tx_hold_i),
+      .tx_commit_i(tx_commit_i),
+      .tx_abort_i(tx_abort_i),
+      .inv_valid_i(inv_app_valid_q),
+      .inv_cmd_i(inv_app_cmd_q),
+      .l2_valid_o(l2_want[DTLB]),
+      .l2_shown_i(l2_sel[DTLB]),
+      .l2_ready_i(l2_req_ready_i),
+      .l2_vpn_o(d_vpn),
+      .l2_id_o(d_id),
+      .l2_acc_o(d_acc),
+      .l2_tx_o(d_tx),
+      .l2_ctx_o(d_ctx),
+      .refill_valid_i(l2_rsp_valid_i),
+      .refill_ids_i(l2_rsp_ids_i[0+:DTLB_MISS_BUFS]),
+      .refill_entry_i(l2_rsp_entry_i),
+      .refill_fault_i(l2_rsp_fault_i),
+      .refill_gpa_i(l2_rsp_gpa_i),
+      .refill_gpa_imp_i(l2_rsp_gpa_imp_i),
+      .refill_deferred_i(l2_rsp_deferred_i),
+      .refill_aborted_i(l2_rsp_aborted_i),
+      .abort_shoot_o(abort_shoot[DTLB]),
+      .abort_cap_o(abort_cap[DTLB]),
+      .abort_fault_o(abort_fault[DTLB])
+  );
+
+  skh_l1tlb_tlb #(
+      .ENTRIES(ITLB_ENTRIES),
+      .LANES(1),
+      .BUFS(ITLB_MISS_BUFS),
+      .ID_BASE(DTLB_MISS_BUFS)
+  ) u_itlb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_valid_i(itlb_req_valid_i),
+      .req_ready_o(itlb_req_ready_o),
+      .req_vaddr_i(itlb_req_vaddr_i),
+      .req_acc_i(ACC_FETCH),
+      .req_tx_i(itlb_req_tx_i),
+      .req_tag_i(itlb_req_tag_i),
+      .rsp_valid_o(itlb_rsp_valid_o),
+      .rsp_tag_o(itlb_rsp_tag_o),
+      .rsp_paddr_o(itlb_rsp_paddr_o),
+      .rsp_fault_o(itlb_rsp_fault_o),
+      .rsp_gpa_o(itlb_rsp_gpa_o),
+      .rsp_aborted_o(itlb_rsp_aborted_o),
+      .ctx_i(ctx_i),
+      .tx_active_i(tx_active_i),
+      .tx_hold_i(tx_hold_i),
+      .tx_commit_i(tx_commit_i),
+      .tx_abort_i(tx_abort_i),
+      .inv_valid_i(inv_app_valid_q),
+      .inv_cmd_i(inv_app_cmd_q),
+      .l2_valid_o(l2_want[ITLB]),
+      .l2_shown_i(l2_sel[ITLB]),
+      .l2_ready_i(l2_req_ready_i),
+      .l2_vpn_o(i_vpn),
+      .l2_id_o(i_id),
+      .l2_acc_o(i_acc),
+      .l2_tx_o(i_tx),
+      .l2_ctx_o(i_ctx),
+      .refill_valid_i(l2_rsp_valid_i),
+      .refill_ids_i(l2_rsp_ids_i[DTLB_MISS_BUFS+:ITLB_MISS_BUFS]),
+      .refill_entry_i(l2_rsp_entry_i),
+      .refill_fault_i(l2_rsp_fault_i),
+      .refill_gpa_i(l2_rsp_gpa_i),
+      .refill_gpa_imp_i(l2_rsp_gpa_imp_i),
+      .refill_deferred_i(l2_rsp_deferred_i),
+      .refill_aborted_i(l2_rsp_aborted_i),
+      .abort_shoot_o(abort_shoot[ITLB]),
+      .abort_cap_o(abort_cap[ITLB]),
+      .abort_fault_o(abort_fault[ITLB])
+  );
+
+  // L2 request port, held on the shown TLB until taken
+  skh_rr_arb #(
+      .N(2)
+  ) u_l2_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_i(l2_want),
+      .advance_i(l2_req_valid_o && l2_req_ready_i && !l2_lock_q),
+      .gnt_o(l2_gnt)
+  );
+
+  assign l2_sel = l2_lock_q ? l2_lock_sel_q : l2_gnt;
+  assign l2_req_valid_o = |(l2_want & l2_sel);
+  assign l2_req_vpn_o = l2_sel[ITLB] ? i_vpn : d_vpn;
+  assign l2_req_id_o = l2_sel[ITLB] ? i_id : d_id;
+  assign l2_req_acc_o = l2_sel[ITLB] ? i_acc : d_acc;
+  assign l2_req_tx_o = l2_sel[ITLB] ? i_tx : d_tx;
+  assign l2_req_ctx_o = l2_sel[ITLB] ? i_ctx : d_ctx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l2_lock_q     <= 1'b0;
+      l2_lock_sel_q <= 2'b00;
+    end else begin
+      l2_lock_q     <= l2_req_valid_o && !l2_req_ready_i;
+      l2_lock_sel_q <= l2_sel;
+    end
+  end
+
+  // Shootdown: apply, then acknowledge
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inv_app_valid_q <= 1'b0;
+      inv_app_tag_q   <= {SD_TAG_W{1'b0}};
+      inv_done_q      <= 1'b0;
+      inv_done_tag_q  <= {SD_TAG_W{1'b0}};
+    end else begin
+      inv_app_valid_q <= inv_valid_i;
+      inv_done_q      <= inv_app_valid_q;
+      if (inv_valid_i) begin
+        inv_app_tag_q <= inv_tag_i;
+      end
+      if (inv_app_valid_q) begin
+        inv_done_tag_q <= inv_app_tag_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (inv_valid_i) begin
+      inv_app_cmd_q <= inv_cmd_i;
+    end
+  end
+
+  assign inv_done_o = inv_done_q;
+  assign inv_done_tag_o = inv_done_tag_q;
+
+  // Abort requests, shootdown first
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_req_q    <= 1'b0;
+      abort_reason_q <= ABR_NONE;
+    end else begin
+      abort_req_q <= (|abort_shoot) || (|abort_cap) || (|abort_fault);
+      if (|abort_shoot) begin
+        abort_reason_q <= ABR_SHOOTDOWN;
+      end else if (|abort_cap) begin
+        abort_reason_q <= ABR_TLB_CAP;
+      end else if (|abort_fault) begin
+        abort_reason_q <= ABR_FAULT;
+      end else begin
+        abort_reason_q <= ABR_NONE;
+      end
+    end
+  end
+
+  assign tx_abort_req_o = abort_req_q;
+  assign tx_abort_reason_o = abort_reason_q;
+
+endmodule

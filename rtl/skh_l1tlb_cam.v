@@ -1,0 +1,294 @@
+// L1 TLB entry array
+// A fully associative array of combined entries held in flops, with one
+// compare port per lookup lane. Cycle 0 compares every entry against the
+// lane's key and registers the hits; cycle 1 reads the first hit entry out and
+// may set its transactional-use mark. One refill a cycle is written over an
+// entry of the same page and context when there is one, else into a free entry,
+// else into a round-robin victim among the unmarked entries. Shootdown
+// commands and transaction commit or abort clear entries and flags in place.
+module skh_l1tlb_cam #(
+    parameter ENTRIES = 48,
+    parameter LANES   = 2
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [   LANES-1:0] look_valid_i,
+    input wire [LANES*38-1:0] look_vpn_i,
+    input wire [   LANES-1:0] look_virt_i,
+    input wire [LANES*14-1:0] look_vmid_i,
+    input wire [LANES*16-1:0] look_asid_i,
+    input wire [   LANES-1:0] look_s1en_i,
+
+    output wire [    LANES-1:0] sel_hit_o,
+    output wire [LANES*122-1:0] sel_entry_o,
+    input  wire [    LANES-1:0] sel_hold_i,
+    input  wire [    LANES-1:0] mark_set_i,
+
+    input  wire         fill_valid_i,
+    input  wire [121:0] fill_entry_i,
+    input  wire         fill_mark_i,
+    input  wire         fill_deferred_i,
+    output wire         fill_full_o,
+
+    input  wire        inv_valid_i,
+    input  wire [97:0] inv_cmd_i,
+    output wire        inv_marked_o,
+
+    input wire tx_commit_i,
+    input wire tx_abort_i
+);
+
+  `include "skh_defs.vh"
+
+  function [ENTRIES-1:0] first_one;
+    input [ENTRIES-1:0] vector;
+    reg [ENTRIES-1:0] found;
+    reg seen;
+    integer bit_index;
+    begin
+      seen  = 1'b0;
+      found = {ENTRIES{1'b0}};
+      for (bit_index = 0; bit_index < ENTRIES; bit_index = bit_index + 1) begin
+        found[bit_index] = vector[bit_index] && !seen;
+        seen = seen || vector[bit_index];
+      end
+      first_one = found;
+    end
+  endfunction
+
+  // Page compare above a page size
+  function page_match;
+    input [VPN_W-1:0] vpn_a;
+    input [VPN_W-1:0] vpn_b;
+    input [PGSZ_W-1:0] size;
+    begin
+      page_match = (vpn_a[37:18] == vpn_b[37:18])
+          && ((size == PGSZ_1G) || (vpn_a[17:9] == vpn_b[17:9]))
+          && ((size == PGSZ_1G) || (size == PGSZ_2M) || (vpn_a[8:0] == vpn_b[8:0]));
+    end
+  endfunction
+
+  function [PGSZ_W-1:0] larger_size;
+    input [PGSZ_W-1:0] size_a;
+    input [PGSZ_W-1:0] size_b;
+    begin
+      larger_size = (size_a > size_b) ? size_a : size_b;
+    end
+  endfunction
+
+  reg  [      L1E_W-1:0] entry_q      [0:ENTRIES-1];
+  reg  [    ENTRIES-1:0] valid_q;
+  reg  [    ENTRIES-1:0] mark_q;
+  reg  [    ENTRIES-1:0] deferred_q;
+  reg  [    ENTRIES-1:0] hit_s1_q     [  0:LANES-1];
+
+  wire [    ENTRIES-1:0] look_match   [  0:LANES-1];
+  wire [    ENTRIES-1:0] hit_sel      [  0:LANES-1];
+  wire [    ENTRIES-1:0] inv_hit;
+  wire [    ENTRIES-1:0] fill_over;
+  reg  [    ENTRIES-1:0] hold;
+  reg  [    ENTRIES-1:0] mark_now;
+  reg  [LANES*L1E_W-1:0] sel_entry;
+
+  wire [    ENTRIES-1:0] over_first;
+  wire [    ENTRIES-1:0] free_first;
+  wire [    ENTRIES-1:0] victim_req;
+  wire [    ENTRIES-1:0] victim_gnt;
+  wire [    ENTRIES-1:0] fill_target;
+  wire [    ENTRIES-1:0] fill_changed;
+  wire                   any_over;
+  wire                   any_free;
+  wire                   fill_write;
+  wire                   fill_inherit;
+
+  wire [      SDT_W-1:0] inv_type;
+  wire                   inv_virt;
+  wire [     VMID_W-1:0] inv_vmid;
+  wire [     ASID_W-1:0] inv_asid;
+  wire [      VPN_W-1:0] inv_vpn;
+
+  wire [      VPN_W-1:0] fill_vpn;
+  wire [     PGSZ_W-1:0] fill_size;
+
+  genvar k;
+  genvar lane;
+  integer i;
+  integer l;
+
+  assign inv_type  = inv_cmd_i[SDC_TYPE_LSB+:SDT_W];
+  assign inv_virt  = inv_cmd_i[SDC_VIRT];
+  assign inv_vmid  = inv_cmd_i[SDC_VMID_LSB+:VMID_W];
+  assign inv_asid  = inv_cmd_i[SDC_ASID_LSB+:ASID_W];
+  assign inv_vpn   = inv_cmd_i[SDC_ADDR_LSB+12+:VPN_W];
+
+  assign fill_vpn  = fill_entry_i[L1E_VPN_LSB+:VPN_W];
+  assign fill_size = fill_entry_i[L1E_SIZE_LSB+:PGSZ_W];
+
+  // Per-entry compares
+  generate
+    for (k = 0; k < ENTRIES; k = k + 1) begin : g_entry
+      wire [ VPN_W-1:0] vpn = entry_q[k][L1E_VPN_LSB+:VPN_W];
+      wire              virt = entry_q[k][L1E_VIRT];
+      wire [VMID_W-1:0] vmid = entry_q[k][L1E_VMID_LSB+:VMID_W];
+      wire [ASID_W-1:0] asid = entry_q[k][L1E_ASID_LSB+:ASID_W];
+      wire              is_global = entry_q[k][L1E_GLOBAL];
+      wire [PGSZ_W-1:0] size = entry_q[k][L1E_SIZE_LSB+:PGSZ_W];
+      wire [PGSZ_W-1:0] s1size = entry_q[k][L1E_S1SIZE_LSB+:PGSZ_W];
+      wire              s1en = entry_q[k][L1E_S1EN];
+      wire              inv_ctx;
+      wire              inv_asid_hit;
+      wire              inv_addr_hit;
+      reg               inv_match;
+
+      // Lookup keys
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        assign look_match[lane][k] = valid_q[k] && look_valid_i[lane]
+            && (virt == look_virt_i[lane])
+            && (!virt || (vmid == look_vmid_i[lane*VMID_W+:VMID_W]))
+            && (is_global || (asid == look_asid_i[lane*ASID_W+:ASID_W]))
+            && (s1en == look_s1en_i[lane])
+            && page_match(
+            vpn, look_vpn_i[lane*VPN_W+:VPN_W], size
+        );
+      end
+
+      // Shootdown scope
+      assign inv_ctx = (virt == inv_virt) && (!inv_virt || (vmid == inv_vmid));
+      assign inv_asid_hit = !is_global && (asid == inv_asid);
+      assign inv_addr_hit = page_match(vpn, inv_vpn, larger_size(size, s1size));
+
+      always @(*) begin
+        case (inv_type)
+          SDT_ADDR_ASID: inv_match = inv_ctx && inv_asid_hit && inv_addr_hit;
+          SDT_ADDR: inv_match = inv_ctx && inv_addr_hit;
+          SDT_ASID: inv_match = inv_ctx && inv_asid_hit;
+          SDT_VMID: inv_match = inv_ctx;
+          SDT_GPA: inv_match = virt && (vmid == inv_vmid);
+          SDT_GLOBAL: inv_match = 1'b1;
+          default: inv_match = 1'b0;
+        endcase
+      end
+
+      assign inv_hit[k] = inv_valid_i && valid_q[k] && inv_match;
+
+      // Same page and context as the refill
+      assign fill_over[k] = valid_q[k]
+          && (virt == fill_entry_i[L1E_VIRT])
+          && (vmid == fill_entry_i[L1E_VMID_LSB+:VMID_W])
+          && (asid == fill_entry_i[L1E_ASID_LSB+:ASID_W])
+          && (is_global == fill_entry_i[L1E_GLOBAL])
+          && (s1en == fill_entry_i[L1E_S1EN])
+          && page_match(
+          vpn, fill_vpn, larger_size(size, fill_size)
+      );
+
+      // Entry state
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_q[k]    <= 1'b0;
+          mark_q[k]     <= 1'b0;
+          deferred_q[k] <= 1'b0;
+        end else if (fill_write && fill_target[k]) begin
+          valid_q[k]    <= 1'b1;
+          mark_q[k]     <= (fill_mark_i || fill_inherit) && !tx_commit_i && !tx_abort_i;
+          deferred_q[k] <= fill_deferred_i && !tx_commit_i && !tx_abort_i;
+        end else if (inv_hit[k] || (fill_write && fill_over[k])) begin
+          valid_q[k]    <= 1'b0;
+          mark_q[k]     <= 1'b0;
+          deferred_q[k] <= 1'b0;
+        end else if (tx_abort_i) begin
+          valid_q[k]    <= valid_q[k] && !deferred_q[k];
+          mark_q[k]     <= 1'b0;
+          deferred_q[k] <= 1'b0;
+        end else if (tx_commit_i) begin
+          mark_q[k]     <= 1'b0;
+          deferred_q[k] <= 1'b0;
+        end else if (mark_now[k]) begin
+          mark_q[k] <= 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (fill_write && fill_target[k]) begin
+          entry_q[k] <= fill_entry_i;
+        end
+      end
+    end
+  endgenerate
+
+  // Marks from cycle 1
+  always @(*) begin
+    hold     = {ENTRIES{1'b0}};
+    mark_now = {ENTRIES{1'b0}};
+    for (l = 0; l < LANES; l = l + 1) begin
+      if (sel_hold_i[l]) begin
+        hold = hold | hit_s1_q[l];
+      end
+      if (mark_set_i[l]) begin
+        mark_now = mark_now | hit_sel[l];
+      end
+    end
+  end
+
+  assign inv_marked_o = |(inv_hit & (mark_q | mark_now));
+
+  // Refill placement
+  assign any_over = |fill_over;
+  assign any_free = |(~valid_q);
+  assign over_first = first_one(fill_over);
+  assign free_first = first_one(~valid_q);
+
+  // An entry hit by a transactional lookup in cycle 1 may be marked at this
+  // edge, so it is kept out of the victims too.
+  assign victim_req = valid_q & ~mark_q & ~hold;
+
+  skh_rr_arb #(
+      .N(ENTRIES)
+  ) u_victim (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_i(victim_req),
+      .advance_i(fill_write && !any_over && !any_free),
+      .gnt_o(victim_gnt)
+  );
+
+  assign fill_target  = any_over ? over_first : (any_free ? free_first : victim_gnt);
+  assign fill_full_o  = !any_over && !any_free && !(|victim_req);
+  assign fill_write   = fill_valid_i && !fill_full_o;
+  assign fill_inherit = |(fill_over & (mark_q | mark_now));
+  assign fill_changed = fill_write ? (fill_target | fill_over) : {ENTRIES{1'b0}};
+
+  // Cycle 0 hits, dropped when the entry is rewritten at the same edge.
+  // The lookup address arrives late in cycle 0, so the pick among several
+  // hits waits for cycle 1.
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_hit
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hit_s1_q[lane] <= {ENTRIES{1'b0}};
+        end else begin
+          hit_s1_q[lane] <= look_match[lane] & ~fill_changed;
+        end
+      end
+
+      assign hit_sel[lane]   = first_one(hit_s1_q[lane] & valid_q);
+      assign sel_hit_o[lane] = |(hit_s1_q[lane] & valid_q);
+    end
+  endgenerate
+
+  // Cycle 1 read-out
+  always @(*) begin
+    sel_entry = {(LANES * L1E_W) {1'b0}};
+    for (l = 0; l < LANES; l = l + 1) begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (hit_sel[l][i]) begin
+          sel_entry[l*L1E_W+:L1E_W] = sel_entry[l*L1E_W+:L1E_W] | entry_q[i];
+        end
+      end
+    end
+  end
+
+  assign sel_entry_o = sel_entry;
+
+endmodule

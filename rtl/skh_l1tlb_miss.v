@@ -1,0 +1,501 @@
+// L1 TLB miss buffers
+// Each buffer holds one missed lookup with its context until the L2 refill
+// that names it. The buffers take turns on the L2 request port, and a request
+// once shown is held until it is taken. A refill is checked against every
+// named requester and answered on the requester's own lane, right away when
+// the lane is free in that cycle, else from the buffer in a later cycle.
+module skh_l1tlb_miss #(
+    parameter BUFS = 4,
+    parameter LANES = 2,
+    parameter ID_BASE = 0
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire [    LANES-1:0] alloc_valid_i,
+    input  wire [ LANES*64-1:0] alloc_vaddr_i,
+    input  wire [  LANES*2-1:0] alloc_acc_i,
+    input  wire [    LANES-1:0] alloc_tx_i,
+    input  wire [  LANES*6-1:0] alloc_tag_i,
+    input  wire [LANES*201-1:0] alloc_ctx_i,
+    output wire [    LANES-1:0] alloc_ok_o,
+    output wire                 any_free_o,
+
+    input  wire [   LANES-1:0] lane_free_i,
+    output wire [   LANES-1:0] pending_lane_o,
+    output wire [   LANES-1:0] answer_valid_o,
+    output wire [LANES*6-1:0]  answer_tag_o,
+    output wire [LANES*48-1:0] answer_paddr_o,
+    output wire [LANES*2-1:0]  answer_fault_o,
+    output wire [LANES*50-1:0] answer_gpa_o,
+    output wire [   LANES-1:0] answer_aborted_o,
+
+    output wire         l2_valid_o,
+    input  wire         l2_shown_i,
+    input  wire         l2_ready_i,
+    output wire [ 37:0] l2_vpn_o,
+    output wire [  2:0] l2_id_o,
+    output wire [  1:0] l2_acc_o,
+    output wire         l2_tx_o,
+    output wire [200:0] l2_ctx_o,
+
+    input wire            refill_valid_i,
+    input wire [BUFS-1:0] refill_ids_i,
+    input wire [   121:0] refill_entry_i,
+    input wire [     1:0] refill_fault_i,
+    input wire [    49:0] refill_gpa_i,
+    input wire            refill_gpa_imp_i,
+    input wire            refill_deferred_i,
+    input wire            refill_aborted_i,
+
+    output wire         fill_valid_o,
+    output wire [121:0] fill_entry_o,
+    output wire         fill_mark_o,
+    output wire         fill_deferred_o,
+    input  wire         fill_full_i,
+
+    input wire        inv_valid_i,
+    input wire [97:0] inv_cmd_i,
+
+    input wire tx_active_i,
+    input wire tx_abort_i,
+
+    output wire abort_cap_o,
+    output wire abort_fault_o
+);
+
+  `include "skh_defs.vh"
+
+  function [BUFS-1:0] first_one;
+    input [BUFS-1:0] vector;
+    reg [BUFS-1:0] found;
+    reg seen;
+    integer bit_index;
+    begin
+      seen  = 1'b0;
+      found = {BUFS{1'b0}};
+      for (bit_index = 0; bit_index < BUFS; bit_index = bit_index + 1) begin
+        found[bit_index] = vector[bit_index] && !seen;
+        seen = seen || vector[bit_index];
+      end
+      first_one = found;
+    end
+  endfunction
+
+  function stage_on;
+    input [ATP_MODE_W-1:0] mode;
+    begin
+      stage_on = (mode == ATP_SV39) || (mode == ATP_SV48);
+    end
+  endfunction
+
+  // Buffer state
+  reg  [       BUFS-1:0] busy_q;
+  reg  [       BUFS-1:0] need_q;
+  reg  [       BUFS-1:0] sent_q;
+  reg  [       BUFS-1:0] stale_q;
+  reg  [       BUFS-1:0] dead_q;
+  reg  [       BUFS-1:0] pending_q;
+  reg  [      LANES-1:0] lane_q           [ 0:BUFS-1];
+  reg  [      TAG_W-1:0] tag_q            [ 0:BUFS-1];
+  reg  [       VA_W-1:0] vaddr_q          [ 0:BUFS-1];
+  reg  [      ACC_W-1:0] acc_q            [ 0:BUFS-1];
+  reg  [       BUFS-1:0] tx_q;
+  reg  [      CTX_W-1:0] ctx_q            [ 0:BUFS-1];
+  reg  [       PA_W-1:0] answer_paddr_q   [ 0:BUFS-1];
+  reg  [      FLT_W-1:0] answer_fault_q   [ 0:BUFS-1];
+  reg  [      GPA_W-1:0] answer_gpa_q     [ 0:BUFS-1];
+  reg  [       BUFS-1:0] answer_aborted_q;
+
+  // Request port
+  reg                    lock_q;
+  reg  [       BUFS-1:0] lock_buf_q;
+  wire [       BUFS-1:0] send_want;
+  wire [       BUFS-1:0] send_grant;
+  wire [       BUFS-1:0] send_pick;
+  wire                   send_take;
+  reg  [      VPN_W-1:0] send_vpn;
+  reg  [  MISS_ID_W-1:0] send_id;
+  reg  [      ACC_W-1:0] send_acc;
+  reg                    send_tx;
+  reg  [      CTX_W-1:0] send_ctx;
+
+  // Allocation
+  reg  [       BUFS-1:0] alloc_buf        [0:LANES-1];
+  reg  [      LANES-1:0] alloc_ok;
+  reg  [       BUFS-1:0] alloc_left;
+
+  // Refill and answers
+  wire [       BUFS-1:0] named;
+  wire [       BUFS-1:0] kill_now;
+  wire [       BUFS-1:0] stale_now;
+  wire [       BUFS-1:0] new_answer;
+  wire [       BUFS-1:0] take;
+  wire [       BUFS-1:0] refill_cap;
+  wire [       BUFS-1:0] refill_fault;
+  wire                   refill_stale;
+  wire [       PA_W-1:0] new_paddr        [ 0:BUFS-1];
+  wire [      FLT_W-1:0] new_fault        [ 0:BUFS-1];
+  wire [      GPA_W-1:0] new_gpa          [ 0:BUFS-1];
+  wire [       BUFS-1:0] new_aborted;
+  wire [       BUFS-1:0] lane_pick        [0:LANES-1];
+  reg  [LANES*TAG_W-1:0] answer_tag;
+  reg  [ LANES*PA_W-1:0] answer_paddr;
+  reg  [LANES*FLT_W-1:0] answer_fault;
+  reg  [LANES*GPA_W-1:0] answer_gpa;
+  reg  [      LANES-1:0] answer_aborted;
+
+  localparam REGION_LSB = 18;
+
+  wire [           SDT_W-1:0] inv_type;
+  wire                        inv_virt;
+  wire [          VMID_W-1:0] inv_vmid;
+  wire [          ASID_W-1:0] inv_asid;
+  wire [VPN_W-REGION_LSB-1:0] inv_region_vpn;
+
+  genvar b;
+  genvar lane;
+  integer i;
+  integer l;
+
+  assign inv_type = inv_cmd_i[SDC_TYPE_LSB+:SDT_W];
+  assign inv_virt = inv_cmd_i[SDC_VIRT];
+  assign inv_vmid = inv_cmd_i[SDC_VMID_LSB+:VMID_W];
+  assign inv_asid = inv_cmd_i[SDC_ASID_LSB+:ASID_W];
+  assign inv_region_vpn = inv_cmd_i[SDC_ADDR_LSB+12+REGION_LSB+:VPN_W-REGION_LSB];
+
+  // Allocation, lower lane first
+  always @(*) begin
+    alloc_left = ~busy_q;
+    for (l = 0; l < LANES; l = l + 1) begin
+      alloc_buf[l] = first_one(alloc_left);
+      alloc_ok[l]  = |alloc_left;
+      if (alloc_valid_i[l]) begin
+        alloc_left = alloc_left & ~alloc_buf[l];
+      end
+    end
+  end
+
+  assign alloc_ok_o = alloc_ok;
+  assign any_free_o = |(~busy_q);
+
+  // Request port
+  assign send_want  = busy_q & need_q & ~sent_q & ~dead_q;
+
+  skh_rr_arb #(
+      .N(BUFS)
+  ) u_send_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_i(send_want),
+      .advance_i(send_take && !lock_q),
+      .gnt_o(send_grant)
+  );
+
+  assign send_pick  = lock_q ? lock_buf_q : send_grant;
+  assign l2_valid_o = lock_q || (|send_want);
+  assign send_take  = l2_shown_i && l2_ready_i;
+
+  always @(*) begin
+    send_vpn = {VPN_W{1'b0}};
+    send_id  = {MISS_ID_W{1'b0}};
+    send_acc = {ACC_W{1'b0}};
+    send_tx  = 1'b0;
+    send_ctx = {CTX_W{1'b0}};
+    for (i = 0; i < BUFS; i = i + 1) begin
+      if (send_pick[i]) begin
+        send_vpn = send_vpn | vaddr_q[i][12+:VPN_W];
+        send_id  = send_id | (ID_BASE[MISS_ID_W-1:0] + i[MISS_ID_W-1:0]);
+        send_acc = send_acc | acc_q[i];
+        send_tx  = send_tx | tx_q[i];
+        send_ctx = send_ctx | ctx_q[i];
+      end
+    end
+  end
+
+  assign l2_vpn_o = send_vpn;
+  assign l2_id_o  = send_id;
+  assign l2_acc_o = send_acc;
+  assign l2_tx_o  = send_tx;
+  assign l2_ctx_o = send_ctx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_q     <= 1'b0;
+      lock_buf_q <= {BUFS{1'b0}};
+    end else begin
+      lock_q     <= l2_shown_i && !l2_ready_i;
+      lock_buf_q <= send_pick;
+    end
+  end
+
+  // Refill
+  assign named = {BUFS{refill_valid_i}} & refill_ids_i & busy_q & need_q & sent_q;
+  assign kill_now = tx_q & {BUFS{tx_abort_i || !tx_active_i}};
+  assign refill_stale = |(named & stale_now);
+
+  assign fill_valid_o = refill_valid_i && (refill_fault_i == FLT_NONE) && !refill_aborted_i
+      && !refill_stale && (|(named & ~dead_q & ~kill_now));
+  assign fill_entry_o = refill_entry_i;
+  assign fill_mark_o = |(named & ~dead_q & ~kill_now & tx_q);
+  assign fill_deferred_o = refill_deferred_i;
+
+  generate
+    for (b = 0; b < BUFS; b = b + 1) begin : g_buf
+      wire [ CTX_W-1:0] ctx = ctx_q[b];
+      wire              virt = ctx[CTX_VIRT];
+      wire [VMID_W-1:0] vmid;
+      wire [ASID_W-1:0] asid;
+      wire              inv_ctx;
+      wire              inv_region;
+      reg               inv_match;
+      wire              s1_ok;
+      wire              g_ok;
+      wire [  PA_W-1:0] paddr;
+      wire [PGSZ_W-1:0] size = refill_entry_i[L1E_SIZE_LSB+:PGSZ_W];
+      reg  [ GPA_W-1:0] g_gpa;
+      wire              shown = l2_shown_i && send_pick[b];
+      wire [ LANES-1:0] start_lane;
+      wire              start;
+      reg               need_next;
+      reg               pending_next;
+      reg  [ CTX_W-1:0] start_ctx;
+      reg  [  VA_W-1:0] start_vaddr;
+      reg  [ ACC_W-1:0] start_acc;
+      reg  [ TAG_W-1:0] start_tag;
+      reg               start_tx;
+
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_start
+        assign start_lane[lane] = alloc_valid_i[lane] && alloc_ok[lane] && alloc_buf[lane][b];
+      end
+
+      assign start = |start_lane;
+
+      always @(*) begin
+        start_ctx   = {CTX_W{1'b0}};
+        start_vaddr = {VA_W{1'b0}};
+        start_acc   = {ACC_W{1'b0}};
+        start_tag   = {TAG_W{1'b0}};
+        start_tx    = 1'b0;
+        for (l = 0; l < LANES; l = l + 1) begin
+          if (start_lane[l]) begin
+            start_ctx   = start_ctx | alloc_ctx_i[l*CTX_W+:CTX_W];
+            start_vaddr = start_vaddr | alloc_vaddr_i[l*VA_W+:VA_W];
+            start_acc   = start_acc | alloc_acc_i[l*ACC_W+:ACC_W];
+            start_tag   = start_tag | alloc_tag_i[l*TAG_W+:TAG_W];
+            start_tx    = start_tx | alloc_tx_i[l];
+          end
+        end
+      end
+
+      assign vmid = virt ? ctx[CTX_HGATP_LSB+ATP_VMID_LSB+:VMID_W] : {VMID_W{1'b0}};
+      assign asid = !virt ? ctx[CTX_SATP_LSB+ATP_ASID_LSB+:ASID_W] : (stage_on(
+          ctx[CTX_VSATP_LSB+ATP_MODE_LSB+:ATP_MODE_W]
+      ) ? ctx[CTX_VSATP_LSB+ATP_ASID_LSB+:ASID_W] : {ASID_W{1'b0}});
+
+      // The entry is not known yet, so an address command is matched over
+      // the whole 1 GiB region and an ASID command ignores the global bit.
+      assign inv_ctx = (virt == inv_virt) && (!inv_virt || (vmid == inv_vmid));
+      assign inv_region = (vaddr_q[b][12+REGION_LSB+:VPN_W-REGION_LSB] == inv_region_vpn);
+
+      always @(*) begin
+        case (inv_type)
+          SDT_ADDR_ASID: inv_match = inv_ctx && (asid == inv_asid) && inv_region;
+          SDT_ADDR: inv_match = inv_ctx && inv_region;
+          SDT_ASID: inv_match = inv_ctx && (asid == inv_asid);
+          SDT_VMID: inv_match = inv_ctx;
+          SDT_GPA: inv_match = virt && (vmid == inv_vmid);
+          SDT_GLOBAL: inv_match = 1'b1;
+          default: inv_match = 1'b0;
+        endcase
+      end
+
+      assign stale_now[b] = stale_q[b]
+          || (inv_valid_i && inv_match && need_q[b] && (sent_q[b] || shown));
+
+      skh_l1tlb_perm u_perm (
+          .entry_i(refill_entry_i),
+          .offset_i(vaddr_q[b][29:0]),
+          .acc_i(acc_q[b]),
+          .priv_i(ctx[CTX_PRIV_LSB+:PRIV_W]),
+          .virt_i(virt),
+          .sum_i(ctx[CTX_SUM]),
+          .mxr_i(ctx[CTX_MXR]),
+          .vsum_i(ctx[CTX_VSUM]),
+          .vmxr_i(ctx[CTX_VMXR]),
+          .s1_ok_o(s1_ok),
+          .g_ok_o(g_ok),
+          .paddr_o(paddr)
+      );
+
+      // Guest physical address of a fault
+      always @(*) begin
+        if (refill_fault_i == FLT_GUEST_PAGE) begin
+          g_gpa = refill_gpa_imp_i ? refill_gpa_i : {refill_gpa_i[GPA_W-1:12], vaddr_q[b][11:0]};
+        end else if (size == PGSZ_1G) begin
+          g_gpa = {refill_gpa_i[GPA_W-1:30], vaddr_q[b][29:0]};
+        end else if (size == PGSZ_2M) begin
+          g_gpa = {refill_gpa_i[GPA_W-1:21], vaddr_q[b][20:0]};
+        end else begin
+          g_gpa = {refill_gpa_i[GPA_W-1:12], vaddr_q[b][11:0]};
+        end
+      end
+
+      // New answer of this cycle
+      assign refill_cap[b] = named[b] && !dead_q[b] && !kill_now[b] && !stale_now[b] && tx_q[b]
+          && (refill_fault_i == FLT_NONE) && !refill_aborted_i && !refill_stale && fill_full_i;
+
+      assign new_answer[b] = !dead_q[b] && (
+          (named[b] && (kill_now[b] || !stale_now[b]))
+          || (!named[b] && need_q[b] && tx_q[b] && tx_abort_i));
+
+      assign new_aborted[b] = !named[b] || kill_now[b] || refill_aborted_i || refill_cap[b];
+
+      assign new_fault[b] = new_aborted[b] ? FLT_NONE
+          : (refill_fault_i != FLT_NONE) ? refill_fault_i
+          : !s1_ok ? FLT_PAGE
+          : !g_ok ? FLT_GUEST_PAGE : FLT_NONE;
+
+      assign new_gpa[b] = (new_fault[b] == FLT_GUEST_PAGE) ? g_gpa : {GPA_W{1'b0}};
+      assign new_paddr[b] = (new_aborted[b] || (new_fault[b] != FLT_NONE)) ? {PA_W{1'b0}} : paddr;
+
+      assign refill_fault[b] = new_answer[b] && named[b] && tx_q[b] && (new_fault[b] != FLT_NONE);
+
+      // Buffer state
+      always @(*) begin
+        need_next = need_q[b];
+        if (named[b]) begin
+          need_next = stale_now[b] && !dead_q[b] && !kill_now[b];
+        end else if (need_q[b] && tx_q[b] && tx_abort_i && !sent_q[b] && !shown) begin
+          // A request not yet shown is dropped with its transaction
+          need_next = 1'b0;
+        end
+        pending_next = (pending_q[b] || new_answer[b]) && !take[b];
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          busy_q[b] <= 1'b0;
+          need_q[b] <= 1'b0;
+          sent_q[b] <= 1'b0;
+          stale_q[b] <= 1'b0;
+          dead_q[b] <= 1'b0;
+          pending_q[b] <= 1'b0;
+        end else if (start) begin
+          busy_q[b] <= 1'b1;
+          need_q[b] <= 1'b1;
+          sent_q[b] <= 1'b0;
+          stale_q[b] <= 1'b0;
+          dead_q[b] <= 1'b0;
+          pending_q[b] <= 1'b0;
+        end else if (busy_q[b]) begin
+          busy_q[b] <= need_next || pending_next;
+          need_q[b] <= need_next;
+          pending_q[b] <= pending_next;
+          if (named[b]) begin
+            sent_q[b]  <= 1'b0;
+            stale_q[b] <= 1'b0;
+          end else begin
+            if (send_take && send_pick[b]) begin
+              sent_q[b] <= 1'b1;
+            end
+            if (stale_now[b]) begin
+              stale_q[b] <= 1'b1;
+            end
+          end
+          if (tx_q[b] && tx_abort_i) begin
+            dead_q[b] <= 1'b1;
+          end
+        end
+      end
+
+      // Buffer contents
+      always @(posedge clk) begin
+        if (start) begin
+          lane_q[b]  <= start_lane;
+          tag_q[b]   <= start_tag;
+          vaddr_q[b] <= start_vaddr;
+          acc_q[b]   <= start_acc;
+          tx_q[b]    <= start_tx;
+          ctx_q[b]   <= start_ctx;
+        end
+        if (new_answer[b] && !take[b]) begin
+          answer_paddr_q[b]   <= new_paddr[b];
+          answer_fault_q[b]   <= new_fault[b];
+          answer_gpa_q[b]     <= new_gpa[b];
+          answer_aborted_q[b] <= new_aborted[b];
+        end else if (pending_q[b] && tx_q[b] && tx_abort_i && !dead_q[b]) begin
+          answer_paddr_q[b]   <= {PA_W{1'b0}};
+          answer_fault_q[b]   <= FLT_NONE;
+          answer_gpa_q[b]     <= {GPA_W{1'b0}};
+          answer_aborted_q[b] <= 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  assign abort_cap_o   = |refill_cap;
+  assign abort_fault_o = |refill_fault;
+
+  // Answers, waiting ones first
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [BUFS-1:0] on_lane;
+      wire [BUFS-1:0] pending_here;
+      wire [BUFS-1:0] new_here;
+
+      for (b = 0; b < BUFS; b = b + 1) begin : g_on
+        assign on_lane[b] = lane_q[b][lane];
+      end
+
+      assign pending_here = pending_q & on_lane;
+      assign new_here = new_answer & on_lane;
+      assign lane_pick[lane] = (|pending_here) ? first_one(pending_here) : first_one(new_here);
+      assign pending_lane_o[lane] = |pending_here;
+      assign answer_valid_o[lane] = lane_free_i[lane] && (|lane_pick[lane]);
+    end
+
+    for (b = 0; b < BUFS; b = b + 1) begin : g_take
+      wire [LANES-1:0] taken_on;
+
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_on
+        assign taken_on[lane] = lane_pick[lane][b] && lane_free_i[lane];
+      end
+
+      assign take[b] = |taken_on;
+    end
+  endgenerate
+
+  always @(*) begin
+    answer_tag     = {(LANES * TAG_W) {1'b0}};
+    answer_paddr   = {(LANES * PA_W) {1'b0}};
+    answer_fault   = {(LANES * FLT_W) {1'b0}};
+    answer_gpa     = {(LANES * GPA_W) {1'b0}};
+    answer_aborted = {LANES{1'b0}};
+    for (l = 0; l < LANES; l = l + 1) begin
+      for (i = 0; i < BUFS; i = i + 1) begin
+        if (lane_pick[l][i]) begin
+          answer_tag[l*TAG_W+:TAG_W] = answer_tag[l*TAG_W+:TAG_W] | tag_q[i];
+          if (pending_q[i]) begin
+            answer_paddr[l*PA_W+:PA_W] = answer_paddr[l*PA_W+:PA_W] | answer_paddr_q[i];
+            answer_fault[l*FLT_W+:FLT_W] = answer_fault[l*FLT_W+:FLT_W] | answer_fault_q[i];
+            answer_gpa[l*GPA_W+:GPA_W] = answer_gpa[l*GPA_W+:GPA_W] | answer_gpa_q[i];
+            answer_aborted[l] = answer_aborted[l] | answer_aborted_q[i];
+          end else begin
+            answer_paddr[l*PA_W+:PA_W] = answer_paddr[l*PA_W+:PA_W] | new_paddr[i];
+            answer_fault[l*FLT_W+:FLT_W] = answer_fault[l*FLT_W+:FLT_W] | new_fault[i];
+            answer_gpa[l*GPA_W+:GPA_W] = answer_gpa[l*GPA_W+:GPA_W] | new_gpa[i];
+            answer_aborted[l] = answer_aborted[l] | new_aborted[i];
+          end
+        end
+      end
+    end
+  end
+
+  assign answer_tag_o     = answer_tag;
+  assign answer_paddr_o   = answer_paddr;
+  assign answer_fault_o   = answer_fault;
+  assign answer_gpa_o     = answer_gpa;
+  assign answer_aborted_o = answer_aborted;
+
+endmodule

@@ -1,0 +1,455 @@
+// One L1 TLB: lookup lanes, entry array and miss buffers
+// A lookup taken in cycle 0 is compared in the array, checked in cycle 1 and
+// answered in cycle 2 when it hits or needs no entry. A miss takes a free miss
+// buffer. When none is free it waits in a two-deep replay queue of its lane,
+// and new lookups are held off until every replay queue of this TLB is empty.
+// Miss answers use the lane's response register in cycles where the lane has
+// no hit to return, and the lane stops taking lookups while one is waiting.
+module skh_l1tlb_tlb #(
+    parameter ENTRIES = 48,
+    parameter LANES = 2,
+    parameter BUFS = 4,
+    parameter ID_BASE = 0
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire [   LANES-1:0] req_valid_i,
+    output wire [   LANES-1:0] req_ready_o,
+    input  wire [LANES*64-1:0] req_vaddr_i,
+    input  wire [ LANES*2-1:0] req_acc_i,
+    input  wire [   LANES-1:0] req_tx_i,
+    input  wire [ LANES*6-1:0] req_tag_i,
+
+    output wire [   LANES-1:0] rsp_valid_o,
+    output wire [ LANES*6-1:0] rsp_tag_o,
+    output wire [LANES*48-1:0] rsp_paddr_o,
+    output wire [ LANES*2-1:0] rsp_fault_o,
+    output wire [LANES*50-1:0] rsp_gpa_o,
+    output wire [   LANES-1:0] rsp_aborted_o,
+
+    input wire [200:0] ctx_i,
+
+    input wire tx_active_i,
+    input wire tx_hold_i,
+    input wire tx_commit_i,
+    input wire tx_abort_i,
+
+    input wire        inv_valid_i,
+    input wire [97:0] inv_cmd_i,
+
+    output wire         l2_valid_o,
+    input  wire         l2_shown_i,
+    input  wire         l2_ready_i,
+    output wire [ 37:0] l2_vpn_o,
+    output wire [  2:0] l2_id_o,
+    output wire [  1:0] l2_acc_o,
+    output wire         l2_tx_o,
+    output wire [200:0] l2_ctx_o,
+
+    input wire            refill_valid_i,
+    input wire [BUFS-1:0] refill_ids_i,
+    input wire [   121:0] refill_entry_i,
+    input wire [     1:0] refill_fault_i,
+    input wire [    49:0] refill_gpa_i,
+    input wire            refill_gpa_imp_i,
+    input wire            refill_deferred_i,
+    input wire            refill_aborted_i,
+
+    output wire abort_shoot_o,
+    output wire abort_cap_o,
+    output wire abort_fault_o
+);
+
+  `include "skh_defs.vh"
+
+  localparam REPLAY_W = CTX_W + TAG_W + 1 + ACC_W + VA_W;
+
+  function atp_on;
+    input [ATP_MODE_W-1:0] mode;
+    begin
+      atp_on = (mode == ATP_SV39) || (mode == ATP_SV48);
+    end
+  endfunction
+
+  reg                    alive_q;
+
+  // Replay queues
+  reg  [      LANES-1:0] replay_valid0_q;
+  reg  [      LANES-1:0] replay_valid1_q;
+  reg  [      LANES-1:0] replay_dead0_q;
+  reg  [      LANES-1:0] replay_dead1_q;
+  reg  [   REPLAY_W-1:0] replay_data0_q  [0:LANES-1];
+  reg  [   REPLAY_W-1:0] replay_data1_q  [0:LANES-1];
+
+  // Lookup stage 1
+  reg  [      LANES-1:0] s1_valid_q;
+  reg  [      LANES-1:0] s1_tx_q;
+  reg  [      LANES-1:0] s1_dead_q;
+  reg  [       VA_W-1:0] s1_vaddr_q      [0:LANES-1];
+  reg  [      ACC_W-1:0] s1_acc_q        [0:LANES-1];
+  reg  [      TAG_W-1:0] s1_tag_q        [0:LANES-1];
+  reg  [      CTX_W-1:0] s1_ctx_q        [0:LANES-1];
+
+  // Response registers
+  reg  [      LANES-1:0] rsp_valid_q;
+  reg  [      LANES-1:0] rsp_aborted_q;
+  reg  [      TAG_W-1:0] rsp_tag_q       [0:LANES-1];
+  reg  [       PA_W-1:0] rsp_paddr_q     [0:LANES-1];
+  reg  [      FLT_W-1:0] rsp_fault_q     [0:LANES-1];
+  reg  [      GPA_W-1:0] rsp_gpa_q       [0:LANES-1];
+
+  wire [      LANES-1:0] s0_valid;
+  wire [      LANES-1:0] replay_go;
+  wire [   LANES*38-1:0] look_vpn;
+  wire [      LANES-1:0] look_virt;
+  wire [   LANES*14-1:0] look_vmid;
+  wire [   LANES*16-1:0] look_asid;
+  wire [      LANES-1:0] look_s1en;
+
+  wire [      LANES-1:0] sel_hit;
+  wire [  LANES*122-1:0] sel_entry;
+  wire [      LANES-1:0] sel_hold;
+  wire [      LANES-1:0] mark_set;
+
+  wire [      LANES-1:0] s1_answer;
+  wire [      LANES-1:0] s1_miss;
+  wire [      LANES-1:0] s1_fault_abort;
+  wire [      LANES-1:0] alloc_ok;
+  wire                   any_free;
+  wire [      LANES-1:0] pending_lane;
+  wire [      LANES-1:0] answer_valid;
+  wire [LANES*TAG_W-1:0] answer_tag;
+  wire [ LANES*PA_W-1:0] answer_paddr;
+  wire [LANES*FLT_W-1:0] answer_fault;
+  wire [LANES*GPA_W-1:0] answer_gpa;
+  wire [      LANES-1:0] answer_aborted;
+  wire [   LANES*64-1:0] alloc_vaddr;
+  wire [    LANES*2-1:0] alloc_acc;
+  wire [    LANES*6-1:0] alloc_tag;
+  wire [  LANES*201-1:0] alloc_ctx;
+
+  wire                   fill_valid;
+  wire [      L1E_W-1:0] fill_entry;
+  wire                   fill_mark;
+  wire                   fill_deferred;
+  wire                   fill_full;
+  wire                   replay_busy;
+  wire                   miss_fault;
+
+  genvar lane;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  assign replay_busy = |replay_valid0_q;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire                  accept;
+      wire [  REPLAY_W-1:0] port_data;
+      wire [  REPLAY_W-1:0] s0_data;
+      wire [     CTX_W-1:0] s0_ctx;
+      wire [      VA_W-1:0] s0_vaddr;
+      wire                  s0_tx;
+      wire                  s0_dead;
+
+      wire [     CTX_W-1:0] ctx = s1_ctx_q[lane];
+      wire [      VA_W-1:0] vaddr = s1_vaddr_q[lane];
+      wire [    PRIV_W-1:0] priv = ctx[CTX_PRIV_LSB+:PRIV_W];
+      wire                  virt = ctx[CTX_VIRT];
+      wire [ATP_MODE_W-1:0] satp_mode = ctx[CTX_SATP_LSB+ATP_MODE_LSB+:ATP_MODE_W];
+      wire [ATP_MODE_W-1:0] vsatp_mode = ctx[CTX_VSATP_LSB+ATP_MODE_LSB+:ATP_MODE_W];
+      wire [ATP_MODE_W-1:0] hgatp_mode = ctx[CTX_HGATP_LSB+ATP_MODE_LSB+:ATP_MODE_W];
+      wire                  s1_on;
+      wire                  g_on;
+      wire                  bare;
+      wire                  sv48;
+      wire                  canonical;
+      wire                  noncanon;
+      wire                  gpa_wide;
+      wire                  dead_now;
+      wire                  early;
+      wire                  hit_ok;
+      wire                  s1_ok;
+      wire                  g_ok;
+      wire [      PA_W-1:0] hit_paddr;
+      wire [     FLT_W-1:0] s1_fault;
+      wire [      PA_W-1:0] s1_paddr;
+      wire [     GPA_W-1:0] s1_gpa;
+      wire [  REPLAY_W-1:0] s1_data;
+      wire                  replay_push;
+      wire                  replay_kill0;
+      wire                  replay_kill1;
+
+      // Stage 0: the port, or a replay while the port is held off
+      assign replay_go[lane] = alive_q && replay_valid0_q[lane] && any_free && !pending_lane[lane];
+      assign req_ready_o[lane] = alive_q && !tx_hold_i && !replay_busy && !pending_lane[lane];
+      assign accept = req_valid_i[lane] && req_ready_o[lane];
+      assign s0_valid[lane] = accept || replay_go[lane];
+
+      assign port_data = {
+        ctx_i,
+        req_tag_i[lane*TAG_W+:TAG_W],
+        req_tx_i[lane],
+        req_acc_i[lane*ACC_W+:ACC_W],
+        req_vaddr_i[lane*VA_W+:VA_W]
+      };
+      assign s0_data = replay_go[lane] ? replay_data0_q[lane] : port_data;
+      assign s0_dead = replay_go[lane] && replay_dead0_q[lane];
+      assign s0_ctx = s0_data[REPLAY_W-1-:CTX_W];
+      assign s0_vaddr = s0_data[VA_W-1:0];
+      assign s0_tx = s0_data[VA_W+ACC_W];
+
+      // Stage 0 lookup key
+      assign look_vpn[lane*VPN_W+:VPN_W] = s0_vaddr[12+:VPN_W];
+      assign look_virt[lane] = s0_ctx[CTX_VIRT];
+      assign look_vmid[lane*VMID_W+:VMID_W] = s0_ctx[CTX_VIRT]
+          ? s0_ctx[CTX_HGATP_LSB+ATP_VMID_LSB+:VMID_W] : {VMID_W{1'b0}};
+      assign look_asid[lane*ASID_W+:ASID_W] = !s0_ctx[CTX_VIRT]
+          ? s0_ctx[CTX_SATP_LSB+ATP_ASID_LSB+:ASID_W]
+          : (atp_on(
+          s0_ctx[CTX_VSATP_LSB+ATP_MODE_LSB+:ATP_MODE_W]
+      ) ? s0_ctx[CTX_VSATP_LSB+ATP_ASID_LSB+:ASID_W] : {ASID_W{1'b0}});
+      assign look_s1en[lane] = !s0_ctx[CTX_VIRT] || atp_on(
+          s0_ctx[CTX_VSATP_LSB+ATP_MODE_LSB+:ATP_MODE_W]
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          s1_valid_q[lane] <= 1'b0;
+          s1_tx_q[lane]    <= 1'b0;
+          s1_dead_q[lane]  <= 1'b0;
+        end else begin
+          s1_valid_q[lane] <= s0_valid[lane];
+          s1_tx_q[lane]    <= s0_valid[lane] && s0_tx;
+          s1_dead_q[lane]  <= s0_dead || (s0_tx && tx_abort_i);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (s0_valid[lane]) begin
+          s1_vaddr_q[lane] <= s0_vaddr;
+          s1_acc_q[lane]   <= s0_data[VA_W+:ACC_W];
+          s1_tag_q[lane]   <= s0_data[VA_W+ACC_W+1+:TAG_W];
+          s1_ctx_q[lane]   <= s0_ctx;
+        end
+      end
+
+      // Stage 1: translation mode and address checks
+      assign s1_on = !virt ? atp_on(satp_mode) : atp_on(vsatp_mode);
+      assign g_on = virt && atp_on(hgatp_mode);
+      assign bare = (priv == PRIV_M) || (!s1_on && !g_on);
+      assign sv48 = virt ? (vsatp_mode == ATP_SV48) : (satp_mode == ATP_SV48);
+      assign canonical = sv48 ? ((&vaddr[63:47]) || !(|vaddr[63:47]))
+          : ((&vaddr[63:38]) || !(|vaddr[63:38]));
+      assign noncanon = !bare && s1_on && !canonical;
+      assign gpa_wide = !bare && !s1_on
+          && ((hgatp_mode == ATP_SV48) ? (|vaddr[63:50]) : (|vaddr[63:41]));
+
+      assign dead_now = s1_tx_q[lane] && (s1_dead_q[lane] || !tx_active_i || tx_abort_i);
+      assign early = dead_now || bare || noncanon || gpa_wide;
+
+      // Stage 1: hit check
+      skh_l1tlb_perm u_perm (
+          .entry_i(sel_entry[lane*L1E_W+:L1E_W]),
+          .offset_i(vaddr[29:0]),
+          .acc_i(s1_acc_q[lane]),
+          .priv_i(priv),
+          .virt_i(virt),
+          .sum_i(ctx[CTX_SUM]),
+          .mxr_i(ctx[CTX_MXR]),
+          .vsum_i(ctx[CTX_VSUM]),
+          .vmxr_i(ctx[CTX_VMXR]),
+          .s1_ok_o(s1_ok),
+          .g_ok_o(g_ok),
+          .paddr_o(hit_paddr)
+      );
+
+      assign hit_ok = sel_hit[lane] && s1_ok && g_ok;
+      assign s1_answer[lane] = s1_valid_q[lane] && (early || hit_ok);
+      assign s1_miss[lane] = s1_valid_q[lane] && !early && !hit_ok;
+      assign sel_hold[lane] = s1_valid_q[lane] && s1_tx_q[lane];
+      assign mark_set[lane] = s1_valid_q[lane] && s1_tx_q[lane] && !early && hit_ok;
+
+      assign s1_fault = dead_now ? FLT_NONE
+          : (bare && (|vaddr[63:48])) ? FLT_ACCESS
+          : noncanon ? FLT_PAGE
+          : gpa_wide ? FLT_GUEST_PAGE : FLT_NONE;
+      assign s1_paddr = (dead_now || (s1_fault != FLT_NONE)) ? {PA_W{1'b0}}
+          : bare ? vaddr[PA_W-1:0] : hit_paddr;
+      assign s1_gpa = (s1_fault == FLT_GUEST_PAGE) ? vaddr[GPA_W-1:0] : {GPA_W{1'b0}};
+      assign s1_fault_abort[lane] = s1_answer[lane] && s1_tx_q[lane] && !dead_now
+          && (s1_fault != FLT_NONE);
+
+      assign alloc_vaddr[lane*VA_W+:VA_W] = vaddr;
+      assign alloc_acc[lane*ACC_W+:ACC_W] = s1_acc_q[lane];
+      assign alloc_tag[lane*TAG_W+:TAG_W] = s1_tag_q[lane];
+      assign alloc_ctx[lane*CTX_W+:CTX_W] = ctx;
+      assign s1_data = {ctx, s1_tag_q[lane], s1_tx_q[lane], s1_acc_q[lane], vaddr};
+
+      // Replay queue: pop from slot 0, push behind what is left
+      assign replay_push = s1_miss[lane] && !alloc_ok[lane];
+      assign replay_kill0 = replay_data0_q[lane][VA_W+ACC_W] && tx_abort_i;
+      assign replay_kill1 = replay_data1_q[lane][VA_W+ACC_W] && tx_abort_i;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          replay_valid0_q[lane] <= 1'b0;
+          replay_valid1_q[lane] <= 1'b0;
+          replay_dead0_q[lane]  <= 1'b0;
+          replay_dead1_q[lane]  <= 1'b0;
+        end else if (replay_go[lane]) begin
+          replay_valid0_q[lane] <= replay_valid1_q[lane] || replay_push;
+          replay_valid1_q[lane] <= replay_valid1_q[lane] && replay_push;
+          replay_dead0_q[lane]  <= replay_valid1_q[lane] && (replay_dead1_q[lane] || replay_kill1);
+          replay_dead1_q[lane]  <= 1'b0;
+        end else begin
+          replay_valid0_q[lane] <= replay_valid0_q[lane] || replay_push;
+          replay_valid1_q[lane] <= replay_valid1_q[lane] || (replay_valid0_q[lane] && replay_push);
+          replay_dead0_q[lane]  <= replay_valid0_q[lane] && (replay_dead0_q[lane] || replay_kill0);
+          replay_dead1_q[lane]  <= replay_valid1_q[lane] && (replay_dead1_q[lane] || replay_kill1);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (replay_go[lane]) begin
+          if (replay_valid1_q[lane]) begin
+            replay_data0_q[lane] <= replay_data1_q[lane];
+          end else if (replay_push) begin
+            replay_data0_q[lane] <= s1_data;
+          end
+          if (replay_push) begin
+            replay_data1_q[lane] <= s1_data;
+          end
+        end else if (replay_push) begin
+          if (!replay_valid0_q[lane]) begin
+            replay_data0_q[lane] <= s1_data;
+          end else begin
+            replay_data1_q[lane] <= s1_data;
+          end
+        end
+      end
+
+      // Response register
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rsp_valid_q[lane]   <= 1'b0;
+          rsp_aborted_q[lane] <= 1'b0;
+        end else begin
+          rsp_valid_q[lane]   <= s1_answer[lane] || answer_valid[lane];
+          rsp_aborted_q[lane] <= s1_answer[lane] ? dead_now : answer_aborted[lane];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (s1_answer[lane]) begin
+          rsp_tag_q[lane]   <= s1_tag_q[lane];
+          rsp_paddr_q[lane] <= s1_paddr;
+          rsp_fault_q[lane] <= s1_fault;
+          rsp_gpa_q[lane]   <= s1_gpa;
+        end else if (answer_valid[lane]) begin
+          rsp_tag_q[lane]   <= answer_tag[lane*TAG_W+:TAG_W];
+          rsp_paddr_q[lane] <= answer_paddr[lane*PA_W+:PA_W];
+          rsp_fault_q[lane] <= answer_fault[lane*FLT_W+:FLT_W];
+          rsp_gpa_q[lane]   <= answer_gpa[lane*GPA_W+:GPA_W];
+        end
+      end
+
+      assign rsp_valid_o[lane] = rsp_valid_q[lane];
+      assign rsp_aborted_o[lane] = rsp_aborted_q[lane];
+      assign rsp_tag_o[lane*TAG_W+:TAG_W] = rsp_tag_q[lane];
+      assign rsp_paddr_o[lane*PA_W+:PA_W] = rsp_paddr_q[lane];
+      assign rsp_fault_o[lane*FLT_W+:FLT_W] = rsp_fault_q[lane];
+      assign rsp_gpa_o[lane*GPA_W+:GPA_W] = rsp_gpa_q[lane];
+    end
+  endgenerate
+
+  skh_l1tlb_cam #(
+      .ENTRIES(ENTRIES),
+      .LANES  (LANES)
+  ) u_cam (
+      .clk(clk),
+      .rst_n(rst_n),
+      .look_valid_i(s0_valid),
+      .look_vpn_i(look_vpn),
+      .look_virt_i(look_virt),
+      .look_vmid_i(look_vmid),
+      .look_asid_i(look_asid),
+      .look_s1en_i(look_s1en),
+      .sel_hit_o(sel_hit),
+      .sel_entry_o(sel_entry),
+      .sel_hold_i(sel_hold),
+      .mark_set_i(mark_set),
+      .fill_valid_i(fill_valid),
+      .fill_entry_i(fill_entry),
+      .fill_mark_i(fill_mark),
+      .fill_deferred_i(fill_deferred),
+      .fill_full_o(fill_full),
+      .inv_valid_i(inv_valid_i),
+      .inv_cmd_i(inv_cmd_i),
+      .inv_marked_o(abort_shoot_o),
+      .tx_commit_i(tx_commit_i),
+      .tx_abort_i(tx_abort_i)
+  );
+
+  skh_l1tlb_miss #(
+      .BUFS(BUFS),
+      .LANES(LANES),
+      .ID_BASE(ID_BASE)
+  ) u_miss (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_valid_i(s1_miss),
+      .alloc_vaddr_i(alloc_vaddr),
+      .alloc_acc_i(alloc_acc),
+      .alloc_tx_i(s1_tx_q),
+      .alloc_tag_i(alloc_tag),
+      .alloc_ctx_i(alloc_ctx),
+      .alloc_ok_o(alloc_ok),
+      .any_free_o(any_free),
+      .lane_free_i(~s1_answer),
+      .pending_lane_o(pending_lane),
+      .answer_valid_o(answer_valid),
+      .answer_tag_o(answer_tag),
+      .answer_paddr_o(answer_paddr),
+      .answer_fault_o(answer_fault),
+      .answer_gpa_o(answer_gpa),
+      .answer_aborted_o(answer_aborted),
+      .l2_valid_o(l2_valid_o),
+      .l2_shown_i(l2_shown_i),
+      .l2_ready_i(l2_ready_i),
+      .l2_vpn_o(l2_vpn_o),
+      .l2_id_o(l2_id_o),
+      .l2_acc_o(l2_acc_o),
+      .l2_tx_o(l2_tx_o),
+      .l2_ctx_o(l2_ctx_o),
+      .refill_valid_i(refill_valid_i),
+      .refill_ids_i(refill_ids_i),
+      .refill_entry_i(refill_entry_i),
+      .refill_fault_i(refill_fault_i),
+      .refill_gpa_i(refill_gpa_i),
+      .refill_gpa_imp_i(refill_gpa_imp_i),
+      .refill_deferred_i(refill_deferred_i),
+      .refill_aborted_i(refill_aborted_i),
+      .fill_valid_o(fill_valid),
+      .fill_entry_o(fill_entry),
+      .fill_mark_o(fill_mark),
+      .fill_deferred_o(fill_deferred),
+      .fill_full_i(fill_full),
+      .inv_valid_i(inv_valid_i),
+      .inv_cmd_i(inv_cmd_i),
+      .tx_active_i(tx_active_i),
+      .tx_abort_i(tx_abort_i),
+      .abort_cap_o(abort_cap_o),
+      .abort_fault_o(miss_fault)
+  );
+
+  assign abort_fault_o = miss_fault || (|s1_fault_abort);
+
+endmodule

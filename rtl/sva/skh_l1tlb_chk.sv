@@ -1,0 +1,213 @@
+// Checker for skh_l1tlb
+module skh_l1tlb_chk #(
+    parameter D_ENTRIES = 48,
+    parameter I_ENTRIES = 32,
+    parameter ANSWER_BOUND = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [1:0] dtlb_req_ready_o,
+    input logic       itlb_req_ready_o,
+    input logic [1:0] dtlb_rsp_valid_o,
+    input logic       itlb_rsp_valid_o,
+    input logic       tx_hold_i,
+
+    input logic         l2_req_valid_o,
+    input logic         l2_req_ready_i,
+    input logic [ 37:0] l2_req_vpn_o,
+    input logic [  2:0] l2_req_id_o,
+    input logic [  1:0] l2_req_acc_o,
+    input logic         l2_req_tx_o,
+    input logic [200:0] l2_req_ctx_o,
+    input logic         l2_rsp_valid_i,
+    input logic [  5:0] l2_rsp_ids_i,
+
+    input logic       inv_valid_i,
+    input logic       inv_done_o,
+    input logic       tx_commit_i,
+    input logic       tx_abort_i,
+    input logic       tx_abort_req_o,
+    input logic [3:0] tx_abort_reason_o,
+
+    // Miss buffers, DTLB then ITLB
+    input logic [5:0] buf_busy,
+    input logic [5:0] buf_waiting,
+    input logic [5:0] buf_refilled,
+
+    // Answer sources of each lane: DTLB 0, DTLB 1, ITLB
+    input logic [2:0] lane_hit_answer,
+    input logic [2:0] lane_miss_answer,
+    input logic [2:0] lane_replay_full,
+
+    // Entry arrays
+    input logic                 d_fill_write,
+    input logic                 d_fill_any_over,
+    input logic [D_ENTRIES-1:0] d_fill_target,
+    input logic [D_ENTRIES-1:0] d_fill_over,
+    input logic [D_ENTRIES-1:0] d_valid,
+    input logic [D_ENTRIES-1:0] d_mark,
+    input logic [D_ENTRIES-1:0] d_inv_hit,
+    input logic                 i_fill_write,
+    input logic                 i_fill_any_over,
+    input logic [I_ENTRIES-1:0] i_fill_target,
+    input logic [I_ENTRIES-1:0] i_fill_over,
+    input logic [I_ENTRIES-1:0] i_valid,
+    input logic [I_ENTRIES-1:0] i_mark,
+    input logic [I_ENTRIES-1:0] i_inv_hit
+);
+
+  `include "skh_defs.vh"
+
+  logic [D_ENTRIES-1:0] d_keep;
+  logic [I_ENTRIES-1:0] i_keep;
+
+  // L2 request port
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l2_req_valid_o && !l2_req_ready_i |=> l2_req_valid_o && $stable(
+      {l2_req_vpn_o, l2_req_id_o, l2_req_acc_o, l2_req_tx_o, l2_req_ctx_o}
+  ))
+  else $error("L2 request changed before it was taken");
+
+  a_req_id :
+  assert property (@(posedge clk) disable iff (!rst_n) l2_req_valid_o |-> l2_req_id_o < MISS_IDS)
+  else $error("L2 request id %0d out of range", l2_req_id_o);
+
+  // Refills name only buffers waiting for one
+  a_refill_ids :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l2_rsp_valid_i |-> (l2_rsp_ids_i & ~buf_waiting) == '0 && l2_rsp_ids_i != '0)
+  else $error("refill ids %b, waiting buffers %b", l2_rsp_ids_i, buf_waiting);
+
+  // One answer per lane and cycle, and nothing dropped from the replay queues
+  a_one_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) (lane_hit_answer & lane_miss_answer) == '0)
+  else $error("two answers for one lane in a cycle");
+
+  a_replay_room :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_replay_full == '0)
+  else $error("replay queue overflow on lanes %b", lane_replay_full);
+
+  // A refill that is not dropped as stale frees its buffer within the bound
+  generate
+    genvar b;
+    for (b = 0; b < MISS_IDS; b = b + 1) begin : g_buf
+      a_answered :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          buf_refilled[b] |-> ##[1:ANSWER_BOUND] !buf_busy[b])
+      else $error("miss buffer %0d not answered within %0d cycles of its refill", b, ANSWER_BOUND);
+    end
+  endgenerate
+
+  // Marked entries are never victims and stay until commit, abort or shootdown
+  a_d_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_fill_write && !d_fill_any_over |-> (d_fill_target & d_mark) == '0)
+  else $error("marked DTLB entry chosen as victim");
+
+  a_i_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_fill_write && !i_fill_any_over |-> (i_fill_target & i_mark) == '0)
+  else $error("marked ITLB entry chosen as victim");
+
+  assign d_keep = d_mark & ~d_inv_hit & ~({D_ENTRIES{d_fill_write}} & d_fill_over)
+      & {D_ENTRIES{!tx_commit_i && !tx_abort_i}};
+  assign i_keep = i_mark & ~i_inv_hit & ~({I_ENTRIES{i_fill_write}} & i_fill_over)
+      & {I_ENTRIES{!tx_commit_i && !tx_abort_i}};
+
+  a_d_mark_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> ($past(
+      d_keep
+  ) & ~(d_valid & d_mark)) == '0)
+  else $error("marked DTLB entry lost");
+
+  a_i_mark_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> ($past(
+      i_keep
+  ) & ~(i_valid & i_mark)) == '0)
+  else $error("marked ITLB entry lost");
+
+  // Shootdown acknowledge and abort requests
+  a_inv_done :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_valid_i |-> ##2 inv_done_o)
+  else $error("shootdown not acknowledged two cycles later");
+
+  a_inv_done_only :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_done_o |-> $past(inv_valid_i, 2))
+  else $error("acknowledge without a shootdown");
+
+  a_abort_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_abort_req_o |-> tx_abort_reason_o inside {ABR_SHOOTDOWN, ABR_TLB_CAP, ABR_FAULT})
+  else $error("abort request with reason %0d", tx_abort_reason_o);
+
+  // Lookup ports
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_hold_i |-> dtlb_req_ready_o == 2'b00 && !itlb_req_ready_o)
+  else $error("lookup taken while held");
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {dtlb_req_ready_o, itlb_req_ready_o, dtlb_rsp_valid_o, itlb_rsp_valid_o, l2_req_valid_o}
+  ))
+  else $error("unknown handshake output");
+
+endmodule
+
+bind skh_l1tlb skh_l1tlb_chk #(
+    .D_ENTRIES(DTLB_ENTRIES),
+    .I_ENTRIES(ITLB_ENTRIES)
+) u_l1tlb_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .dtlb_req_ready_o(dtlb_req_ready_o),
+    .itlb_req_ready_o(itlb_req_ready_o),
+    .dtlb_rsp_valid_o(dtlb_rsp_valid_o),
+    .itlb_rsp_valid_o(itlb_rsp_valid_o),
+    .tx_hold_i(tx_hold_i),
+    .l2_req_valid_o(l2_req_valid_o),
+    .l2_req_ready_i(l2_req_ready_i),
+    .l2_req_vpn_o(l2_req_vpn_o),
+    .l2_req_id_o(l2_req_id_o),
+    .l2_req_acc_o(l2_req_acc_o),
+    .l2_req_tx_o(l2_req_tx_o),
+    .l2_req_ctx_o(l2_req_ctx_o),
+    .l2_rsp_valid_i(l2_rsp_valid_i),
+    .l2_rsp_ids_i(l2_rsp_ids_i),
+    .inv_valid_i(inv_valid_i),
+    .inv_done_o(inv_done_o),
+    .tx_commit_i(tx_commit_i),
+    .tx_abort_i(tx_abort_i),
+    .tx_abort_req_o(tx_abort_req_o),
+    .tx_abort_reason_o(tx_abort_reason_o),
+    .buf_busy({u_itlb.u_miss.busy_q, u_dtlb.u_miss.busy_q}),
+    .buf_waiting({
+      u_itlb.u_miss.busy_q & u_itlb.u_miss.need_q & u_itlb.u_miss.sent_q,
+      u_dtlb.u_miss.busy_q & u_dtlb.u_miss.need_q & u_dtlb.u_miss.sent_q
+    }),
+    .buf_refilled({
+      u_itlb.u_miss.named & ~u_itlb.u_miss.stale_now, u_dtlb.u_miss.named & ~u_dtlb.u_miss.stale_now
+    }),
+    .lane_hit_answer({u_itlb.s1_answer, u_dtlb.s1_answer}),
+    .lane_miss_answer({u_itlb.answer_valid, u_dtlb.answer_valid}),
+    .lane_replay_full({
+      u_itlb.replay_valid1_q & ~u_itlb.replay_go & u_itlb.s1_miss & ~u_itlb.alloc_ok,
+      u_dtlb.replay_valid1_q & ~u_dtlb.replay_go & u_dtlb.s1_miss & ~u_dtlb.alloc_ok
+    }),
+    .d_fill_write(u_dtlb.u_cam.fill_write),
+    .d_fill_any_over(u_dtlb.u_cam.any_over),
+    .d_fill_target(u_dtlb.u_cam.fill_target),
+    .d_fill_over(u_dtlb.u_cam.fill_over),
+    .d_valid(u_dtlb.u_cam.valid_q),
+    .d_mark(u_dtlb.u_cam.mark_q),
+    .d_inv_hit(u_dtlb.u_cam.inv_hit),
+    .i_fill_write(u_itlb.u_cam.fill_write),
+    .i_fill_any_over(u_itlb.u_cam.any_over),
+    .i_fill_target(u_itlb.u_cam.fill_target),
+    .i_fill_over(u_itlb.u_cam.fill_over),
+    .i_valid(u_itlb.u_cam.valid_q),
+    .i_mark(u_itlb.u_cam.mark_q),
+    .i_inv_hit(u_itlb.u_cam.inv_hit)
+);
