@@ -1,0 +1,455 @@
+// Transaction-level reference model of translation
+
+class skh_ref_model;
+  skh_mem mem;
+
+  // PTE reads from these lines (PA bits 47:6) answer with an error
+  bit error_lines[bit [41:0]];
+
+  function new(skh_mem memory);
+    mem = memory;
+  endfunction
+
+  function void set_error_line(bit [47:0] pa, bit error);
+    if (error) error_lines[pa[47:6]] = 1'b1;
+    else if (error_lines.exists(pa[47:6])) error_lines.delete(pa[47:6]);
+  endfunction
+
+  // Every PTE read of a walk goes through here. Returns 0 on a response error.
+  virtual function bit read_pte(bit [47:0] pa, output bit [63:0] pte);
+    pte = mem.read64({pa[47:3], 3'b000});
+    return !error_lines.exists(pa[47:6]);
+  endfunction
+
+  // Context helpers
+  static function bit translated(skh_ctx_t ctx);
+    if (ctx.priv == PRIV_M) return 1'b0;
+    if (!ctx.virt) return ctx.satp[63:60] != ATP_BARE;
+    return ctx.vsatp[63:60] != ATP_BARE || ctx.hgatp[63:60] != ATP_BARE;
+  endfunction
+
+  static function int s1_levels(bit [3:0] mode);
+    return mode == ATP_SV48 ? 4 : 3;
+  endfunction
+
+  static function bit canonical(bit [3:0] mode, bit [63:0] va);
+    if (mode == ATP_SV39) return va[63:38] == '0 || va[63:38] == '1;
+    return va[63:47] == '0 || va[63:47] == '1;
+  endfunction
+
+  static function int min_int(int a, int b);
+    return a < b ? a : b;
+  endfunction
+
+  // Stage-1 permission rules at the leaf
+  static function bit s1_allows(skh_ctx_t ctx, skh_acc_e acc, bit r, bit w, bit x, bit u);
+    bit mxr;
+    bit sum;
+    mxr = ctx.virt ? (ctx.vmxr || ctx.mxr) : ctx.mxr;
+    sum = ctx.virt ? ctx.vsum : ctx.sum;
+    if (ctx.priv == PRIV_U && !u) return 1'b0;
+    if (ctx.priv != PRIV_U && u && (acc == SKH_ACC_FETCH || !sum)) return 1'b0;
+    case (acc)
+      SKH_ACC_LOAD: return r || (x && mxr);
+      SKH_ACC_STORE: return w;
+      default: return x;
+    endcase
+  endfunction
+
+  // G-stage permission rules; implicit reads of stage-1 tables take no MXR
+  static function bit g_allows(skh_ctx_t ctx, skh_acc_e acc, bit implicit, bit r, bit w, bit x);
+    if (implicit) return r;
+    case (acc)
+      SKH_ACC_LOAD: return r || (x && ctx.mxr);
+      SKH_ACC_STORE: return w;
+      default: return x;
+    endcase
+  endfunction
+
+  static function bit ad_allows(skh_acc_e acc, bit a, bit d);
+    return a && (acc != SKH_ACC_STORE || d);
+  endfunction
+
+  static function void note_read(ref skh_walk_t result, input bit [47:0] pa);
+    if (result.reads < 24) result.read_pa[result.reads] = pa;
+    result.reads++;
+  endfunction
+
+  // Guest-page fault: final addresses report the page base to the walker and
+  // the full address architecturally
+  static function void guest_fault(ref skh_walk_t result, input bit [63:0] gpa, input bit implicit,
+                                   input bit arch);
+    result.fault = FLT_GUEST_PAGE;
+    result.gpa_imp = implicit;
+    result.gpa = gpa[49:0];
+    if (!implicit && !arch) result.gpa[11:0] = '0;
+  endfunction
+
+  // G-stage translation of one guest physical address. Returns 1 on success
+  // with the host address, the leaf size and the leaf flags.
+  function bit gstage(skh_ctx_t ctx, bit [63:0] gpa, bit implicit, skh_acc_e acc, bit arch,
+                      ref skh_walk_t result, output bit [47:0] pa, output int size_log2,
+                      output bit [7:0] flags);
+    bit [3:0] mode;
+    int levels;
+    int width;
+    bit [55:0] table_addr;
+    bit [63:0] pte;
+    int level;
+
+    pa = '0;
+    size_log2 = 30;
+    flags = 8'hff;
+    mode = ctx.hgatp[63:60];
+
+    // Bare G-stage
+    if (mode == ATP_BARE) begin
+      if (gpa[63:48] != '0) begin
+        result.fault = FLT_ACCESS;
+        return 1'b0;
+      end
+      pa = gpa[47:0];
+      return 1'b1;
+    end
+    if (mode != ATP_SV39 && mode != ATP_SV48) $error("hgatp mode %0d not supported", mode);
+
+    // Width of the x4 guest physical space
+    levels = s1_levels(mode);
+    width  = levels == 3 ? 41 : 50;
+    if ((gpa >> width) != 0) begin
+      guest_fault(result, gpa, implicit, arch);
+      return 1'b0;
+    end
+
+    // Table walk from the 16 KiB root
+    table_addr = {ctx.hgatp[43:2], 14'b0};
+    level = levels - 1;
+    forever begin
+      bit [55:0] pte_addr;
+      pte_addr = table_addr + 56'(skh_pt_builder::vpn_index(levels, 1'b1, gpa, level) * 8);
+      if (pte_addr[55:48] != '0) begin
+        result.fault = FLT_ACCESS;
+        return 1'b0;
+      end
+      note_read(result, pte_addr[47:0]);
+      if (!read_pte(pte_addr[47:0], pte)) begin
+        result.fault = FLT_ACCESS;
+        return 1'b0;
+      end
+      if (!pte[PTE_V] || (!pte[PTE_R] && pte[PTE_W]) || pte[63:54] != '0) begin
+        guest_fault(result, gpa, implicit, arch);
+        return 1'b0;
+      end
+      if (pte[PTE_R] || pte[PTE_X]) break;
+      if (level == 0 || pte[PTE_A] || pte[PTE_D] || pte[PTE_U]) begin
+        guest_fault(result, gpa, implicit, arch);
+        return 1'b0;
+      end
+      table_addr = {pte[PTE_PPN_LSB+:PTE_PPN_W], 12'b0};
+      level--;
+    end
+
+    // Leaf checks. Permission and A/D of the final address are left to the
+    // L1's entry check in walker mode.
+    if (level > 2 || !pte[PTE_U]) begin
+      guest_fault(result, gpa, implicit, arch);
+      return 1'b0;
+    end
+    if ((implicit || arch) && !g_allows(
+            ctx, acc, implicit, pte[PTE_R], pte[PTE_W], pte[PTE_X]
+        )) begin
+      guest_fault(result, gpa, implicit, arch);
+      return 1'b0;
+    end
+    if (level > 0 && (pte[PTE_PPN_LSB+:PTE_PPN_W] & ((44'd1 << (9 * level)) - 1)) != '0) begin
+      guest_fault(result, gpa, implicit, arch);
+      return 1'b0;
+    end
+    if ((implicit || arch) && !ad_allows(
+            implicit ? SKH_ACC_LOAD : acc, pte[PTE_A], pte[PTE_D]
+        )) begin
+      guest_fault(result, gpa, implicit, arch);
+      return 1'b0;
+    end
+    if (pte[PTE_PPN_LSB+PPN_W+:PTE_PPN_W-PPN_W] != '0) begin
+      result.fault = FLT_ACCESS;
+      return 1'b0;
+    end
+
+    size_log2 = 12 + 9 * level;
+    pa = {pte[PTE_PPN_LSB+:PPN_W], 12'b0};
+    pa = pa | (gpa[47:0] & ((48'd1 << size_log2) - 1));
+    flags = pte[7:0];
+    if (!implicit) begin
+      result.g_leaf_pa  = result.read_pa[result.reads-1];
+      result.g_leaf_pte = pte;
+    end
+    return 1'b1;
+  endfunction
+
+  // One walk. arch=1 applies the permission and A/D rules of acc in the
+  // architectural order; arch=0 is what a walker reports for the miss queue,
+  // with permissions left in the entry.
+  function skh_walk_t walk_as(skh_ctx_t ctx, bit [63:0] va, skh_acc_e acc, bit arch);
+    skh_walk_t result;
+    bit [63:0] atp;
+    bit [3:0] mode;
+    bit [63:0] gpa;
+    bit [47:0] pa;
+    int s1_size_log2;
+    int g_size_log2;
+    int size_log2;
+    bit [7:0] s1_flags;
+    bit [7:0] g_flags;
+    bit is_global;
+
+    result = '{default: 0};
+    s1_flags = 8'hff;
+    is_global = 1'b1;
+    s1_size_log2 = 12;
+    atp = ctx.virt ? ctx.vsatp : ctx.satp;
+    mode = atp[63:60];
+
+    if (mode == ATP_BARE) begin
+      gpa = va;
+    end else begin
+      bit [55:0] table_addr;
+      bit [63:0] pte;
+      int levels;
+      int level;
+
+      // Stage-1 walk
+      if (mode != ATP_SV39 && mode != ATP_SV48) $error("satp mode %0d not supported", mode);
+      levels = s1_levels(mode);
+      if (!canonical(mode, va)) begin
+        result.fault = FLT_PAGE;
+        return result;
+      end
+      is_global = 1'b0;
+      table_addr = {atp[43:0], 12'b0};
+      level = levels - 1;
+      forever begin
+        bit [55:0] pte_gpa;
+        bit [47:0] pte_pa;
+        pte_gpa = table_addr + 56'(skh_pt_builder::vpn_index(levels, 1'b0, va, level) * 8);
+        if (ctx.virt) begin
+          int unused_size;
+          bit [7:0] unused_flags;
+          if (!gstage(
+                  ctx, 64'(pte_gpa), 1'b1, acc, arch, result, pte_pa, unused_size, unused_flags
+              ))
+            return result;
+        end else begin
+          if (pte_gpa[55:48] != '0) begin
+            result.fault = FLT_ACCESS;
+            return result;
+          end
+          pte_pa = pte_gpa[47:0];
+        end
+        note_read(result, pte_pa);
+        if (!read_pte(pte_pa, pte)) begin
+          result.fault = FLT_ACCESS;
+          return result;
+        end
+        if (!pte[PTE_V] || (!pte[PTE_R] && pte[PTE_W]) || pte[63:54] != '0) begin
+          result.fault = FLT_PAGE;
+          return result;
+        end
+        is_global = is_global | pte[PTE_G];
+        if (pte[PTE_R] || pte[PTE_X]) begin
+          result.s1_leaf_pa  = pte_pa;
+          result.s1_leaf_pte = pte;
+          break;
+        end
+        if (level == 0 || pte[PTE_A] || pte[PTE_D] || pte[PTE_U]) begin
+          result.fault = FLT_PAGE;
+          return result;
+        end
+        table_addr = {pte[PTE_PPN_LSB+:PTE_PPN_W], 12'b0};
+        level--;
+      end
+
+      // Stage-1 leaf
+      if (level > 2) begin
+        result.fault = FLT_PAGE;
+        return result;
+      end
+      if (arch && !s1_allows(ctx, acc, pte[PTE_R], pte[PTE_W], pte[PTE_X], pte[PTE_U])) begin
+        result.fault = FLT_PAGE;
+        return result;
+      end
+      if (level > 0 && (pte[PTE_PPN_LSB+:PTE_PPN_W] & ((44'd1 << (9 * level)) - 1)) != '0) begin
+        result.fault = FLT_PAGE;
+        return result;
+      end
+      if (arch && !ad_allows(acc, pte[PTE_A], pte[PTE_D])) begin
+        result.fault = FLT_PAGE;
+        return result;
+      end
+      s1_size_log2 = 12 + 9 * level;
+      s1_flags = pte[7:0];
+      gpa = 64'({pte[PTE_PPN_LSB+:PTE_PPN_W], 12'b0}) | (va & ((64'd1 << s1_size_log2) - 1));
+    end
+
+    // Final address
+    g_flags = 8'hff;
+    g_size_log2 = 30;
+    if (ctx.virt) begin
+      if (!gstage(ctx, gpa, 1'b0, acc, arch, result, pa, g_size_log2, g_flags)) return result;
+    end else begin
+      if (gpa[63:48] != '0) begin
+        result.fault = FLT_ACCESS;
+        return result;
+      end
+      pa = gpa[47:0];
+    end
+
+    // Combined entry. A Bare stage 1 counts as 4 KiB pages.
+    size_log2 = min_int(s1_size_log2, g_size_log2);
+    result.entry.vpn = va[49:12] & ~((38'd1 << (size_log2 - 12)) - 1);
+    result.entry.ppn = pa[47:12] & ~((36'd1 << (size_log2 - 12)) - 1);
+    result.entry.virt = ctx.virt;
+    result.entry.vmid = ctx.virt ? ctx.hgatp[57:44] : 14'd0;
+    result.entry.is_global = is_global;
+    result.entry.asid = is_global ? 16'd0 : atp[59:44];
+    result.entry.size = size_code(size_log2);
+    result.entry.s1size = size_code(s1_size_log2);
+    result.entry.s1en = mode != ATP_BARE;
+    result.entry.s1r = s1_flags[PTE_R];
+    result.entry.s1w = s1_flags[PTE_W];
+    result.entry.s1x = s1_flags[PTE_X];
+    result.entry.s1u = s1_flags[PTE_U];
+    result.entry.s1a = s1_flags[PTE_A];
+    result.entry.s1d = s1_flags[PTE_D];
+    result.entry.gr = g_flags[PTE_R];
+    result.entry.gw = g_flags[PTE_W];
+    result.entry.gx = g_flags[PTE_X];
+    result.entry.ga = g_flags[PTE_A];
+    result.entry.gd = g_flags[PTE_D];
+    if (ctx.virt) result.gpa = gpa[49:0] & ~((50'd1 << size_log2) - 1);
+    return result;
+  endfunction
+
+  static function bit [1:0] size_code(int size_log2);
+    return size_log2 == 30 ? PGSZ_1G : size_log2 == 21 ? PGSZ_2M : PGSZ_4K;
+  endfunction
+
+  static function int size_log2_of(bit [1:0] code);
+    return code == PGSZ_1G ? 30 : code == PGSZ_2M ? 21 : 12;
+  endfunction
+
+  // Walker view of a miss
+  function skh_walk_t walk(skh_ctx_t ctx, bit [63:0] va);
+    return walk_as(ctx, va, SKH_ACC_LOAD, 1'b0);
+  endfunction
+
+  function skh_xlate_t translate(skh_ctx_t ctx, bit [63:0] va, skh_acc_e acc);
+    skh_xlate_t answer;
+    skh_walk_t  result;
+    answer = '{default: 0};
+
+    // No translation
+    if (!translated(ctx)) begin
+      if (va[63:48] != '0) answer.fault = FLT_ACCESS;
+      else answer.pa = va[47:0];
+      return answer;
+    end
+
+    result = walk_as(ctx, va, acc, 1'b1);
+    answer.fault = result.fault;
+    answer.gpa = result.gpa;
+    if (result.fault == FLT_NONE) begin
+      answer.gpa = '0;
+      answer.pa  = entry_pa(result.entry, va);
+    end
+    return answer;
+  endfunction
+
+  static function bit [47:0] entry_pa(skh_entry_t entry, bit [63:0] va);
+    bit [47:0] offset_mask;
+    offset_mask = (48'd1 << size_log2_of(entry.size)) - 1;
+    return ({entry.ppn, 12'b0} & ~offset_mask) | (va[47:0] & offset_mask);
+  endfunction
+
+  // The L1's answer from a walker result: walk faults pass through, and the
+  // entry's permission and A/D bits are checked for the access
+  function skh_xlate_t check_entry(skh_ctx_t ctx, bit [63:0] va, skh_acc_e acc, skh_walk_t result);
+    skh_xlate_t answer;
+    skh_entry_t entry;
+    bit [49:0] offset_mask;
+    answer = '{default: 0};
+    entry = result.entry;
+    offset_mask = (50'd1 << size_log2_of(entry.size)) - 1;
+    if (result.fault != FLT_NONE) begin
+      answer.fault = result.fault;
+      answer.gpa   = result.gpa_imp ? result.gpa : {result.gpa[49:12], va[11:0]};
+      return answer;
+    end
+    if (entry.s1en && !(s1_allows(
+            ctx, acc, entry.s1r, entry.s1w, entry.s1x, entry.s1u
+        ) && ad_allows(
+            acc, entry.s1a, entry.s1d
+        ))) begin
+      answer.fault = FLT_PAGE;
+      return answer;
+    end
+    if (!(g_allows(
+            ctx, acc, 1'b0, entry.gr, entry.gw, entry.gx
+        ) && ad_allows(
+            acc, entry.ga, entry.gd
+        ))) begin
+      answer.fault = FLT_GUEST_PAGE;
+      answer.gpa   = (result.gpa & ~offset_mask) | (va[49:0] & offset_mask);
+      return answer;
+    end
+    answer.pa = entry_pa(entry, va);
+    return answer;
+  endfunction
+
+  // Shootdown matching. Address commands compare at the stage-1 page size, so
+  // every piece of a stage-1 superpage that the G-stage split is caught.
+  static function bit context_matches(skh_sdcmd_t cmd, bit virt, bit [13:0] vmid);
+    return virt == cmd.virt && (!virt || vmid == cmd.vmid);
+  endfunction
+
+  static function bit entry_matches(skh_sdcmd_t cmd, skh_entry_t entry);
+    bit [37:0] mask;
+    bit address;
+    mask = ~((38'd1 << (size_log2_of(entry.s1size) - 12)) - 1);
+    address = (entry.vpn & mask) == (cmd.addr[49:12] & mask);
+    case (cmd.kind)
+      SDT_ADDR_ASID:
+      return context_matches(
+          cmd, entry.virt, entry.vmid
+      ) && !entry.is_global && entry.asid == cmd.asid && address;
+      SDT_ADDR: return context_matches(cmd, entry.virt, entry.vmid) && address;
+      SDT_ASID:
+      return context_matches(
+          cmd, entry.virt, entry.vmid
+      ) && !entry.is_global && entry.asid == cmd.asid;
+      SDT_VMID: return context_matches(cmd, entry.virt, entry.vmid);
+      SDT_GPA: return entry.virt && entry.vmid == cmd.vmid;
+      SDT_GLOBAL: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Whether a walk in flight for (ctx, vpn) goes stale
+  static function bit walk_matches(skh_sdcmd_t cmd, skh_ctx_t ctx, bit [37:0] vpn);
+    bit [15:0] asid;
+    bit [13:0] vmid;
+    bit region;
+    asid   = ctx.virt ? ctx.vsatp[59:44] : ctx.satp[59:44];
+    vmid   = ctx.virt ? ctx.hgatp[57:44] : 14'd0;
+    region = vpn[37:18] == cmd.addr[49:30];
+    case (cmd.kind)
+      SDT_ADDR_ASID: return context_matches(cmd, ctx.virt, vmid) && asid == cmd.asid && region;
+      SDT_ADDR: return context_matches(cmd, ctx.virt, vmid) && region;
+      SDT_ASID: return context_matches(cmd, ctx.virt, vmid) && asid == cmd.asid;
+      SDT_VMID: return context_matches(cmd, ctx.virt, vmid);
+      SDT_GPA: return ctx.virt && vmid == cmd.vmid;
+      SDT_GLOBAL: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+endclass
