@@ -1,0 +1,2025 @@
+// Unit testbench of skh_l2tlb
+`ifndef TB_CORES
+`define TB_CORES 8
+`endif
+`ifndef TB_L2TLB_ENTRIES
+`define TB_L2TLB_ENTRIES 2048
+`endif
+
+module tb_l2tlb;
+  import skh_tb_pkg::*;
+
+  localparam int CORES = `TB_CORES;
+  localparam int ENTRIES = `TB_L2TLB_ENTRIES;
+  localparam int CAP = MQ_ENTRIES / CORES;
+  localparam int WALKERS = 6;
+  localparam int HIT_LATENCY = 5;
+  localparam int MAX_AGE = 6000;
+  localparam int WATCHDOG = 600000;
+
+  // Page set of every context
+  localparam int HOT = 16;
+  localparam int GLOBAL_FIRST = 16;
+  localparam int SUPER_FIRST = 20;
+  localparam int GIGA_FIRST = 24;
+  localparam int COLD_FIRST = 28;
+  localparam int COLD = 1024;
+  localparam int SPCOLD_FIRST = COLD_FIRST + COLD;
+  localparam int SPCOLD = 64;
+  localparam int PAGES = SPCOLD_FIRST + SPCOLD;
+  localparam int CONTEXTS = 8;
+  localparam int VMS = 4;
+
+  // Hot page flags: 12 A clear, 13 D clear, 14 invalid, 15 reserved bit
+  localparam bit [7:0] HOT_FLAGS[HOT] = '{
+      8'hCF,
+      8'hC7,
+      8'hC3,
+      8'hC9,
+      8'hD7,
+      8'hDB,
+      8'hC7,
+      8'hCF,
+      8'hD7,
+      8'hC7,
+      8'hC7,
+      8'hC7,
+      8'h07,
+      8'h47,
+      8'hC6,
+      8'hC7
+  };
+
+  // DUT ports
+  logic clk = 1'b0;
+  logic bench_rst_n = 1'b1;
+  logic power_on_rst_n = 1'b1;
+  wire rst_n = bench_rst_n & power_on_rst_n;
+  logic [CORES-1:0] l1_req_valid;
+  wire [CORES-1:0] l1_req_ready;
+  logic [CORES*VPN_W-1:0] l1_req_vpn;
+  logic [CORES*MISS_ID_W-1:0] l1_req_id;
+  logic [CORES*ACC_W-1:0] l1_req_acc;
+  logic [CORES-1:0] l1_req_tx;
+  logic [CORES*CTX_W-1:0] l1_req_ctx;
+  wire [CORES-1:0] l1_rsp_valid;
+  wire [CORES*MISS_IDS-1:0] l1_rsp_ids;
+  wire [CORES*L1E_W-1:0] l1_rsp_entry;
+  wire [CORES*FLT_W-1:0] l1_rsp_fault;
+  wire [CORES*GPA_W-1:0] l1_rsp_gpa;
+  wire [CORES-1:0] l1_rsp_gpa_imp;
+  wire [CORES-1:0] l1_rsp_deferred;
+  wire [CORES-1:0] l1_rsp_aborted;
+  wire [MQ_ENTRIES-1:0] mq_wait;
+  wire [MQ_ENTRIES*CORE_W-1:0] mq_core;
+  wire [MQ_ENTRIES*PART_W-1:0] mq_part;
+  logic walk_start_valid;
+  logic [MQ_W-1:0] walk_start_mq;
+  wire [VPN_W-1:0] mq_rd_vpn;
+  wire [CTX_W-1:0] mq_rd_ctx;
+  wire [2:0] mq_rd_accmask;
+  wire mq_rd_tx;
+  wire [CORE_W-1:0] mq_rd_core;
+  logic [MQ_ENTRIES-1:0] walk_requeue;
+  logic walk_done_valid;
+  wire walk_done_ready;
+  logic [MQ_W-1:0] walk_done_mq;
+  logic [L1E_W-1:0] walk_done_entry;
+  logic [FLT_W-1:0] walk_done_fault;
+  logic [GPA_W-1:0] walk_done_gpa;
+  logic walk_done_gpa_imp;
+  logic walk_done_fill;
+  logic walk_done_deferred;
+  logic walk_done_aborted;
+  logic inv_valid;
+  logic [SDC_W-1:0] inv_cmd;
+  logic [SD_TAG_W-1:0] inv_tag;
+  wire inv_done;
+  wire [SD_TAG_W-1:0] inv_done_tag;
+  logic [CORES-1:0] tx_abort;
+  logic [CFG_W-1:0] cfg_bits;
+
+  skh_l2tlb #(
+      .CORES(CORES),
+      .L2TLB_ENTRIES(ENTRIES)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .l1_req_valid_i(l1_req_valid),
+      .l1_req_ready_o(l1_req_ready),
+      .l1_req_vpn_i(l1_req_vpn),
+      .l1_req_id_i(l1_req_id),
+      .l1_req_acc_i(l1_req_acc),
+      .l1_req_tx_i(l1_req_tx),
+      .l1_req_ctx_i(l1_req_ctx),
+      .l1_rsp_valid_o(l1_rsp_valid),
+      .l1_rsp_ids_o(l1_rsp_ids),
+      .l1_rsp_entry_o(l1_rsp_entry),
+      .l1_rsp_fault_o(l1_rsp_fault),
+      .l1_rsp_gpa_o(l1_rsp_gpa),
+      .l1_rsp_gpa_imp_o(l1_rsp_gpa_imp),
+      .l1_rsp_deferred_o(l1_rsp_deferred),
+      .l1_rsp_aborted_o(l1_rsp_aborted),
+      .mq_wait_o(mq_wait),
+      .mq_core_o(mq_core),
+      .mq_part_o(mq_part),
+      .walk_start_valid_i(walk_start_valid),
+      .walk_start_mq_i(walk_start_mq),
+      .mq_rd_vpn_o(mq_rd_vpn),
+      .mq_rd_ctx_o(mq_rd_ctx),
+      .mq_rd_accmask_o(mq_rd_accmask),
+      .mq_rd_tx_o(mq_rd_tx),
+      .mq_rd_core_o(mq_rd_core),
+      .walk_requeue_i(walk_requeue),
+      .walk_done_valid_i(walk_done_valid),
+      .walk_done_ready_o(walk_done_ready),
+      .walk_done_mq_i(walk_done_mq),
+      .walk_done_entry_i(walk_done_entry),
+      .walk_done_fault_i(walk_done_fault),
+      .walk_done_gpa_i(walk_done_gpa),
+      .walk_done_gpa_imp_i(walk_done_gpa_imp),
+      .walk_done_fill_i(walk_done_fill),
+      .walk_done_deferred_i(walk_done_deferred),
+      .walk_done_aborted_i(walk_done_aborted),
+      .inv_valid_i(inv_valid),
+      .inv_cmd_i(inv_cmd),
+      .inv_tag_i(inv_tag),
+      .inv_done_o(inv_done),
+      .inv_done_tag_o(inv_done_tag),
+      .tx_abort_i(tx_abort),
+      .cfg_i(cfg_bits)
+  );
+
+  always #5 clk = ~clk;
+
+  // Requests toward the L2 and walks of the walker model
+  class tb_request;
+    int core;
+    int id;
+    int ctx_index;
+    int page;
+    bit [37:0] vpn;
+    bit [1:0] acc;
+    bit tx;
+    skh_ctx_t ctx;
+    longint accepted;
+    longint answered;
+    skh_walk_t allowed[$];
+  endclass
+
+  class tb_walk;
+    int mq;
+    bit [37:0] vpn;
+    skh_ctx_t ctx;
+    bit [2:0] accmask;
+    bit tx;
+    int core;
+    longint started;
+    longint finish_at;
+    bit dead;
+    bit presented;
+    skh_walk_t result;
+    bit deferred;
+  endclass
+
+  // Translation environment
+  skh_mem mem;
+  skh_pt_builder host;
+  skh_pt_builder guest[VMS];
+  skh_ref_model model;
+  skh_cfg_t cfg;
+
+  skh_ctx_t contexts[CONTEXTS];
+  int context_vm[CONTEXTS];
+  int context_group[CONTEXTS];
+  int context_slot[CONTEXTS];
+  int context_levels[CONTEXTS];
+  bit [43:0] context_root[CONTEXTS];
+  bit [43:0] vm_root[VMS];
+  int vm_levels[VMS];
+  bit [13:0] vm_vmid[VMS];
+  int page_gen[CONTEXTS][PAGES];
+  int global_gen[CONTEXTS][GLOBAL_FIRST+4];
+  int vm_gen[VMS];
+
+  // Bench state
+  longint cycle;
+  int errors;
+  tb_request presenting[CORES];
+  tb_request outstanding[CORES][MISS_IDS];
+  tb_request directed[CORES][$];
+  tb_walk walking[MQ_ENTRIES];
+  int done_queue[$];
+  bit started_last[MQ_ENTRIES];
+  longint requeued_at[MQ_ENTRIES];
+  longint last_abort[CORES];
+  longint fault_done_at[string];
+  skh_entry_t deferred_sent[string];
+  int walk_count[string];
+  int total_walks;
+  int total_responses;
+  int total_aborted;
+  int total_deferred;
+  int total_requeues;
+  int total_shootdowns;
+  int shootdown_changes;
+  int cap_max[CORES];
+  bit [SD_TAG_W-1:0] inv_pending[$];
+  longint inv_sent_at[$];
+  bit [CORES-1:0] inv_tag_busy;
+  string case_file;
+  int case_count;
+  int walkers_busy;
+  bit mq_rd_tx_seen[MQ_ENTRIES];
+  int mq_core_seen[MQ_ENTRIES];
+  bit pending_change;
+  skh_sdcmd_t stale_cmd;
+  bit stale_pending;
+  skh_sdcmd_t directed_cmd;
+  bit directed_cmd_pending;
+  int directed_abort;
+  int reset_request;
+  int reset_left;
+  int done_stalls;
+  int request_stalls;
+  int queue_full_cycles;
+  int stale_taken;
+  bit debug;
+
+  // Stimulus knobs
+  int p_request;
+  int p_tx;
+  int p_cold;
+  int p_shootdown;
+  int p_change;
+  int p_abort;
+  int p_cancel;
+  int p_start;
+  int latency_min;
+  int latency_max;
+  bit hold_done;
+  bit random_traffic;
+  int mix_contexts[$];
+
+  // Reporting
+  function automatic void fail(string what);
+    int file;
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+    if (case_file != "" && case_count < 50) begin
+      file = $fopen(case_file, "a");
+      if (file != 0) begin
+        $fdisplay(file, "[%0d] %s", cycle, what);
+        $fclose(file);
+      end
+    end
+    case_count++;
+  endfunction
+
+  // Address of a page of a context
+  function automatic bit [63:0] page_va(int k, int p);
+    if (p < GLOBAL_FIRST) return 64'h1000_0000 + 64'(p) * 64'h1000;
+    if (p < SUPER_FIRST) return 64'h2000_0000 + 64'(p - GLOBAL_FIRST) * 64'h1000;
+    if (p < GIGA_FIRST) return 64'h4000_0000 + 64'(p - SUPER_FIRST) * 64'h3000;
+    if (p < COLD_FIRST) return 64'h8000_0000 + 64'(p - GIGA_FIRST) * 64'h0040_1000;
+    if (p < SPCOLD_FIRST) return 64'h3000_0000 + 64'(p - COLD_FIRST) * 64'h1000;
+    return 64'h6000_0000 + 64'(p - SPCOLD_FIRST) * 64'h20_0000;
+  endfunction
+
+  function automatic bit is_global_page(int p);
+    return p >= GLOBAL_FIRST && p < SUPER_FIRST;
+  endfunction
+
+  // Leaf of a page: superpage pages share the leaf of their first page
+  function automatic int leaf_page(int p);
+    if (p >= SUPER_FIRST && p < GIGA_FIRST) return SUPER_FIRST;
+    if (p >= GIGA_FIRST && p < COLD_FIRST) return GIGA_FIRST;
+    return p;
+  endfunction
+
+  function automatic int leaf_size(int p);
+    if (p >= SUPER_FIRST && p < GIGA_FIRST) return 21;
+    if (p >= GIGA_FIRST && p < COLD_FIRST) return 30;
+    if (p >= SPCOLD_FIRST) return 21;
+    return 12;
+  endfunction
+
+  function automatic bit [7:0] leaf_flags(int p);
+    if (p < HOT) return HOT_FLAGS[p];
+    if (is_global_page(p)) return 8'hE7;
+    return 8'hC7;
+  endfunction
+
+  function automatic int gen_of(int k, int p);
+    if (is_global_page(p)) return global_gen[context_group[k]][p];
+    return page_gen[k][leaf_page(p)];
+  endfunction
+
+  // Output page of a stage-1 leaf, a host PPN or a guest PPN by context kind
+  function automatic bit [43:0] s1_target(int k, int p);
+    int gen;
+    int owner;
+    int lp;
+    bit [43:0] unit;
+    lp = leaf_page(p);
+    gen = gen_of(k, p);
+    owner = is_global_page(p) ? 16 + context_group[k] : k;
+    if (context_vm[k] >= 0 && ctx_has_gstage(k)) begin
+      // Guest pages alternate between two guest physical pages
+      case (leaf_size(
+          p
+      ))
+        30: return 44'h40000 * 44'(4 + context_slot[k] * 2 + (gen & 1));
+        21: begin
+          if (lp >= SPCOLD_FIRST) begin
+            unit = 44'h0c0000 + 44'(context_slot[k]) * 44'h10000;
+            return unit + 44'((lp - SPCOLD_FIRST) * 2 + (gen & 1)) * 44'h200;
+          end
+          return 44'h60000 + 44'(context_slot[k]) * 44'h1000 + 44'(gen & 1) * 44'h200;
+        end
+        default: begin
+          if (is_global_page(p)) return 44'h50000 + 44'(p * 2 + (gen & 1));
+          if (lp >= COLD_FIRST) begin
+            return 44'h80000 + 44'(context_slot[k]) * 44'h10000 + 44'((lp - COLD_FIRST) * 2 +
+                                                                      (gen & 1));
+          end
+          return 44'h40000 + 44'(context_slot[k]) * 44'h1000 + 44'(p * 2 + (gen & 1));
+        end
+      endcase
+    end
+    case (leaf_size(
+        p
+    ))
+      30: return 44'((owner + 1) << 28) | 44'((gen & 32'h3ff) << 18);
+      21: return 44'((owner + 1) << 28) | 44'((lp & 32'hfff) << 16) | 44'((gen & 32'h7f) << 9);
+      default: return 44'((owner + 1) << 28) | 44'((lp & 32'hfff) << 12) | 44'(gen & 32'hfff);
+    endcase
+  endfunction
+
+  function automatic bit ctx_has_gstage(int k);
+    return contexts[k].virt && contexts[k].hgatp[63:60] != ATP_BARE;
+  endfunction
+
+  function automatic bit ctx_paged(int k);
+    return !contexts[k].virt || contexts[k].vsatp[63:60] != ATP_BARE;
+  endfunction
+
+  // Host page of a guest physical page
+  function automatic bit [43:0] g_target(int vm, bit [43:0] gppn, int size_log2);
+    if (size_log2 == 21) begin
+      return 44'((vm + 8) << 28) | 44'((gppn >> 9) & 44'h3ff) << 18 | 44'((vm_gen[vm] & 32'h1ff) << 9);
+    end
+    return 44'((vm + 8) << 28) | (gppn & 44'h1fffff) << 7 | 44'(vm_gen[vm] & 32'h7f);
+  endfunction
+
+  // G-stage leaves: 2 MiB over stage-1 superpages of Sv39x4 guests and over
+  // every 2 MiB region of the Bare guest, 4 KiB elsewhere. The hot page 11 of
+  // every guest lacks U, and page 10 lacks A.
+  function automatic void map_gstage(int k, int p, bit [63:0] gpa);
+    int vm;
+    int size_log2;
+    bit [7:0] flags;
+    bit [63:0] base;
+    vm = context_vm[k];
+    size_log2 = 12;
+    if (leaf_size(p) > 12) size_log2 = 21;
+    if (leaf_size(p) > 12 && vm_levels[vm] == 4 && ctx_paged(k)) size_log2 = 12;
+    flags = 8'hDF;
+    if (p == 11) flags = 8'hCF;
+    if (p == 10) flags = 8'h9F;
+    base = size_log2 == 21 ? (gpa & ~64'h1f_ffff) : (gpa & ~64'hfff);
+    host.map(vm_root[vm], vm_levels[vm], 1'b1, base, g_target(vm, 44'(base >> 12), size_log2),
+             size_log2, flags);
+  endfunction
+
+  function automatic void map_page(int k, int p);
+    bit [63:0] va;
+    bit [43:0] target;
+    int lp;
+    int size_log2;
+    bit [63:0] pte;
+    lp = leaf_page(p);
+    size_log2 = leaf_size(p);
+    va = page_va(k, lp);
+
+    // Stage 1
+    if (ctx_paged(k)) begin
+      target = s1_target(k, p);
+      if (p == 14) begin
+        pte = {10'b0, target, 2'b00, HOT_FLAGS[14]};
+      end else if (p == 15) begin
+        pte = 64'h0040_0000_0000_0000 | {10'b0, target, 2'b00, HOT_FLAGS[15]};
+      end else begin
+        pte = {10'b0, target, 2'b00, leaf_flags(p)};
+      end
+      if (contexts[k].virt && ctx_has_gstage(k)) begin
+        guest[context_vm[k]].set_pte(context_root[k], context_levels[k], 1'b0, va,
+                                     (size_log2 - 12) / 9, pte);
+      end else begin
+        host.set_pte(context_root[k], context_levels[k], 1'b0, va, (size_log2 - 12) / 9, pte);
+      end
+    end
+
+    // G-stage of the page that the access reaches
+    if (ctx_has_gstage(k)) begin
+      bit [63:0] gpa;
+      gpa = ctx_paged(k) ? {target, 12'b0} : va;
+      if (size_log2 > 12 && ctx_paged(k)) begin
+        for (int q = lp; q < lp + 4 && q < PAGES && leaf_page(q) == lp; q++) begin
+          bit [63:0] offset;
+          offset = page_va(k, q) & ((64'd1 << size_log2) - 1);
+          for (int step = 0; step < 4; step++)
+          map_gstage(k, p, (gpa | offset) + 64'(step) * 64'h1000);
+        end
+      end else if (size_log2 > 12) begin
+        for (int q = lp; q < lp + 4 && q < PAGES && leaf_page(q) == lp; q++) begin
+          map_gstage(k, p, page_va(k, q));
+        end
+      end else begin
+        map_gstage(k, p, gpa);
+      end
+    end
+  endfunction
+
+  function automatic void map_context(int k);
+    for (int p = 0; p < PAGES; p++) begin
+      if (p == leaf_page(p)) map_page(k, p);
+    end
+  endfunction
+
+  function automatic void build_environment();
+    mem = new();
+    model = new(mem);
+    host = new(mem, 48'h0010_0000, 48'h0400_0000);
+    cfg = skh_cfg_reset();
+
+    // Guests: VMID, G-stage levels
+    vm_vmid = '{14'h005, 14'h3a7, 14'h044, 14'h055};
+    vm_levels = '{3, 4, 3, 0};
+    for (int vm = 0; vm < VMS; vm++) begin
+      vm_gen[vm] = 0;
+      if (vm_levels[vm] != 0) begin
+        bit [47:0] pool;
+        pool = 48'h0800_0000 + 48'(vm) * 48'h0100_0000;
+        vm_root[vm] = host.new_root(1'b1);
+        guest[vm] = new(mem, pool, 48'h0080_0000);
+        host.map_range(vm_root[vm], vm_levels[vm], 1'b1, 64'(pool), pool, 48'h0080_0000, 8'hD7);
+      end
+    end
+
+    // Contexts
+    define_context(0, 1'b0, ATP_SV39, 16'h011, -1, 0, 0);
+    define_context(1, 1'b0, ATP_SV39, 16'h012, -1, 0, 1);
+    define_context(2, 1'b0, ATP_SV48, 16'h013, -1, 0, 2);
+    define_context(3, 1'b1, ATP_SV39, 16'h021, 0, 1, 0);
+    define_context(4, 1'b1, ATP_SV39, 16'h022, 0, 1, 1);
+    define_context(5, 1'b1, ATP_SV48, 16'h021, 1, 2, 0);
+    define_context(6, 1'b1, ATP_BARE, 16'h000, 2, 3, 0);
+    define_context(7, 1'b1, ATP_SV39, 16'h011, 3, 4, 0);
+    for (int k = 0; k < CONTEXTS; k++) map_context(k);
+  endfunction
+
+  function automatic void define_context(int k, bit virt, bit [3:0] mode, bit [15:0] asid, int vm,
+                                         int group, int slot);
+    skh_ctx_t ctx;
+    ctx = '0;
+    ctx.priv = PRIV_S;
+    ctx.virt = virt;
+    context_vm[k] = vm;
+    context_group[k] = group;
+    context_slot[k] = slot;
+    context_levels[k] = mode == ATP_SV48 ? 4 : 3;
+    for (int p = 0; p < PAGES; p++) page_gen[k][p] = 0;
+    for (int p = 0; p < GLOBAL_FIRST + 4; p++) global_gen[k][p] = 0;
+    if (vm >= 0 && vm_levels[vm] != 0) begin
+      ctx.hgatp = skh_atp(vm_levels[vm] == 4 ? ATP_SV48 : ATP_SV39, 16'(vm_vmid[vm]), vm_root[vm]);
+      if (mode != ATP_BARE) begin
+        context_root[k] = guest[vm].new_root(1'b0);
+        ctx.vsatp = skh_atp(mode, asid, context_root[k]);
+      end
+    end else if (vm >= 0) begin
+      ctx.hgatp = skh_atp(ATP_BARE, 16'(vm_vmid[vm]), 44'h0);
+      context_root[k] = host.new_root(1'b0);
+      ctx.vsatp = skh_atp(mode, asid, context_root[k]);
+    end else begin
+      context_root[k] = host.new_root(1'b0);
+      ctx.satp = skh_atp(mode, asid, context_root[k]);
+    end
+    contexts[k] = ctx;
+  endfunction
+
+  // What the walker reports for a context and page
+  function automatic bit [63:0] vpn_va(skh_ctx_t ctx, bit [37:0] vpn);
+    if (ctx.virt && ctx.vsatp[63:60] == ATP_BARE) return {14'b0, vpn, 12'b0};
+    return {{14{vpn[37]}}, vpn, 12'b0};
+  endfunction
+
+  function automatic skh_walk_t expected_walk(skh_ctx_t ctx, bit [37:0] vpn);
+    return model.walk(ctx, vpn_va(ctx, vpn));
+  endfunction
+
+  function automatic string walk_key(skh_ctx_t ctx, bit [37:0] vpn);
+    skh_ctx_t bare;
+    bare = ctx;
+    bare.priv = '0;
+    bare.sum = 0;
+    bare.mxr = 0;
+    bare.vsum = 0;
+    bare.vmxr = 0;
+    bare.adue = 0;
+    bare.hadue = 0;
+    return $sformatf("%h:%h", skh_pack_ctx(bare), vpn);
+  endfunction
+
+  // Entry a transactional walk returns with its deferred A/D update applied
+  function automatic skh_entry_t deferred_entry(skh_entry_t entry, bit [2:0] accmask);
+    if (entry.s1en) entry.s1a = 1'b1;
+    if (entry.s1en && accmask[ACC_STORE]) entry.s1d = 1'b1;
+    entry.ga = 1'b1;
+    if (accmask[ACC_STORE]) entry.gd = 1'b1;
+    return entry;
+  endfunction
+
+  function automatic bit needs_update(skh_entry_t entry, bit [2:0] accmask);
+    return deferred_entry(entry, accmask) != entry;
+  endfunction
+
+  // Response checks against the model
+  function automatic bit same_result(skh_walk_t expected, skh_entry_t entry, bit [1:0] fault,
+                                     bit [49:0] gpa, bit gpa_imp, skh_ctx_t ctx);
+    if (fault != expected.fault) return 1'b0;
+    if (fault == FLT_GUEST_PAGE) return gpa == expected.gpa && gpa_imp == expected.gpa_imp;
+    if (fault != FLT_NONE) return 1'b1;
+    if (entry != expected.entry) return 1'b0;
+
+    // The L1 uses the page's guest physical address only for its own G-stage checks
+    if (ctx.virt && ctx.hgatp[63:60] != ATP_BARE &&
+        !(entry.gr && entry.gw && entry.gx && entry.ga && entry.gd)) begin
+      return gpa[49:12] == expected.gpa[49:12];
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void check_response(int core);
+    bit [MISS_IDS-1:0] ids;
+    skh_entry_t entry;
+    bit [1:0] fault;
+    bit [49:0] gpa;
+    bit gpa_imp;
+    bit deferred;
+    bit aborted;
+    ids = l1_rsp_ids[core*MISS_IDS+:MISS_IDS];
+    entry = skh_unpack_entry(l1_rsp_entry[core*L1E_W+:L1E_W]);
+    fault = l1_rsp_fault[core*FLT_W+:FLT_W];
+    gpa = l1_rsp_gpa[core*GPA_W+:GPA_W];
+    gpa_imp = l1_rsp_gpa_imp[core];
+    deferred = l1_rsp_deferred[core];
+    aborted = l1_rsp_aborted[core];
+    if (ids == '0) fail($sformatf("core %0d: answer names no id", core));
+    for (int id = 0; id < MISS_IDS; id++) begin
+      tb_request request;
+      bit matched;
+      if (!ids[id]) continue;
+      request = outstanding[core][id];
+      if (request == null) begin
+        fail($sformatf("core %0d: answer for id %0d, which has no outstanding request", core, id));
+        continue;
+      end
+      outstanding[core][id] = null;
+      request.answered = cycle;
+      if (debug) begin
+        $display("[%0d] answer core %0d id %0d fault %0d aborted %0d deferred %0d", cycle, core,
+                 id, fault, aborted, deferred);
+      end
+      total_responses++;
+
+      // Aborted answers only for transactional requests of an aborted transaction
+      if (aborted) begin
+        total_aborted++;
+        if (!request.tx || last_abort[core] < request.accepted) begin
+          fail($sformatf(
+               "core %0d id %0d: answered aborted, but the request (tx=%0d, accepted %0d) saw no abort of its transaction (last abort %0d)",
+               core,
+               id,
+               request.tx,
+               request.accepted,
+               last_abort[core]
+               ));
+        end
+        continue;
+      end
+
+      // Deferred answers only to the transactional requesters of that core
+      if (deferred) begin
+        string key;
+        total_deferred++;
+        key = $sformatf("%0d/%s", core, walk_key(request.ctx, request.vpn));
+        if (!request.tx) begin
+          fail($sformatf("core %0d id %0d: plain request answered with a deferred entry", core, id
+               ));
+        end else if (!deferred_sent.exists(key)) begin
+          fail($sformatf(
+               "core %0d id %0d vpn %h: deferred answer, but no deferred walk of this core for the page",
+               core,
+               id,
+               request.vpn
+               ));
+        end else if (deferred_sent[key] != entry) begin
+          fail($sformatf(
+               "core %0d id %0d vpn %h: deferred entry\n  got      %s\n  expected %s",
+               core,
+               id,
+               request.vpn,
+               skh_entry_str(
+                   entry
+               ),
+               skh_entry_str(
+                   deferred_sent[key]
+               )
+               ));
+        end
+        continue;
+      end
+
+      // Faults are never cached, so a fault comes from a walk that ended after the request
+      if (fault != FLT_NONE) begin
+        string key;
+        key = walk_key(request.ctx, request.vpn);
+        if (!fault_done_at.exists(key) || fault_done_at[key] < request.accepted - 2) begin
+          fail($sformatf(
+               "core %0d id %0d vpn %h: fault %s answered without a faulting walk after the request (cached fault)",
+               core,
+               id,
+               request.vpn,
+               skh_fault_name(
+                   fault
+               )
+               ));
+        end
+      end
+
+      matched = 1'b0;
+      foreach (request.allowed[i]) begin
+        if (same_result(request.allowed[i], entry, fault, gpa, gpa_imp, request.ctx)) matched = 1;
+      end
+      if (!matched) begin
+        skh_walk_t expected;
+        expected = request.allowed[request.allowed.size()-1];
+        fail($sformatf(
+             "core %0d id %0d ctx %0d page %0d vpn %h tx %0d (accepted %0d): wrong answer\n  got      fault %s gpa %h imp %0d %s\n  expected fault %s gpa %h imp %0d %s",
+             core,
+             id,
+             request.ctx_index,
+             request.page,
+             request.vpn,
+             request.tx,
+             request.accepted,
+             skh_fault_name(
+                 fault
+             ),
+             gpa,
+             gpa_imp,
+             skh_entry_str(
+                 entry
+             ),
+             skh_fault_name(
+                 expected.fault
+             ),
+             expected.gpa,
+             expected.gpa_imp,
+             skh_entry_str(
+                 expected.entry
+             )
+             ));
+      end
+    end
+  endfunction
+
+  // Shootdown commands and the page-table changes they cover
+  function automatic void change_page(int k, int p);
+    if (is_global_page(p)) begin
+      global_gen[context_group[k]][p]++;
+      for (int other = 0; other < CONTEXTS; other++) begin
+        if (context_group[other] == context_group[k]) map_page(other, p);
+      end
+    end else begin
+      page_gen[k][leaf_page(p)]++;
+      map_page(k, p);
+    end
+  endfunction
+
+  function automatic void change_context(int k, bit with_global);
+    for (int p = 0; p < PAGES; p++) begin
+      if (p != leaf_page(p)) continue;
+      if (is_global_page(p)) begin
+        if (with_global) change_page(k, p);
+      end else begin
+        page_gen[k][p]++;
+        map_page(k, p);
+      end
+    end
+  endfunction
+
+  function automatic void change_vm(int vm);
+    vm_gen[vm]++;
+    for (int k = 0; k < CONTEXTS; k++) begin
+      if (context_vm[k] == vm) map_context(k);
+    end
+  endfunction
+
+  function automatic int random_page(bit allow_cold);
+    int pick;
+    pick = $urandom_range(0, 99);
+    if (allow_cold && pick < p_cold) begin
+      if ($urandom_range(0, 7) == 0) return SPCOLD_FIRST + $urandom_range(0, SPCOLD - 1);
+      return COLD_FIRST + $urandom_range(0, COLD - 1);
+    end
+    if (pick < 70) return $urandom_range(0, HOT - 1);
+    if (pick < 80) return $urandom_range(GLOBAL_FIRST, SUPER_FIRST - 1);
+    if (pick < 90) return $urandom_range(SUPER_FIRST, GIGA_FIRST - 1);
+    return $urandom_range(GIGA_FIRST, COLD_FIRST - 1);
+  endfunction
+
+  // Builds a command and, when asked, changes the tables it covers. The
+  // change is made later, at the apply cycle.
+  skh_sdcmd_t change_cmd;
+  int change_kind;
+  int change_k;
+  int change_p;
+  int change_vm_index;
+
+  function automatic skh_sdcmd_t make_shootdown(bit with_change);
+    skh_sdcmd_t cmd;
+    int k;
+    int p;
+    int pick;
+    cmd = '0;
+    k = $urandom_range(0, CONTEXTS - 1);
+    p = random_page(1'b1);
+    cmd.virt = contexts[k].virt;
+    cmd.vmid = contexts[k].virt ? contexts[k].hgatp[57:44] : 14'd0;
+    cmd.asid = contexts[k].virt ? contexts[k].vsatp[59:44] : contexts[k].satp[59:44];
+    cmd.addr = page_va(k, p);
+    change_kind = -1;
+    change_k = k;
+    change_p = p;
+    change_vm_index = context_vm[k];
+    pick = $urandom_range(0, 99);
+    if (pick < 30) begin
+      cmd.kind = SDT_ADDR_ASID;
+      if (with_change && ctx_paged(k) && !is_global_page(p)) change_kind = SDT_ADDR_ASID;
+    end else if (pick < 50) begin
+      cmd.kind = SDT_ADDR;
+      if (with_change && ctx_paged(k)) change_kind = SDT_ADDR;
+    end else if (pick < 65) begin
+      cmd.kind = SDT_ASID;
+      if (with_change && ctx_paged(k)) change_kind = SDT_ASID;
+    end else if (pick < 78) begin
+      cmd.kind = SDT_VMID;
+      if (with_change) change_kind = SDT_VMID;
+    end else if (pick < 90) begin
+      cmd.kind = SDT_GPA;
+      if (!cmd.virt) begin
+        cmd.virt = 1'b1;
+        cmd.vmid = vm_vmid[$urandom_range(0, VMS-1)];
+      end
+      change_vm_index = -1;
+      for (int vm = 0; vm < VMS; vm++) if (vm_vmid[vm] == cmd.vmid) change_vm_index = vm;
+      if (with_change && change_vm_index >= 0 && vm_levels[change_vm_index] != 0) begin
+        change_kind = SDT_GPA;
+      end
+      cmd.addr = $urandom_range(0, 1) ? {s1_target(k, p), 12'b0} : page_va(k, p);
+    end else if (pick < 95) begin
+      cmd.kind = SDT_GLOBAL;
+      if (with_change) change_kind = SDT_GLOBAL;
+    end else begin
+      cmd.kind = 3'($urandom_range(6, 7));
+    end
+    return cmd;
+  endfunction
+
+  function automatic void apply_change(skh_sdcmd_t cmd);
+    case (change_kind)
+      SDT_ADDR_ASID: change_page(change_k, change_p);
+      SDT_ADDR: begin
+        // Every ASID of the context that maps the address
+        for (int k = 0; k < CONTEXTS; k++) begin
+          if (context_group[k] == context_group[change_k] && ctx_paged(k)) begin
+            if (is_global_page(change_p)) begin
+              if (k == change_k) change_page(k, change_p);
+            end else begin
+              page_gen[k][leaf_page(change_p)]++;
+              map_page(k, change_p);
+            end
+          end
+        end
+      end
+      SDT_ASID: change_context(change_k, 1'b0);
+      SDT_VMID: begin
+        for (int k = 0; k < CONTEXTS; k++) begin
+          if (context_group[k] == context_group[change_k]) change_context(k, 1'b1);
+        end
+        if (change_vm_index >= 0 && vm_levels[change_vm_index] != 0) change_vm(change_vm_index);
+      end
+      SDT_GPA: change_vm(change_vm_index);
+      SDT_GLOBAL: begin
+        for (int k = 0; k < CONTEXTS; k++) change_context(k, 1'b1);
+        for (int vm = 0; vm < VMS; vm++) if (vm_levels[vm] != 0) change_vm(vm);
+      end
+      default: ;
+    endcase
+    if (change_kind >= 0) shootdown_changes++;
+  endfunction
+
+  // The expectations of every outstanding request after a table change. A
+  // request accepted in the apply cycle may still see the old translation.
+  function automatic void refresh_expectations();
+    for (int core = 0; core < CORES; core++) begin
+      for (int id = 0; id < MISS_IDS; id++) begin
+        tb_request request;
+        skh_walk_t fresh;
+        request = outstanding[core][id];
+        if (request == null) continue;
+        fresh = expected_walk(request.ctx, request.vpn);
+        if (request.accepted != cycle) request.allowed.delete();
+        request.allowed.push_back(fresh);
+      end
+    end
+  endfunction
+
+  // Request generation
+  function automatic tb_request new_request(int core, int k, int p, bit tx, int kind);
+    tb_request request;
+    bit [63:0] va;
+    request = new();
+    request.core = core;
+    request.ctx_index = k;
+    request.page = p;
+    request.ctx = contexts[k];
+    request.ctx.priv = $urandom_range(0, 1) ? PRIV_S : PRIV_U;
+    request.ctx.sum = 1'($urandom_range(0, 1));
+    request.ctx.mxr = 1'($urandom_range(0, 1));
+    request.ctx.vsum = 1'($urandom_range(0, 1));
+    va = page_va(k, p);
+    if (p >= SUPER_FIRST && p < COLD_FIRST) va = va + 64'($urandom_range(0, 3)) * 64'h1000;
+    request.vpn = va[49:12];
+    request.tx  = tx;
+    request.id  = -1;
+    case (kind)
+      0: request.acc = ACC_LOAD;
+      1: request.acc = ACC_STORE;
+      default: request.acc = ACC_FETCH;
+    endcase
+    return request;
+  endfunction
+
+  function automatic int free_id(int core, bit fetch);
+    int first;
+    int last;
+    first = fetch ? DTLB_MISS_BUFS : 0;
+    last  = fetch ? MISS_IDS - 1 : DTLB_MISS_BUFS - 1;
+    for (int id = first; id <= last; id++) begin
+      bit busy;
+      busy = outstanding[core][id] != null;
+      if (presenting[core] != null && presenting[core].id == id) busy = 1;
+      if (!busy) return id;
+    end
+    return -1;
+  endfunction
+
+  // Drive helpers
+  task automatic drive_request(int core, tb_request request);
+    l1_req_valid[core] <= 1'b1;
+    l1_req_vpn[core*VPN_W+:VPN_W] <= request.vpn;
+    l1_req_id[core*MISS_ID_W+:MISS_ID_W] <= MISS_ID_W'(request.id);
+    l1_req_acc[core*ACC_W+:ACC_W] <= request.acc;
+    l1_req_tx[core] <= request.tx;
+    l1_req_ctx[core*CTX_W+:CTX_W] <= skh_pack_ctx(request.ctx);
+  endtask
+
+  function automatic void clear_bench();
+    for (int core = 0; core < CORES; core++) begin
+      presenting[core] = null;
+      for (int id = 0; id < MISS_IDS; id++) outstanding[core][id] = null;
+      directed[core].delete();
+      last_abort[core] = -1;
+    end
+    for (int mq = 0; mq < MQ_ENTRIES; mq++) begin
+      walking[mq] = null;
+      started_last[mq] = 1'b0;
+      requeued_at[mq] = -1;
+    end
+    done_queue.delete();
+    inv_pending.delete();
+    inv_sent_at.delete();
+    inv_tag_busy = '0;
+    fault_done_at.delete();
+    deferred_sent.delete();
+    pending_change = 1'b0;
+  endfunction
+
+  task automatic drive_idle();
+    l1_req_valid <= '0;
+    l1_req_vpn <= '0;
+    l1_req_id <= '0;
+    l1_req_acc <= '0;
+    l1_req_tx <= '0;
+    l1_req_ctx <= '0;
+    walk_start_valid <= 1'b0;
+    walk_start_mq <= '0;
+    walk_requeue <= '0;
+    walk_done_valid <= 1'b0;
+    walk_done_mq <= '0;
+    walk_done_entry <= '0;
+    walk_done_fault <= '0;
+    walk_done_gpa <= '0;
+    walk_done_gpa_imp <= 1'b0;
+    walk_done_fill <= 1'b0;
+    walk_done_deferred <= 1'b0;
+    walk_done_aborted <= 1'b0;
+    inv_valid <= 1'b0;
+    inv_cmd <= '0;
+    inv_tag <= '0;
+    tx_abort <= '0;
+  endtask
+
+  // One clock edge: check what the DUT did in the cycle that ends, then
+  // drive the next cycle
+
+  task automatic sample_and_drive();
+    skh_sdcmd_t applied;
+    bit applied_valid;
+    int waiting_count[CORES];
+    tb_walk taken;
+
+    cycle++;
+    taken = null;
+
+    // Reset goes low right after this edge, with every input idle
+    if (reset_request > 0) begin
+      bench_rst_n <= 1'b0;
+      reset_left = reset_request;
+      reset_request = 0;
+      clear_bench();
+      walkers_busy = 0;
+      drive_idle();
+      return;
+    end
+
+    // Quiet while in reset; the first cycle after it may carry requests
+    if (!rst_n) begin
+      if (l1_req_ready != '0 || l1_rsp_valid != '0 || mq_wait != '0 || walk_done_ready ||
+          inv_done) begin
+        fail($sformatf(
+             "outputs active in reset: ready %b rsp %b mq_wait %h walk_done_ready %b inv_done %b",
+             l1_req_ready,
+             l1_rsp_valid,
+             mq_wait,
+             walk_done_ready,
+             inv_done
+             ));
+      end
+      reset_left--;
+      if (reset_left <= 0) begin
+        bench_rst_n <= 1'b1;
+        drive_next();
+      end else begin
+        drive_idle();
+      end
+      return;
+    end
+
+
+    // Accepted requests
+    for (int core = 0; core < CORES; core++) begin
+      if (l1_req_valid[core] && l1_req_ready[core]) begin
+        tb_request request;
+        request = presenting[core];
+        request.accepted = cycle;
+        if (debug) begin
+          $display("[%0d] accept core %0d id %0d ctx %0d page %0d vpn %h tx %0d acc %0d", cycle,
+                   core, request.id, request.ctx_index, request.page, request.vpn, request.tx,
+                   request.acc);
+        end
+        request.allowed.delete();
+        request.allowed.push_back(expected_walk(request.ctx, request.vpn));
+        outstanding[core][request.id] = request;
+        presenting[core] = null;
+      end
+    end
+
+    // Walk starts: the entry's fields and its registered state
+    for (int mq = 0; mq < MQ_ENTRIES; mq++) begin
+      if (started_last[mq] && mq_wait[mq]) begin
+        fail($sformatf("miss queue entry %0d still waiting the cycle after its walk started", mq));
+      end
+      started_last[mq] = 1'b0;
+      if (requeued_at[mq] == cycle - 2 && !mq_wait[mq] && walking[mq] == null) begin
+        // A dead transactional entry may be dropped instead of waiting again
+        if (!(mq_rd_tx_seen[mq] && last_abort[mq_core_seen[mq]] >= 0)) begin
+          fail($sformatf("miss queue entry %0d not waiting the cycle after its requeue", mq));
+        end
+      end
+    end
+    if (walk_start_valid) begin
+      tb_walk walk;
+      skh_ctx_t ctx;
+      int mq;
+      mq = int'(walk_start_mq);
+      ctx = skh_unpack_ctx(mq_rd_ctx);
+      walk = new();
+      walk.mq = mq;
+      walk.vpn = mq_rd_vpn;
+      walk.ctx = ctx;
+      walk.accmask = mq_rd_accmask;
+      walk.tx = mq_rd_tx;
+      walk.core = int'(mq_rd_core);
+      walk.started = cycle;
+      walk.finish_at = cycle + longint'($urandom_range(latency_min, latency_max));
+      walking[mq] = walk;
+      started_last[mq] = 1'b1;
+      mq_rd_tx_seen[mq] = mq_rd_tx;
+      mq_core_seen[mq] = int'(mq_rd_core);
+      walkers_busy++;
+      total_walks++;
+      if (!walk_count.exists(walk_key(ctx, walk.vpn))) walk_count[walk_key(ctx, walk.vpn)] = 0;
+      walk_count[walk_key(ctx, walk.vpn)]++;
+      check_walk_fields(walk);
+      if (debug) begin
+        $display("[%0d] walk start mq %0d core %0d vpn %h tx %0d accmask %b", cycle, mq, walk.core,
+                 walk.vpn, walk.tx, walk.accmask);
+      end
+    end
+
+    // Backpressure seen
+    if (walk_done_valid && !walk_done_ready) done_stalls++;
+    for (int core = 0; core < CORES; core++) begin
+      if (l1_req_valid[core] && !l1_req_ready[core]) request_stalls++;
+    end
+
+    // Walk results taken by the L2
+    if (walk_done_valid && walk_done_ready) begin
+      int mq;
+      tb_walk walk;
+      mq = done_queue.pop_front();
+      walk = walking[mq];
+      taken = walk;
+      walking[mq] = null;
+      walkers_busy--;
+      if (walk.result.fault != FLT_NONE && !walk.dead) begin
+        fault_done_at[walk_key(walk.ctx, walk.vpn)] = cycle;
+      end
+      if (walk.deferred && !walk.dead) begin
+        deferred_sent[$sformatf("%0d/%s", walk.core, walk_key(walk.ctx, walk.vpn))] =
+            deferred_entry(walk.result.entry, walk.accmask);
+      end
+    end
+
+    // Answers
+    for (int core = 0; core < CORES; core++) begin
+      if (l1_rsp_valid[core]) check_response(core);
+    end
+
+    // Miss-queue occupancy per core: waiting entries plus our walks
+    foreach (waiting_count[core]) waiting_count[core] = 0;
+    for (int mq = 0; mq < MQ_ENTRIES; mq++) begin
+      int owner;
+      owner = -1;
+      if (walking[mq] != null) owner = walking[mq].core;
+      else if (mq_wait[mq]) owner = int'(mq_core[mq*CORE_W+:CORE_W]);
+      if (owner >= CORES) begin
+        fail($sformatf("miss queue entry %0d names core %0d", mq, owner));
+      end else if (owner >= 0) begin
+        waiting_count[owner]++;
+      end
+      if (mq_wait[mq] && walking[mq] != null && !started_last[mq]) begin
+        fail($sformatf("miss queue entry %0d waiting while its walk is in progress", mq));
+      end
+    end
+    begin
+      int busy_entries;
+      busy_entries = 0;
+      foreach (waiting_count[core]) busy_entries += waiting_count[core];
+      if (busy_entries == MQ_ENTRIES) queue_full_cycles++;
+    end
+    for (int core = 0; core < CORES; core++) begin
+      if (waiting_count[core] > cap_max[core]) cap_max[core] = waiting_count[core];
+      if (waiting_count[core] > CAP) begin
+        fail($sformatf(
+             "core %0d holds %0d miss-queue entries, cap %0d", core, waiting_count[core], CAP));
+      end
+    end
+
+    // Shootdown completions, in command order
+    if (inv_done) begin
+      if (inv_pending.size() == 0) begin
+        fail("inv_done without a command in flight");
+      end else begin
+        bit [SD_TAG_W-1:0] tag;
+        tag = inv_pending.pop_front();
+        void'(inv_sent_at.pop_front());
+        inv_tag_busy[tag] = 1'b0;
+        if (inv_done_tag != tag)
+          fail($sformatf("inv_done tag %0d, expected %0d", inv_done_tag, tag));
+      end
+    end
+    if (inv_sent_at.size() != 0 && cycle - inv_sent_at[0] > 200) begin
+      fail($sformatf("shootdown with tag %0d not done after 200 cycles", inv_pending[0]));
+      void'(inv_pending.pop_front());
+      void'(inv_sent_at.pop_front());
+    end
+
+    // Apply cycle: tables change with the command
+    applied_valid = inv_valid;
+    applied = inv_cmd;
+    if (applied_valid) begin
+      total_shootdowns++;
+      if (pending_change) begin
+        apply_change(applied);
+        pending_change = 1'b0;
+        refresh_expectations();
+      end
+      for (int mq = 0; mq < MQ_ENTRIES; mq++) begin
+        tb_walk walk;
+        walk = walking[mq];
+        if (walk == null || walk.presented) continue;
+        if (skh_ref_model::walk_matches(applied, walk.ctx, walk.vpn) && $urandom_range(0, 1)) begin
+          walk.finish_at = -1;
+        end
+      end
+    end
+
+    // A result taken in or after the apply cycle of a change to its page is stale
+    if (taken != null && !taken.dead) begin
+      skh_walk_t now;
+      now = expected_walk(taken.ctx, taken.vpn);
+      if (now.fault != taken.result.fault || now.entry != taken.result.entry) stale_taken++;
+    end
+
+    // Transaction aborts
+    for (int core = 0; core < CORES; core++) begin
+      if (tx_abort[core]) begin
+        last_abort[core] = cycle;
+        for (int mq = 0; mq < MQ_ENTRIES; mq++) begin
+          if (walking[mq] != null && walking[mq].tx && walking[mq].core == core &&
+              !walking[mq].presented) begin
+            walking[mq].dead = 1'b1;
+          end
+        end
+      end
+    end
+
+    // Ages
+    for (int core = 0; core < CORES; core++) begin
+      for (int id = 0; id < MISS_IDS; id++) begin
+        if (outstanding[core][id] != null && cycle - outstanding[core][id].accepted > MAX_AGE) begin
+          fail($sformatf(
+               "core %0d id %0d vpn %h (ctx %0d page %0d) not answered after %0d cycles",
+               core,
+               id,
+               outstanding[core][id].vpn,
+               outstanding[core][id].ctx_index,
+               outstanding[core][id].page,
+               MAX_AGE
+               ));
+          outstanding[core][id] = null;
+        end
+      end
+    end
+
+    drive_next();
+  endtask
+
+  // The entry a walk starts on must belong to an outstanding request
+  function automatic void check_walk_fields(tb_walk walk);
+    bit found;
+    bit [2:0] union_mask;
+    bit [2:0] first_mask;
+    found = 1'b0;
+    union_mask = '0;
+    first_mask = '0;
+    if (walk.core >= CORES) begin
+      fail($sformatf("walk start of entry %0d names core %0d", walk.mq, walk.core));
+      return;
+    end
+    if (int'(mq_core[walk.mq*CORE_W+:CORE_W]) != walk.core) begin
+      fail($sformatf(
+           "entry %0d: mq_core %0d, mq_rd_core %0d",
+           walk.mq,
+           mq_core[walk.mq*CORE_W+:CORE_W],
+           walk.core
+           ));
+    end
+    if (mq_part[walk.mq*PART_W+:PART_W] != skh_partition_of(cfg, walk.ctx)) begin
+      fail($sformatf(
+           "entry %0d: partition %0d, expected %0d for VMID %h",
+           walk.mq,
+           mq_part[walk.mq*PART_W+:PART_W],
+           skh_partition_of(
+               cfg, walk.ctx
+           ),
+           walk.ctx.hgatp[57:44]
+           ));
+    end
+    for (int core = 0; core < CORES; core++) begin
+      for (int id = 0; id < MISS_IDS; id++) begin
+        tb_request request;
+        request = outstanding[core][id];
+        if (request == null || request.vpn != walk.vpn || request.tx != walk.tx) continue;
+        if (walk_key(request.ctx, request.vpn) != walk_key(walk.ctx, walk.vpn)) continue;
+        union_mask[request.acc] = 1'b1;
+        if (core == walk.core && skh_pack_ctx(request.ctx) == skh_pack_ctx(walk.ctx)) begin
+          found = 1'b1;
+          first_mask[request.acc] = 1'b1;
+        end
+      end
+    end
+    if (walk.tx && last_abort[walk.core] >= 0) return;
+    if (!found) begin
+      fail($sformatf(
+           "walk start of entry %0d (core %0d vpn %h tx %0d) matches no outstanding request of that core",
+           walk.mq,
+           walk.core,
+           walk.vpn,
+           walk.tx
+           ));
+    end else if (walk.accmask == '0 || (walk.accmask & ~union_mask) != '0 ||
+                 (walk.accmask & first_mask) == '0) begin
+      fail($sformatf(
+           "walk start of entry %0d: accmask %b, requesters have %b",
+           walk.mq,
+           walk.accmask,
+           union_mask
+           ));
+    end
+  endfunction
+
+  // Next cycle's stimulus
+  task automatic drive_next();
+    int candidates[$];
+
+    drive_idle();
+
+    // L1 requests: hold the presented one, else maybe start another
+    for (int core = 0; core < CORES; core++) begin
+      if (presenting[core] == null) begin
+        tb_request request;
+        request = null;
+        if (directed[core].size() != 0) begin
+          int id;
+          id = directed[core][0].id;
+          if (id < 0) id = free_id(core, directed[core][0].acc == ACC_FETCH);
+          if (id >= 0 && outstanding[core][id] == null) begin
+            request = directed[core].pop_front();
+            request.id = id;
+          end
+        end else if (random_traffic && $urandom_range(0, 99) < p_request) begin
+          int kind;
+          int id;
+          kind = $urandom_range(0, 2);
+          id   = free_id(core, kind == 2);
+          if (id >= 0) begin
+            request = new_request(
+                core,
+                mix_contexts[$urandom_range(
+                    0, mix_contexts.size()-1
+                )],
+                random_page(
+                    1'b1
+                ),
+                $urandom_range(
+                    0, 99
+                ) < p_tx,
+                kind
+            );
+            request.id = id;
+          end
+        end
+        presenting[core] = request;
+      end
+      if (presenting[core] != null) drive_request(core, presenting[core]);
+    end
+
+    // Walker pool: one start a cycle on a waiting entry
+    for (int mq = 0; mq < MQ_ENTRIES; mq++) begin
+      if (mq_wait[mq] && walking[mq] == null && requeued_at[mq] != cycle) candidates.push_back(mq);
+    end
+    if (candidates.size() != 0 && walkers_busy < WALKERS && $urandom_range(0, 99) < p_start) begin
+      walk_start_valid <= 1'b1;
+      walk_start_mq <= MQ_W'(candidates[$urandom_range(0, candidates.size()-1)]);
+    end
+
+    // Cancels and stale walks go back to waiting
+    for (int mq = 0; mq < MQ_ENTRIES; mq++) begin
+      tb_walk walk;
+      walk = walking[mq];
+      if (walk == null || walk.presented || walk.started == cycle) continue;
+      if (walk.finish_at == -1 || $urandom_range(0, 999) < p_cancel) begin
+        walk_requeue[mq] <= 1'b1;
+        requeued_at[mq] = cycle;
+        walking[mq] = null;
+        walkers_busy--;
+        total_requeues++;
+      end
+    end
+
+    // Finished walks line up for walk_done; the result is read now
+    for (int mq = 0; mq < MQ_ENTRIES; mq++) begin
+      tb_walk walk;
+      walk = walking[mq];
+      if (walk == null || walk.presented || walk_requeue[mq] || hold_done) continue;
+      if (walk.finish_at >= 0 && cycle >= walk.finish_at) begin
+        walk.presented = 1'b1;
+        walk.result = expected_walk(walk.ctx, walk.vpn);
+        walk.deferred = walk.tx && walk.result.fault == FLT_NONE &&
+            needs_update(walk.result.entry, walk.accmask);
+        done_queue.push_back(mq);
+      end
+    end
+    if (done_queue.size() != 0) begin
+      tb_walk walk;
+      walk = walking[done_queue[0]];
+      walk_done_valid <= 1'b1;
+      walk_done_mq <= MQ_W'(walk.mq);
+      walk_done_fault <= walk.result.fault;
+      walk_done_gpa <= walk.result.gpa;
+      walk_done_gpa_imp <= walk.result.gpa_imp;
+      walk_done_aborted <= walk.dead;
+      walk_done_deferred <= walk.deferred && !walk.dead;
+      walk_done_fill <= walk.result.fault == FLT_NONE && !walk.deferred && !walk.dead;
+      walk_done_entry <= walk.deferred ? skh_pack_entry(
+          deferred_entry(walk.result.entry, walk.accmask)
+      ) : skh_pack_entry(
+          walk.result.entry
+      );
+    end
+
+    // Shootdowns, one command in flight per issuing core
+    if (random_traffic && $urandom_range(0, 999) < p_shootdown) begin
+      int tag;
+      tag = $urandom_range(0, CORES - 1);
+      if (!inv_tag_busy[tag])
+        issue_shootdown(tag, make_shootdown($urandom_range(0, 99) < p_change));
+    end
+
+    // Directed commands; the stale case sends its command with the first walk_done
+    if (stale_pending && done_queue.size() != 0 && walking[done_queue[0]].started != cycle) begin
+      int tag;
+      tag = free_tag();
+      if (tag >= 0) begin
+        stale_pending = 1'b0;
+        change_kind   = SDT_ADDR_ASID;
+        issue_shootdown(tag, stale_cmd);
+      end
+    end else if (directed_cmd_pending) begin
+      int tag;
+      tag = free_tag();
+      if (tag >= 0) begin
+        directed_cmd_pending = 1'b0;
+        issue_shootdown(tag, directed_cmd);
+      end
+    end
+    if (directed_abort >= 0) begin
+      tx_abort[directed_abort] <= 1'b1;
+      directed_abort = -1;
+    end
+
+    // Transaction aborts
+    if (random_traffic) begin
+      for (int core = 0; core < CORES; core++) begin
+        if ($urandom_range(0, 999) < p_abort) tx_abort[core] <= 1'b1;
+      end
+    end
+  endtask
+
+  function automatic int free_tag();
+    for (int tag = 0; tag < CORES; tag++) if (!inv_tag_busy[tag]) return tag;
+    return -1;
+  endfunction
+
+  task automatic issue_shootdown(int tag, skh_sdcmd_t cmd);
+    inv_valid <= 1'b1;
+    inv_cmd   <= cmd;
+    inv_tag   <= SD_TAG_W'(tag);
+    inv_tag_busy[tag] = 1'b1;
+    inv_pending.push_back(SD_TAG_W'(tag));
+    inv_sent_at.push_back(cycle + 1);
+    pending_change = change_kind >= 0;
+  endtask
+
+  always @(posedge clk) sample_and_drive();
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish in %0d cycles", WATCHDOG);
+  end
+
+  // Directed helpers, called between edges
+  task automatic settle(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  function automatic bit bench_idle();
+    if (done_queue.size() != 0 || walkers_busy != 0 || inv_pending.size() != 0) return 0;
+    for (int core = 0; core < CORES; core++) begin
+      if (presenting[core] != null || directed[core].size() != 0) return 0;
+      for (int id = 0; id < MISS_IDS; id++) if (outstanding[core][id] != null) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic wait_idle(string phase, int limit = 20000);
+    int waited;
+    waited = 0;
+    while (!bench_idle() || mq_wait != '0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > limit) begin
+        fail($sformatf("%s: bench not idle after %0d cycles (mq_wait %h)", phase, limit, mq_wait));
+        return;
+      end
+    end
+  endtask
+
+  function automatic tb_request issue(int core, int k, int p, bit tx, int kind, int id = -1);
+    tb_request request;
+    request = new_request(core, k, p, tx, kind);
+    request.id = id;
+    directed[core].push_back(request);
+    return request;
+  endfunction
+
+  task automatic wait_answer(tb_request request, string phase, int limit = 3000);
+    int waited;
+    waited = 0;
+    while (request.answered == 0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > limit) begin
+        fail($sformatf(
+             "%s: request of core %0d page %0d not answered", phase, request.core, request.page));
+        return;
+      end
+    end
+  endtask
+
+  function automatic int walks_of(int k, int p);
+    string key;
+    bit [37:0] vpn;
+    vpn = page_va(k, p) >> 12;
+    key = walk_key(contexts[k], vpn);
+    return walk_count.exists(key) ? walk_count[key] : 0;
+  endfunction
+
+  function automatic void quiet_knobs();
+    random_traffic = 1'b0;
+    p_cancel = 0;
+    p_start = 100;
+    latency_min = 3;
+    latency_max = 8;
+    hold_done = 1'b0;
+  endfunction
+
+  // Reset in mid-traffic. Every translation changes while reset is low, so
+  // an entry that survived it would be caught, and requests queued then go
+  // out in the first cycle after it.
+  task automatic reset_dut(int cycles, bit renew);
+    reset_request = cycles;
+    while (reset_request != 0 || rst_n) @(negedge clk);
+    power_on_rst_n = 1'b1;
+    if (renew) begin
+      for (int k = 0; k < CONTEXTS; k++) change_context(k, 1'b1);
+      for (int vm = 0; vm < VMS; vm++) if (vm_levels[vm] != 0) change_vm(vm);
+      for (int core = 0; core < CORES; core++) void'(issue(core, core % CONTEXTS, 0, 1'b0, 0));
+    end
+    while (!rst_n) @(negedge clk);
+  endtask
+
+  // Fill a page, then look it up again from another core: an uncontended hit
+  task automatic test_hit_latency();
+    tb_request first;
+    tb_request again;
+    int pages[$];
+    quiet_knobs();
+    pages = '{0, 1, 4, GLOBAL_FIRST, SUPER_FIRST, GIGA_FIRST + 1, 7};
+    for (int k = 0; k < CONTEXTS; k++) begin
+      foreach (pages[i]) begin
+        int walks;
+        first = issue(0, k, pages[i], 1'b0, 0);
+        wait_answer(first, "hit latency fill");
+        wait_idle("hit latency fill");
+        if (expected_walk(first.ctx, first.vpn).fault != FLT_NONE) begin
+          fail($sformatf("hit latency: ctx %0d page %0d faults in the model", k, pages[i]));
+          continue;
+        end
+        settle(4);
+        walks = total_walks;
+        again = issue(CORES - 1, k, pages[i], 1'b0, 1);
+        again.vpn = first.vpn;
+        wait_answer(again, "hit latency");
+        if (total_walks != walks) begin
+          fail($sformatf("hit latency: ctx %0d page %0d missed after its fill", k, pages[i]));
+        end else if (again.answered - again.accepted > HIT_LATENCY) begin
+          fail($sformatf(
+               "hit latency: ctx %0d page %0d answered %0d cycles after acceptance, limit %0d",
+               k,
+               pages[i],
+               again.answered - again.accepted,
+               HIT_LATENCY
+               ));
+        end
+        wait_idle("hit latency");
+      end
+    end
+  endtask
+
+  // Plain misses merge across cores; transactional ones only within a core
+  task automatic test_merging();
+    tb_request requests[$];
+    int walks_before;
+    quiet_knobs();
+    hold_done = 1'b1;
+
+    // Plain misses of several cores, each once the first has its entry
+    walks_before = walks_of(0, 5);
+    requests.push_back(issue(0, 0, 5, 1'b0, 0));
+    while (mq_wait == '0 && walkers_busy == 0) @(negedge clk);
+    for (int core = 1; core < CORES && core < 4; core++) begin
+      requests.push_back(issue(core, 0, 5, 1'b0, core % 2));
+      settle(2);
+    end
+    settle(20);
+    hold_done = 1'b0;
+    foreach (requests[i]) wait_answer(requests[i], "plain merge");
+    wait_idle("plain merge");
+    if (walks_of(0, 5) - walks_before != 1) begin
+      fail($sformatf(
+           "plain misses of %0d cores to one page took %0d walks, expected 1",
+           requests.size(),
+           walks_of(
+               0, 5
+           ) - walks_before
+           ));
+    end
+
+    // Plain misses of two cores a few cycles apart
+    for (int gap = 1; gap <= 4; gap++) begin
+      requests.delete();
+      hold_done = 1'b1;
+      walks_before = walks_of(1, COLD_FIRST + 300 + gap);
+      requests.push_back(issue(0, 1, COLD_FIRST + 300 + gap, 1'b0, 0));
+      settle(gap);
+      requests.push_back(issue(1, 1, COLD_FIRST + 300 + gap, 1'b0, 0));
+      settle(20);
+      hold_done = 1'b0;
+      foreach (requests[i]) wait_answer(requests[i], "plain merge close");
+      wait_idle("plain merge close");
+      if (walks_of(1, COLD_FIRST + 300 + gap) - walks_before != 1) begin
+        fail($sformatf(
+             "plain misses of two cores to one page %0d cycles apart took %0d walks, expected 1",
+             gap,
+             walks_of(
+                 1, COLD_FIRST + 300 + gap
+             ) - walks_before
+             ));
+      end
+    end
+
+    // Transactional misses of two cores: two walks
+    requests.delete();
+    hold_done = 1'b1;
+    walks_before = walks_of(3, 6);
+    requests.push_back(issue(0, 3, 6, 1'b1, 0));
+    settle(3);
+    requests.push_back(issue(1, 3, 6, 1'b1, 0));
+    settle(20);
+    hold_done = 1'b0;
+    foreach (requests[i]) wait_answer(requests[i], "transactional merge");
+    wait_idle("transactional merge");
+    if (walks_of(3, 6) - walks_before != 2) begin
+      fail($sformatf(
+           "transactional misses of two cores to one page took %0d walks, expected 2",
+           walks_of(
+               3, 6
+           ) - walks_before
+           ));
+    end
+
+    // Plain and transactional of one core, and plain then transactional of two cores
+    requests.delete();
+    hold_done = 1'b1;
+    walks_before = walks_of(1, 12);
+    requests.push_back(issue(0, 1, 12, 1'b0, 1));
+    settle(3);
+    requests.push_back(issue(0, 1, 12, 1'b1, 1));
+    settle(3);
+    requests.push_back(issue(1, 1, 12, 1'b1, 0));
+    settle(20);
+    hold_done = 1'b0;
+    foreach (requests[i]) wait_answer(requests[i], "mixed merge");
+    wait_idle("mixed merge");
+    if (walks_of(1, 12) - walks_before != 3) begin
+      fail($sformatf(
+           "plain, transactional and other-core transactional misses took %0d walks, expected 3",
+           walks_of(
+               1, 12
+           ) - walks_before
+           ));
+    end
+  endtask
+
+  // One core fills its share of the miss queue; the others still get entries
+  task automatic test_cap();
+    tb_request requests[$];
+    tb_request other;
+    quiet_knobs();
+    p_start = 0;
+    for (int i = 0; i < MISS_IDS; i++) begin
+      requests.push_back(issue(0, 2, COLD_FIRST + 100 + i, 1'b0, i < 4 ? 0 : 2));
+    end
+    settle(40);
+    other = issue(1, 2, COLD_FIRST + 200, 1'b0, 0);
+    settle(40);
+    if (other.accepted == 0) fail("cap: another core's miss not accepted while core 0 is capped");
+    p_start = 30;
+    foreach (requests[i]) wait_answer(requests[i], "cap");
+    wait_answer(other, "cap");
+    wait_idle("cap");
+    if (cap_max[0] < CAP && CAP < MISS_IDS) begin
+      fail($sformatf("cap: core 0 reached only %0d entries, cap %0d", cap_max[0], CAP));
+    end
+  endtask
+
+  // Cancelled walks go back to waiting and are answered once
+  task automatic test_requeue();
+    tb_request requests[$];
+    quiet_knobs();
+    p_cancel = 100;
+    latency_min = 10;
+    latency_max = 20;
+    for (int i = 0; i < 8; i++) begin
+      requests.push_back(issue(i % CORES, i % CONTEXTS, i, i % 3 == 0, i % 3));
+    end
+    foreach (requests[i]) wait_answer(requests[i], "requeue");
+    p_cancel = 0;
+    wait_idle("requeue");
+    if (total_requeues == 0) fail("requeue: no walk was cancelled");
+  endtask
+
+  // A walk result delivered in the apply cycle of a shootdown that changed
+  // its page must be neither filled nor returned
+  task automatic test_stale_walk();
+    tb_request request;
+    tb_request later;
+    int k;
+    quiet_knobs();
+    hold_done = 1'b1;
+    k = 0;
+    request = issue(0, k, 3, 1'b0, 0);
+    settle(30);
+    if (walkers_busy != 1) fail("stale walk: walk did not start");
+
+    // Present the old result so that it is taken no earlier than the apply cycle
+    @(negedge clk);
+    change_kind = SDT_ADDR_ASID;
+    change_k = k;
+    change_p = 3;
+    begin
+      skh_sdcmd_t cmd;
+      cmd = '0;
+      cmd.kind = SDT_ADDR_ASID;
+      cmd.asid = contexts[k].satp[59:44];
+      cmd.addr = page_va(k, 3);
+      stale_cmd = cmd;
+      stale_pending = 1'b1;
+      hold_done = 1'b0;
+    end
+    wait_answer(request, "stale walk");
+    wait_idle("stale walk");
+    if (stale_taken == 0)
+      fail("stale walk: the old result was not taken in or after the apply cycle");
+    later = issue(1, k, 3, 1'b0, 0);
+    wait_answer(later, "stale walk refill");
+    wait_idle("stale walk refill");
+  endtask
+
+
+  // Shootdowns that retire contexts: the next lookup must not hit the old entry
+  task automatic test_retire();
+    tb_request request;
+    int kinds[$];
+    quiet_knobs();
+    kinds = '{SDT_ASID, SDT_VMID, SDT_GPA, SDT_ADDR_ASID, SDT_ADDR, SDT_GLOBAL};
+    foreach (kinds[i]) begin
+      for (int k = 0; k < CONTEXTS; k++) begin
+        skh_sdcmd_t cmd;
+        bit changes;
+        for (int p = 0; p < 8; p++) begin
+          request = issue(p % CORES, k, p, 1'b0, 0);
+          wait_answer(request, "retire fill");
+        end
+        wait_idle("retire fill");
+        cmd = '0;
+        cmd.kind = 3'(kinds[i]);
+        cmd.virt = contexts[k].virt;
+        cmd.vmid = contexts[k].virt ? contexts[k].hgatp[57:44] : 14'd0;
+        cmd.asid = contexts[k].virt ? contexts[k].vsatp[59:44] : contexts[k].satp[59:44];
+        cmd.addr = page_va(k, 2);
+        change_k = k;
+        change_p = 2;
+        change_vm_index = context_vm[k];
+        change_kind = kinds[i];
+        changes = 1'b1;
+        if ((kinds[i] == SDT_ASID || kinds[i] == SDT_ADDR_ASID || kinds[i] == SDT_ADDR) &&
+            !ctx_paged(
+                k
+            ))
+          changes = 0;
+        if (kinds[i] == SDT_GPA && (!contexts[k].virt || vm_levels[context_vm[k]] == 0))
+          changes = 0;
+        if (!changes) continue;
+        @(negedge clk);
+        directed_cmd = cmd;
+        directed_cmd_pending = 1'b1;
+        settle(1);
+
+        // Lookups from the cycle after the apply cycle on
+        for (int p = 0; p < 8; p++) begin
+          request = issue(p % CORES, k, p, 1'b0, 0);
+        end
+        wait_idle("retire lookups");
+      end
+    end
+  endtask
+
+  // Shootdowns leave other contexts alone
+  task automatic test_isolation();
+    tb_request request;
+    int walks;
+    quiet_knobs();
+    request = issue(0, 5, 1, 1'b0, 0);
+    wait_answer(request, "isolation fill");
+    request = issue(0, 6, 1, 1'b0, 0);
+    wait_answer(request, "isolation fill");
+    wait_idle("isolation fill");
+    begin
+      skh_sdcmd_t cmd;
+      cmd = '0;
+      cmd.kind = SDT_VMID;
+      cmd.virt = 1'b1;
+      cmd.vmid = vm_vmid[context_vm[3]];
+      change_kind = -1;
+      @(negedge clk);
+      directed_cmd = cmd;
+      directed_cmd_pending = 1'b1;
+      settle(2);
+      cmd.kind = SDT_ASID;
+      cmd.virt = 1'b0;
+      cmd.vmid = 0;
+      cmd.asid = 16'h021;
+      directed_cmd = cmd;
+      directed_cmd_pending = 1'b1;
+    end
+    wait_idle("isolation shootdowns");
+    walks   = total_walks;
+    request = issue(1, 5, 1, 1'b0, 0);
+    wait_answer(request, "isolation");
+    request = issue(1, 6, 1, 1'b0, 0);
+    wait_answer(request, "isolation");
+    wait_idle("isolation");
+    if (total_walks != walks) begin
+      fail("isolation: shootdowns of other contexts removed entries of VMIDs 3a7 and 044");
+    end
+  endtask
+
+  // Transactional misses of an aborted transaction
+  task automatic test_abort();
+    tb_request requests[$];
+    tb_request after;
+    quiet_knobs();
+    hold_done = 1'b1;
+    requests.push_back(issue(2 % CORES, 3, 4, 1'b1, 0));
+    requests.push_back(issue(2 % CORES, 3, 13, 1'b1, 1));
+    requests.push_back(issue(2 % CORES, 3, 6, 1'b1, 2));
+    settle(20);
+    directed_abort = 2 % CORES;
+    settle(3);
+    after = issue(2 % CORES, 3, 4, 1'b1, 0);
+    settle(10);
+    hold_done = 1'b0;
+    foreach (requests[i]) wait_answer(requests[i], "abort");
+    wait_answer(after, "abort");
+    wait_idle("abort");
+  endtask
+
+  // A partition with its own ways keeps its entries through another's flood
+  task automatic test_partitions();
+    tb_request request;
+    tb_request kept[$];
+    int walks;
+    quiet_knobs();
+    cfg.valid[0] = 1'b1;
+    cfg.vmid[0] = vm_vmid[1];
+    cfg.part[0] = 2'd1;
+    cfg.valid[1] = 1'b1;
+    cfg.vmid[1] = vm_vmid[2];
+    cfg.part[1] = 2'd2;
+    cfg.way_mask[1] = 8'h01;
+    cfg.sp_mask[1] = 8'h01;
+    cfg.ctx_mask[1] = 8'h01;
+    cfg.way_mask[2] = 8'hfe;
+    cfg.sp_mask[2] = 8'hfe;
+    cfg.ctx_mask[2] = 8'hfe;
+    cfg.way_mask[0] = 8'hfe;
+    cfg.sp_mask[0] = 8'hfe;
+    cfg.ctx_mask[0] = 8'hfe;
+    @(negedge clk);
+    cfg_bits = skh_pack_cfg(cfg);
+    settle(2);
+
+    // Retire the VM's old context entries so that they are made again inside its groups
+    begin
+      skh_sdcmd_t cmd;
+      cmd = '0;
+      cmd.kind = SDT_VMID;
+      cmd.virt = 1'b1;
+      cmd.vmid = vm_vmid[1];
+      change_kind = -1;
+      directed_cmd = cmd;
+      directed_cmd_pending = 1'b1;
+    end
+    wait_idle("partition retire");
+
+    kept.push_back(issue(0, 5, 1, 1'b0, 0));
+    kept.push_back(issue(0, 5, SUPER_FIRST, 1'b0, 0));
+    foreach (kept[i]) wait_answer(kept[i], "partition fill");
+    wait_idle("partition fill");
+    walks = total_walks;
+    request = issue(1, 5, 1, 1'b0, 0);
+    request.vpn = kept[0].vpn;
+    wait_answer(request, "partition hit");
+    request = issue(1, 5, SUPER_FIRST, 1'b0, 0);
+    request.vpn = kept[1].vpn;
+    wait_answer(request, "partition hit");
+    wait_idle("partition hit");
+    if (total_walks != walks)
+      fail("partition: entries of partition 1 missed right after their fill");
+
+    // Flood from the other partitions with more pages than the array holds
+    latency_min = 1;
+    latency_max = 3;
+    for (int i = 0; i < ENTRIES + ENTRIES / 2; i++) begin
+      int k;
+      int p;
+      k = (i % 2 == 0) ? 6 : (i % 3 == 0 ? 0 : 3);
+      p = (i % 16 == 0) ? SPCOLD_FIRST + (i / 16) % SPCOLD : COLD_FIRST + (i / 2) % COLD;
+      void'(issue(i % CORES, k, p, 1'b0, 0));
+      if (i % 64 == 63) wait_idle("partition flood", 40000);
+    end
+    wait_idle("partition flood", 40000);
+
+    foreach (kept[i]) begin
+      walks = total_walks;
+      request = issue(1, 5, kept[i].page, 1'b0, 0);
+      request.vpn = kept[i].vpn;
+      wait_answer(request, "partition kept");
+      wait_idle("partition kept");
+      if (total_walks != walks) begin
+        fail($sformatf(
+             "partition: the entry of partition 1 for page %0d (way, superpage and context masks 01) was replaced during fills of partitions 0 and 2 (masks fe)",
+             kept[i].page
+             ));
+      end
+    end
+    cfg = skh_cfg_reset();
+    cfg.valid[0] = 1'b1;
+    cfg.vmid[0] = vm_vmid[1];
+    cfg.part[0] = 2'd1;
+    @(negedge clk);
+    cfg_bits = skh_pack_cfg(cfg);
+  endtask
+
+  // Heavy load: every core misses on cold pages with slow walks
+  task automatic test_storm(int cycles);
+    quiet_knobs();
+    random_traffic = 1'b1;
+    p_request = 95;
+    p_tx = 10;
+    p_cold = 80;
+    p_shootdown = 4;
+    p_change = 50;
+    p_abort = 1;
+    p_cancel = 5;
+    p_start = 100;
+    latency_min = 20;
+    latency_max = 60;
+    settle(cycles);
+    random_traffic = 1'b0;
+    wait_idle("storm drain", 40000);
+  endtask
+
+  // Random partition masks; every mask keeps at least one way and group
+  task automatic random_partitions();
+    cfg = skh_cfg_reset();
+    for (int e = 0; e < 3; e++) begin
+      cfg.valid[e] = 1'b1;
+      cfg.vmid[e]  = vm_vmid[e];
+      cfg.part[e]  = 2'($urandom_range(0, PARTS - 1));
+    end
+    for (int p = 0; p < PARTS; p++) begin
+      cfg.way_mask[p] = 8'($urandom_range(1, 255));
+      cfg.sp_mask[p]  = 8'($urandom_range(1, 255));
+      cfg.ctx_mask[p] = 8'($urandom_range(1, 255));
+      cfg.wc_mask[p]  = 8'($urandom_range(1, 255));
+    end
+    @(negedge clk);
+    cfg_bits = skh_pack_cfg(cfg);
+  endtask
+
+  // Random traffic with shootdowns, aborts, cancels and backpressure
+  task automatic test_random(int cycles, bit with_reset);
+    quiet_knobs();
+    random_traffic = 1'b1;
+    p_request = 35;
+    p_tx = 20;
+    p_cold = 15;
+    p_shootdown = 8;
+    p_change = 70;
+    p_abort = 3;
+    p_cancel = 10;
+    p_start = 70;
+    latency_min = 2;
+    latency_max = 40;
+    for (int i = 0; i < cycles; i++) begin
+      @(negedge clk);
+      if (with_reset && i == cycles / 2) begin
+        random_traffic = 1'b0;
+        settle($urandom_range(0, 3));
+        reset_dut(3, 1'b1);
+        random_traffic = 1'b1;
+      end
+    end
+    random_traffic = 1'b0;
+    wait_idle("random drain", 40000);
+  endtask
+
+  initial begin
+    string phases;
+    if (!$value$plusargs("cases=%s", case_file)) case_file = "";
+    if (!$value$plusargs("phases=%s", phases)) phases = "all";
+    debug = $test$plusargs("debug");
+    cycle = 0;
+    errors = 0;
+    walkers_busy = 0;
+    stale_taken = 0;
+    pending_change = 1'b0;
+    stale_pending = 1'b0;
+    directed_cmd_pending = 1'b0;
+    directed_abort = -1;
+    foreach (cap_max[core]) cap_max[core] = 0;
+    build_environment();
+    mix_contexts = '{0, 1, 2, 3, 4, 5, 6, 7};
+    cfg.valid[0] = 1'b1;
+    cfg.vmid[0] = vm_vmid[1];
+    cfg.part[0] = 2'd1;
+    cfg_bits = skh_pack_cfg(cfg);
+    clear_bench();
+    quiet_knobs();
+    reset_left = 0;
+
+    // Power-on reset falls before the first edge, and the bench's own reset
+    // holds it from that edge on
+    #1 power_on_rst_n = 1'b0;
+    reset_dut(4, 1'b0);
+
+    if (phases == "all" || phases == "directed") begin
+      test_hit_latency();
+      test_merging();
+      test_cap();
+      test_requeue();
+      test_stale_walk();
+      test_retire();
+      test_isolation();
+      test_abort();
+    end
+    if (phases == "all" || phases == "partition") test_partitions();
+    if (phases == "all" || phases == "random") begin
+      test_random(30000, 1'b1);
+      test_storm(8000);
+      random_partitions();
+      test_random(20000, 1'b0);
+    end
+
+    $display(
+        "tb_l2tlb: %0d walk_done stall cycles, %0d request stall cycles, %0d cycles with every miss-queue entry busy",
+        done_stalls, request_stalls, queue_full_cycles);
+    $display(
+        "tb_l2tlb: %0d answers checked, %0d walks, %0d requeues, %0d shootdowns (%0d with table changes), %0d stale results taken, %0d aborted answers, %0d deferred answers",
+        total_responses, total_walks, total_requeues, total_shootdowns, shootdown_changes,
+        stale_taken, total_aborted, total_deferred);
+    if (total_responses == 0) fail("no answer was checked");
+    if (errors == 0) $display("PASS tb_l2tlb CORES=%0d L2TLB_ENTRIES=%0d", CORES, ENTRIES);
+    else $fatal(1, "FAIL tb_l2tlb: %0d errors", errors);
+    $finish;
+  end
+endmodule

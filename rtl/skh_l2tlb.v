@@ -1,0 +1,650 @@
+// Shared L2 TLB
+// Each of the four banks takes one lookup a cycle, picked round-robin over the
+// cores, and we answer a hit five cycles after the request was taken. Misses
+// wait in the miss queue for a walker, and a finished walk answers all of its
+// requesters at once while the fill engine writes it back. Shootdowns retire
+// context numbers in their apply cycle, probe one set and the superpage array,
+// and mark every matching translation in flight stale.
+module skh_l2tlb #(
+    parameter CORES = 8,
+    parameter L2TLB_ENTRIES = 2048
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // L1 misses
+    input  wire [    CORES-1:0] l1_req_valid_i,
+    output wire [    CORES-1:0] l1_req_ready_o,
+    input  wire [ CORES*38-1:0] l1_req_vpn_i,
+    input  wire [  CORES*3-1:0] l1_req_id_i,
+    input  wire [  CORES*2-1:0] l1_req_acc_i,
+    input  wire [    CORES-1:0] l1_req_tx_i,
+    input  wire [CORES*201-1:0] l1_req_ctx_i,
+
+    // L1 refills
+    output reg [    CORES-1:0] l1_rsp_valid_o,
+    output reg [  CORES*6-1:0] l1_rsp_ids_o,
+    output reg [CORES*122-1:0] l1_rsp_entry_o,
+    output reg [  CORES*2-1:0] l1_rsp_fault_o,
+    output reg [ CORES*50-1:0] l1_rsp_gpa_o,
+    output reg [    CORES-1:0] l1_rsp_gpa_imp_o,
+    output reg [    CORES-1:0] l1_rsp_deferred_o,
+    output reg [    CORES-1:0] l1_rsp_aborted_o,
+
+    // Miss queue toward the walker pool
+    output wire [ 15:0] mq_wait_o,
+    output wire [ 47:0] mq_core_o,
+    output wire [ 31:0] mq_part_o,
+    input  wire         walk_start_valid_i,
+    input  wire [  3:0] walk_start_mq_i,
+    output wire [ 37:0] mq_rd_vpn_o,
+    output wire [200:0] mq_rd_ctx_o,
+    output wire [  2:0] mq_rd_accmask_o,
+    output wire         mq_rd_tx_o,
+    output wire [  2:0] mq_rd_core_o,
+    input  wire [ 15:0] walk_requeue_i,
+    input  wire         walk_done_valid_i,
+    output wire         walk_done_ready_o,
+    input  wire [  3:0] walk_done_mq_i,
+    input  wire [121:0] walk_done_entry_i,
+    input  wire [  1:0] walk_done_fault_i,
+    input  wire [ 49:0] walk_done_gpa_i,
+    input  wire         walk_done_gpa_imp_i,
+    input  wire         walk_done_fill_i,
+    input  wire         walk_done_deferred_i,
+    input  wire         walk_done_aborted_i,
+
+    // Shootdown
+    input  wire        inv_valid_i,
+    input  wire [97:0] inv_cmd_i,
+    input  wire [ 2:0] inv_tag_i,
+    output wire        inv_done_o,
+    output wire [ 2:0] inv_done_tag_o,
+
+    input wire [CORES-1:0] tx_abort_i,
+    input wire [    377:0] cfg_i
+);
+
+  `include "skh_defs.vh"
+
+  localparam LANES = L2_BANKS;
+  localparam SETS = L2TLB_ENTRIES / (L2_BANKS * L2_WAYS);
+  localparam SET_W = $clog2(SETS);
+  localparam BANK_W = 2;
+  localparam CNT_W = 5;
+  localparam CAP_VALUE = MQ_ENTRIES / CORES;
+  localparam [CNT_W-1:0] CORE_CAP = CAP_VALUE[CNT_W-1:0];
+  localparam NUMS = 1 << CTXN_W;
+
+  integer c;
+  integer l;
+  genvar core;
+  genvar lane;
+
+  // Per-core request view
+  wire [CORES-1:0] l2_req_virt;
+  wire [CORES*VMID_W-1:0] l2_req_vmid;
+  wire [CORES*ASID_W-1:0] l2_req_asid;
+  wire [CORES-1:0] l2_req_s1en;
+  wire [CORES*BANK_W-1:0] l2_req_bank;
+
+  generate
+    for (core = 0; core < CORES; core = core + 1) begin : g_req
+      localparam CTX_LSB = core * CTX_W;
+      wire virt = l1_req_ctx_i[CTX_LSB+CTX_VIRT];
+      wire [VMID_W-1:0] vmid = l1_req_ctx_i[CTX_LSB+CTX_HGATP_LSB+ATP_VMID_LSB+:VMID_W];
+      wire [ASID_W-1:0] asid = l1_req_ctx_i[CTX_LSB+CTX_SATP_LSB+ATP_ASID_LSB+:ASID_W];
+      wire [ASID_W-1:0] vasid = l1_req_ctx_i[CTX_LSB+CTX_VSATP_LSB+ATP_ASID_LSB+:ASID_W];
+      wire [ATP_MODE_W-1:0] vmode = l1_req_ctx_i[CTX_LSB+CTX_VSATP_LSB+ATP_MODE_LSB+:ATP_MODE_W];
+
+      assign l2_req_virt[core] = virt;
+      assign l2_req_vmid[core*VMID_W+:VMID_W] = virt ? vmid : {VMID_W{1'b0}};
+      assign l2_req_asid[core*ASID_W+:ASID_W] = virt ? vasid : asid;
+      assign l2_req_s1en[core] = !virt || (vmode != ATP_BARE);
+      assign l2_req_bank[core*BANK_W+:BANK_W] = l1_req_vpn_i[core*VPN_W+:BANK_W];
+    end
+  endgenerate
+
+  // Miss-queue credit per core. We count the lookups still in the lanes as well,
+  // because any of them may miss and need an entry at the end. The count is a
+  // register, so ready does not wait for the miss queue's own tally.
+  reg [CORES*CNT_W-1:0] l2_credit_q;
+  reg [CORES-1:0] l2_hold_q;
+  reg [CORES-1:0] l2_eligible;
+  reg l2_run_q;
+
+  // Run flag
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l2_run_q <= 1'b0;
+    end else begin
+      l2_run_q <= 1'b1;
+    end
+  end
+
+  always @(*) begin
+    for (c = 0; c < CORES; c = c + 1) begin
+      l2_eligible[c] = l2_run_q && l1_req_valid_i[c] && !l2_hold_q[c] &&
+          (l2_credit_q[c*CNT_W+:CNT_W] < CORE_CAP);
+    end
+  end
+
+  // Bank arbitration
+  wire [LANES-1:0] fl_block;
+  wire [CORES-1:0] l2_gnt[0:LANES-1];
+  reg [CORES-1:0] l2_accept;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_arb
+      reg [CORES-1:0] req;
+      integer k;
+
+      always @(*) begin
+        for (k = 0; k < CORES; k = k + 1) begin
+          req[k] = l2_eligible[k] && (l2_req_bank[k*BANK_W+:BANK_W] == lane) && !fl_block[lane];
+        end
+      end
+
+      skh_rr_arb #(
+          .N(CORES)
+      ) u_arb (
+          .clk(clk),
+          .rst_n(rst_n),
+          .req_i(req),
+          .advance_i(1'b1),
+          .gnt_o(l2_gnt[lane])
+      );
+    end
+  endgenerate
+
+  always @(*) begin
+    l2_accept = {CORES{1'b0}};
+    for (l = 0; l < LANES; l = l + 1) begin
+      l2_accept = l2_accept | l2_gnt[l];
+    end
+  end
+
+  assign l1_req_ready_o = l2_accept;
+
+  // Granted request per lane
+  reg [LANES-1:0] s0_valid;
+  reg [LANES*CORE_W-1:0] s0_core;
+  reg [LANES*MISS_ID_W-1:0] s0_id;
+  reg [LANES*ACC_W-1:0] s0_acc;
+  reg [LANES-1:0] s0_tx;
+  reg [LANES*VPN_W-1:0] s0_vpn;
+  reg [LANES*CTX_W-1:0] s0_ctx;
+  reg [LANES-1:0] s0_virt;
+  reg [LANES*VMID_W-1:0] s0_vmid;
+  reg [LANES*ASID_W-1:0] s0_asid;
+  reg [LANES-1:0] s0_s1en;
+
+  always @(*) begin
+    s0_valid = {LANES{1'b0}};
+    s0_core = {LANES * CORE_W{1'b0}};
+    s0_id = {LANES * MISS_ID_W{1'b0}};
+    s0_acc = {LANES * ACC_W{1'b0}};
+    s0_tx = {LANES{1'b0}};
+    s0_vpn = {LANES * VPN_W{1'b0}};
+    s0_ctx = {LANES * CTX_W{1'b0}};
+    s0_virt = {LANES{1'b0}};
+    s0_vmid = {LANES * VMID_W{1'b0}};
+    s0_asid = {LANES * ASID_W{1'b0}};
+    s0_s1en = {LANES{1'b0}};
+    for (l = 0; l < LANES; l = l + 1) begin
+      for (c = 0; c < CORES; c = c + 1) begin
+        if (l2_gnt[l][c]) begin
+          s0_valid[l] = 1'b1;
+          s0_core[l*CORE_W+:CORE_W] = c[CORE_W-1:0];
+          s0_id[l*MISS_ID_W+:MISS_ID_W] = l1_req_id_i[c*MISS_ID_W+:MISS_ID_W];
+          s0_acc[l*ACC_W+:ACC_W] = l1_req_acc_i[c*ACC_W+:ACC_W];
+          s0_tx[l] = l1_req_tx_i[c];
+          s0_vpn[l*VPN_W+:VPN_W] = l1_req_vpn_i[c*VPN_W+:VPN_W];
+          s0_ctx[l*CTX_W+:CTX_W] = l1_req_ctx_i[c*CTX_W+:CTX_W];
+          s0_virt[l] = l2_req_virt[c];
+          s0_vmid[l*VMID_W+:VMID_W] = l2_req_vmid[c*VMID_W+:VMID_W];
+          s0_asid[l*ASID_W+:ASID_W] = l2_req_asid[c*ASID_W+:ASID_W];
+          s0_s1en[l] = l2_req_s1en[c];
+        end
+      end
+    end
+  end
+
+  // Shootdown pipeline
+  wire [SDT_W-1:0] inv_type = inv_cmd_i[SDC_TYPE_LSB+:SDT_W];
+  wire inv_global = inv_valid_i && (inv_type == SDT_GLOBAL);
+  wire inv_addr = (inv_type == SDT_ADDR_ASID) || (inv_type == SDT_ADDR);
+
+  reg p1_valid_q;
+  reg p1_addr_q;
+  reg [SDC_W-1:0] p1_cmd_q;
+  reg [SD_TAG_W-1:0] p1_tag_q;
+  reg p2_valid_q;
+  reg p2_addr_q;
+  reg [VPN_W-1:0] p2_vpn_q;
+  reg [SD_TAG_W-1:0] p2_tag_q;
+  reg [NUMS-1:0] p2_scope_q;
+  reg p3_valid_q;
+  reg [SD_TAG_W-1:0] p3_tag_q;
+
+  wire [VPN_W-1:0] p1_vpn = p1_cmd_q[SDC_ADDR_LSB+12+:VPN_W];
+  wire [NUMS-1:0] p1_scope;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+      p3_valid_q <= 1'b0;
+    end else begin
+      p1_valid_q <= inv_valid_i;
+      p2_valid_q <= p1_valid_q;
+      p3_valid_q <= p2_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    p1_addr_q  <= inv_addr;
+    p1_cmd_q   <= inv_cmd_i;
+    p1_tag_q   <= inv_tag_i;
+    p2_addr_q  <= p1_addr_q;
+    p2_vpn_q   <= p1_vpn;
+    p2_tag_q   <= p1_tag_q;
+    p2_scope_q <= p1_scope;
+    p3_tag_q   <= p2_tag_q;
+  end
+
+  assign inv_done_o = p3_valid_q;
+  assign inv_done_tag_o = p3_tag_q;
+
+  wire [LANES-1:0] pr_rd;
+  wire [LANES-1:0] pr_cmp;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_probe
+      assign pr_rd[lane]  = p1_valid_q && p1_addr_q && (p1_vpn[BANK_W-1:0] == lane);
+      assign pr_cmp[lane] = p2_valid_q && p2_addr_q && (p2_vpn_q[BANK_W-1:0] == lane);
+    end
+  endgenerate
+
+  // Context table
+  wire [LANES-1:0] ct_hit_a;
+  wire [LANES*CTXN_W-1:0] ct_num_a;
+  wire [LANES-1:0] ct_hit_g;
+  wire [LANES*CTXN_W-1:0] ct_num_g;
+  wire fl_ct_valid;
+  wire [GROUPS-1:0] fl_ct_mask;
+  wire fl_ct_ok;
+  wire [CTXN_W-1:0] fl_ct_num;
+  wire [NUMS-1:0] ct_live;
+  wire scrub_valid;
+  wire [CTXN_W-1:0] scrub_num;
+  wire [L1E_W-1:0] fl_entry;
+  wire [GPPN_W-1:0] fl_gppn;
+  wire [CTXN_W-1:0] fl_num;
+
+  skh_l2tlb_ctxtab u_ctxtab (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lk_valid_i(s0_valid),
+      .lk_virt_i(s0_virt),
+      .lk_vmid_i(s0_vmid),
+      .lk_asid_i(s0_asid),
+      .lk_hit_a_o(ct_hit_a),
+      .lk_num_a_o(ct_num_a),
+      .lk_hit_g_o(ct_hit_g),
+      .lk_num_g_o(ct_num_g),
+      .fl_valid_i(fl_ct_valid),
+      .fl_virt_i(fl_entry[L1E_VIRT]),
+      .fl_vmid_i(fl_entry[L1E_VMID_LSB+:VMID_W]),
+      .fl_asid_i(fl_entry[L1E_ASID_LSB+:ASID_W]),
+      .fl_global_i(fl_entry[L1E_GLOBAL]),
+      .fl_group_mask_i(fl_ct_mask),
+      .fl_ok_o(fl_ct_ok),
+      .fl_num_o(fl_ct_num),
+      .inv_valid_i(inv_valid_i),
+      .inv_cmd_i(inv_cmd_i),
+      .scope_o(p1_scope),
+      .live_o(ct_live),
+      .scrub_valid_o(scrub_valid),
+      .scrub_num_o(scrub_num)
+  );
+
+  // Fill engine
+  wire fl_busy;
+  wire fl_start;
+  wire [SET_W-1:0] fl_set;
+  wire [L2_WAYS-1:0] fl_row_valid[0:LANES-1];
+  wire [LANES-1:0] fl_rd;
+  wire [LANES-1:0] fl_wr;
+  wire fl_ok;
+  wire [2:0] fl_way;
+  wire fl_sp_valid;
+  wire fl_sp_ok;
+  wire [GROUPS-1:0] fl_sp_mask;
+  wire [PART_W-1:0] dn_part;
+
+  skh_l2tlb_fill #(
+      .SETS(SETS)
+  ) u_fill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start_i(fl_start),
+      .entry_i(walk_done_entry_i),
+      .gppn_i(walk_done_gpa_i[GPA_W-1:12]),
+      .part_i(dn_part),
+      .cfg_i(cfg_i),
+      .busy_o(fl_busy),
+      .ct_valid_o(fl_ct_valid),
+      .ct_group_mask_o(fl_ct_mask),
+      .ct_ok_i(fl_ct_ok),
+      .ct_num_i(fl_ct_num),
+      .live_i(ct_live),
+      .inv_valid_i(inv_valid_i),
+      .inv_cmd_i(inv_cmd_i),
+      .pr_rd_i(pr_rd),
+      .block_o(fl_block),
+      .bk_set_o(fl_set),
+      .bk_row_valid_i(fl_row_valid[fl_entry[L1E_VPN_LSB+:BANK_W]]),
+      .bk_rd_o(fl_rd),
+      .bk_wr_o(fl_wr),
+      .bk_ok_o(fl_ok),
+      .bk_way_o(fl_way),
+      .sp_valid_o(fl_sp_valid),
+      .sp_ok_o(fl_sp_ok),
+      .sp_group_mask_o(fl_sp_mask),
+      .fl_entry_o(fl_entry),
+      .fl_gppn_o(fl_gppn),
+      .fl_num_o(fl_num)
+  );
+
+  // Superpage array
+  wire [LANES-1:0] sp_lk_valid;
+  wire [LANES*VPN_W-1:0] sp_lk_vpn;
+  wire [LANES-1:0] sp_lk_hit_a;
+  wire [LANES*CTXN_W-1:0] sp_lk_num_a;
+  wire [LANES-1:0] sp_lk_hit_g;
+  wire [LANES*CTXN_W-1:0] sp_lk_num_g;
+  wire [LANES-1:0] sp_lk_s1en;
+  wire [LANES-1:0] sp_rs_hit;
+  wire [LANES*L1E_W-1:0] sp_rs_entry;
+  wire [LANES*GPPN_W-1:0] sp_rs_gppn;
+
+  skh_l2tlb_sparray u_sparray (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lk_valid_i(sp_lk_valid),
+      .lk_vpn_i(sp_lk_vpn),
+      .lk_hit_a_i(sp_lk_hit_a),
+      .lk_num_a_i(sp_lk_num_a),
+      .lk_hit_g_i(sp_lk_hit_g),
+      .lk_num_g_i(sp_lk_num_g),
+      .lk_s1en_i(sp_lk_s1en),
+      .rs_hit_o(sp_rs_hit),
+      .rs_entry_o(sp_rs_entry),
+      .rs_gppn_o(sp_rs_gppn),
+      .pr_valid_i(p1_valid_q && p1_addr_q),
+      .pr_vpn_i(p1_vpn),
+      .pr_scope_i(p1_scope),
+      .fl_valid_i(fl_sp_valid),
+      .fl_ok_i(fl_sp_ok),
+      .fl_entry_i(fl_entry),
+      .fl_gppn_i(fl_gppn),
+      .fl_num_i(fl_num),
+      .fl_group_mask_i(fl_sp_mask),
+      .scrub_valid_i(scrub_valid),
+      .scrub_num_i(scrub_num),
+      .global_clr_i(inv_global)
+  );
+
+  // Banks
+  wire [LANES-1:0] s4_valid;
+  wire [LANES*CORE_W-1:0] s4_core;
+  wire [LANES*MISS_ID_W-1:0] s4_id;
+  wire [LANES*ACC_W-1:0] s4_acc;
+  wire [LANES-1:0] s4_tx;
+  wire [LANES*VPN_W-1:0] s4_vpn;
+  wire [LANES*CTX_W-1:0] s4_ctx;
+  wire [LANES-1:0] s4_hit;
+  wire [LANES-1:0] s4_dead;
+  wire [LANES*L1E_W-1:0] s4_entry;
+  wire [LANES*GPA_W-1:0] s4_gpa;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_bank
+      skh_l2tlb_bank #(
+          .CORES(CORES),
+          .SETS (SETS)
+      ) u_bank (
+          .clk(clk),
+          .rst_n(rst_n),
+          .s0_valid_i(s0_valid[lane]),
+          .s0_core_i(s0_core[lane*CORE_W+:CORE_W]),
+          .s0_id_i(s0_id[lane*MISS_ID_W+:MISS_ID_W]),
+          .s0_acc_i(s0_acc[lane*ACC_W+:ACC_W]),
+          .s0_tx_i(s0_tx[lane]),
+          .s0_vpn_i(s0_vpn[lane*VPN_W+:VPN_W]),
+          .s0_ctx_i(s0_ctx[lane*CTX_W+:CTX_W]),
+          .s0_virt_i(s0_virt[lane]),
+          .s0_vmid_i(s0_vmid[lane*VMID_W+:VMID_W]),
+          .s0_asid_i(s0_asid[lane*ASID_W+:ASID_W]),
+          .s0_s1en_i(s0_s1en[lane]),
+          .s0_hit_a_i(ct_hit_a[lane]),
+          .s0_num_a_i(ct_num_a[lane*CTXN_W+:CTXN_W]),
+          .s0_hit_g_i(ct_hit_g[lane]),
+          .s0_num_g_i(ct_num_g[lane*CTXN_W+:CTXN_W]),
+          .sp_valid_o(sp_lk_valid[lane]),
+          .sp_vpn_o(sp_lk_vpn[lane*VPN_W+:VPN_W]),
+          .sp_hit_a_o(sp_lk_hit_a[lane]),
+          .sp_num_a_o(sp_lk_num_a[lane*CTXN_W+:CTXN_W]),
+          .sp_hit_g_o(sp_lk_hit_g[lane]),
+          .sp_num_g_o(sp_lk_num_g[lane*CTXN_W+:CTXN_W]),
+          .sp_s1en_o(sp_lk_s1en[lane]),
+          .sp_hit_i(sp_rs_hit[lane]),
+          .sp_entry_i(sp_rs_entry[lane*L1E_W+:L1E_W]),
+          .sp_gppn_i(sp_rs_gppn[lane*GPPN_W+:GPPN_W]),
+          .inv_valid_i(inv_valid_i),
+          .inv_cmd_i(inv_cmd_i),
+          .p1_valid_i(p1_valid_q),
+          .p1_cmd_i(p1_cmd_q),
+          .pr_rd_i(pr_rd[lane]),
+          .pr_cmp_i(pr_cmp[lane]),
+          .pr_rd_set_i(p1_vpn[BANK_W+:SET_W]),
+          .pr_cmp_page_i(p2_vpn_q[VPN_W-1:BANK_W]),
+          .pr_scope_i(p2_scope_q),
+          .global_clr_i(inv_global),
+          .tx_abort_i(tx_abort_i),
+          .fl_set_i(fl_set),
+          .fl_row_valid_o(fl_row_valid[lane]),
+          .fl_rd_i(fl_rd[lane]),
+          .fl_wr_i(fl_wr[lane]),
+          .fl_ok_i(fl_ok),
+          .fl_way_i(fl_way),
+          .fl_entry_i(fl_entry),
+          .fl_gppn_i(fl_gppn),
+          .fl_num_i(fl_num),
+          .scrub_valid_i(scrub_valid),
+          .scrub_num_i(scrub_num),
+          .s4_valid_o(s4_valid[lane]),
+          .s4_core_o(s4_core[lane*CORE_W+:CORE_W]),
+          .s4_id_o(s4_id[lane*MISS_ID_W+:MISS_ID_W]),
+          .s4_acc_o(s4_acc[lane*ACC_W+:ACC_W]),
+          .s4_tx_o(s4_tx[lane]),
+          .s4_vpn_o(s4_vpn[lane*VPN_W+:VPN_W]),
+          .s4_ctx_o(s4_ctx[lane*CTX_W+:CTX_W]),
+          .s4_hit_o(s4_hit[lane]),
+          .s4_dead_o(s4_dead[lane]),
+          .s4_entry_o(s4_entry[lane*L1E_W+:L1E_W]),
+          .s4_gpa_o(s4_gpa[lane*GPA_W+:GPA_W])
+      );
+    end
+  endgenerate
+
+  // Miss queue
+  wire [LANES-1:0] s4_answer = s4_valid & (s4_hit | s4_dead);
+  wire [LANES-1:0] s4_miss = s4_valid & ~s4_hit & ~s4_dead;
+  wire [CORES-1:0] dn_cores;
+  wire dn_accept;
+  wire dn_answer;
+  wire [LANES-1:0] mq_merged;
+  wire [CORE_W-1:0] dn_core;
+
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CORES*CNT_W-1:0] mq_held;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CORES*MISS_IDS-1:0] dn_req;
+  wire dn_dead;
+  wire dn_fill;
+  wire dn_fillable;
+
+  skh_l2tlb_mq #(
+      .CORES(CORES)
+  ) u_mq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_i(cfg_i),
+      .al_valid_i(s4_miss),
+      .al_core_i(s4_core),
+      .al_id_i(s4_id),
+      .al_acc_i(s4_acc),
+      .al_tx_i(s4_tx),
+      .al_vpn_i(s4_vpn),
+      .al_ctx_i(s4_ctx),
+      .al_merged_o(mq_merged),
+      .mq_wait_o(mq_wait_o),
+      .mq_core_o(mq_core_o),
+      .mq_part_o(mq_part_o),
+      .walk_start_valid_i(walk_start_valid_i),
+      .walk_start_mq_i(walk_start_mq_i),
+      .mq_rd_vpn_o(mq_rd_vpn_o),
+      .mq_rd_ctx_o(mq_rd_ctx_o),
+      .mq_rd_accmask_o(mq_rd_accmask_o),
+      .mq_rd_tx_o(mq_rd_tx_o),
+      .mq_rd_core_o(mq_rd_core_o),
+      .walk_requeue_i(walk_requeue_i),
+      .dn_valid_i(dn_accept),
+      .dn_mq_i(walk_done_mq_i),
+      .dn_fill_i(walk_done_fill_i),
+      .dn_aborted_i(walk_done_aborted_i),
+      .dn_cores_o(dn_cores),
+      .dn_answer_o(dn_answer),
+      .dn_req_o(dn_req),
+      .dn_dead_o(dn_dead),
+      .dn_fill_o(dn_fill),
+      .dn_fillable_o(dn_fillable),
+      .dn_part_o(dn_part),
+      .dn_core_o(dn_core),
+      .inv_valid_i(inv_valid_i),
+      .inv_cmd_i(inv_cmd_i),
+      .tx_abort_i(tx_abort_i),
+      .held_o(mq_held)
+  );
+
+  // A walk result waits while a lane answers one of its cores. We then hold
+  // those cores off the lanes until it has gone, or a core that keeps hitting
+  // could starve it.
+  reg [CORES-1:0] lane_cores;
+
+  always @(*) begin
+    lane_cores = {CORES{1'b0}};
+    for (c = 0; c < CORES; c = c + 1) begin
+      for (l = 0; l < LANES; l = l + 1) begin
+        if (s4_valid[l] && (s4_core[l*CORE_W+:CORE_W] == c[CORE_W-1:0])) begin
+          lane_cores[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  wire dn_collide = |(dn_cores & lane_cores);
+
+  assign walk_done_ready_o = l2_run_q && !dn_collide && !(fl_busy && dn_fillable);
+  assign dn_accept = walk_done_valid_i && walk_done_ready_o;
+  assign fl_start = dn_accept && dn_fill;
+
+  // A lookup that leaves the lanes without taking an entry, or a freed entry,
+  // returns its credit
+  reg [CORES-1:0] lane_leave;
+  reg [CORES-1:0] entry_free;
+
+  always @(*) begin
+    for (c = 0; c < CORES; c = c + 1) begin
+      lane_leave[c] = 1'b0;
+      for (l = 0; l < LANES; l = l + 1) begin
+        if ((s4_answer[l] || (s4_miss[l] && mq_merged[l])) &&
+            (s4_core[l*CORE_W+:CORE_W] == c[CORE_W-1:0])) begin
+          lane_leave[c] = 1'b1;
+        end
+      end
+      entry_free[c] = dn_answer && (dn_core == c[CORE_W-1:0]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l2_credit_q <= {CORES * CNT_W{1'b0}};
+      l2_hold_q   <= {CORES{1'b0}};
+    end else begin
+      for (c = 0; c < CORES; c = c + 1) begin
+        l2_credit_q[c*CNT_W+:CNT_W] <= l2_credit_q[c*CNT_W+:CNT_W] +
+            {{(CNT_W - 1) {1'b0}}, l2_accept[c]} - {{(CNT_W - 1) {1'b0}}, lane_leave[c]} -
+            {{(CNT_W - 1) {1'b0}}, entry_free[c]};
+      end
+      l2_hold_q <= (walk_done_valid_i && dn_collide) ? dn_cores : {CORES{1'b0}};
+    end
+  end
+
+  // Refills
+  reg [CORES-1:0] rsp_valid;
+  reg [CORES*MISS_IDS-1:0] rsp_ids;
+  reg [CORES*L1E_W-1:0] rsp_entry;
+  reg [CORES*FLT_W-1:0] rsp_fault;
+  reg [CORES*GPA_W-1:0] rsp_gpa;
+  reg [CORES-1:0] rsp_gpa_imp;
+  reg [CORES-1:0] rsp_deferred;
+  reg [CORES-1:0] rsp_aborted;
+
+  always @(*) begin
+    for (c = 0; c < CORES; c = c + 1) begin
+      rsp_valid[c] = dn_answer && dn_cores[c];
+      rsp_ids[c*MISS_IDS+:MISS_IDS] = dn_req[c*MISS_IDS+:MISS_IDS];
+      rsp_entry[c*L1E_W+:L1E_W] = walk_done_entry_i;
+      rsp_fault[c*FLT_W+:FLT_W] = walk_done_fault_i;
+      rsp_gpa[c*GPA_W+:GPA_W] = walk_done_gpa_i;
+      rsp_gpa_imp[c] = walk_done_gpa_imp_i;
+      rsp_deferred[c] = walk_done_deferred_i;
+      rsp_aborted[c] = walk_done_aborted_i || dn_dead;
+      for (l = 0; l < LANES; l = l + 1) begin
+        if (s4_answer[l] && (s4_core[l*CORE_W+:CORE_W] == c[CORE_W-1:0])) begin
+          rsp_valid[c] = 1'b1;
+          rsp_ids[c*MISS_IDS+:MISS_IDS] = {{(MISS_IDS - 1) {1'b0}}, 1'b1} << s4_id[l*MISS_ID_W+:MISS_ID_W];
+          rsp_entry[c*L1E_W+:L1E_W] = s4_entry[l*L1E_W+:L1E_W];
+          rsp_fault[c*FLT_W+:FLT_W] = FLT_NONE;
+          rsp_gpa[c*GPA_W+:GPA_W] = s4_gpa[l*GPA_W+:GPA_W];
+          rsp_gpa_imp[c] = 1'b0;
+          rsp_deferred[c] = 1'b0;
+          rsp_aborted[c] = s4_dead[l];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l1_rsp_valid_o <= {CORES{1'b0}};
+    end else begin
+      l1_rsp_valid_o <= rsp_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    l1_rsp_ids_o <= rsp_ids;
+    l1_rsp_entry_o <= rsp_entry;
+    l1_rsp_fault_o <= rsp_fault;
+    l1_rsp_gpa_o <= rsp_gpa;
+    l1_rsp_gpa_imp_o <= rsp_gpa_imp;
+    l1_rsp_deferred_o <= rsp_deferred;
+    l1_rsp_aborted_o <= rsp_aborted;
+  end
+
+endmodule

@@ -1,0 +1,280 @@
+// L2 TLB context table
+// Maps (V, VMID, ASID), and the global kind (V, VMID), to the 7-bit numbers
+// that tag every L2 entry. All four lanes and the fill engine search it every
+// cycle, and only the fill engine allocates. Shootdowns retire entries in the
+// apply cycle, and a retired number goes to the scrubber before it is free.
+module skh_l2tlb_ctxtab (
+    input wire clk,
+    input wire rst_n,
+
+    // Lookup search, one port per bank lane
+    input  wire [ 3:0] lk_valid_i,
+    input  wire [ 3:0] lk_virt_i,
+    input  wire [55:0] lk_vmid_i,
+    input  wire [63:0] lk_asid_i,
+    output reg  [ 3:0] lk_hit_a_o,
+    output reg  [27:0] lk_num_a_o,
+    output reg  [ 3:0] lk_hit_g_o,
+    output reg  [27:0] lk_num_g_o,
+
+    // Fill search and allocation
+    input  wire        fl_valid_i,
+    input  wire        fl_virt_i,
+    input  wire [13:0] fl_vmid_i,
+    input  wire [15:0] fl_asid_i,
+    input  wire        fl_global_i,
+    input  wire [ 7:0] fl_group_mask_i,
+    output wire        fl_ok_o,
+    output wire [ 6:0] fl_num_o,
+
+    // Shootdown
+    input  wire         inv_valid_i,
+    input  wire [ 97:0] inv_cmd_i,
+    output reg  [127:0] scope_o,
+
+    // Number state
+    output wire [127:0] live_o,
+    output wire         scrub_valid_o,
+    output wire [  6:0] scrub_num_o
+);
+
+  `include "skh_defs.vh"
+
+  localparam LANES = L2_BANKS;
+  localparam NUMS = 1 << CTXN_W;
+  localparam GROUP_SIZE = CTXT_ENTRIES / GROUPS;
+
+  integer e;
+  integer l;
+  integer n;
+
+  // Table entries
+  reg [CTXT_ENTRIES-1:0] ent_valid_q;
+  reg [CTXT_ENTRIES-1:0] ent_ref_q;
+  reg [CTXT_ENTRIES-1:0] ent_global_q;
+  reg [CTXT_ENTRIES-1:0] ent_virt_q;
+  reg [VMID_W-1:0] ent_vmid_q[0:CTXT_ENTRIES-1];
+  reg [ASID_W-1:0] ent_asid_q[0:CTXT_ENTRIES-1];
+  reg [CTXN_W-1:0] ent_num_q[0:CTXT_ENTRIES-1];
+
+  // Number pool: live, or retired and waiting for the scrubber, else free
+  reg [NUMS-1:0] live_q;
+  reg [NUMS-1:0] retired_q;
+
+  // Command fields
+  wire [SDT_W-1:0] cmd_type;
+  wire cmd_virt;
+  wire [VMID_W-1:0] cmd_vmid;
+  wire [ASID_W-1:0] cmd_asid;
+  wire cmd_global;
+  wire cmd_retires;
+  wire cmd_addr;
+
+  assign cmd_type = inv_cmd_i[SDC_TYPE_LSB+:SDT_W];
+  assign cmd_virt = inv_cmd_i[SDC_VIRT];
+  assign cmd_vmid = inv_cmd_i[SDC_VMID_LSB+:VMID_W];
+  assign cmd_asid = inv_cmd_i[SDC_ASID_LSB+:ASID_W];
+  assign cmd_global = inv_valid_i && (cmd_type == SDT_GLOBAL);
+  assign cmd_retires = inv_valid_i && ((cmd_type == SDT_ASID) || (cmd_type == SDT_VMID) ||
+                                       (cmd_type == SDT_GPA));
+  assign cmd_addr = inv_valid_i && ((cmd_type == SDT_ADDR_ASID) || (cmd_type == SDT_ADDR));
+
+  // Shootdown match per entry
+  reg [CTXT_ENTRIES-1:0] cmd_match;
+  reg vm_match;
+
+  always @(*) begin
+    for (e = 0; e < CTXT_ENTRIES; e = e + 1) begin
+      vm_match = (ent_virt_q[e] == cmd_virt) && (!cmd_virt || (ent_vmid_q[e] == cmd_vmid));
+      case (cmd_type)
+        SDT_ADDR_ASID, SDT_ASID:
+        cmd_match[e] = ent_valid_q[e] && !ent_global_q[e] && vm_match &&
+            (ent_asid_q[e] == cmd_asid);
+        SDT_ADDR, SDT_VMID: cmd_match[e] = ent_valid_q[e] && vm_match;
+        SDT_GPA: cmd_match[e] = ent_valid_q[e] && ent_virt_q[e] && (ent_vmid_q[e] == cmd_vmid);
+        default: cmd_match[e] = 1'b0;
+      endcase
+    end
+  end
+
+  // Lookup search
+  reg [CTXT_ENTRIES-1:0] lk_touch;
+  reg key_match;
+
+  always @(*) begin
+    lk_hit_a_o = {LANES{1'b0}};
+    lk_hit_g_o = {LANES{1'b0}};
+    lk_num_a_o = {LANES * CTXN_W{1'b0}};
+    lk_num_g_o = {LANES * CTXN_W{1'b0}};
+    lk_touch   = {CTXT_ENTRIES{1'b0}};
+    for (l = 0; l < LANES; l = l + 1) begin
+      for (e = 0; e < CTXT_ENTRIES; e = e + 1) begin
+        key_match = ent_valid_q[e] && (ent_virt_q[e] == lk_virt_i[l]) &&
+            (ent_vmid_q[e] == lk_vmid_i[l*VMID_W+:VMID_W]);
+        if (key_match && !ent_global_q[e] && (ent_asid_q[e] == lk_asid_i[l*ASID_W+:ASID_W])) begin
+          lk_hit_a_o[l] = 1'b1;
+          lk_num_a_o[l*CTXN_W+:CTXN_W] = lk_num_a_o[l*CTXN_W+:CTXN_W] | ent_num_q[e];
+          lk_touch[e] = lk_touch[e] | lk_valid_i[l];
+        end
+        if (key_match && ent_global_q[e]) begin
+          lk_hit_g_o[l] = 1'b1;
+          lk_num_g_o[l*CTXN_W+:CTXN_W] = lk_num_g_o[l*CTXN_W+:CTXN_W] | ent_num_q[e];
+          lk_touch[e] = lk_touch[e] | lk_valid_i[l];
+        end
+      end
+    end
+  end
+
+  // Fill search
+  reg [CTXT_ENTRIES-1:0] fl_match;
+  reg [CTXN_W-1:0] fl_found_num;
+
+  always @(*) begin
+    fl_found_num = {CTXN_W{1'b0}};
+    for (e = 0; e < CTXT_ENTRIES; e = e + 1) begin
+      fl_match[e] = ent_valid_q[e] && (ent_global_q[e] == fl_global_i) &&
+          (ent_virt_q[e] == fl_virt_i) && (ent_vmid_q[e] == fl_vmid_i) &&
+          (fl_global_i || (ent_asid_q[e] == fl_asid_i));
+      if (fl_match[e]) begin
+        fl_found_num = fl_found_num | ent_num_q[e];
+      end
+    end
+  end
+
+  // Victim inside the partition's groups. We approximate LRU with reference
+  // bits: an empty entry first, then one not used since the last sweep.
+  reg [CTXT_ENTRIES-1:0] allowed;
+  reg [CTXT_ENTRIES-1:0] victim_pool;
+  reg [CTXT_ENTRIES-1:0] victim;
+  reg sweep;
+
+  always @(*) begin
+    for (e = 0; e < CTXT_ENTRIES; e = e + 1) begin
+      allowed[e] = fl_group_mask_i[e/GROUP_SIZE];
+    end
+    sweep = 1'b0;
+    if (|(allowed & ~ent_valid_q)) begin
+      victim_pool = allowed & ~ent_valid_q;
+    end else if (|(allowed & ~ent_ref_q)) begin
+      victim_pool = allowed & ~ent_ref_q;
+    end else begin
+      victim_pool = allowed;
+      sweep = 1'b1;
+    end
+    victim = victim_pool & (~victim_pool + {{(CTXT_ENTRIES - 1) {1'b0}}, 1'b1});
+  end
+
+  // Free number
+  reg [  NUMS-1:0] free_pool;
+  reg [CTXN_W-1:0] free_num;
+  reg [CTXN_W-1:0] retired_num;
+
+  always @(*) begin
+    free_pool = ~live_q & ~retired_q;
+    free_num = {CTXN_W{1'b0}};
+    retired_num = {CTXN_W{1'b0}};
+    for (n = NUMS - 1; n >= 0; n = n - 1) begin
+      if (free_pool[n]) begin
+        free_num = n[CTXN_W-1:0];
+      end
+      if (retired_q[n]) begin
+        retired_num = n[CTXN_W-1:0];
+      end
+    end
+  end
+
+  wire fl_found;
+  wire fl_alloc;
+
+  assign fl_found = |fl_match;
+  assign fl_alloc = fl_valid_i && !fl_found && (|allowed) && (|free_pool) && !cmd_global;
+  assign fl_ok_o = fl_found || fl_alloc;
+  assign fl_num_o = fl_found ? fl_found_num : free_num;
+
+  assign scrub_valid_o = |retired_q;
+  assign scrub_num_o = retired_num;
+  assign live_o = live_q;
+
+  // Next number state
+  reg [NUMS-1:0] live_next;
+  reg [NUMS-1:0] retired_next;
+  reg [NUMS-1:0] scope_next;
+
+  always @(*) begin
+    live_next = live_q;
+    retired_next = retired_q;
+    scope_next = {NUMS{1'b0}};
+    if (scrub_valid_o) begin
+      retired_next[retired_num] = 1'b0;
+    end
+    for (e = 0; e < CTXT_ENTRIES; e = e + 1) begin
+      if (cmd_retires && cmd_match[e]) begin
+        live_next[ent_num_q[e]] = 1'b0;
+        retired_next[ent_num_q[e]] = 1'b1;
+      end
+      if (cmd_addr && cmd_match[e]) begin
+        scope_next[ent_num_q[e]] = 1'b1;
+      end
+      if (fl_alloc && victim[e] && ent_valid_q[e]) begin
+        live_next[ent_num_q[e]] = 1'b0;
+        retired_next[ent_num_q[e]] = 1'b1;
+      end
+    end
+    if (fl_alloc) begin
+      live_next[free_num] = 1'b1;
+    end
+    if (cmd_global) begin
+      live_next = {NUMS{1'b0}};
+      retired_next = {NUMS{1'b0}};
+    end
+  end
+
+  // Entry state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_valid_q <= {CTXT_ENTRIES{1'b0}};
+      ent_ref_q <= {CTXT_ENTRIES{1'b0}};
+      live_q <= {NUMS{1'b0}};
+      retired_q <= {NUMS{1'b0}};
+      scope_o <= {NUMS{1'b0}};
+    end else begin
+      live_q <= live_next;
+      retired_q <= retired_next;
+      scope_o <= scope_next;
+      if (cmd_global) begin
+        ent_valid_q <= {CTXT_ENTRIES{1'b0}};
+        ent_ref_q   <= {CTXT_ENTRIES{1'b0}};
+      end else begin
+        for (e = 0; e < CTXT_ENTRIES; e = e + 1) begin
+          if (fl_alloc && victim[e]) begin
+            ent_valid_q[e] <= 1'b1;
+            ent_ref_q[e]   <= 1'b1;
+          end else begin
+            if (cmd_retires && cmd_match[e]) begin
+              ent_valid_q[e] <= 1'b0;
+            end
+            if (fl_alloc && sweep && allowed[e]) begin
+              ent_ref_q[e] <= 1'b0;
+            end else if (lk_touch[e] || (fl_valid_i && fl_match[e])) begin
+              ent_ref_q[e] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Entry keys
+  always @(posedge clk) begin
+    for (e = 0; e < CTXT_ENTRIES; e = e + 1) begin
+      if (fl_alloc && victim[e]) begin
+        ent_global_q[e] <= fl_global_i;
+        ent_virt_q[e] <= fl_virt_i;
+        ent_vmid_q[e] <= fl_vmid_i;
+        ent_asid_q[e] <= fl_global_i ? {ASID_W{1'b0}} : fl_asid_i;
+        ent_num_q[e] <= free_num;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,341 @@
+// L2 TLB miss queue
+// Sixteen entries shared by the cores. An entry waits for a walker or walks,
+// and stays allocated until its walk has answered. A lane miss joins an entry
+// of the same context and page (plain with plain, transactional only with the
+// same core's transactional entry) or takes a free one. We keep requesters as
+// a mask of L1 miss ids per core, so one walk result answers every core.
+module skh_l2tlb_mq #(
+    parameter CORES = 8
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [377:0] cfg_i,
+
+    // Lane misses
+    input  wire [  3:0] al_valid_i,
+    input  wire [ 11:0] al_core_i,
+    input  wire [ 11:0] al_id_i,
+    input  wire [  7:0] al_acc_i,
+    input  wire [  3:0] al_tx_i,
+    input  wire [151:0] al_vpn_i,
+    input  wire [803:0] al_ctx_i,
+    output wire [  3:0] al_merged_o,
+
+    // Walker pool
+    output wire [ 15:0] mq_wait_o,
+    output wire [ 47:0] mq_core_o,
+    output wire [ 31:0] mq_part_o,
+    input  wire         walk_start_valid_i,
+    input  wire [  3:0] walk_start_mq_i,
+    output wire [ 37:0] mq_rd_vpn_o,
+    output wire [200:0] mq_rd_ctx_o,
+    output wire [  2:0] mq_rd_accmask_o,
+    output wire         mq_rd_tx_o,
+    output wire [  2:0] mq_rd_core_o,
+    input  wire [ 15:0] walk_requeue_i,
+
+    // Walk result, accepted this cycle
+    input  wire               dn_valid_i,
+    input  wire [        3:0] dn_mq_i,
+    input  wire               dn_fill_i,
+    input  wire               dn_aborted_i,
+    output reg  [  CORES-1:0] dn_cores_o,
+    output wire               dn_answer_o,
+    output wire [CORES*6-1:0] dn_req_o,
+    output wire               dn_dead_o,
+    output wire               dn_fill_o,
+    output wire               dn_fillable_o,
+    output wire [        1:0] dn_part_o,
+    output wire [        2:0] dn_core_o,
+
+    // Shootdown and transaction aborts
+    input wire             inv_valid_i,
+    input wire [     97:0] inv_cmd_i,
+    input wire [CORES-1:0] tx_abort_i,
+
+    // Occupancy per first requester
+    output wire [CORES*5-1:0] held_o
+);
+
+  `include "skh_defs.vh"
+
+  localparam REGION_LSB = 18;
+
+  localparam LANES = L2_BANKS;
+  localparam REQ_W = CORES * MISS_IDS;
+  localparam KEY_W = 41;
+  localparam ST_W = 2;
+  localparam [ST_W-1:0] ST_FREE = 2'd0;
+  localparam [ST_W-1:0] ST_WAIT = 2'd1;
+  localparam [ST_W-1:0] ST_WALK = 2'd2;
+  localparam CNT_W = 5;
+
+  integer e;
+  integer l;
+  integer c;
+
+  // Walk key: what decides the walk's result besides the page
+  localparam S1_LSB = CTX_SATP_LSB;
+  localparam VS1_LSB = CTX_VSATP_LSB;
+  localparam G_LSB = CTX_HGATP_LSB;
+
+  function [KEY_W-1:0] walk_key;
+    input [CTX_W-1:0] ctx;
+    begin
+      if (ctx[CTX_VIRT]) begin
+        walk_key = {
+          1'b1,
+          ctx[CTX_ADUE],
+          ctx[CTX_HADUE],
+          ctx[VS1_LSB+ATP_MODE_LSB+:ATP_MODE_W],
+          ctx[G_LSB+ATP_MODE_LSB+:ATP_MODE_W],
+          ctx[G_LSB+ATP_VMID_LSB+:VMID_W],
+          ctx[VS1_LSB+ATP_ASID_LSB+:ASID_W]
+        };
+      end else begin
+        walk_key = {
+          1'b0,
+          ctx[CTX_ADUE],
+          ctx[CTX_HADUE],
+          ctx[S1_LSB+ATP_MODE_LSB+:ATP_MODE_W],
+          {ATP_MODE_W{1'b0}},
+          {VMID_W{1'b0}},
+          ctx[S1_LSB+ATP_ASID_LSB+:ASID_W]
+        };
+      end
+    end
+  endfunction
+
+  // Partition of a context: the table entry for its VMID under V=1, else 0
+  function [PART_W-1:0] part_of;
+    input [CTX_W-1:0] ctx;
+    input [CFG_W-1:0] cfg;
+    reg [PT_W-1:0] row;
+    integer p;
+    begin
+      part_of = {PART_W{1'b0}};
+      for (p = PT_ENTRIES - 1; p >= 0; p = p - 1) begin
+        row = cfg[CFG_PT_LSB+p*PT_W+:PT_W];
+        if (ctx[CTX_VIRT] && row[PT_VALID] &&
+            (row[PT_VMID_LSB+:VMID_W] == ctx[CTX_HGATP_LSB+ATP_VMID_LSB+:VMID_W])) begin
+          part_of = row[PT_PART_LSB+:PART_W];
+        end
+      end
+    end
+  endfunction
+
+  // Entries
+  reg [ST_W-1:0] state_q[0:MQ_ENTRIES-1];
+  reg [MQ_ENTRIES-1:0] stale_q;
+  reg [MQ_ENTRIES-1:0] dead_q;
+  reg [MQ_ENTRIES-1:0] tx_q;
+  reg [CORE_W-1:0] core_q[0:MQ_ENTRIES-1];
+  reg [PART_W-1:0] part_q[0:MQ_ENTRIES-1];
+  reg [VPN_W-1:0] vpn_q[0:MQ_ENTRIES-1];
+  reg [CTX_W-1:0] ctx_q[0:MQ_ENTRIES-1];
+  reg [KEY_W-1:0] key_q[0:MQ_ENTRIES-1];
+  reg [2:0] acc_q[0:MQ_ENTRIES-1];
+  reg [REQ_W-1:0] req_q[0:MQ_ENTRIES-1];
+
+  // Walker view
+  genvar entry;
+
+  generate
+    for (entry = 0; entry < MQ_ENTRIES; entry = entry + 1) begin : g_view
+      assign mq_wait_o[entry] = (state_q[entry] == ST_WAIT);
+      assign mq_core_o[entry*CORE_W+:CORE_W] = core_q[entry];
+      assign mq_part_o[entry*PART_W+:PART_W] = part_q[entry];
+    end
+  endgenerate
+
+  assign mq_rd_vpn_o = vpn_q[walk_start_mq_i];
+  assign mq_rd_ctx_o = ctx_q[walk_start_mq_i];
+  assign mq_rd_accmask_o = acc_q[walk_start_mq_i];
+  assign mq_rd_tx_o = tx_q[walk_start_mq_i];
+  assign mq_rd_core_o = core_q[walk_start_mq_i];
+
+  // Shootdown match per entry
+  wire [MQ_ENTRIES-1:0] inv_match;
+
+  generate
+    for (entry = 0; entry < MQ_ENTRIES; entry = entry + 1) begin : g_match
+      skh_l2tlb_sdmatch u_match (
+          .cmd_i(inv_cmd_i),
+          .virt_i(key_q[entry][KEY_W-1]),
+          .vmid_i(key_q[entry][ASID_W+:VMID_W]),
+          .asid_i(key_q[entry][ASID_W-1:0]),
+          .region_i(vpn_q[entry][VPN_W-1:REGION_LSB]),
+          .match_o(inv_match[entry])
+      );
+    end
+  endgenerate
+
+
+  // Aborts by core number
+  reg [MAX_CORES-1:0] abort_any;
+
+  always @(*) begin
+    abort_any = {MAX_CORES{1'b0}};
+    abort_any[CORES-1:0] = tx_abort_i;
+  end
+
+  // Walk result
+  wire [CORE_W-1:0] dn_core = core_q[dn_mq_i];
+  wire dn_dead_now = dead_q[dn_mq_i] || (tx_q[dn_mq_i] && abort_any[dn_core]);
+  wire dn_stale = stale_q[dn_mq_i] || (inv_valid_i && inv_match[dn_mq_i]);
+
+  // A stale result sends its entry back to wait for a new walk, except for an
+  // aborted transaction, which we answer at once.
+  assign dn_answer_o = dn_valid_i && (!dn_stale || dn_dead_now);
+  assign dn_req_o = req_q[dn_mq_i];
+  assign dn_dead_o = dn_dead_now;
+  assign dn_fillable_o = dn_fill_i && !dn_stale && !dn_dead_now && !dn_aborted_i;
+  assign dn_fill_o = dn_valid_i && dn_fillable_o;
+  assign dn_part_o = part_q[dn_mq_i];
+  assign dn_core_o = dn_core;
+
+  always @(*) begin
+    for (c = 0; c < CORES; c = c + 1) begin
+      dn_cores_o[c] = |dn_req_o[c*MISS_IDS+:MISS_IDS];
+    end
+  end
+
+  // Merge and allocation
+  reg [MQ_ENTRIES-1:0] starting;
+  reg [MQ_ENTRIES-1:0] freeing;
+  reg [MQ_ENTRIES-1:0] taken;
+  reg [MQ_ENTRIES-1:0] cand;
+  reg [MQ_ENTRIES-1:0] first;
+  reg [MQ_ENTRIES-1:0] merge_into[0:LANES-1];
+  reg [LANES-1:0] merged;
+  reg [MQ_ENTRIES-1:0] alloc_into[0:LANES-1];
+  reg [KEY_W-1:0] lane_key;
+  reg [CORE_W-1:0] lane_core;
+
+  always @(*) begin
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      starting[e] = walk_start_valid_i && (walk_start_mq_i == e[MQ_W-1:0]);
+      freeing[e]  = dn_answer_o && (dn_mq_i == e[MQ_W-1:0]);
+    end
+    taken = {MQ_ENTRIES{1'b0}};
+    for (l = 0; l < LANES; l = l + 1) begin
+      lane_key  = walk_key(al_ctx_i[l*CTX_W+:CTX_W]);
+      lane_core = al_core_i[l*CORE_W+:CORE_W];
+      for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+        cand[e] = al_valid_i[l] && (state_q[e] != ST_FREE) && !freeing[e] && !dead_q[e] &&
+            (key_q[e] == lane_key) && (vpn_q[e] == al_vpn_i[l*VPN_W+:VPN_W]) &&
+            (al_tx_i[l] ? (tx_q[e] && (core_q[e] == lane_core)) : !tx_q[e]);
+      end
+      merge_into[l] = cand & (~cand + {{(MQ_ENTRIES - 1) {1'b0}}, 1'b1});
+      merged[l] = |cand;
+      for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+        cand[e] = (state_q[e] == ST_FREE) && !taken[e];
+      end
+      first = cand & (~cand + {{(MQ_ENTRIES - 1) {1'b0}}, 1'b1});
+      alloc_into[l] = (al_valid_i[l] && !merged[l]) ? first : {MQ_ENTRIES{1'b0}};
+      taken = taken | alloc_into[l];
+    end
+  end
+
+  assign al_merged_o = merged;
+
+  // Occupancy
+  reg [MAX_CORES*CNT_W-1:0] held;
+
+  always @(*) begin
+    held = {MAX_CORES * CNT_W{1'b0}};
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      if (state_q[e] != ST_FREE) begin
+        held[core_q[e]*CNT_W+:CNT_W] = held[core_q[e]*CNT_W+:CNT_W] + 5'd1;
+      end
+    end
+  end
+
+  assign held_o = held[CORES*CNT_W-1:0];
+
+  // Entry control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+        state_q[e] <= ST_FREE;
+        core_q[e]  <= {CORE_W{1'b0}};
+        part_q[e]  <= {PART_W{1'b0}};
+        req_q[e]   <= {REQ_W{1'b0}};
+        acc_q[e]   <= 3'd0;
+      end
+      stale_q <= {MQ_ENTRIES{1'b0}};
+      dead_q  <= {MQ_ENTRIES{1'b0}};
+      tx_q    <= {MQ_ENTRIES{1'b0}};
+    end else begin
+      for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+        // Transaction abort
+        if (tx_q[e] && abort_any[core_q[e]] && (state_q[e] != ST_FREE)) begin
+          dead_q[e] <= 1'b1;
+        end
+
+        // Shootdown hits a walk that is running or starting
+        if (inv_valid_i && inv_match[e] && ((state_q[e] == ST_WALK) || starting[e])) begin
+          stale_q[e] <= 1'b1;
+        end
+
+        // Walker
+        if (starting[e] && (state_q[e] == ST_WAIT)) begin
+          state_q[e] <= ST_WALK;
+          if (!(inv_valid_i && inv_match[e])) begin
+            stale_q[e] <= 1'b0;
+          end
+        end
+        if (walk_requeue_i[e] && (state_q[e] == ST_WALK)) begin
+          state_q[e] <= ST_WAIT;
+          stale_q[e] <= 1'b0;
+        end
+
+        // Walk result
+        if (dn_valid_i && (dn_mq_i == e[MQ_W-1:0])) begin
+          if (dn_answer_o) begin
+            state_q[e] <= ST_FREE;
+            req_q[e]   <= {REQ_W{1'b0}};
+            dead_q[e]  <= 1'b0;
+            stale_q[e] <= 1'b0;
+          end else begin
+            state_q[e] <= ST_WAIT;
+            stale_q[e] <= 1'b0;
+          end
+        end
+
+        // Lane misses
+        for (l = 0; l < LANES; l = l + 1) begin
+          if (merge_into[l][e]) begin
+            req_q[e][al_core_i[l*CORE_W+:CORE_W]*MISS_IDS+al_id_i[l*MISS_ID_W+:MISS_ID_W]] <= 1'b1;
+            acc_q[e][al_acc_i[l*ACC_W+:ACC_W]] <= 1'b1;
+          end
+          if (alloc_into[l][e]) begin
+            state_q[e] <= ST_WAIT;
+            stale_q[e] <= 1'b0;
+            dead_q[e] <= al_tx_i[l] && abort_any[al_core_i[l*CORE_W+:CORE_W]];
+            tx_q[e] <= al_tx_i[l];
+            core_q[e] <= al_core_i[l*CORE_W+:CORE_W];
+            part_q[e] <= part_of(al_ctx_i[l*CTX_W+:CTX_W], cfg_i);
+            req_q[e] <= {{(REQ_W - 1) {1'b0}}, 1'b1} <<
+                (al_core_i[l*CORE_W+:CORE_W] * MISS_IDS + al_id_i[l*MISS_ID_W+:MISS_ID_W]);
+            acc_q[e] <= 3'd1 << al_acc_i[l*ACC_W+:ACC_W];
+          end
+        end
+      end
+    end
+  end
+
+  // Entry payload
+  always @(posedge clk) begin
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      for (l = 0; l < LANES; l = l + 1) begin
+        if (alloc_into[l][e]) begin
+          vpn_q[e] <= al_vpn_i[l*VPN_W+:VPN_W];
+          ctx_q[e] <= al_ctx_i[l*CTX_W+:CTX_W];
+          key_q[e] <= walk_key(al_ctx_i[l*CTX_W+:CTX_W]);
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,214 @@
+// L2 TLB superpage array
+// Holds the translations whose stage-1 leaf is 2 MiB or 1 GiB, fully
+// associative in flops, in eight groups of four. Every lane searches it in its
+// RAM read cycle and takes the entry one cycle later. Lookups match at the
+// combined size and address probes at the stage-1 size, so one search still
+// catches a guest superpage that the G-stage split into 4 KiB pieces.
+module skh_l2tlb_sparray (
+    input wire clk,
+    input wire rst_n,
+
+    // Lookup search in the read cycle
+    input wire [  3:0] lk_valid_i,
+    input wire [151:0] lk_vpn_i,
+    input wire [  3:0] lk_hit_a_i,
+    input wire [ 27:0] lk_num_a_i,
+    input wire [  3:0] lk_hit_g_i,
+    input wire [ 27:0] lk_num_g_i,
+    input wire [  3:0] lk_s1en_i,
+
+    // Selected entry one cycle later
+    output reg [  3:0] rs_hit_o,
+    output reg [487:0] rs_entry_o,
+    output reg [151:0] rs_gppn_o,
+
+    // Address shootdown
+    input wire         pr_valid_i,
+    input wire [ 37:0] pr_vpn_i,
+    input wire [127:0] pr_scope_i,
+
+    // Fill
+    input wire         fl_valid_i,
+    input wire         fl_ok_i,
+    input wire [121:0] fl_entry_i,
+    input wire [ 37:0] fl_gppn_i,
+    input wire [  6:0] fl_num_i,
+    input wire [  7:0] fl_group_mask_i,
+
+    // Clearing
+    input wire       scrub_valid_i,
+    input wire [6:0] scrub_num_i,
+    input wire       global_clr_i
+);
+
+  `include "skh_defs.vh"
+
+  localparam LANES = L2_BANKS;
+  localparam SP_W = $clog2(L2_SP_ENTRIES);
+  localparam GROUP_SIZE = L2_SP_ENTRIES / GROUPS;
+  localparam LOW_2M = 9;
+  localparam LOW_1G = 18;
+
+  integer e;
+  integer l;
+
+  reg [L2_SP_ENTRIES-1:0] valid_q;
+  reg [L2_SP_ENTRIES*CTXN_W-1:0] num_q;
+  reg [L1E_W-1:0] entry_q[0:L2_SP_ENTRIES-1];
+  reg [GPPN_W-1:0] gppn_q[0:L2_SP_ENTRIES-1];
+  reg [SP_W-1:0] next_q;
+
+  // Page number with the offset bits of a page size cleared
+  function [VPN_W-1:0] page_base;
+    input [VPN_W-1:0] vpn;
+    input [PGSZ_W-1:0] size;
+    begin
+      case (size)
+        PGSZ_2M: page_base = {vpn[VPN_W-1:LOW_2M], {LOW_2M{1'b0}}};
+        PGSZ_1G: page_base = {vpn[VPN_W-1:LOW_1G], {LOW_1G{1'b0}}};
+        default: page_base = vpn;
+      endcase
+    end
+  endfunction
+
+  // Lookup match
+  reg [L2_SP_ENTRIES-1:0] lk_match[0:LANES-1];
+  reg [CTXN_W-1:0] ent_num;
+  reg [L1E_W-1:0] ent;
+
+  always @(*) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      for (e = 0; e < L2_SP_ENTRIES; e = e + 1) begin
+        ent_num = num_q[e*CTXN_W+:CTXN_W];
+        ent = entry_q[e];
+        lk_match[l][e] = lk_valid_i[l] && valid_q[e] &&
+            ((lk_hit_a_i[l] && (ent_num == lk_num_a_i[l*CTXN_W+:CTXN_W])) ||
+             (lk_hit_g_i[l] && (ent_num == lk_num_g_i[l*CTXN_W+:CTXN_W]))) &&
+            (ent[L1E_S1EN] == lk_s1en_i[l]) &&
+            (page_base(lk_vpn_i[l*VPN_W+:VPN_W], ent[L1E_SIZE_LSB+:PGSZ_W]) ==
+            ent[L1E_VPN_LSB+:VPN_W]);
+      end
+    end
+  end
+
+  // Probe match at the stage-1 size
+  reg [L2_SP_ENTRIES-1:0] pr_match;
+
+  always @(*) begin
+    for (e = 0; e < L2_SP_ENTRIES; e = e + 1) begin
+      pr_match[e] = pr_valid_i && valid_q[e] && pr_scope_i[num_q[e*CTXN_W+:CTXN_W]] &&
+          (page_base(pr_vpn_i, entry_q[e][L1E_S1SIZE_LSB+:PGSZ_W]) ==
+           page_base(entry_q[e][L1E_VPN_LSB+:VPN_W], entry_q[e][L1E_S1SIZE_LSB+:PGSZ_W]));
+    end
+  end
+
+  // Fill slot: the same page of the same context, else a free entry, else the
+  // next entry from the rotating pointer, all inside the allowed groups
+  reg [L2_SP_ENTRIES-1:0] allowed;
+  reg [L2_SP_ENTRIES-1:0] same_page;
+  reg [L2_SP_ENTRIES-1:0] pool;
+  reg [L2_SP_ENTRIES-1:0] upper;
+  reg [L2_SP_ENTRIES-1:0] slot;
+  reg [SP_W-1:0] slot_index;
+
+  always @(*) begin
+    for (e = 0; e < L2_SP_ENTRIES; e = e + 1) begin
+      allowed[e] = fl_group_mask_i[e/GROUP_SIZE];
+      same_page[e] = valid_q[e] && (num_q[e*CTXN_W+:CTXN_W] == fl_num_i) &&
+          (entry_q[e][L1E_VPN_LSB+:VPN_W] == fl_entry_i[L1E_VPN_LSB+:VPN_W]) &&
+          (entry_q[e][L1E_SIZE_LSB+:PGSZ_W] == fl_entry_i[L1E_SIZE_LSB+:PGSZ_W]);
+      upper[e] = (e >= next_q);
+    end
+    if (|same_page) begin
+      pool = same_page;
+    end else if (|(allowed & ~valid_q)) begin
+      pool = allowed & ~valid_q;
+    end else if (|(allowed & upper)) begin
+      pool = allowed & upper;
+    end else begin
+      pool = allowed;
+    end
+    slot = pool & (~pool + {{(L2_SP_ENTRIES - 1) {1'b0}}, 1'b1});
+    slot_index = {SP_W{1'b0}};
+    for (e = 0; e < L2_SP_ENTRIES; e = e + 1) begin
+      if (slot[e]) begin
+        slot_index = e[SP_W-1:0];
+      end
+    end
+  end
+
+  wire fill_write;
+
+  assign fill_write = fl_valid_i && fl_ok_i && (|pool);
+
+  // Valid bits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= {L2_SP_ENTRIES{1'b0}};
+      next_q  <= {SP_W{1'b0}};
+    end else begin
+      for (e = 0; e < L2_SP_ENTRIES; e = e + 1) begin
+        if (global_clr_i || pr_match[e] || (scrub_valid_i && (num_q[e*CTXN_W+:CTXN_W] == scrub_num_i))) begin
+          valid_q[e] <= 1'b0;
+        end
+      end
+      if (fill_write && !global_clr_i) begin
+        valid_q[slot_index] <= 1'b1;
+        next_q <= slot_index + {{(SP_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  // Entry contents
+  always @(posedge clk) begin
+    if (fill_write) begin
+      num_q[slot_index*CTXN_W+:CTXN_W] <= fl_num_i;
+      entry_q[slot_index] <= fl_entry_i;
+      gppn_q[slot_index] <= fl_gppn_i;
+    end
+  end
+
+  // Hits held for the select cycle. We drop an entry refilled under a held
+  // hit, because the select would read the new contents.
+  reg [L2_SP_ENTRIES-1:0] hit_q[0:LANES-1];
+  reg [L2_SP_ENTRIES-1:0] overwrite;
+
+  always @(*) begin
+    overwrite = {L2_SP_ENTRIES{1'b0}};
+    if (fill_write) begin
+      overwrite = slot;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (l = 0; l < LANES; l = l + 1) begin
+        hit_q[l] <= {L2_SP_ENTRIES{1'b0}};
+      end
+    end else begin
+      for (l = 0; l < LANES; l = l + 1) begin
+        hit_q[l] <= lk_match[l] & ~overwrite;
+      end
+    end
+  end
+
+  // Select
+  reg [L2_SP_ENTRIES-1:0] first;
+
+  always @(*) begin
+    rs_hit_o   = {LANES{1'b0}};
+    rs_entry_o = {LANES * L1E_W{1'b0}};
+    rs_gppn_o  = {LANES * GPPN_W{1'b0}};
+    for (l = 0; l < LANES; l = l + 1) begin
+      first = hit_q[l] & (~hit_q[l] + {{(L2_SP_ENTRIES - 1) {1'b0}}, 1'b1});
+      rs_hit_o[l] = |hit_q[l];
+      for (e = 0; e < L2_SP_ENTRIES; e = e + 1) begin
+        if (first[e]) begin
+          rs_entry_o[l*L1E_W+:L1E_W]  = rs_entry_o[l*L1E_W+:L1E_W] | entry_q[e];
+          rs_gppn_o[l*GPPN_W+:GPPN_W] = rs_gppn_o[l*GPPN_W+:GPPN_W] | gppn_q[e];
+        end
+      end
+    end
+  end
+
+endmodule
