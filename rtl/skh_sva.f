@@ -1,0 +1,10 @@
++incdir+rtl/include
+rtl/sva/skh_cfg_default_chk.sv
+rtl/sva/skh_fifo_chk.sv
+rtl/sva/skh_l1tlb_chk.sv
+rtl/sva/skh_l2tlb_chk.sv
+rtl/sva/skh_mport_chk.sv
+rtl/sva/skh_ram_1rw_chk.sv
+rtl/sva/skh_rr_arb_chk.sv
+rtl/sva/skh_rst_sync_chk.sv
+rtl/sva/skh_walk_chk.sv

@@ -1,0 +1,24 @@
++incdir+rtl/include
+rtl/skh_rst_sync.v
+rtl/skh_cfg_default.v
+rtl/skh_ram_1rw.v
+rtl/skh_rr_arb.v
+rtl/skh_fifo.v
+rtl/skh_l1tlb_cam.v
+rtl/skh_l1tlb_perm.v
+rtl/skh_l1tlb_miss.v
+rtl/skh_l1tlb_tlb.v
+rtl/skh_l1tlb.v
+rtl/skh_l2tlb_bank.v
+rtl/skh_l2tlb_ctxtab.v
+rtl/skh_l2tlb_fill.v
+rtl/skh_l2tlb_mq.v
+rtl/skh_l2tlb_sdmatch.v
+rtl/skh_l2tlb_sparray.v
+rtl/skh_l2tlb.v
+rtl/skh_walk_alloc.v
+rtl/skh_walk_engine.v
+rtl/skh_walk.v
+rtl/skh_mport_snp.v
+rtl/skh_mport.v
+rtl/skh_top.v
