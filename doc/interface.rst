@@ -420,10 +420,23 @@ address bits, and a PTE read that ends with an error on RSP, give an access
 fault. Stage-1 problems are page faults and G-stage problems are guest-page
 faults, including the G-stage translation of a VS-stage PTE address.
 
+Sv48 and Sv48x4 leaves at the top level (512 GiB pages) are not supported
+and end the walk with a page fault (guest-page fault for the G-stage). The G
+bit of a non-leaf PTE makes every mapping below it global. Implicit reads of
+VS-stage PTEs are checked against the G-stage as loads, and MXR does not apply
+to them.
+
+A fault on the final address of a walk (a guest-page fault of the final guest
+physical address, or an access fault for a leaf beyond 48 bits) is reported
+only after the stage-1 permission and A/D checks of the access have passed, so
+a store to a read-only page gets its page fault first, as the privileged
+architecture orders them.
+
 For a guest-page fault, ``*_rsp_gpa_o`` gives the guest physical address that
 faulted: the final guest physical address of the access (the page offset taken
 from the virtual address), or the guest physical address of the PTE whose
-implicit G-stage translation faulted. Faults are never cached.
+implicit G-stage translation faulted, in its low 50 bits. Faults are never
+cached.
 
 Accessed and dirty bits
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -701,7 +714,7 @@ Cluster channels
 
 REQ and WDAT are credited by the home. ``req_credit_i`` and ``wdat_credit_i``
 each return one credit a pulse, and the block counts credits from zero after
-reset. The block sends a request only while it holds a REQ credit, and a
+reset. The home's full count of each must be between 1 and 63. The block sends a request only while it holds a REQ credit, and a
 WriteBack or CAS only while it also holds the WDAT credits for all its beats.
 WDAT beats are sent in the order of their requests: two beats for a WriteBack
 (byte enables all set) and one for a CAS, with the compare value in bits 63:0,
@@ -736,7 +749,8 @@ The home must:
 Link reset rule
 ~~~~~~~~~~~~~~~
 
-``link_active_o`` is low in reset and until the block can take traffic. While
+``link_active_o`` is low in reset and until the block can take traffic, which
+is the first cycle after the block leaves reset. While
 it is low the block ignores RSP and SNP, and the home must drop or complete the
 block's outstanding requests, count the block's outstanding snoops as ACK,
 zero its SNP credits and hold its REQ and WDAT credits. When it rises, the home
@@ -880,7 +894,13 @@ combined entry, the walk fault, the guest physical address with ``gpa_imp``,
 and the ``deferred`` and ``aborted`` flags. ``gpa_imp`` set means the address
 is the exact address of a faulting implicit PTE access, and clear means it is
 the guest physical base of the combined page, to which the L1 adds the page
-offset. The L1 checks every requester against the entry itself. An L1 hit
+offset. On a guest-page or access fault, ``gpa_imp`` is set when an implicit
+PTE access faulted (a read error, a table or root PPN beyond 48 bits, or a
+G-stage fault on a VS-stage PTE address). When it is clear, the fault is on the
+final address and the entry still holds the stage-1 leaf (page number, sizes,
+stage-1 bits and context), and the L1 answers a page fault to each requester
+that fails its stage-1 permission or A/D check and the walk's fault to the
+others. The L1 checks every requester against the entry itself. An L1 hit
 whose permission or A/D check fails is treated as a miss, so every fault is
 reported from an answer of the L2.
 

@@ -134,6 +134,7 @@ module skh_l1tlb_miss #(
   wire [       BUFS-1:0] refill_cap;
   wire [       BUFS-1:0] refill_fault;
   wire                   refill_stale;
+  wire                   refill_final;
   wire [       PA_W-1:0] new_paddr        [ 0:BUFS-1];
   wire [      FLT_W-1:0] new_fault        [ 0:BUFS-1];
   wire [      GPA_W-1:0] new_gpa          [ 0:BUFS-1];
@@ -234,6 +235,12 @@ module skh_l1tlb_miss #(
   assign kill_now = tx_q & {BUFS{tx_abort_i || !tx_active_i}};
   assign refill_stale = |(named & stale_now);
 
+  // A walk fault on the final address ranks behind each requester's stage-1
+  // check, as the privileged architecture orders them. The walker leaves the
+  // stage-1 leaf in the refill entry for this.
+  assign refill_final = !refill_gpa_imp_i
+      && ((refill_fault_i == FLT_GUEST_PAGE) || (refill_fault_i == FLT_ACCESS));
+
   assign fill_valid_o = refill_valid_i && (refill_fault_i == FLT_NONE) && !refill_aborted_i
       && !refill_stale && (|(named & ~dead_q & ~kill_now));
   assign fill_entry_o = refill_entry_i;
@@ -251,6 +258,7 @@ module skh_l1tlb_miss #(
       reg               inv_match;
       wire              s1_ok;
       wire              g_ok;
+      wire              walk_first;
       wire [  PA_W-1:0] paddr;
       wire [PGSZ_W-1:0] size = refill_entry_i[L1E_SIZE_LSB+:PGSZ_W];
       reg  [ GPA_W-1:0] g_gpa;
@@ -351,8 +359,10 @@ module skh_l1tlb_miss #(
 
       assign new_aborted[b] = !named[b] || kill_now[b] || refill_aborted_i || refill_cap[b];
 
+      assign walk_first = (refill_fault_i != FLT_NONE) && (!refill_final || s1_ok);
+
       assign new_fault[b] = new_aborted[b] ? FLT_NONE
-          : (refill_fault_i != FLT_NONE) ? refill_fault_i
+          : walk_first ? refill_fault_i
           : !s1_ok ? FLT_PAGE
           : !g_ok ? FLT_GUEST_PAGE : FLT_NONE;
 

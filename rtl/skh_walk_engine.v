@@ -116,6 +116,9 @@ module skh_walk_engine #(
   reg  [          4:0] g_leaf_q;
   reg  [    PPN_W-1:0] hpa_q;
   reg  [    FLT_W-1:0] fault_q;
+
+  // Set for a fault of an implicit PTE access. The L1 checks the stage-1 leaf
+  // before it reports any other guest-page or access fault.
   reg                  gpa_imp_q;
 
   wire                 busy = (state_q != ST_IDLE);
@@ -210,7 +213,9 @@ module skh_walk_engine #(
   wire [LVL_W-1:0] s1_next_level = s1_level_q - 2'd1;
   wire s1_misaligned = misaligned(pte_ppn[26:0], s1_level_q);
   wire s1_bad_table = (s1_level_q == 2'd0) || pte_a || pte_d || pte_u;
-  wire s1_fault = pte_bad || (pte_leaf ? s1_misaligned : s1_bad_table);
+  // 512 GiB leaves are not supported and fault in either stage
+  wire s1_top_leaf = (s1_level_q == 2'd3);
+  wire s1_fault = pte_bad || (pte_leaf ? (s1_misaligned || s1_top_leaf) : s1_bad_table);
   wire [TADDR_W-1:0] s1_next_table = {pte_ppn, table_index(vpn_q[35:0], s1_next_level), 3'b000};
   wire [PTE_PPN_W-1:0] s1_final_gppn = {
     pte_ppn[PTE_PPN_W-1:27], splice(pte_ppn[26:0], vpn_q[26:0], s1_level_q)
@@ -226,7 +231,8 @@ module skh_walk_engine #(
   wire g_root_wide = |g_root_q[PTE_PPN_W-1:PPN_W];
   wire g_misaligned = misaligned(pte_ppn[26:0], g_level_q);
   wire g_bad_table = (g_level_q == 2'd0) || pte_a || pte_d || pte_u;
-  wire g_fault = pte_bad || (pte_leaf ? (!pte_u || g_misaligned) : g_bad_table);
+  wire g_top_leaf = (g_level_q == 2'd3);
+  wire g_fault = pte_bad || (pte_leaf ? (!pte_u || g_misaligned || g_top_leaf) : g_bad_table);
   wire [PPN_W-1:0] g_hpa = {pte_ppn[PPN_W-1:27], splice(pte_ppn[26:0], gpa_q[38:12], g_level_q)};
   wire [PA_W-1:0] g_next_table = {pte_ppn[PPN_W-1:0], table_index(gpa_vpn, g_next_level), 3'b000};
 
@@ -387,8 +393,9 @@ module skh_walk_engine #(
               gpa_imp_q <= !final_q;
               state_q   <= ST_DONE;
             end else if (g_root_wide) begin
-              fault_q <= FLT_ACCESS;
-              state_q <= ST_DONE;
+              fault_q   <= FLT_ACCESS;
+              gpa_imp_q <= 1'b1;
+              state_q   <= ST_DONE;
             end else begin
               g_level_q <= g_top;
               addr_q <= g_root_addr;
@@ -396,8 +403,9 @@ module skh_walk_engine #(
               state_q <= ST_ISSUE;
             end
           end else if (|gpa_q[TADDR_W-1:PA_W]) begin
-            fault_q <= FLT_ACCESS;
-            state_q <= ST_DONE;
+            fault_q   <= FLT_ACCESS;
+            gpa_imp_q <= !final_q;
+            state_q   <= ST_DONE;
           end else if (final_q) begin
             hpa_q   <= gpa_q[PA_W-1:12];
             state_q <= ST_DONE;
@@ -422,8 +430,9 @@ module skh_walk_engine #(
 
         ST_CHECK: begin
           if (err_q) begin
-            fault_q <= FLT_ACCESS;
-            state_q <= ST_DONE;
+            fault_q   <= FLT_ACCESS;
+            gpa_imp_q <= 1'b1;
+            state_q   <= ST_DONE;
           end else if (phase_q == PHASE_S1) begin
             if (s1_fault) begin
               fault_q <= FLT_PAGE;
@@ -450,8 +459,9 @@ module skh_walk_engine #(
               gpa_imp_q <= 1'b1;
               state_q   <= ST_DONE;
             end else if (pte_ppn_wide) begin
-              fault_q <= FLT_ACCESS;
-              state_q <= ST_DONE;
+              fault_q   <= FLT_ACCESS;
+              gpa_imp_q <= !(pte_leaf && final_q);
+              state_q   <= ST_DONE;
             end else if (!pte_leaf) begin
               g_level_q <= g_next_level;
               addr_q <= g_next_table;
@@ -510,7 +520,8 @@ module skh_walk_engine #(
 
   // Combined entry
   wire [PGSZ_W-1:0] s1_size = s1_on_q ? level_size(s1_level_q) : PGSZ_1G;
-  wire [PGSZ_W-1:0] g_size = g_on_q ? level_size(g_level_q) : PGSZ_1G;
+  // After a final-address fault the entry takes the stage-1 page size alone
+  wire [PGSZ_W-1:0] g_size = (g_on_q && (fault_q == FLT_NONE)) ? level_size(g_level_q) : PGSZ_1G;
   wire [PGSZ_W-1:0] size = (s1_size < g_size) ? s1_size : g_size;
   wire [17:0] low_mask = (size == PGSZ_4K) ? 18'h00000 : (size == PGSZ_2M) ? 18'h001ff : 18'h3ffff;
   wire [VPN_W-1:0] entry_vpn = vpn_q & ~{{(VPN_W - 18) {1'b0}}, low_mask};

@@ -292,6 +292,23 @@ module skh_walk_chk #(
       walk_done_fault_o == FLT_NONE && !walk_done_aborted_o && !walk_done_deferred_o)
   else $error("fill allowed on a faulted, aborted or deferred result");
 
+  // Fault kinds and the entry of a final-address fault
+  logic done_final;
+
+  assign done_final = walk_done_valid_o && !walk_done_gpa_imp_o && !walk_done_aborted_o &&
+      (walk_done_fault_o == FLT_GUEST_PAGE || walk_done_fault_o == FLT_ACCESS);
+
+  a_imp_fault :
+  assert property (walk_done_valid_o && walk_done_gpa_imp_o |->
+      walk_done_fault_o == FLT_GUEST_PAGE || walk_done_fault_o == FLT_ACCESS)
+  else $error("gpa_imp set on a result that is not a guest-page or access fault");
+
+  a_final_leaf :
+  assert property (done_final && walk_done_entry_o[L1E_S1EN] |->
+      (walk_done_entry_o[L1E_S1R] || walk_done_entry_o[L1E_S1X]) &&
+      walk_done_entry_o[L1E_SIZE_LSB+:PGSZ_W] == walk_done_entry_o[L1E_S1SIZE_LSB+:PGSZ_W])
+  else $error("final-address fault without the stage-1 leaf in its entry");
+
   // Shootdown answer
   a_inv_done :
   assert property (inv_valid_i |=> inv_done_o && inv_done_tag_o == $past(inv_tag_i))
