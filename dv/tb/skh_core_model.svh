@@ -1,0 +1,393 @@
+// Core model: ITLB and DTLB lookups of one core
+
+class skh_core_model;
+  int core;
+  virtual skh_core_if vif;
+  skh_scoreboard scoreboard;
+
+  // Knobs
+  int gap_percent = 30;
+  bit hold;
+  int answer_bound = 50000;
+  bit idle_groups = 1;
+  bit reuse_tags;
+  bit poke_idle_groups;
+
+  // Lookups waiting to be presented, per lane, and the one presented now
+  skh_lookup lane_queue[3][$];
+  skh_lookup presenting[3];
+  skh_ctx_t ctx;
+  bit ctx_valid;
+
+  // Outstanding lookups by tag, ITLB and DTLB tags kept apart
+  skh_lookup itlb_out[int];
+  skh_lookup dtlb_out[int];
+  bit itlb_dropped_tag[int];
+  bit dtlb_dropped_tag[int];
+  int itlb_next_tag;
+  int dtlb_next_tag;
+  longint unsigned seq;
+
+  bit in_reset;
+  longint unsigned reset_end_cycle;
+  skh_lookup first_after_reset;
+  int unsigned issued;
+  int unsigned answered;
+  int unsigned dropped;
+
+  function new(int index, virtual skh_core_if port, skh_scoreboard board);
+    core = index;
+    vif = port;
+    scoreboard = board;
+    itlb_next_tag = $urandom_range(63);
+    dtlb_next_tag = $urandom_range(63);
+  endfunction
+
+  function skh_lookup lookup(skh_lane_e lane, skh_ctx_t lookup_ctx, bit [63:0] va,
+                             skh_acc_e acc = SKH_ACC_LOAD);
+    skh_lookup item;
+    item = new();
+    item.core = core;
+    item.lane = lane;
+    item.ctx = lookup_ctx;
+    item.va = va;
+    item.acc = lane == LANE_ITLB ? SKH_ACC_FETCH : acc == SKH_ACC_FETCH ? SKH_ACC_LOAD : acc;
+    item.seq = seq++;
+    lane_queue[lane].push_back(item);
+    return item;
+  endfunction
+
+  function int pending();
+    int count;
+    count = itlb_out.num() + dtlb_out.num();
+    for (int lane = 0; lane < 3; lane++) begin
+      count += lane_queue[lane].size();
+      if (presenting[lane] != null) count++;
+    end
+    return count;
+  endfunction
+
+  task run();
+    drive_idle_all();
+    fork
+      forever begin
+        @(posedge vif.clk);
+        step();
+      end
+    join_none
+  endtask
+
+  function void drive_idle_all();
+    vif.itlb_req_valid <= 1'b0;
+    vif.itlb_req_vaddr <= '0;
+    vif.itlb_req_tx <= 1'b0;
+    vif.itlb_req_tag <= '0;
+    vif.dtlb_req_valid <= '0;
+    vif.dtlb_req_vaddr <= '0;
+    vif.dtlb_req_store <= '0;
+    vif.dtlb_req_tx <= '0;
+    vif.dtlb_req_tag <= '0;
+    vif.ctx <= '0;
+    vif.txop_valid <= 1'b0;
+    vif.txop_op <= '0;
+    vif.txop_code <= '0;
+    vif.txa_req_valid <= '0;
+    vif.txa_req_store <= '0;
+    vif.txa_req_addr <= '0;
+    vif.txa_req_size <= '0;
+    vif.txa_req_wdata <= '0;
+    vif.txa_req_mask <= '0;
+    vif.txa_req_tag <= '0;
+    vif.sd_req_valid <= 1'b0;
+    vif.sd_req_type <= '0;
+    vif.sd_req_virt <= 1'b0;
+    vif.sd_req_vmid <= '0;
+    vif.sd_req_asid <= '0;
+    vif.sd_req_addr <= '0;
+  endfunction
+
+  function void step();
+    if (vif.rst_n !== 1'b1) begin
+      reset_step();
+      return;
+    end
+    if (in_reset) begin
+      in_reset = 1'b0;
+      reset_end_cycle = cycle;
+      first_after_reset = null;
+    end
+    check_idle_groups();
+    sample_answers();
+    sample_accepts();
+    check_bounds();
+    present();
+  endfunction
+
+  // Reset: nothing is accepted or answered, and what was outstanding is lost
+  function void reset_step();
+    if (cycle == 0) begin
+      in_reset = 1'b1;
+      drive_idle_all();
+      return;
+    end
+    if (vif.itlb_req_ready === 1'b1 || vif.dtlb_req_ready !== 2'b00) begin
+      fail($sformatf("core %0d: lookup ready high in reset", core));
+    end
+    if (vif.itlb_rsp_valid === 1'b1 || vif.dtlb_rsp_valid !== 2'b00) begin
+      fail($sformatf("core %0d: lookup answer in reset", core));
+    end
+    if (vif.txop_ready === 1'b1 || vif.txa_req_ready !== 2'b00 || vif.sd_req_ready === 1'b1) begin
+      fail($sformatf("core %0d: transaction or shootdown ready high in reset", core));
+    end
+    if (vif.txop_rsp_valid === 1'b1 || vif.txab_valid === 1'b1 || vif.txa_rsp_valid !== 2'b00 ||
+        vif.sd_ack_valid === 1'b1) begin
+      fail($sformatf("core %0d: transaction or shootdown event in reset", core));
+    end
+    in_reset = 1'b1;
+
+    // Lookups not yet taken go back to the front of their queue
+    for (int lane = 0; lane < 3; lane++) begin
+      if (presenting[lane] != null) begin
+        release_tag(presenting[lane]);
+        lane_queue[lane].push_front(presenting[lane]);
+        presenting[lane] = null;
+      end
+    end
+    foreach (itlb_out[tag]) begin
+      itlb_dropped_tag[tag] = 1'b1;
+      dropped++;
+    end
+    foreach (dtlb_out[tag]) begin
+      dtlb_dropped_tag[tag] = 1'b1;
+      dropped++;
+    end
+    itlb_out.delete();
+    dtlb_out.delete();
+    drive_idle_all();
+  endfunction
+
+  function void check_idle_groups();
+    if (!idle_groups) return;
+    if (vif.txop_ready !== 1'b0 || vif.txa_req_ready !== 2'b00 || vif.sd_req_ready !== 1'b0) begin
+      fail($sformatf(
+           "core %0d: idle port group ready (txop %b txa %b sd %b)",
+           core,
+           vif.txop_ready,
+           vif.txa_req_ready,
+           vif.sd_req_ready
+           ));
+    end
+    if (vif.txop_rsp_valid !== 1'b0 || vif.txab_valid !== 1'b0 || vif.txa_rsp_valid !== 2'b00 ||
+        vif.sd_ack_valid !== 1'b0) begin
+      fail($sformatf(
+           "core %0d: event on an idle port group (txop %b txab %b txa %b sd %b)",
+           core,
+           vif.txop_rsp_valid,
+           vif.txab_valid,
+           vif.txa_rsp_valid,
+           vif.sd_ack_valid
+           ));
+    end
+  endfunction
+
+  function void sample_answers();
+    if (vif.itlb_rsp_valid === 1'b1) begin
+      take_answer(LANE_ITLB, int'(vif.itlb_rsp_tag), vif.itlb_rsp_paddr, vif.itlb_rsp_fault,
+                  vif.itlb_rsp_gpa, vif.itlb_rsp_aborted);
+    end
+    for (int l = 0; l < 2; l++) begin
+      if (vif.dtlb_rsp_valid[l] === 1'b1) begin
+        take_answer(l == 0 ? LANE_DTLB0 : LANE_DTLB1, int'(vif.dtlb_rsp_tag[l]),
+                    vif.dtlb_rsp_paddr[l], vif.dtlb_rsp_fault[l], vif.dtlb_rsp_gpa[l],
+                    vif.dtlb_rsp_aborted[l]);
+      end
+    end
+  endfunction
+
+  function void take_answer(skh_lane_e lane, int tag, bit [47:0] paddr, bit [1:0] fault,
+                            bit [49:0] gpa, bit aborted);
+    skh_lookup item;
+    bit itlb;
+    itlb = lane == LANE_ITLB;
+    if (itlb ? !itlb_out.exists(tag) : !dtlb_out.exists(tag)) begin
+      if (itlb ? itlb_dropped_tag.exists(tag) : dtlb_dropped_tag.exists(tag)) begin
+        fail($sformatf(
+             "core %0d %s: answer for tag %0d, which was outstanding at reset",
+             core,
+             lane.name(),
+             tag
+             ));
+      end else begin
+        fail($sformatf(
+             "core %0d %s: answer for tag %0d, which is not outstanding", core, lane.name(), tag));
+      end
+      return;
+    end
+    item = itlb ? itlb_out[tag] : dtlb_out[tag];
+    if (itlb) itlb_out.delete(tag);
+    else dtlb_out.delete(tag);
+    if (item.lane != lane) begin
+      fail(
+          $sformatf(
+          "answer on %s for a lookup made on %s: %s", lane.name(), item.lane.name(), item.describe()
+          ));
+    end
+    item.answered = 1'b1;
+    item.latency = int'(cycle - item.accept_cycle);
+    item.paddr = paddr;
+    item.fault = fault;
+    item.gpa = gpa;
+    item.aborted = aborted;
+    answered++;
+    scoreboard.check(item);
+  endfunction
+
+  function void sample_accepts();
+    for (int lane = 0; lane < 3; lane++) begin
+      skh_lookup item;
+      bit ready;
+      item = presenting[lane];
+      if (item == null) continue;
+      ready = lane == LANE_ITLB ? vif.itlb_req_ready === 1'b1 : vif.dtlb_req_ready[lane-1] === 1'b1;
+      if (!ready) continue;
+      item.accept_cycle = cycle;
+      if (lane == LANE_ITLB) itlb_out[int'(item.tag)] = item;
+      else dtlb_out[int'(item.tag)] = item;
+      presenting[lane] = null;
+      issued++;
+    end
+  endfunction
+
+  function void check_bounds();
+    foreach (itlb_out[tag]) begin
+      if (cycle - itlb_out[tag].accept_cycle == longint'(answer_bound)) begin
+        fail($sformatf("no answer after %0d cycles: %s", answer_bound, itlb_out[tag].describe()));
+      end
+    end
+    foreach (dtlb_out[tag]) begin
+      if (cycle - dtlb_out[tag].accept_cycle == longint'(answer_bound)) begin
+        fail($sformatf("no answer after %0d cycles: %s", answer_bound, dtlb_out[tag].describe()));
+      end
+    end
+  endfunction
+
+  // Tags rotate so a late answer is caught, or with reuse_tags the lowest
+  // free tag is taken again at once
+  function bit take_tag(skh_lookup item);
+    for (int i = 0; i < 64; i++) begin
+      int tag;
+      bit busy;
+      tag = item.lane == LANE_ITLB ? (itlb_next_tag + i) % 64 : (dtlb_next_tag + i) % 64;
+      if (reuse_tags) tag = i;
+      busy = item.lane == LANE_ITLB ? itlb_out.exists(tag) : dtlb_out.exists(tag);
+      for (int lane = 0; lane < 3; lane++) begin
+        if (presenting[lane] != null && (presenting[lane].lane == LANE_ITLB) ==
+            (item.lane == LANE_ITLB) && int'(presenting[lane].tag) == tag) begin
+          busy = 1'b1;
+        end
+      end
+      if (busy) continue;
+      item.tag = 6'(tag);
+      if (item.lane == LANE_ITLB) begin
+        itlb_next_tag = (tag + 1) % 64;
+        if (itlb_dropped_tag.exists(tag)) itlb_dropped_tag.delete(tag);
+      end else begin
+        dtlb_next_tag = (tag + 1) % 64;
+        if (dtlb_dropped_tag.exists(tag)) dtlb_dropped_tag.delete(tag);
+      end
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function void release_tag(skh_lookup item);
+    if (item.lane == LANE_ITLB) itlb_next_tag = int'(item.tag);
+    else dtlb_next_tag = int'(item.tag);
+  endfunction
+
+  // The context is shared by the lanes, so it changes only while no lane presents
+  function void present();
+    bit any_presenting;
+    skh_lookup oldest;
+    any_presenting = 1'b0;
+    for (int lane = 0; lane < 3; lane++) if (presenting[lane] != null) any_presenting = 1'b1;
+    if (!any_presenting && !hold) begin
+      for (int lane = 0; lane < 3; lane++) begin
+        if (lane_queue[lane].size() > 0) begin
+          if (oldest == null || lane_queue[lane][0].seq < oldest.seq) oldest = lane_queue[lane][0];
+        end
+      end
+      if (oldest != null) begin
+        ctx = oldest.ctx;
+        ctx_valid = 1'b1;
+      end
+    end
+
+    for (int lane = 0; lane < 3; lane++) begin
+      skh_lookup item;
+      if (presenting[lane] != null || hold || lane_queue[lane].size() == 0) continue;
+      item = lane_queue[lane][0];
+      if (!ctx_valid || item.ctx != ctx) continue;
+      if (cycle != reset_end_cycle && chance(gap_percent)) continue;
+      if (!take_tag(item)) continue;
+      void'(lane_queue[lane].pop_front());
+      item.present_cycle = cycle + 1;
+      presenting[lane]   = item;
+      if (first_after_reset == null && cycle == reset_end_cycle && reset_end_cycle != 0) begin
+        first_after_reset = item;
+      end
+    end
+
+    drive();
+  endfunction
+
+  function void drive();
+    skh_lookup item;
+    vif.ctx <= skh_pack_ctx(ctx);
+    item = presenting[LANE_ITLB];
+    vif.itlb_req_valid <= item != null;
+    if (item != null) begin
+      vif.itlb_req_vaddr <= item.va;
+      vif.itlb_req_tx <= item.tx;
+      vif.itlb_req_tag <= item.tag;
+    end
+    for (int l = 0; l < 2; l++) begin
+      item = presenting[LANE_DTLB0+l];
+      vif.dtlb_req_valid[l] <= item != null;
+      if (item != null) begin
+        vif.dtlb_req_vaddr[l] <= item.va;
+        vif.dtlb_req_store[l] <= item.acc == SKH_ACC_STORE;
+        vif.dtlb_req_tx[l] <= item.tx;
+        vif.dtlb_req_tag[l] <= item.tag;
+      end
+    end
+
+    // Requests on the port groups that are not built yet
+    vif.txop_valid <= poke_idle_groups;
+    vif.txa_req_valid <= {2{poke_idle_groups}};
+    vif.sd_req_valid <= poke_idle_groups;
+  endfunction
+
+  // Fixed request data for the idle port groups, held while valid is high
+  function void start_poke();
+    poke_idle_groups = 1'b1;
+    vif.txop_op <= 2'($urandom);
+    vif.txop_code <= 8'($urandom);
+    vif.txa_req_store <= 2'($urandom);
+    vif.txa_req_addr <= {5'($urandom), 40'($urandom), 3'b000, 5'($urandom), 40'($urandom), 3'b000};
+    vif.txa_req_size <= 4'hf;
+    vif.txa_req_wdata <= {$urandom, $urandom, $urandom, $urandom};
+    vif.txa_req_mask <= 16'hffff;
+    vif.txa_req_tag <= 8'($urandom);
+    vif.sd_req_type <= 3'($urandom_range(5));
+    vif.sd_req_virt <= 1'b0;
+    vif.sd_req_vmid <= '0;
+    vif.sd_req_asid <= 16'($urandom);
+    vif.sd_req_addr <= {$urandom, $urandom};
+  endfunction
+
+  function void report();
+    $display("core %0d: %0d lookups accepted, %0d answered, %0d lost at reset", core, issued,
+             answered, dropped);
+  endfunction
+endclass

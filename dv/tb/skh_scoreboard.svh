@@ -1,0 +1,142 @@
+// One translation lookup and its answer
+
+typedef enum int {
+  LANE_ITLB  = 0,
+  LANE_DTLB0 = 1,
+  LANE_DTLB1 = 2
+} skh_lane_e;
+
+class skh_lookup;
+  int core;
+  skh_lane_e lane;
+  bit [63:0] va;
+  skh_acc_e acc;
+  bit tx;
+  skh_ctx_t ctx;
+  bit [5:0] tag;
+  longint unsigned seq;
+  string label;
+
+  // What the test itself wants, checked against the reference model too
+  int want_fault = -1;
+  bit want_pa_set;
+  bit [47:0] want_pa;
+  int max_latency;
+
+  longint unsigned present_cycle;
+  longint unsigned accept_cycle;
+  int latency;
+  bit answered;
+  bit [47:0] paddr;
+  bit [1:0] fault;
+  bit [49:0] gpa;
+  bit aborted;
+
+  function string describe();
+    return $sformatf(
+        "core %0d %s tag %0d va %h %s priv %0d satp %h sum %0d mxr %0d%s%s",
+        core,
+        lane.name(),
+        tag,
+        va,
+        acc.name(),
+        ctx.priv,
+        ctx.satp,
+        ctx.sum,
+        ctx.mxr,
+        label == "" ? "" : " ",
+        label
+    );
+  endfunction
+endclass
+
+// Checks every answer against the reference model
+class skh_scoreboard;
+  skh_ref_model ref_model;
+  int unsigned checked;
+  int unsigned faults[4];
+  int unsigned answered_by_lane[3];
+  int unsigned late;
+  int unsigned by_latency[4];
+  int max_walk_latency;
+
+  function new(skh_ref_model model);
+    ref_model = model;
+  endfunction
+
+  function void check(skh_lookup item);
+    skh_xlate_t model;
+    model = ref_model.translate(item.ctx, item.va, item.acc);
+    checked++;
+    faults[item.fault]++;
+    answered_by_lane[item.lane]++;
+    if (item.latency > max_walk_latency) max_walk_latency = item.latency;
+    by_latency[item.latency<=2?0 : item.latency<=8?1 : item.latency<=40?2 : 3]++;
+
+    // The test's own intent, so a wrong model does not pass quietly
+    if (item.want_fault >= 0 && int'(model.fault) != item.want_fault) begin
+      fail($sformatf(
+           "reference model gives %s fault where the test wants %s: %s",
+           skh_fault_name(
+               model.fault
+           ),
+           skh_fault_name(
+               2'(item.want_fault)
+           ),
+           item.describe()
+           ));
+    end
+    if (item.want_pa_set && model.fault == FLT_NONE && model.pa != item.want_pa) begin
+      fail($sformatf(
+           "reference model gives pa %h where the test wants %h: %s",
+           model.pa,
+           item.want_pa,
+           item.describe()
+           ));
+    end
+
+    if (item.aborted) begin
+      fail($sformatf("plain lookup answered as aborted: %s", item.describe()));
+    end
+    if (item.fault != model.fault) begin
+      fail($sformatf(
+           "fault %s, expected %s (pa %h): %s",
+           skh_fault_name(
+               item.fault
+           ),
+           skh_fault_name(
+               model.fault
+           ),
+           model.pa,
+           item.describe()
+           ));
+    end else if (item.fault == FLT_NONE && item.paddr != model.pa) begin
+      fail($sformatf("pa %h, expected %h: %s", item.paddr, model.pa, item.describe()));
+    end else if (item.fault == FLT_GUEST_PAGE && item.gpa != model.gpa) begin
+      fail($sformatf("gpa %h, expected %h: %s", item.gpa, model.gpa, item.describe()));
+    end
+    if (item.fault != FLT_GUEST_PAGE && item.gpa != '0) begin
+      fail($sformatf(
+           "gpa %h on a %s answer: %s", item.gpa, skh_fault_name(item.fault), item.describe()));
+    end
+    if (item.max_latency > 0 && item.latency > item.max_latency) begin
+      late++;
+      fail($sformatf(
+           "answered %0d cycles after acceptance, bound %0d: %s",
+           item.latency,
+           item.max_latency,
+           item.describe()
+           ));
+    end
+  endfunction
+
+  function void report();
+    $display(
+        "scoreboard: %0d answers checked (ITLB %0d, DTLB %0d + %0d), faults none %0d page %0d guest %0d access %0d",
+        checked, answered_by_lane[0], answered_by_lane[1], answered_by_lane[2], faults[0],
+        faults[1], faults[2], faults[3]);
+    $display(
+        "scoreboard: %0d answered within 2 cycles, %0d within 8, %0d within 40, %0d later, slowest %0d",
+        by_latency[0], by_latency[1], by_latency[2], by_latency[3], max_walk_latency);
+  endfunction
+endclass
