@@ -1,6 +1,20 @@
 # Skomer-HTM checks
 include tools/tools.mk
 
+# Lint, called as $(call NAME,file lists,top,NAME=VALUE parameters,waiver file)
+verilator_lint = verilator --lint-only -Wall $(4) $(addprefix -f ,$(1)) --top-module $(2) $(addprefix -G,$(3))
+slang_lint = slang -Wextra -Werror $(addprefix -f ,$(1)) --top $(2) $(addprefix -G,$(3))
+
+# Model checker, called as $(call model_gen,model,C file) and
+# $(call model_cc,C file,binary)
+model_gen = rumur --pack-state off --output $(2) $(1)
+model_cc = cc -O2 -mcx16 -o $(2) $(1) -lpthread
+MODEL_TIMEOUT = 300
+MODEL_PASS_TEXT = No error found
+
+# Open tools that CI needs on PATH as well
+CI_TOOLS += verilator slang
+
 SHELL := /bin/bash
 .SHELLFLAGS := -euo pipefail -c
 .DEFAULT_GOAL := ci
@@ -65,13 +79,24 @@ elab:
 	then echo "elab $(ELAB_TOP): clean"; \
 	else cat $$log; echo "elab $(ELAB_TOP): FAILED"; exit 1; fi
 
-# Protocol models, outside CI
-model: $(patsubst $(MODEL_DIR)/%.m,model.%,$(MODELS))
+# Protocol models, outside CI. The message model runs a second time at two
+# cores with its walker and progress checks on, which three cores cannot fit.
+model: $(patsubst $(MODEL_DIR)/%.m,model.%,$(MODELS)) model.skh_msg_walker
 	@test -n "$(MODELS)" || { echo "model: no models in $(MODEL_DIR)"; exit 1; }
+
+$(BUILD)/model/skh_msg_walker.m: $(MODEL_DIR)/skh_msg.m
+	@mkdir -p $(@D)
+	@sed -e 's/^  CORES: 3;/  CORES: 2;/' -e 's/^  WALKER: false;/  WALKER: true;/' \
+	  -e 's/^  PROGRESS: false;/  PROGRESS: true;/' $< >$@
+	@grep -q '^  WALKER: true;' $@ && grep -q '^  CORES: 2;' $@ && grep -q '^  PROGRESS: true;' $@ \
+	  || { echo "model: could not set the walker run's constants"; exit 1; }
+
+model.skh_msg_walker: $(BUILD)/model/skh_msg_walker.m
 
 model.%:
 	@dir=$(BUILD)/model/$*; mkdir -p $$dir; \
-	$(call model_gen,$(MODEL_DIR)/$*.m,$$dir/$*.c) >$$dir/gen.log 2>&1 || { cat $$dir/gen.log; echo "model $*: does not translate"; exit 1; }; \
+	src=$(MODEL_DIR)/$*.m; [ -f $$src ] || src=$(BUILD)/model/$*.m; \
+	$(call model_gen,$$src,$$dir/$*.c) >$$dir/gen.log 2>&1 || { cat $$dir/gen.log; echo "model $*: does not translate"; exit 1; }; \
 	$(call model_cc,$$dir/$*.c,$$dir/$*) >$$dir/cc.log 2>&1 || { cat $$dir/cc.log; echo "model $*: does not compile"; exit 1; }; \
 	status=0; timeout $(MODEL_TIMEOUT) $$dir/$* >$$dir/check.log 2>&1 || status=$$?; \
 	tail -n 5 $$dir/check.log; \
