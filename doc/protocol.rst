@@ -1,0 +1,373 @@
+Protocol models
+===============
+
+The conflict, commit and token protocol of the transaction units was
+model-checked with two Murphi models before the transactional RTL was written.
+``dv/protocol/skh_msg.m`` models the messages on the cluster channels between
+the home and the agents of three cores. ``dv/protocol/skh_pipe.m`` models one
+core's snoop check and commit path cycle by cycle, with the home and the other
+cores around it reduced to what that core can observe. Both are checked with
+rumur, which turns a model into a C program that explores every reachable
+state.
+
+Each model keeps the rules we decided as boolean constants near its top, all
+``true``. Setting one to ``false`` puts the plan back as it was first written
+for that point, and the checker then finds the counterexample listed under
+`Counterexamples`_. This is how each case below was found and how it can be
+seen again.
+
+Running the models
+------------------
+
+``make model`` runs the three checks below. By hand, from a scratch folder:
+
+.. code-block:: sh
+
+   rumur --pack-state off --output skh_pipe.c dv/protocol/skh_pipe.m
+   cc -O2 -mcx16 -o skh_pipe skh_pipe.c -lpthread
+   ./skh_pipe
+
+The generated program uses every hardware thread and exits non-zero when it
+finds an error, printing the trace that leads to it. The walker run is the
+message model with ``CORES`` set to 2 and ``WALKER`` and ``PROGRESS`` set to
+``true``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - size
+     - states
+     - time
+     - memory
+   * - message model
+     - three cores, one line, no walker
+     - 23,358,124
+     - 154 s
+     - 1.9 GB
+   * - message model, walker run
+     - two cores and a walker, one line, progress checks on
+     - 2,835,712
+     - 52 s
+     - 0.2 GB
+   * - pipeline model
+     - one core, one line, progress checks on
+     - 689,270
+     - 12 s
+     - 43 MB
+
+Times are wall-clock on an eight-thread machine with the C compiled as above.
+Every run reports no error.
+
+Message model
+-------------
+
+The agents are the home, and for each core the block's side of that core
+(skh_txset with its walker), the core's L1 data cache and the core itself.
+The home serializes requests per line. It holds at most one request in
+service and one waiting for each line, and a request keeps its place until it
+completes, which stands in for the REQ credits. skh_mport's merge and skh_fair
+sit between the home and the cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - messages
+   * - core
+     - its block side
+     - BEGIN, transactional load and store, END, token request
+   * - block side, data cache
+     - home (REQ)
+     - ReadOnce, ReadShared, ReadUnique, WriteBack, CAS
+   * - home
+     - data caches
+     - SnpUnique, answered by the cache dropping its copy
+   * - home
+     - every core's block side (SNP)
+     - SnpOnce, SnpShared, SnpUnique, naming the requesting agent
+   * - block side
+     - merge
+     - verdict: none, conflict, RETRY, data
+   * - merge
+     - home (SRSP), every core
+     - ACK, ACK_DATA, RETRY to the home, and the merged result to each core
+   * - home
+     - requester (RSP)
+     - data, WriteBack done, CAS result
+   * - skh_fair
+     - core
+     - grant, grant timeout, release at commit or abort
+
+Each core holds a read-set bit and a write-set entry per line. The entry is
+free, pending (ReadUnique outstanding), speculative, committed, draining
+(WriteBack sent) or orphaned. Each core also holds the value its transaction
+read, its consecutive conflict-abort count, the token and the holder's delay
+timer. A data cache line is invalid or shared, and only a walker's CAS writes
+outside a transaction. Data is one bit, and every store writes the value that
+is not the committed one, so a lost or stale value always shows. Time is a
+``tick`` rule that advances the holder's delay timer and the grant timeout.
+The sizes are three cores, one line, a snoop-delay limit of 2 ticks, a grant
+timeout of 1 tick and a token threshold of one conflict abort. A message that
+a state does not expect fails an assertion. Idle fields are undefined, and the
+cores are a scalarset, so states that differ only by a renaming of cores are
+explored once.
+
+Pipeline model
+--------------
+
+The pipeline model is one core, clocked by a ``clock`` rule that also takes
+the core's request for that cycle. The core's tables are the read-set bit,
+the write-set entry with its data and its transaction id, the load stage, the
+snoop input register (S0), the verdict register (S1) and the holder's delay
+timer. Everything else is written as other rules that may act between clocks
+within stated bounds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - behaviour
+     - bound
+   * - home
+     - serializes requests, restarts the head request, invalidates the data cache, snoops the block, completes
+     - each step within 2 cycles of being possible
+   * - data cache
+     - answers an invalidation
+     - within 4 cycles
+   * - merge
+     - returns the merged result, and may turn it into RETRY for another core holding the token
+     - within 2 cycles of the verdict
+   * - other agent
+     - sends ReadUnique or ReadShared for the line, one at a time
+     - none
+
+The core's cycle follows the plan. A transactional load inserts into the read
+set in its first cycle, answers in the second and reads the data cache in the
+third. The commit decision is registered from the state at the start of the
+cycle, the next cycle is the commit cycle, and the read-set clear lands one
+cycle later, when END is answered. A snoop in S0 is checked against the
+tables as they stood at the start of the cycle, and its verdict goes to the
+merge from S1. The core acts on the merged result at the clock after it
+arrives. The delay limit is 3 cycles.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - message model
+     - pipeline model
+   * - one writer: a committed line is held by one agent, which the home knows as owner
+     - invariant
+     - invariant
+   * - a committed value is never lost, and a quiet line holds the last committed value in its committed entry or in memory
+     - invariant
+     - invariant
+   * - every read sees the last committed value: every ReadShared, ReadUnique and CAS returns it, and a shared data cache copy without a pending invalidation holds it
+     - assertions, invariant
+     - assertions, invariant
+   * - a committed transaction read only values still current at its commit point (commit-point serializability)
+     - assertion at commit
+     - assertion at commit
+   * - order: one snoop per line at a time, verdicts and results in order, no transaction id reused while in flight, no conflict judged or abort ordered after the commit point
+     - assertions
+     - assertions
+   * - token exclusivity: at most one holder, and the holder is the granted core
+     - invariant
+     - not modelled
+   * - bounded delay: a request retried by one holder transaction is answered within the limit plus two home round trips
+     - not timed
+     - invariant
+   * - deadlock freedom
+     - no stuck state, and in the walker run every request and transaction can always complete
+     - no stuck state, transactions and home can always complete
+   * - the token holder is never starved behind the request it delays
+     - assertion
+     - assertion
+
+The bounded-delay invariant in the pipeline model allows 3 + 2 x 13 cycles.
+The last RETRY can be given just before the limit, and the request then needs
+one round trip to come back and one to be answered, each of up to 13 cycles
+(restart 2, invalidation 2 + 4, held check 2, check 1, merge 2). Time spent
+behind other requests for the line is not counted, because the home serves
+those in order whether or not a token exists.
+
+What the models leave out
+-------------------------
+
+Both models have one line. A two-line message model ran past 55 million
+states in ten minutes without finishing, so it was cut. Serializability is
+still checked for every line at its commit point, which is where a stale read
+of one line beside a fresh read of another (second review case 2) shows.
+The message model at three cores leaves out the walker and the progress
+checks, each of which multiplies the states several times over. The walker
+run covers ReadOnce, CAS and progress with two cores, where the walker is the
+third requester. The message model has no cycle timing, so the delay bound is
+checked only in the pipeline model.
+
+Neither model covers capacity aborts, nesting, explicit ABORT, shootdowns and
+TLB marks, deferred A/D updates, error responses, the link reset, byte masks
+and partial lines, the two data beats and the two write-set macros, or plain
+stores through a data cache (data caches only hold shared copies). The
+pipeline model has one write-set entry and one read-set line, so it cannot
+show a wrong match among several entries, and other cores' snoop checks are
+abstracted to the RETRY they may add to the merged result.
+
+Counterexamples
+---------------
+
+Each case gives the failing trace, shortened to the steps that matter, and
+what went wrong with the plan as first written. The rule that fixes it is in
+`Rules`_, and ``dv/tests/cases/protocol_cases.rst`` turns each case into a
+directed test.
+
+Second review case 1 (constant ``COMMIT_WAITS_FOR_VERDICT``, and
+``NO_DECISION_WHILE_VERDICT`` and ``HOLD_FROM_DECISION`` in the pipeline
+model)
+   Core 1 stores X and reaches END owning X speculatively. Its own data
+   cache misses on X, and the home snoops with SnpShared. Core 1 judges a
+   conflict, then commits before the merged result arrives. The merge
+   answers ACK without data, so the home returns the old X to the data cache
+   and the committed value exists only in a write-set entry that the home no
+   longer knows. In the pipeline model the same happens when the snoop is
+   checked in the decision cycle. The decision, taken from registered state,
+   cannot see the verdict formed in the same cycle.
+
+DR-12 (``HOLD_IN_COMMIT``)
+   The commit decision is registered, and in the commit cycle a SnpUnique is
+   checked against the entry that is still speculative. It is judged a
+   conflict while the entry turns committed at the same edge. The merged
+   result orders an abort after the commit point, and the committed store is
+   lost.
+
+Read-set hit after the commit point (``MASK_READ_SET``)
+   The transaction read X and commits. In the cycle after the commit cycle
+   the read-set clear has not landed, and a SnpUnique hits the stale read-set
+   bit. A conflict is judged for a transaction that has already committed, so
+   its abort event reports a commit as an abort, or aborts the next
+   transaction.
+
+Second review case 2 (``CACHES_BEFORE_BLOCK``)
+   Core 2's data cache holds X. Core 1 stores X, and the home snoops the
+   block and invalidates the data caches at the same time. Core 2's read set
+   lacks X, so it answers ACK. Core 2 then loads X in a transaction, inserts
+   it and is told to read its data cache, which still hits the old X. The
+   invalidation arrives afterwards. Core 1 commits the new X, and core 2
+   commits having read the old one.
+
+Second review case 6 (``COMMITTED_ANSWERS_OWN``)
+   Core 2 commits a store to X, and the line waits to drain. Core 2's plain
+   load misses its data cache, and the home snoops with core 2's data cache
+   as requester. The block treats it as its own request, skips its write set
+   and answers ACK. The home returns the old X from memory, and later ignores
+   the WriteBack because core 2 no longer owns X.
+
+Own walker CAS (``OWN_IS_TXSET``, walker run)
+   Core 1 stores X, owns it speculatively, and its walker sends a CAS to X.
+   Counting the walker as the core's own agent, the block skips the
+   speculative check and answers ACK. The CAS compares and writes memory
+   while core 1 commits X at the same time, so two writers changed X and the
+   CAS compared a value that was no longer the committed one.
+
+DR-6 (``MERGE_BEFORE_ACT``)
+   Core 0 holds X committed. Core 1 holds the token and has X in its read set
+   with its own ReadUnique pending, and core 2 asks for X. Core 1 answers
+   RETRY and core 0 answers with data. When core 0 frees its entry on its own
+   verdict, the RETRY leaves the home with neither the data nor an owner
+   holding it, and the committed value is lost.
+
+DR-7 (``RETRY_TO_BACK``)
+   The holder reads X, another core's ReadUnique X is retried, and the
+   holder's own ReadUnique X is queued behind it. The home keeps the retried
+   request at the head, snoops it again, and the holder answers RETRY until
+   its delay runs out and the next snoop aborts it. The token never lets the
+   holder finish. Both models flag the abort of a holder whose own request
+   waited behind the request it delayed.
+
+DR-3 (``KEEP_ORPHANS``, pipeline model)
+   A transaction stores X and aborts while the ReadUnique is outstanding. The
+   freed entry is taken by the next transaction's store, which sends a new
+   ReadUnique with the same transaction id while the first is still in
+   flight. The first response then fills the new entry.
+
+Data result after the entry drained (``ENTRY_CHECKED_AT_RESULT``, pipeline
+model)
+   A committed entry for X answers a SnpUnique with data. Before the merged
+   result arrives, the entry's WriteBack completes and frees it, and a new
+   transaction's store takes it for X with a new ReadUnique. The merged
+   result then frees the entry by line, dropping the new transaction's
+   pending store, and its id is reused while the response is in flight.
+
+Delay limit across holders (found while writing the bound)
+   A holder retries a ReadUnique up to the limit and then commits. The next
+   holder has the line in its read set and retries the same request for
+   another limit. The delay limit bounds each holder transaction, not the
+   total delay of one request. The models check the bound for each holder;
+   the total over successive holders is not bounded by the specification.
+
+ReadOnce during a commit (found while writing the data check)
+   A walker's ReadOnce X reaches a core whose entry for X is speculative,
+   which answers without data as the table says. The core then commits
+   before the merge, and the ReadOnce returns the value from before the
+   commit. This is correct, because the read is ordered at the snoop check,
+   but the specification has to say so.
+
+Rules
+-----
+
+Writing the models forced these decisions. They are phrased as rules of the
+specification.
+
+#. A core takes no commit decision while one of its conflict verdicts waits
+   for its merged result.
+#. A core's snoop check is held from the cycle in which its commit decision
+   is taken through the commit cycle. A snoop is judged wholly before or
+   wholly after the commit point.
+#. From the commit cycle until the read-set clear has landed, a read-set hit
+   is not a conflict.
+#. A merged result that names a committed entry frees it only if the entry
+   still holds that committed line. An entry freed by its WriteBack completion
+   and taken again is left alone.
+#. skh_mport collects every core's verdict before any core acts. If any
+   verdict is RETRY, the SRSP is RETRY, no committed entry gives data or is
+   freed, and only the conflicts of cores not holding the token abort.
+#. Each core acts on the merged result of a snoop before it checks the next
+   snoop for the same line, and the home sends no new snoop for a line until
+   every core has taken the previous merged result.
+#. The home collects every L1 data cache's invalidation answer for a line
+   before it sends the SnpUnique for that line to the block.
+#. On RETRY the home puts the retried request behind every other request
+   queued for that line, the holder's own included, before it snoops for it
+   again. A retried request keeps its REQ credit and its place in the home,
+   so a retry never waits for room.
+#. A snoop is the core's own only when it names agent c (the block's side of
+   core c) and is for core c's own write-set ReadUnique. Such a snoop is
+   exempt from the read-set and speculative write-set checks. Requests of core
+   c's L1 data cache (agent 8 + c) and of core c's walkers and A/D updates
+   (CAS, ReadOnce) are checked like any other agent's. Because SNP names only
+   the agent, skh_mport never has a CAS of core c and a write-set ReadUnique
+   of core c outstanding to the same line at once, so skh_txset tells them
+   apart by its pending entry.
+#. A committed or draining write-set line is checked for every snoop,
+   whoever the requester is, and answered with its data.
+#. A plain access by core c to a line in its own speculative write set, or a
+   plain store or CAS to a line in its read set, aborts core c's transaction
+   with the conflict reason.
+#. An entry with a ReadUnique outstanding at an abort stays allocated,
+   orphaned, until its response arrives and is dropped. A store to a line
+   with an orphaned or draining entry waits until that entry is freed.
+#. An abort taken at a clock edge wins over a transactional request accepted
+   at the same edge, which is answered with the aborted flag.
+#. A ReadOnce is ordered at the snoop checks, and may return the value from
+   before a commit that completes while its snoop is in flight.
+#. The snoop-delay limit applies to each holder transaction. A request
+   retried by one holder can be retried by the next holder, so no request is
+   delayed by one holder beyond the limit plus two home round trips, and a
+   request's total delay grows with the number of successive holders that
+   conflict with it.
+#. A grant that sees no BEGIN within the grant timeout is released together
+   with the core's token request.
