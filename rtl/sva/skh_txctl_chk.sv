@@ -1,0 +1,287 @@
+// Checker for skh_txctl
+module skh_txctl_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic       txop_valid_i,
+    input logic       txop_ready_o,
+    input logic [1:0] txop_op_i,
+    input logic [7:0] txop_code_i,
+    input logic       txop_rsp_valid_o,
+    input logic [1:0] txop_rsp_status_o,
+    input logic [2:0] txop_rsp_depth_o,
+
+    input logic       txab_valid_o,
+    input logic [3:0] txab_reason_o,
+    input logic [7:0] txab_code_o,
+    input logic       txab_retry_o,
+    input logic       txab_token_o,
+
+    input logic l1_active_o,
+    input logic l1_hold_o,
+    input logic l1_commit_o,
+    input logic l1_abort_o,
+    input logic l1_abort_req_i,
+
+    input logic ts_active_o,
+    input logic ts_abort_o,
+    input logic ts_hold_o,
+    input logic ts_commit_o,
+    input logic ts_holder_o,
+    input logic ts_owned_i,
+    input logic ts_vrd_pending_i,
+    input logic ts_abort_req_i,
+    input logic ts_clear_done_i,
+
+    input logic tok_req_o,
+    input logic tok_grant_i,
+    input logic tok_release_o,
+
+    // Controller internals
+    input logic       own_wait,
+    input logic [2:0] depth
+);
+
+  `include "skh_defs.vh"
+
+  logic op_take;
+
+  assign op_take = txop_valid_i && txop_ready_o;
+
+  // Reset
+  // The property reads the reset as data to check the ports while it is
+  // asserted. Nothing is flopped on it. It samples on the falling clock edge,
+  // because a simulation that starts with the reset already low applies it to
+  // the flops only at the first rising edge.
+  // verilator lint_off SYNCASYNCNET
+  a_reset_quiet :
+  assert property (@(negedge clk) !rst_n |-> !txop_ready_o && !txop_rsp_valid_o && !txab_valid_o
+                   && !l1_active_o && !ts_active_o)
+  else $error("port not quiet in reset");
+  // verilator lint_on SYNCASYNCNET
+
+  // Operation handshake
+  a_op_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txop_valid_i && !txop_ready_o |=> txop_valid_i && $stable(
+      {txop_op_i, txop_code_i}
+  ))
+  else $error("operation changed or withdrawn before it was taken");
+
+  // One operation outstanding, answered once
+  logic               outstanding_q;
+  logic [ TXOP_W-1:0] op_q;
+  logic [DEPTH_W-1:0] op_depth_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= 1'b0;
+      op_q          <= TXOP_TEST;
+      op_depth_q    <= '0;
+    end else if (op_take) begin
+      outstanding_q <= 1'b1;
+      op_q          <= txop_op_i;
+      op_depth_q    <= depth;
+    end else if (txop_rsp_valid_o) begin
+      outstanding_q <= 1'b0;
+    end
+  end
+
+  a_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q |-> !txop_ready_o)
+  else $error("operation taken while another is outstanding");
+
+  a_answer_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) txop_rsp_valid_o |-> outstanding_q)
+  else $error("answer without an operation");
+
+  // Depth stays within seven levels
+  a_depth_active :
+  assert property (@(posedge clk) disable iff (!rst_n) l1_active_o == (depth != '0))
+  else $error("depth %0d disagrees with the active flag", depth);
+
+  a_begin_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txop_rsp_valid_o && op_q == TXOP_BEGIN && txop_rsp_status_o == TXST_OK
+      |-> {1'b0, txop_rsp_depth_o} == {1'b0, op_depth_q} + 4'd1)
+  else $error("BEGIN from depth %0d answered depth %0d", op_depth_q, txop_rsp_depth_o);
+
+  a_nesting_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txop_rsp_valid_o && op_q == TXOP_BEGIN && op_depth_q == DEPTH_W'(MAX_DEPTH)
+      |-> txop_rsp_status_o == TXST_ABORTED && txop_rsp_depth_o == '0)
+  else $error("BEGIN at depth seven not aborted");
+
+  // One abort event for each transaction, which ends with it
+  logic ended_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_q <= 1'b1;
+    end else if (txab_valid_o || ts_commit_o) begin
+      ended_q <= 1'b1;
+    end else if (l1_active_o) begin
+      ended_q <= 1'b0;
+    end
+  end
+
+  a_one_event :
+  assert property (@(posedge clk) disable iff (!rst_n) txab_valid_o |-> !ended_q)
+  else $error("second abort event for one transaction");
+
+  a_event_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) txab_valid_o |-> $past(
+      l1_active_o
+  ) && !l1_active_o)
+  else $error("abort event without an ending transaction");
+
+  a_end_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      l1_active_o
+  ) && !l1_active_o |-> txab_valid_o || $past(
+      ts_commit_o
+  ))
+  else $error("transaction ended without commit or abort event");
+
+  a_pulses_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l1_abort_o == txab_valid_o && ts_abort_o == txab_valid_o && l1_active_o == ts_active_o)
+  else $error("abort pulses or active flags disagree");
+
+  // Abort reasons and retry hints
+  logic retry_expected;
+
+  always_comb begin
+    case (txab_reason_o)
+      ABR_CONFLICT, ABR_SHOOTDOWN, ABR_AD_CONFLICT: retry_expected = 1'b1;
+      ABR_EXPLICIT: retry_expected = txab_code_o[CODE_W-1];
+      default: retry_expected = 1'b0;
+    endcase
+  end
+
+  a_reason_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txab_valid_o |-> txab_reason_o != ABR_NONE && txab_reason_o < ABR_W'(ABR_COUNT))
+  else $error("abort reason %0d", txab_reason_o);
+
+  a_retry_hint :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txab_valid_o |-> txab_retry_o == retry_expected)
+  else $error("reason %0d with retry hint %0d", txab_reason_o, txab_retry_o);
+
+  a_code_explicit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txab_valid_o && txab_reason_o != ABR_EXPLICIT |-> txab_code_o == '0)
+  else $error("code %0h on a reason %0d abort", txab_code_o, txab_reason_o);
+
+  // Commit decision and point
+  a_commit_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) ts_commit_o |-> $past(
+      ts_owned_i && !ts_vrd_pending_i
+  ) && !ts_vrd_pending_i)
+  else $error("commit without ownership or with a conflict verdict pending");
+
+  a_commit_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) ts_commit_o |-> ts_hold_o && $past(
+      ts_hold_o
+  ) && $past(
+      own_wait
+  ))
+  else $error("snoop check not held in the decision and commit cycles");
+
+  a_commit_no_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) ts_commit_o |-> !$past(
+      ts_abort_req_i || l1_abort_req_i
+  ))
+  else $error("commit after an abort request in the decision cycle");
+
+  a_commit_final :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ts_commit_o |=> l1_commit_o && !txab_valid_o && !ts_commit_o)
+  else $error("commit cycle not followed by the L1 clear alone");
+
+  a_commit_only_after :
+  assert property (@(posedge clk) disable iff (!rst_n) l1_commit_o |-> $past(ts_commit_o))
+  else $error("L1 commit clear without a commit");
+
+  // L1 held until every clear has landed
+  logic txset_clear_wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txset_clear_wait_q <= 1'b0;
+    end else begin
+      txset_clear_wait_q <= (txset_clear_wait_q || ts_commit_o) && !ts_clear_done_i;
+    end
+  end
+
+  a_hold_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ts_commit_o || l1_commit_o || txset_clear_wait_q |-> l1_hold_o && !txop_ready_o)
+  else $error("L1 released before the clears landed");
+
+  a_answer_unheld :
+  assert property (@(posedge clk) disable iff (!rst_n) txop_rsp_valid_o |-> !l1_hold_o)
+  else $error("answer given while the L1 is held");
+
+  // Token
+  a_holder_requests :
+  assert property (@(posedge clk) disable iff (!rst_n) ts_holder_o |-> tok_req_o)
+  else $error("holder without a request");
+
+  a_release :
+  assert property (@(posedge clk) disable iff (!rst_n) tok_release_o |-> $past(
+      ts_holder_o
+  ) && !ts_holder_o && !tok_req_o)
+  else $error("release without a holder");
+
+  a_token_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txab_valid_o && txab_token_o |-> txab_reason_o == ABR_CONFLICT && tok_req_o)
+  else $error("token flag without a conflict request");
+
+  a_grant_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      tok_grant_i
+  ) && !tok_grant_i && !ts_holder_o && !$past(
+      ts_holder_o
+  ) |=> !tok_req_o || (txab_valid_o && txab_token_o))
+  else $error("request kept after the grant fell without a BEGIN");
+
+endmodule
+
+bind skh_txctl skh_txctl_chk u_txctl_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .txop_valid_i(txop_valid_i),
+    .txop_ready_o(txop_ready_o),
+    .txop_op_i(txop_op_i),
+    .txop_code_i(txop_code_i),
+    .txop_rsp_valid_o(txop_rsp_valid_o),
+    .txop_rsp_status_o(txop_rsp_status_o),
+    .txop_rsp_depth_o(txop_rsp_depth_o),
+    .txab_valid_o(txab_valid_o),
+    .txab_reason_o(txab_reason_o),
+    .txab_code_o(txab_code_o),
+    .txab_retry_o(txab_retry_o),
+    .txab_token_o(txab_token_o),
+    .l1_active_o(l1_active_o),
+    .l1_hold_o(l1_hold_o),
+    .l1_commit_o(l1_commit_o),
+    .l1_abort_o(l1_abort_o),
+    .l1_abort_req_i(l1_abort_req_i),
+    .ts_active_o(ts_active_o),
+    .ts_abort_o(ts_abort_o),
+    .ts_hold_o(ts_hold_o),
+    .ts_commit_o(ts_commit_o),
+    .ts_holder_o(ts_holder_o),
+    .ts_owned_i(ts_owned_i),
+    .ts_vrd_pending_i(ts_vrd_pending_i),
+    .ts_abort_req_i(ts_abort_req_i),
+    .ts_clear_done_i(ts_clear_done_i),
+    .tok_req_o(tok_req_o),
+    .tok_grant_i(tok_grant_i),
+    .tok_release_o(tok_release_o),
+    .own_wait(state_q == ST_OWN),
+    .depth(depth_q)
+);
