@@ -570,6 +570,11 @@ Abort reasons
 
 An abort clears the read set, the speculative write-set lines, the marks, the
 deferred log and the deferred L1 entries, and raises exactly one abort event.
+When causes meet in one cycle, the event reports the transaction set's reason
+(conflict, capacity or memory error) first, then the L1's (shootdown, TLB
+capacity or fault), then the core's own ABORT or nesting. A BEGIN or END taken
+in the cycle of an abort is answered aborted at depth 0, and an ABORT or TEST
+taken then is answered OK at depth 0.
 Outstanding transactional lookups and accesses are answered with the aborted
 flag or status.
 
@@ -606,11 +611,17 @@ Snoops and conflicts
 ~~~~~~~~~~~~~~~~~~~~
 
 Every snoop is checked by every core's read and write set. The agent named by
-``snp_src_i`` is the requester. Requests of the block's own side of a core
-(agent ``c``) and of the core's L1 data cache (agent ``8 + c``) are that
-core's own: they are never conflicts for that core's read set or speculative
-lines. Committed lines are checked for every requester, the core's own
-included, and are answered with their data.
+``snp_src_i`` is the requester. A snoop is core ``c``'s own only when it names
+agent ``c`` (the block's side of the core) and is for one of core ``c``'s own
+write-set ReadUniques, and such a snoop is exempt from the read-set and
+speculative checks. Requests of the core's L1 data cache (agent ``8 + c``) and
+of walks and A/D updates made for the core are checked like any other
+agent's, so a plain access by core ``c`` to a line in its own speculative
+write set, or a plain store or CAS to a line in its read set, aborts its
+transaction with the conflict reason. The block never has a CAS and a
+write-set ReadUnique of one core outstanding to the same line at once, so the
+two can be told apart. Committed and draining lines are checked for every
+requester, the core's own included, and are answered with their data.
 
 .. list-table::
    :header-rows: 1
@@ -638,12 +649,39 @@ are merged before any core acts on the snoop. If any core answers RETRY, the
 response is RETRY, no committed line gives data or is freed, and only the
 conflicts of other cores abort. The holder's delay timer starts at its first
 RETRY. Once it reaches the snoop-delay limit (at most 512 cycles), the next
-conflicting snoop aborts the holder with the conflict reason.
+conflicting snoop aborts the holder with the conflict reason. The limit applies
+to each holder's transaction. A request retried by one holder can be retried
+again by the next holder, so one holder delays a request by at most the limit
+plus two home round trips, and the total delay grows with the number of
+successive holders that conflict with it.
+
+A few more rules order the snoop path:
+
+* From the commit cycle until the read-set clear has landed, a read-set hit is
+  not a conflict.
+* A merged result frees a committed entry only if the entry still holds that
+  committed line. An entry freed by its WriteBack completion and taken again
+  is left alone.
+* Each core acts on the merged result of a snoop before it checks the next
+  snoop for the same line, and the home sends no new snoop for a line until
+  every core has taken the previous merged result.
+* An entry whose ReadUnique is outstanding at an abort stays allocated,
+  orphaned, until its response arrives and is dropped. A store to a line with
+  an orphaned or draining entry waits until that entry is freed.
+* An abort taken at a clock edge wins over a transactional request accepted at
+  the same edge, which is answered with the aborted flag or status.
+* A ReadOnce is ordered at the snoop checks, so it can return the value from
+  before a commit that completes while its snoop is in flight.
+
+These rules, and those of the commit decision above, were checked on the
+protocol models of ``dv/protocol`` (see the protocol document).
 
 Serialization token
 ~~~~~~~~~~~~~~~~~~~
 
 A core counts its consecutive conflict aborts, and a commit clears the count.
+Only the conflict reason counts, other reasons leave the count as it is, and
+the holder's own aborts are not counted.
 At the threshold it requests the token and its next BEGIN waits for the grant.
 Grants are round-robin, and at most one core holds the token. The holder keeps
 it for one transaction, which ends by commit or abort. A grant that sees no
@@ -741,7 +779,10 @@ The home must:
   read an old copy of a line that its transaction has just inserted into its
   read set;
 * on RETRY, put the retried request behind every other request queued for that
-  line, the token holder's own among them, before snooping for it again;
+  line, the token holder's own among them, before snooping for it again, with
+  the retried request keeping its REQ credit and its place, so a retry never
+  waits for room;
+* send no new snoop for a line until the block has answered the previous one;
 * ignore a WriteBack from an agent that no longer owns the line, and answer it
   with WriteBack done;
 * follow the link reset rule.

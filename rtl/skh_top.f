@@ -21,4 +21,10 @@ rtl/skh_walk_engine.v
 rtl/skh_walk.v
 rtl/skh_mport_snp.v
 rtl/skh_mport.v
+rtl/skh_txset_rset.v
+rtl/skh_txset_wset.v
+rtl/skh_txset_data.v
+rtl/skh_txset_snp.v
+rtl/skh_txset.v
+rtl/skh_txctl.v
 rtl/skh_top.v

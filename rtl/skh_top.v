@@ -1,7 +1,8 @@
 // Skomer-HTM top level
-// Wires the per-core L1 TLBs to the shared L2 TLB, the walker pool and the
-// memory port. Units that are not built yet have their port groups held idle
-// here: their ready outputs stay low and their event outputs stay quiet.
+// Wires the per-core L1 TLBs and transaction units to the shared L2 TLB, the
+// walker pool and the memory port. Units that are not built yet have their
+// port groups held idle here: their ready outputs stay low and their event
+// outputs stay quiet.
 module skh_top #(
     parameter CORES = 8,
     parameter L2TLB_ENTRIES = 2048,
@@ -41,20 +42,20 @@ module skh_top #(
     input wire [CORES*201-1:0] ctx_i,
 
     // Transaction operations
-    input wire [CORES-1:0] txop_valid_i,
-    output wire [CORES-1:0] txop_ready_o,
-    input wire [CORES*2-1:0] txop_op_i,
-    input wire [CORES*8-1:0] txop_code_i,
-    output wire [CORES-1:0] txop_rsp_valid_o,
+    input  wire [  CORES-1:0] txop_valid_i,
+    output wire [  CORES-1:0] txop_ready_o,
+    input  wire [CORES*2-1:0] txop_op_i,
+    input  wire [CORES*8-1:0] txop_code_i,
+    output wire [  CORES-1:0] txop_rsp_valid_o,
     output wire [CORES*2-1:0] txop_rsp_status_o,
     output wire [CORES*3-1:0] txop_rsp_depth_o,
 
     // Transaction abort events
-    output wire [CORES-1:0] txab_valid_o,
+    output wire [  CORES-1:0] txab_valid_o,
     output wire [CORES*4-1:0] txab_reason_o,
     output wire [CORES*8-1:0] txab_code_o,
-    output wire [CORES-1:0] txab_retry_o,
-    output wire [CORES-1:0] txab_token_o,
+    output wire [  CORES-1:0] txab_retry_o,
+    output wire [  CORES-1:0] txab_token_o,
 
     // Transactional accesses, two lanes per core
     input wire [2*CORES-1:0] txa_req_valid_i,
@@ -152,11 +153,7 @@ module skh_top #(
   // Configuration defaults until the register block exists
   wire [CFG_W-1:0] cfg_bundle;
 
-  skh_cfg_default #(
-      .CORES(CORES)
-  ) u_cfg_default (
-      .cfg_o(cfg_bundle)
-  );
+  skh_cfg_default #(.CORES(CORES)) u_cfg_default (.cfg_o(cfg_bundle));
 
   // L1 to L2
   wire [CORES-1:0] l1_req_valid;
@@ -221,13 +218,60 @@ module skh_top #(
   wire walk_inv_done;
   wire [SD_TAG_W-1:0] walk_inv_done_tag;
 
-  // Transaction control toward the TLBs, idle until the transaction units exist
-  wire [CORES-1:0] tx_active = {CORES{1'b0}};
-  wire [CORES-1:0] tx_hold = {CORES{1'b0}};
-  wire [CORES-1:0] tx_commit = {CORES{1'b0}};
-  wire [CORES-1:0] tx_abort = {CORES{1'b0}};
+  // Transaction control toward the TLBs
+  wire [CORES-1:0] tx_active;
+  wire [CORES-1:0] tx_hold;
+  wire [CORES-1:0] tx_commit;
+  wire [CORES-1:0] tx_abort;
   wire [CORES-1:0] l1_abort_req;
   wire [CORES*ABR_W-1:0] l1_abort_reason;
+
+  // Transaction controller to transaction set
+  wire [CORES-1:0] ts_active;
+  wire [CORES-1:0] ts_abort;
+  wire [CORES-1:0] ts_hold;
+  wire [CORES-1:0] ts_commit;
+  wire [CORES-1:0] ts_holder;
+  wire [CORES-1:0] ts_owned;
+  wire [CORES-1:0] ts_vrd_pending;
+  wire [CORES-1:0] ts_abort_req;
+  wire [CORES*ABR_W-1:0] ts_abort_reason;
+  wire [CORES-1:0] ts_clear_done;
+
+  // Serialization token, held off until the fairness unit exists
+  wire [CORES-1:0] tok_req;
+  wire [CORES-1:0] tok_release;
+  wire [CORES-1:0] tok_grant = {CORES{1'b0}};
+  wire [CFG_TOK_THR_W-1:0] tok_threshold = {CFG_TOK_THR_W{1'b0}};
+
+  // Transaction sets to the memory port
+  wire [CORES-1:0] ts_req_valid;
+  wire [CORES-1:0] ts_req_ready;
+  wire [CORES*REQOP_W-1:0] ts_req_op;
+  wire [CORES*LINE_W-1:0] ts_req_line;
+  wire [CORES*8-1:0] ts_req_id;
+  wire [CORES-1:0] ts_wdat_valid;
+  wire [CORES-1:0] ts_wdat_ready;
+  wire [CORES*BEAT_W-1:0] ts_wdat_data;
+  wire [CORES-1:0] ts_rsp_valid;
+  wire [CORES*RSPOP_W-1:0] ts_rsp_op;
+  wire [CORES*8-1:0] ts_rsp_id;
+  wire [CORES*BEAT_W-1:0] ts_rsp_data;
+  wire [CORES-1:0] ts_rsp_beat;
+  wire [CORES-1:0] ts_rsp_err;
+
+  // Snoop fan-out and verdicts
+  wire snp_fan_valid;
+  wire [CORES-1:0] snp_fan_ready;
+  wire [SNPOP_W-1:0] snp_fan_op;
+  wire [LINE_W-1:0] snp_fan_line;
+  wire [AGENT_W-1:0] snp_fan_src;
+  wire [CORES-1:0] snp_vrd_valid;
+  wire [CORES*VRD_W-1:0] snp_vrd;
+  wire snp_res_valid;
+  wire snp_res_retry;
+  wire [CORES-1:0] snp_data_valid;
+  wire [CORES*BEAT_W-1:0] snp_data;
 
   // Per-core L1 TLBs
   generate
@@ -288,6 +332,99 @@ module skh_top #(
           .tx_abort_req_o(l1_abort_req[core]),
           .tx_abort_reason_o(l1_abort_reason[core*ABR_W+:ABR_W])
       );
+
+      skh_txctl #(
+          .CORE_ID(core)
+      ) u_txctl (
+          .clk(clk),
+          .rst_n(top_rst_n),
+          .txop_valid_i(txop_valid_i[core]),
+          .txop_ready_o(txop_ready_o[core]),
+          .txop_op_i(txop_op_i[core*TXOP_W+:TXOP_W]),
+          .txop_code_i(txop_code_i[core*CODE_W+:CODE_W]),
+          .txop_rsp_valid_o(txop_rsp_valid_o[core]),
+          .txop_rsp_status_o(txop_rsp_status_o[core*TXST_W+:TXST_W]),
+          .txop_rsp_depth_o(txop_rsp_depth_o[core*DEPTH_W+:DEPTH_W]),
+          .txab_valid_o(txab_valid_o[core]),
+          .txab_reason_o(txab_reason_o[core*ABR_W+:ABR_W]),
+          .txab_code_o(txab_code_o[core*CODE_W+:CODE_W]),
+          .txab_retry_o(txab_retry_o[core]),
+          .txab_token_o(txab_token_o[core]),
+          .l1_active_o(tx_active[core]),
+          .l1_hold_o(tx_hold[core]),
+          .l1_commit_o(tx_commit[core]),
+          .l1_abort_o(tx_abort[core]),
+          .l1_abort_req_i(l1_abort_req[core]),
+          .l1_abort_reason_i(l1_abort_reason[core*ABR_W+:ABR_W]),
+          .ts_active_o(ts_active[core]),
+          .ts_abort_o(ts_abort[core]),
+          .ts_hold_o(ts_hold[core]),
+          .ts_commit_o(ts_commit[core]),
+          .ts_holder_o(ts_holder[core]),
+          .ts_owned_i(ts_owned[core]),
+          .ts_vrd_pending_i(ts_vrd_pending[core]),
+          .ts_abort_req_i(ts_abort_req[core]),
+          .ts_abort_reason_i(ts_abort_reason[core*ABR_W+:ABR_W]),
+          .ts_clear_done_i(ts_clear_done[core]),
+          .tok_req_o(tok_req[core]),
+          .tok_grant_i(tok_grant[core]),
+          .tok_release_o(tok_release[core]),
+          .cfg_tok_thr_i(tok_threshold)
+      );
+
+      skh_txset #(
+          .CORE_ID(core)
+      ) u_txset (
+          .clk(clk),
+          .rst_n(top_rst_n),
+          .txa_req_valid_i(txa_req_valid_i[core*2+:2]),
+          .txa_req_ready_o(txa_req_ready_o[core*2+:2]),
+          .txa_req_store_i(txa_req_store_i[core*2+:2]),
+          .txa_req_addr_i(txa_req_addr_i[core*2*PA_W+:2*PA_W]),
+          .txa_req_size_i(txa_req_size_i[core*2*TXA_SIZE_W+:2*TXA_SIZE_W]),
+          .txa_req_wdata_i(txa_req_wdata_i[core*2*64+:2*64]),
+          .txa_req_mask_i(txa_req_mask_i[core*2*8+:2*8]),
+          .txa_req_tag_i(txa_req_tag_i[core*2*TXA_TAG_W+:2*TXA_TAG_W]),
+          .txa_rsp_valid_o(txa_rsp_valid_o[core*2+:2]),
+          .txa_rsp_tag_o(txa_rsp_tag_o[core*2*TXA_TAG_W+:2*TXA_TAG_W]),
+          .txa_rsp_status_o(txa_rsp_status_o[core*2*TXR_W+:2*TXR_W]),
+          .txa_rsp_rdata_o(txa_rsp_rdata_o[core*2*64+:2*64]),
+          .ctl_active_i(ts_active[core]),
+          .ctl_abort_i(ts_abort[core]),
+          .ctl_hold_i(ts_hold[core]),
+          .ctl_commit_i(ts_commit[core]),
+          .ctl_holder_i(ts_holder[core]),
+          .ctl_owned_o(ts_owned[core]),
+          .ctl_vrd_pending_o(ts_vrd_pending[core]),
+          .ctl_abort_req_o(ts_abort_req[core]),
+          .ctl_abort_reason_o(ts_abort_reason[core*ABR_W+:ABR_W]),
+          .ctl_clear_done_o(ts_clear_done[core]),
+          .mp_req_valid_o(ts_req_valid[core]),
+          .mp_req_ready_i(ts_req_ready[core]),
+          .mp_req_op_o(ts_req_op[core*REQOP_W+:REQOP_W]),
+          .mp_req_line_o(ts_req_line[core*LINE_W+:LINE_W]),
+          .mp_req_id_o(ts_req_id[core*8+:8]),
+          .mp_wdat_valid_o(ts_wdat_valid[core]),
+          .mp_wdat_ready_i(ts_wdat_ready[core]),
+          .mp_wdat_data_o(ts_wdat_data[core*BEAT_W+:BEAT_W]),
+          .mp_rsp_valid_i(ts_rsp_valid[core]),
+          .mp_rsp_op_i(ts_rsp_op[core*RSPOP_W+:RSPOP_W]),
+          .mp_rsp_id_i(ts_rsp_id[core*8+:8]),
+          .mp_rsp_data_i(ts_rsp_data[core*BEAT_W+:BEAT_W]),
+          .mp_rsp_beat_i(ts_rsp_beat[core]),
+          .mp_rsp_err_i(ts_rsp_err[core]),
+          .snp_valid_i(snp_fan_valid),
+          .snp_ready_o(snp_fan_ready[core]),
+          .snp_op_i(snp_fan_op),
+          .snp_line_i(snp_fan_line),
+          .snp_src_i(snp_fan_src),
+          .snp_vrd_valid_o(snp_vrd_valid[core]),
+          .snp_vrd_o(snp_vrd[core*VRD_W+:VRD_W]),
+          .snp_res_valid_i(snp_res_valid),
+          .snp_res_retry_i(snp_res_retry),
+          .snp_data_valid_o(snp_data_valid[core]),
+          .snp_data_o(snp_data[core*BEAT_W+:BEAT_W])
+      );
     end
   endgenerate
 
@@ -345,7 +482,7 @@ module skh_top #(
 
   // Walker pool
   skh_walk #(
-      .CORES(CORES),
+      .CORES  (CORES),
       .WALKERS(WALKERS)
   ) u_walk (
       .clk(clk),
@@ -391,12 +528,6 @@ module skh_top #(
   );
 
   // Memory port and snoop fan-out
-  wire snp_fan_valid;
-  wire [SNPOP_W-1:0] snp_fan_op;
-  wire [LINE_W-1:0] snp_fan_line;
-  wire [AGENT_W-1:0] snp_fan_src;
-  wire snp_res_valid;
-  wire snp_res_retry;
 
   skh_mport #(
       .CORES(CORES)
@@ -453,49 +584,35 @@ module skh_top #(
       .ad_rsp_id_o(),
       .ad_rsp_old_o(),
       .ad_rsp_err_o(),
-      .tx_req_valid_i({CORES{1'b0}}),
-      .tx_req_ready_o(),
-      .tx_req_op_i({CORES*REQOP_W{1'b0}}),
-      .tx_req_line_i({CORES*LINE_W{1'b0}}),
-      .tx_req_id_i({CORES*8{1'b0}}),
-      .tx_wdat_valid_i({CORES{1'b0}}),
-      .tx_wdat_ready_o(),
-      .tx_wdat_data_i({CORES*BEAT_W{1'b0}}),
-      .tx_rsp_valid_o(),
-      .tx_rsp_op_o(),
-      .tx_rsp_id_o(),
-      .tx_rsp_data_o(),
-      .tx_rsp_beat_o(),
-      .tx_rsp_err_o(),
+      .tx_req_valid_i(ts_req_valid),
+      .tx_req_ready_o(ts_req_ready),
+      .tx_req_op_i(ts_req_op),
+      .tx_req_line_i(ts_req_line),
+      .tx_req_id_i(ts_req_id),
+      .tx_wdat_valid_i(ts_wdat_valid),
+      .tx_wdat_ready_o(ts_wdat_ready),
+      .tx_wdat_data_i(ts_wdat_data),
+      .tx_rsp_valid_o(ts_rsp_valid),
+      .tx_rsp_op_o(ts_rsp_op),
+      .tx_rsp_id_o(ts_rsp_id),
+      .tx_rsp_data_o(ts_rsp_data),
+      .tx_rsp_beat_o(ts_rsp_beat),
+      .tx_rsp_err_o(ts_rsp_err),
       .snp_fan_valid_o(snp_fan_valid),
-      .snp_fan_ready_i({CORES{1'b1}}),
+      .snp_fan_ready_i(snp_fan_ready),
       .snp_fan_op_o(snp_fan_op),
       .snp_fan_line_o(snp_fan_line),
       .snp_fan_src_o(snp_fan_src),
-      .snp_vrd_valid_i({CORES{snp_fan_valid}}),
-      .snp_vrd_i({CORES*VRD_W{1'b0}}),
+      .snp_vrd_valid_i(snp_vrd_valid),
+      .snp_vrd_i(snp_vrd),
       .snp_res_valid_o(snp_res_valid),
       .snp_res_retry_o(snp_res_retry),
-      .snp_data_valid_i({CORES{1'b0}}),
-      .snp_data_i({CORES*BEAT_W{1'b0}}),
+      .snp_data_valid_i(snp_data_valid),
+      .snp_data_i(snp_data),
       .cfg_i(cfg_bundle)
   );
 
-  // Port groups of units not built yet
-  assign txop_ready_o = {CORES{1'b0}};
-  assign txop_rsp_valid_o = {CORES{1'b0}};
-  assign txop_rsp_status_o = {CORES*TXST_W{1'b0}};
-  assign txop_rsp_depth_o = {CORES*DEPTH_W{1'b0}};
-  assign txab_valid_o = {CORES{1'b0}};
-  assign txab_reason_o = {CORES*ABR_W{1'b0}};
-  assign txab_code_o = {CORES*CODE_W{1'b0}};
-  assign txab_retry_o = {CORES{1'b0}};
-  assign txab_token_o = {CORES{1'b0}};
-  assign txa_req_ready_o = {2 * CORES{1'b0}};
-  assign txa_rsp_valid_o = {2 * CORES{1'b0}};
-  assign txa_rsp_tag_o = {2 * CORES * TXA_TAG_W{1'b0}};
-  assign txa_rsp_status_o = {2 * CORES * TXR_W{1'b0}};
-  assign txa_rsp_rdata_o = {2 * CORES * 64{1'b0}};
+  // Shootdown port group, idle until the shootdown unit exists
   assign sd_req_ready_o = {CORES{1'b0}};
   assign sd_ack_valid_o = {CORES{1'b0}};
   assign sd_ack_err_o = {CORES{1'b0}};
