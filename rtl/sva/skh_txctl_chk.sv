@@ -175,10 +175,12 @@ module skh_txctl_chk (
   else $error("code %0h on a reason %0d abort", txab_code_o, txab_reason_o);
 
   // Commit decision and point
+  // A snoop that arrives in the commit cycle is held, not judged, so only the
+  // decision cycle must be free of pending verdicts.
   a_commit_owned :
   assert property (@(posedge clk) disable iff (!rst_n) ts_commit_o |-> $past(
       ts_owned_i && !ts_vrd_pending_i
-  ) && !ts_vrd_pending_i)
+  ))
   else $error("commit without ownership or with a conflict verdict pending");
 
   a_commit_hold :
