@@ -225,9 +225,7 @@ what went wrong with the plan as first written. The rule that fixes it is in
 `Rules`_, and ``dv/tests/cases/protocol_cases.rst`` turns each case into a
 directed test.
 
-Second review case 1 (constant ``COMMIT_WAITS_FOR_VERDICT``, and
-``NO_DECISION_WHILE_VERDICT`` and ``HOLD_FROM_DECISION`` in the pipeline
-model)
+Second review case 1 (``COMMIT_WAITS_FOR_VERDICT``, and ``NO_DECISION_WHILE_VERDICT`` and ``HOLD_FROM_DECISION`` in the pipeline model)
    Core 1 stores X and reaches END owning X speculatively. Its own data
    cache misses on X, and the home snoops with SnpShared. Core 1 judges a
    conflict, then commits before the merged result arrives. The merge
@@ -294,8 +292,7 @@ DR-3 (``KEEP_ORPHANS``, pipeline model)
    ReadUnique with the same transaction id while the first is still in
    flight. The first response then fills the new entry.
 
-Data result after the entry drained (``ENTRY_CHECKED_AT_RESULT``, pipeline
-model)
+Data result after the entry drained (``ENTRY_CHECKED_AT_RESULT``, pipeline model)
    A committed entry for X answers a SnpUnique with data. Before the merged
    result arrives, the entry's WriteBack completes and frees it, and a new
    transaction's store takes it for X with a new ReadUnique. The merged

@@ -1,0 +1,131 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and saw only the requirements and the plan. A second review of the plan
+followed later. Each row is a failing case they showed, its severity, the
+change made, and the test or run that covers it. A row whose covering test
+does not exist yet says so, and the README lists it.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - A VMID shootdown cleared L2 valid flops one context number a cycle, so a core that missed its L1 just after the apply cycle refilled the old translation from a not yet cleared entry, and the issuer was acknowledged anyway.
+     - high
+     - ASID, VMID and GPA commands retire every matching context-table entry in one cycle at the apply cycle. Stages carrying a retired number are stale, and a background scrubber clears valid flops before a number is reused.
+     - skh_l2tlb unit bench, context retirement for every command type (``l2tlb`` lines). The 120-cycle figure waits for the shootdown unit.
+   * - DR-2
+     - A transactional store miss merged with another core's plain miss to the same page. Either the plain walk set D for a transaction that then aborted, or the plain requester got a translation whose D bit memory lacked.
+     - high
+     - A transactional miss merges only with a transactional miss of the same core. A merged plain walk sets D only if a requester is a store.
+     - skh_l2tlb unit bench, merging in both directions; ``top_miss_merge``
+   * - DR-3
+     - A transaction aborted with a ReadUnique outstanding. The freed write-set entry and its id were reused for another line, and the old line's data filled the new one.
+     - high
+     - An entry with a ReadUnique outstanding stays allocated, orphaned, until its response arrives and is dropped.
+     - ``top_tx_orphan_unique``, ``top_pc_orphan_entry``; pipeline protocol model
+   * - DR-4
+     - A reset of the block alone with reads and snoops outstanding left the credit counts at the two ends in disagreement, snoops unanswered, and an old response routed to a new walker.
+     - high
+     - A link-active output and the link reset rule of the interface specification, with the loss of undrained committed lines specified.
+     - ``top_reset_traffic`` and ``top_tx_reset``, with the home model applying the link reset rule
+   * - DR-5
+     - One core took every walker while alone. Cancelling its over-quota walks pushed misses back into a full miss queue, so a miss was lost or the cancel was held back.
+     - high
+     - A miss-queue entry stays allocated, waiting or walking, until its fill, so a cancelled or stale walk returns its miss to its own entry.
+     - ``top_walker_quota`` (three builds); skh_l2tlb unit bench, requeue
+   * - DR-6
+     - The token holder answered RETRY to a SnpUnique while another core held the line committed and answered with data in the same cycle. No single response was safe.
+     - high
+     - The memory port merges every core's verdict before any core acts. RETRY wins, no committed line gives data or is freed, and only conflicts of other cores abort.
+     - message protocol model (merge rule). No simulation test yet, because a RETRY needs a token holder and the fairness unit is not built.
+   * - DR-7
+     - The holder's own ReadUnique queued at the home behind a request that the holder had retried, so the holder waited out its delay limit in the commonest lock pattern.
+     - medium
+     - On RETRY the home puts the retried request behind every other request queued for the line.
+     - message protocol model (retry reordering). The home model reorders retried requests, but no test reaches a RETRY yet.
+   * - DR-8
+     - Two VMID shootdowns, each flushing 60 context numbers one a cycle on one flush engine, made the second take about 140 cycles and a later address shootdown wait past 48 cycles.
+     - high
+     - Retirement in one cycle (DR-1) and one command in flight a core.
+     - skh_l2tlb unit bench, one-cycle retirement. The latency figures wait for the shootdown unit.
+   * - DR-9
+     - One single-port write-set RAM a core served stores, fills, drains and snoop data. Fill beats arrived at RSP rate while the RAM merged one beat every two cycles, and RSP cannot be held back.
+     - high
+     - Two RAMs a core. Stores go to the store RAM, fills to the fill RAM unmerged at one beat a cycle with priority, and every read picks bytes by their byte-valid bits.
+     - ``top_tx_write_capacity``, ``top_tx_random`` (fills at response rate beside stores)
+   * - DR-10
+     - The flooding VM's four cores each held two walkers within quota, all six, and its stale walks restarted in place, so the other VM's walks waited.
+     - high
+     - Allocation round-robin over partitions first, a partition walker quota, immediate cancellation beyond either quota with the read discarded by a generation bit, and stale walks return their miss to waiting.
+     - ``top_walker_quota`` (core quota and cancellation). The partition quota has no top-level test yet.
+   * - DR-11
+     - Way masks partitioned only the L2 RAM. The flooding VM turned over the shared superpage array, and its ASIDs pushed the other VM's contexts out of the context table.
+     - high
+     - The superpage array, the context table and the walk caches are grouped, with a group mask of each kind for every partition.
+     - skh_l2tlb unit bench, partition way and group masks
+   * - DR-12
+     - The one-cycle commit depended on that cycle's snoop compare and fanned out to about 330 flops, and registering only the mark clear lost a mark set in the next cycle.
+     - medium
+     - The commit decision is registered a cycle ahead, the snoop check is held in the commit cycle, the clears follow from registers, and END and the next transactional lookups wait until the clears land.
+     - ``top_tx_commit_window``, ``top_pc_read_set_after_commit``; pipeline protocol model
+   * - DR-13
+     - A grant timeout released the token but left the core's request set, so its next BEGIN waited for a grant that never came.
+     - medium
+     - A timed-out grant clears the core's request too.
+     - message protocol model (grant timeout). No simulation test until the fairness unit exists.
+   * - DR-14
+     - Lines taken for deferred A/D updates count toward the 32-line write set, so 32 data lines plus one update abort for write capacity.
+     - low
+     - None. The write-set RAMs hold exactly 32 lines and the abort reason says what happened.
+     - no test yet, deferred A/D updates are not built
+   * - DR-15
+     - A GPA shootdown invalidates every combined entry of the VM and so aborts every transaction of that VM with a marked guest entry.
+     - low
+     - None. Combined entries are not indexed by guest physical address, the privileged architecture permits over-invalidation, and no other VM is touched.
+     - no test yet, the shootdown unit is not built
+   * - case
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 2R-1
+     - A core at END judged a SnpUnique a conflict, then took its commit decision before the merged result came back, and committed. The merged result ordered an abort too late, the home got ACK without data, and the committed store was lost.
+     - high
+     - The snoop check is held from the commit decision through the commit cycle, and no decision is taken while a conflict verdict of the core waits for its merged result.
+     - ``top_pc_commit_vs_verdict``, ``top_tx_commit_window``; both protocol models
+   * - 2R-2
+     - The block answered a SnpUnique just before a transactional load inserted the line, and the core then read an old copy still in its L1 data cache, whose invalidation came later. The transaction committed with an old and a new value.
+     - high
+     - The home collects every L1 data cache's invalidation answer for a line before it sends the SnpUnique to the block.
+     - ``top_pc_stale_cache_read``, ``top_tx_cache_race`` with the home model collecting data-cache answers first; message protocol model
+   * - 2R-3
+     - Address shootdowns every 100 cycles marked a four-read Sv48 walk in the same region stale before it could finish, and it restarted from the root each time, so the thread never got its translation.
+     - high
+     - A stale walk re-reads the PTEs it used after the apply cycle and restarts only if one changed.
+     - no test yet, the shootdown unit is not built. The rule is in the interface specification and the case in the test plan.
+   * - 2R-4
+     - A walk outlived its aborted transaction, logged its D update into the next transaction's log and set D in memory at that transaction's commit.
+     - high
+     - At an abort every transactional miss and walk of the core becomes dead, and never logs, fills or merges.
+     - skh_l2tlb unit bench (abort kills transactional entries). No top-level test until deferred A/D updates exist.
+   * - 2R-5
+     - Setting A in a guest PTE wrote the guest page table page without G-stage write permission and without setting that page's G-stage D bit.
+     - medium
+     - A VS-stage A/D update is a G-stage store to the page holding the PTE: it needs write permission and sets or logs that page's G-stage D bit.
+     - no test yet, A/D updating is not built. The rule is in the interface specification.
+   * - 2R-6
+     - A core's plain load of a line that its own committed transaction had not yet drained was snooped with the core as requester. The block skipped its own write set, the home returned old data, and later ignored the WriteBack.
+     - high
+     - Only the block's side of a core (agent c) making that core's own write-set ReadUnique is exempt from the read-set and speculative checks. Requests of the core's data cache, walks and A/D updates are checked like any other agent's, and committed lines are checked for every requester and answered with data.
+     - ``top_tx_own_load``, ``top_pc_own_cache_speculative_line``; message protocol model
