@@ -588,8 +588,18 @@ reads its own L1 data cache. The CACHE answer is sent only once the insert is
 visible to snoop checks. A load that needs bytes of a written line whose fill
 has not arrived waits for it.
 
+Accesses take effect in the order they are accepted, and two accesses accepted
+in one cycle take effect lane 0 first, so a load on lane 1 sees the bytes of a
+store on lane 0 in the same cycle. A load to a line that the running
+transaction has written is always answered DATA, waiting for the fill when it
+needs bytes that were not stored. A load to a line that a previous transaction
+committed and that is still draining is answered CACHE.
+
 A store allocates a write-set line (32 a core) on its first store to the line,
-writes its bytes and is answered STORED. The block issues a ReadUnique for the
+writes its bytes and is answered STORED. A store to a line whose entry is
+committed, draining or orphaned waits until that entry is freed, and write
+capacity aborts only when all 32 entries hold lines of the running
+transaction. The block issues a ReadUnique for the
 line at once. The line is owned once that response has arrived. Lines taken
 for deferred A/D updates count toward the 32.
 
