@@ -581,8 +581,8 @@ flag or status.
 Transactional loads and stores
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A load inserts its line into the read set (16 sets of 8 ways) and checks the
-write set. If the write set holds every byte of the access, the load is
+A load inserts its line into the read set (16 sets of 8 ways, the set picked by
+address bits 9:6) and checks the write set. If the write set holds every byte of the access, the load is
 answered DATA with the bytes. Otherwise it is answered CACHE, and the core
 reads its own L1 data cache. The CACHE answer is sent only once the insert is
 visible to snoop checks. A load that needs bytes of a written line whose fill
@@ -653,7 +653,8 @@ requester, the core's own included, and are answered with their data.
      - conflict
      - ACK_DATA, line freed
 
-A conflict aborts the transaction (the requester wins), except at the holder
+A written line whose ReadUnique has not been answered yet is a speculative
+line for the table above. A conflict aborts the transaction (the requester wins), except at the holder
 of the serialization token, which answers RETRY. The verdicts of every core
 are merged before any core acts on the snoop. If any core answers RETRY, the
 response is RETRY, no committed line gives data or is freed, and only the

@@ -4,6 +4,7 @@ class skh_core_model;
   int core;
   virtual skh_core_if vif;
   skh_scoreboard scoreboard;
+  skh_tx_model tx_model;
 
   // Knobs
   int gap_percent = 30;
@@ -34,6 +35,7 @@ class skh_core_model;
   int unsigned issued;
   int unsigned answered;
   int unsigned dropped;
+  int unsigned tx_refused;
 
   function new(int index, virtual skh_core_if port, skh_scoreboard board);
     core = index;
@@ -88,16 +90,6 @@ class skh_core_model;
     vif.dtlb_req_tx <= '0;
     vif.dtlb_req_tag <= '0;
     vif.ctx <= '0;
-    vif.txop_valid <= 1'b0;
-    vif.txop_op <= '0;
-    vif.txop_code <= '0;
-    vif.txa_req_valid <= '0;
-    vif.txa_req_store <= '0;
-    vif.txa_req_addr <= '0;
-    vif.txa_req_size <= '0;
-    vif.txa_req_wdata <= '0;
-    vif.txa_req_mask <= '0;
-    vif.txa_req_tag <= '0;
     vif.sd_req_valid <= 1'b0;
     vif.sd_req_type <= '0;
     vif.sd_req_virt <= 1'b0;
@@ -166,27 +158,15 @@ class skh_core_model;
     drive_idle_all();
   endfunction
 
+  // The shootdown port group is not built yet
   function void check_idle_groups();
     if (!idle_groups) return;
-    if (vif.txop_ready !== 1'b0 || vif.txa_req_ready !== 2'b00 || vif.sd_req_ready !== 1'b0) begin
-      fail($sformatf(
-           "core %0d: idle port group ready (txop %b txa %b sd %b)",
-           core,
-           vif.txop_ready,
-           vif.txa_req_ready,
-           vif.sd_req_ready
+    if (vif.sd_req_ready !== 1'b0) begin
+      fail($sformatf("core %0d: shootdown ready %b on the idle port group", core, vif.sd_req_ready
            ));
     end
-    if (vif.txop_rsp_valid !== 1'b0 || vif.txab_valid !== 1'b0 || vif.txa_rsp_valid !== 2'b00 ||
-        vif.sd_ack_valid !== 1'b0) begin
-      fail($sformatf(
-           "core %0d: event on an idle port group (txop %b txab %b txa %b sd %b)",
-           core,
-           vif.txop_rsp_valid,
-           vif.txab_valid,
-           vif.txa_rsp_valid,
-           vif.sd_ack_valid
-           ));
+    if (vif.sd_ack_valid !== 1'b0) begin
+      fail($sformatf("core %0d: shootdown ack %b on the idle port group", core, vif.sd_ack_valid));
     end
   endfunction
 
@@ -239,7 +219,32 @@ class skh_core_model;
     item.gpa = gpa;
     item.aborted = aborted;
     answered++;
+    if (item.tx && !tx_answer(item)) return;
     scoreboard.check(item);
+  endfunction
+
+  // A transactional lookup is refused once its transaction is gone, and one
+  // that faults aborts it. Returns 1 when the translation itself is to be checked.
+  function bit tx_answer(skh_lookup item);
+    if (!item.tx_alive) begin
+      if (!item.aborted) begin
+        fail($sformatf(
+             "transactional lookup outside a transaction not answered aborted: %s", item.describe()
+             ));
+      end
+      tx_refused++;
+      return 1'b0;
+    end
+    if (item.aborted) begin
+      if (tx_model.alive(core) && !tx_model.racing(core)) begin
+        fail($sformatf(
+             "transactional lookup answered aborted in a live transaction: %s", item.describe()));
+      end
+      tx_refused++;
+      return 1'b0;
+    end
+    if (item.fault != FLT_NONE) tx_model.lookup_fault(core, cycle);
+    return 1'b1;
   endfunction
 
   function void sample_accepts();
@@ -251,6 +256,10 @@ class skh_core_model;
       ready = lane == LANE_ITLB ? vif.itlb_req_ready === 1'b1 : vif.dtlb_req_ready[lane-1] === 1'b1;
       if (!ready) continue;
       item.accept_cycle = cycle;
+      if (item.tx) begin
+        item.tx_alive = tx_model.lookup(core, lane == LANE_ITLB, item.va, cycle) ||
+            tx_model.abort_pending(core);
+      end
       if (lane == LANE_ITLB) itlb_out[int'(item.tag)] = item;
       else dtlb_out[int'(item.tag)] = item;
       presenting[lane] = null;
@@ -362,23 +371,13 @@ class skh_core_model;
       end
     end
 
-    // Requests on the port groups that are not built yet
-    vif.txop_valid <= poke_idle_groups;
-    vif.txa_req_valid <= {2{poke_idle_groups}};
+    // Requests on the shootdown port group, which is not built yet
     vif.sd_req_valid <= poke_idle_groups;
   endfunction
 
-  // Fixed request data for the idle port groups, held while valid is high
+  // Fixed request data for the idle port group, held while valid is high
   function void start_poke();
     poke_idle_groups = 1'b1;
-    vif.txop_op <= 2'($urandom);
-    vif.txop_code <= 8'($urandom);
-    vif.txa_req_store <= 2'($urandom);
-    vif.txa_req_addr <= {5'($urandom), 40'($urandom), 3'b000, 5'($urandom), 40'($urandom), 3'b000};
-    vif.txa_req_size <= 4'hf;
-    vif.txa_req_wdata <= {$urandom, $urandom, $urandom, $urandom};
-    vif.txa_req_mask <= 16'hffff;
-    vif.txa_req_tag <= 8'($urandom);
     vif.sd_req_type <= 3'($urandom_range(5));
     vif.sd_req_virt <= 1'b0;
     vif.sd_req_vmid <= '0;

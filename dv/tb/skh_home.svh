@@ -28,6 +28,9 @@ class skh_home_txn;
   bit snoop_done;
   bit [5:0] snoop_id;
   longint unsigned snoop_cycle;
+  bit snoop_queued;
+  bit inval_pending;
+  longint unsigned inval_at;
   int retries;
 
   // Response
@@ -37,7 +40,7 @@ class skh_home_txn;
   int beats_left;
   bit [1:0] rsp_op;
 
-  skh_snooper agent;
+  skh_agent agent;
 
   function bit [41:0] line();
     return addr[47:6];
@@ -45,6 +48,24 @@ class skh_home_txn;
 
   function string describe();
     return $sformatf("src %0d op %0d addr %h txid %h", src, op, addr, txid);
+  endfunction
+endclass
+
+// Coherent bench agent of the home: the snooping agent and the L1 data caches
+class skh_agent;
+  int agent_id;
+
+  // Called by the home every cycle
+  virtual function void step();
+  endfunction
+
+  virtual function void granted(skh_home_txn txn);
+  endfunction
+
+  // The home takes the line back for another agent
+  virtual function bit [511:0] snooped(bit [41:0] line, bit invalidate, output bit was_dirty);
+    was_dirty = 1'b0;
+    return '0;
   endfunction
 endclass
 
@@ -60,6 +81,7 @@ class skh_home;
   virtual skh_cluster_if vif;
   skh_mem mem;
   skh_ref_model ref_model;
+  skh_tx_model tx_model;
   int cores;
 
   // Knobs
@@ -72,6 +94,8 @@ class skh_home;
   bit credit_hold;
   int credit_gap;
   bit snoop_block = 1;
+  bit snoop_own = 1;
+  int inval_cycles;
   bit expect_ack_only = 1;
   int snoop_bound = 4000;
   int error_beats = 3;  // 1 beat 0, 2 beat 1, 3 one or both at random
@@ -102,9 +126,12 @@ class skh_home;
   // Directory of the agents the home knows
   int owner[bit [41:0]];
   bit [31:0] sharers[bit [41:0]];
-  skh_snooper agents[int];
+  skh_agent agents[int];
 
   bit error_lines[bit [41:0]];
+
+  // Block requests for these lines wait here until the test lets them go
+  bit hold_lines[bit [41:0]];
 
   // Request log
   bit log_reqs;
@@ -136,7 +163,7 @@ class skh_home;
     ref_model.set_error_line(pa, on);
   endfunction
 
-  function void add_agent(int id, skh_snooper agent);
+  function void add_agent(int id, skh_agent agent);
     agents[id] = agent;
   endfunction
 
@@ -149,7 +176,7 @@ class skh_home;
   endfunction
 
   // Request of a bench agent, served like a block request but answered by a call
-  function void submit(skh_snooper agent, int src, bit [2:0] op, bit [47:0] addr,
+  function void submit(skh_agent agent, int src, bit [2:0] op, bit [47:0] addr,
                        bit [511:0] wb_data);
     skh_home_txn txn;
     txn = new();
@@ -262,8 +289,15 @@ class skh_home;
     owed_wdat = 0;
     link_up = 1'b0;
 
-    // The block's reset empties its write set, so it owns nothing now
-    foreach (owner[line]) if (owner[line] < AGENT_DCACHE_BASE) owner[line] = -1;
+    // The block's reset empties its write set, so it owns nothing now and
+    // committed lines that had not drained are lost
+    foreach (owner[line]) begin
+      if (owner[line] >= 0 && owner[line] < AGENT_DCACHE_BASE) begin
+        if (tx_model != null) tx_model.line_lost(line, mem.read_line({line, 6'b0}));
+        owner[line] = -1;
+      end
+    end
+    if (tx_model != null) tx_model.block_reset(cycle);
   endfunction
 
   function void remove_from_line(skh_home_txn txn);
@@ -421,13 +455,29 @@ class skh_home;
     endcase
   endfunction
 
+  // The core whose write set the home knows as the line's owner, or -1
+  function int block_holder(bit [41:0] line);
+    if (!owner.exists(line) || owner[line] < 0 || owner[line] >= AGENT_DCACHE_BASE) return -1;
+    return owner[line];
+  endfunction
+
+  // The snoop of a core's own write-set ReadUnique
+  static function bit own_unique(skh_home_txn txn);
+    return txn.from_block && txn.op == REQ_READ_UNIQUE && txn.txid[9:8] == RID_TXSET;
+  endfunction
+
+  // A SnpOnce leaves the block's line in place. Other snoops free a committed
+  // line (answered with data) and abort a speculative owner, except that a
+  // core's own write-set ReadUnique never takes its speculative line away.
   function void snoop_finished(skh_home_txn txn, bit with_data);
+    bit [41:0] line;
+    int holder;
     txn.snoop_done = 1'b1;
-    if (owner.exists(
-            txn.line()
-        ) && owner[txn.line()] >= 0 && owner[txn.line()] < AGENT_DCACHE_BASE) begin
-      if (txn.op != REQ_READ_ONCE || with_data) owner[txn.line()] = -1;
-    end
+    line = txn.line();
+    if (!owner.exists(line) || owner[line] < 0 || owner[line] >= AGENT_DCACHE_BASE) return;
+    if (txn.op == REQ_READ_ONCE) return;
+    holder = owner[line];
+    if (with_data || int'(txn.src) != holder || !own_unique(txn)) owner[line] = -1;
   endfunction
 
   function void sample_snp_credit();
@@ -445,6 +495,7 @@ class skh_home;
     bit [41:0] empty_lines[$];
     foreach (line_queue[line]) begin
       skh_home_txn txn;
+      bit held;
       if (line_queue[line].size() == 0) begin
         empty_lines.push_back(line);
         continue;
@@ -455,8 +506,10 @@ class skh_home;
           if (cycle >= txn.not_before) start(txn);
         end
         HOME_BUSY: begin
+          if (!txn.snoop_queued && cycle >= txn.inval_at) invalidate(txn);
+          held = txn.from_block && hold_lines.exists(line);
           if (cycle >= txn.ready_cycle && (!txn.snoop_needed || txn.snoop_done) &&
-              txn.wdat_data.size() == txn.wdat_needed) begin
+              txn.wdat_data.size() == txn.wdat_needed && !held) begin
             perform(txn);
           end
         end
@@ -474,9 +527,21 @@ class skh_home;
   function void start(skh_home_txn txn);
     txn.state = HOME_BUSY;
     txn.ready_cycle = cycle + longint'(latency);
-    txn.snoop_needed = snoop_block && !txn.from_block && txn.op != REQ_WRITE_BACK;
+    txn.snoop_needed = snoop_block && (snoop_own || !txn.from_block) && txn.op != REQ_WRITE_BACK;
     txn.snoop_done = 1'b0;
-    if (txn.op == REQ_READ_UNIQUE || txn.op == REQ_CAS) recall(txn, 1'b1);
+
+    // Every data cache gives up the line before the block sees the SnpUnique.
+    // With inval_cycles set, the caches keep their copies that long first.
+    txn.inval_pending = txn.op == REQ_READ_UNIQUE || txn.op == REQ_CAS;
+    txn.inval_at = cycle + longint'(inval_cycles);
+    txn.snoop_queued = 1'b0;
+    if (inval_cycles == 0) invalidate(txn);
+  endfunction
+
+  function void invalidate(skh_home_txn txn);
+    if (txn.inval_pending) recall(txn, 1'b1);
+    txn.inval_pending = 1'b0;
+    txn.snoop_queued  = 1'b1;
     if (txn.snoop_needed) begin
       if (link_up) snoop_wait.push_back(txn);
       else txn.snoop_done = 1'b1;
@@ -511,7 +576,6 @@ class skh_home;
         end
       end
       sharers[line] = '0;
-      sharers[line][txn.src] = 1'b0;
     end
   endfunction
 
@@ -525,6 +589,9 @@ class skh_home;
       REQ_READ_ONCE, REQ_READ_SHARED, REQ_READ_UNIQUE: begin
         recall(txn, txn.op == REQ_READ_UNIQUE);
         txn.data = mem.read_line({line, 6'b0});
+        if (err && txn.from_block && txn.op == REQ_READ_UNIQUE && tx_model != null) begin
+          tx_model.unique_error(int'(txn.src), line, txn.arrive_cycle);
+        end
         txn.rsp_op = RSP_DATA;
         txn.beats_left = 2;
         if (!err) begin
@@ -636,7 +703,12 @@ class skh_home;
       int id;
       bit [1:0] op;
       txn = snoop_wait.pop_front();
-      id  = $urandom_range(63);
+      foreach (snoop_out[other]) begin
+        if (snoop_out[other].line() == txn.line()) begin
+          fail($sformatf("home: second snoop for line %h while one is outstanding", txn.addr));
+        end
+      end
+      id = $urandom_range(63);
       while (snoop_out.exists(id)) id = (id + 1) % 64;
       txn.snoop_id = 6'(id);
       txn.snoop_sent = 1'b1;
@@ -651,6 +723,10 @@ class skh_home;
       vif.snp_line <= txn.line();
       vif.snp_src  <= txn.src;
       vif.snp_id   <= 6'(id);
+      if (tx_model != null) begin
+        tx_model.snoop(op, txn.line(), int'(txn.src), own_unique(txn), block_holder(txn.line()),
+                       cycle);
+      end
     end
 
     // Credits back to the block

@@ -26,6 +26,7 @@ class skh_lookup;
   longint unsigned present_cycle;
   longint unsigned accept_cycle;
   int latency;
+  bit tx_alive;
   bit answered;
   bit [47:0] paddr;
   bit [1:0] fault;

@@ -1,8 +1,7 @@
 // Bench agent that reads and writes lines through the home, so the block is snooped
 
-class skh_snooper;
+class skh_snooper extends skh_agent;
   skh_home home;
-  int agent_id;
 
   // Lines it may read or own, and the subset it may also change
   bit [47:0] lines[$];
@@ -42,7 +41,7 @@ class skh_snooper;
   endfunction
 
   // Called by the home every cycle
-  function void step();
+  virtual function void step();
     bit [47:0] line_pa;
     bit [41:0] line;
     if (!enabled || lines.size() == 0 || outstanding >= max_outstanding) return;
@@ -79,7 +78,7 @@ class skh_snooper;
     if (owned.exists(line)) owned.delete(line);
   endfunction
 
-  function void granted(skh_home_txn txn);
+  virtual function void granted(skh_home_txn txn);
     bit [41:0] line;
     line = txn.line();
     outstanding--;
@@ -119,7 +118,7 @@ class skh_snooper;
   // The home takes the line back for another agent. A line with its
   // WriteBack still queued answers from the copy it keeps until then, and
   // the home later ignores that WriteBack.
-  function bit [511:0] snooped(bit [41:0] line, bit invalidate, output bit was_dirty);
+  virtual function bit [511:0] snooped(bit [41:0] line, bit invalidate, output bit was_dirty);
     bit [511:0] data;
     recalls++;
     was_dirty = dirty.exists(line);
@@ -131,4 +130,31 @@ class skh_snooper;
     end
     return data;
   endfunction
+endclass
+
+// Bench agent that makes single requests for a test and keeps nothing
+class skh_probe extends skh_agent;
+  skh_home home;
+  bit [511:0] answers[bit [41:0]];
+
+  function new(skh_home owner_home, int id);
+    home = owner_home;
+    agent_id = id;
+    home.add_agent(agent_id, this);
+  endfunction
+
+  virtual function void granted(skh_home_txn txn);
+    answers[txn.line()] = txn.data;
+  endfunction
+
+  // ReadOnce or ReadShared of a line; the copy is dropped at once
+  task read(bit [2:0] op, bit [47:0] pa, output bit [511:0] line_data);
+    bit [41:0] line;
+    line = pa[47:6];
+    while (answers.exists(line)) @(posedge home.vif.clk);
+    home.submit(this, agent_id, op, {line, 6'b0}, '0);
+    while (!answers.exists(line)) @(posedge home.vif.clk);
+    line_data = answers[line];
+    answers.delete(line);
+  endtask
 endclass

@@ -63,7 +63,7 @@ task automatic run_test(string name);
     "random": test_random();
     "two_stage": test_two_stage();
     "fault_order": test_fault_order();
-    default: $fatal(1, "unknown test %s", name);
+    default: run_tx_test(name);
   endcase
 endtask
 
@@ -1638,9 +1638,10 @@ task automatic test_latency();
   min_checks = 8;
 endtask
 
-// The transaction and shootdown ports stay idle: ready low, no events
+// The shootdown ports stay idle, and APB answers every access with an error
 task automatic test_idle_ports();
   skh_space space;
+  bit [11:0] addresses[5] = '{12'h000, 12'h008, 12'h018, 12'h040, 12'h400};
   space = new_space(ATP_SV39);
   space.map(64'h0000_0000_0001_0000, data_ppn(12), 12, PF_RWXAD);
   for (int c = 0; c < CORES; c++) cores[c].start_poke();
@@ -1655,6 +1656,18 @@ task automatic test_idle_ports();
           FLT_NONE,
           "beside idle groups"
       ));
+    end
+  end
+  foreach (addresses[i]) begin
+    for (int write = 0; write < 2; write++) begin
+      bit error;
+      bit answered;
+      bit [31:0] rdata;
+      apb_access(write[0], addresses[i], 32'h1234_5678, error, rdata, answered);
+      if (!answered) fail($sformatf("APB %s of %h not answered", write[0] ? "write" : "read",
+                                    addresses[i]));
+      else if (!error) fail($sformatf("APB %s of %h answered without an error", write[0] ? "write" :
+                                      "read", addresses[i]));
     end
   end
   wait_cycles(400);
@@ -1763,7 +1776,7 @@ endtask
 function automatic bit [63:0] order_leaf_gpa(skh_space space, bit [63:0] va, int level);
   bit [63:0] pte;
   pte = space.pt.get_pte(space.root, space.levels, 1'b0, va, level);
-  return {pte[53:10], 12'h0};
+  return {8'h0, pte[53:10], 12'h0};
 endfunction
 
 task automatic test_fault_order();

@@ -1,4 +1,4 @@
-// Top-level bench classes: home, snooping agent, core models and scoreboard
+// Top-level bench classes: home, agents, core models and scoreboard
 package skh_top_env_pkg;
   import skh_tb_pkg::*;
 
@@ -18,11 +18,13 @@ package skh_top_env_pkg;
     return $urandom_range(99) < percent;
   endfunction
 
-  typedef class skh_snooper;
+  typedef class skh_agent;
 
   `include "skh_space.svh"
   `include "skh_home.svh"
   `include "skh_snooper.svh"
+  `include "skh_dcache.svh"
   `include "skh_scoreboard.svh"
   `include "skh_core_model.svh"
+  `include "skh_tx_core.svh"
 endpackage

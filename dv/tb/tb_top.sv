@@ -291,6 +291,20 @@ module tb_top;
     initial core_vif[c] = port;
   end
 
+  // Bench objects
+  skh_mem mem;
+  skh_ref_model ref_model;
+  skh_pt_builder pt;
+  skh_scoreboard scoreboard;
+  skh_home home;
+  skh_snooper snooper;
+  skh_core_model cores[CORES];
+  skh_tx_model tx_model;
+  skh_dcache dcaches[CORES];
+  skh_tx_core tx_cores[CORES];
+  int unsigned next_asid = 1;
+  int unsigned min_checks = 1;
+
   // Clock, cycle count and watchdog
   longint unsigned watchdog_limit = 200000;
 
@@ -315,7 +329,10 @@ module tb_top;
   // edge when the synchronized reset was already low, so the checks of reset
   // values begin after cycle 0.
   always @(posedge clk) begin
-    if (cycle > watchdog_limit) $fatal(1, "watchdog: test still running after %0d cycles", cycle);
+    if (cycle > watchdog_limit) begin
+      if (home != null) home.dump();
+      $fatal(1, "watchdog: test still running after %0d cycles", cycle);
+    end
     if (rst_n === 1'b1 && irq !== 1'b0) fail("irq_o raised with every interrupt disabled");
     if (rst_n !== 1'b1 && cycle > 0 && cluster.link_active === 1'b1) begin
       fail("link_active_o high in reset");
@@ -333,16 +350,6 @@ module tb_top;
     pprot = '0;
   end
 
-  // Bench objects
-  skh_mem mem;
-  skh_ref_model ref_model;
-  skh_pt_builder pt;
-  skh_scoreboard scoreboard;
-  skh_home home;
-  skh_snooper snooper;
-  skh_core_model cores[CORES];
-  int unsigned next_asid = 1;
-  int unsigned min_checks = 1;
 
   // Asynchronous reset, asserted and released between clock edges
   task automatic pulse_reset(int cycles);
@@ -360,15 +367,47 @@ module tb_top;
     longint unsigned start;
     start = cycle;
     for (int c = 0; c < CORES; c++) begin
-      while (cores[c].pending() != 0) begin
+      while (cores[c].pending() != 0 || tx_cores[c].pending() != 0) begin
         @(posedge clk);
         if (cycle - start > longint'(bound)) begin
           fail($sformatf(
-               "core %0d still has %0d lookups after %0d cycles", c, cores[c].pending(), bound));
+               "core %0d still has %0d lookups and %0d transaction requests after %0d cycles",
+               c,
+               cores[c].pending(),
+               tx_cores[c].pending(),
+               bound
+               ));
           return;
         end
       end
     end
+  endtask
+
+  // One APB transfer; the caller checks the response
+  task automatic apb_access(bit write, bit [11:0] addr, bit [31:0] data, output bit error,
+                            output bit [31:0] rdata, output bit answered);
+    int waited;
+    @(posedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= addr;
+    pwdata <= data;
+    pstrb <= 4'hf;
+    @(posedge clk);
+    penable <= 1'b1;
+    answered = 1'b0;
+    for (waited = 0; waited < 64; waited++) begin
+      @(posedge clk);
+      if (pready === 1'b1) begin
+        answered = 1'b1;
+        break;
+      end
+    end
+    error = pslverr === 1'b1;
+    rdata = prdata;
+    psel <= 1'b0;
+    penable <= 1'b0;
   endtask
 
   function automatic skh_space new_space(bit [3:0] mode);
@@ -379,6 +418,7 @@ module tb_top;
   endfunction
 
   `include "skh_tests.svh"
+  `include "skh_tx_tests.svh"
 
   initial begin
     string test;
@@ -390,18 +430,25 @@ module tb_top;
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("TEST=%s", test)) test = "xlate_sizes";
     void'($value$plusargs("CYCLES=%d", watchdog_limit));
+    void'($value$plusargs("ERROR_LIMIT=%d", error_limit));
 
     mem = new();
     ref_model = new(mem);
     pt = new(mem, POOL_BASE, POOL_BYTES);
     scoreboard = new(ref_model);
+    tx_model = new(mem, CORES);
     @(posedge clk);
     home = new(cluster, mem, ref_model, CORES);
+    home.tx_model = tx_model;
     home.run();
     snooper = new(home, AGENT_SNOOPER);
     for (int c = 0; c < CORES; c++) begin
       cores[c] = new(c, core_vif[c], scoreboard);
+      cores[c].tx_model = tx_model;
       cores[c].run();
+      dcaches[c]  = new(home, c, tx_model);
+      tx_cores[c] = new(c, core_vif[c], dcaches[c], tx_model);
+      tx_cores[c].run();
     end
     $display("test %s: CORES=%0d L2TLB_ENTRIES=%0d WALKERS=%0d", test, CORES, L2TLB_ENTRIES,
              WALKERS);
@@ -415,6 +462,14 @@ module tb_top;
     home.report();
     scoreboard.report();
     for (int c = 0; c < CORES; c++) cores[c].report();
+    if (tx_model.touched.num() != 0 || tx_model.operations != 0) begin
+      tx_model.report();
+      for (int c = 0; c < CORES; c++) begin
+        tx_cores[c].report();
+        dcaches[c].report();
+      end
+    end
+    if (tx_model.errors != 0) fail($sformatf("%0d transaction model errors", tx_model.errors));
     if (!home.idle()) fail("home still has requests or snoops outstanding at the end");
     if (error_count != 0) home.dump();
     if (scoreboard.checked < min_checks) begin

@@ -1,0 +1,315 @@
+Test plan
+=========
+
+The top-level testbench (``tb_top``) drives every port of ``skh_top`` from
+behavioral models and checks every answer against a transaction-level
+reference model. It is written from the interface specification alone. A test
+is one ``+TEST=`` name, run on a fixed seed from the regression list with the
+checkers bound and a cycle watchdog, and it passes only if it prints its PASS
+line with no error.
+
+Testbench
+---------
+
+The bench is made of these parts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - part
+     - what it does
+   * - home
+     - The shared L2 and memory. It serializes requests per line, keeps a
+       directory of the agents that hold each line, snoops the block for every
+       request except a WriteBack (the block's own requests included), hands
+       out REQ and WDAT credits, applies the link reset rule, puts a retried
+       request behind every other request of its line, and ignores a
+       WriteBack from an agent that no longer owns the line.
+   * - L1 data caches
+     - One coherent agent per core (agent 8 + core) with shared and owned
+       lines, ReadShared for loads, ReadUnique for stores and compare-and-swap,
+       and WriteBack on eviction. Before the home sends a SnpUnique for a line
+       to the block, every cache has given the line up.
+   * - core models
+     - The translation side issues lookups on both DTLB lanes and the ITLB.
+       The transaction side issues BEGIN, END, ABORT and TEST, transactional
+       accesses on both lanes, and plain loads and stores through the core's
+       data cache. A CACHE answer is followed by a read of the core's own data
+       cache. Accesses to one line keep program order across the lanes: a load
+       waits for the answer of an older store to its line, and a store waits
+       until older loads of its line have read the data cache. Two loads, or
+       stores to different words, may go together. The core drops what it had
+       not yet presented when its transaction aborts.
+   * - snooping agent and probe
+     - Other agents of the cluster. The probe makes single ReadOnce or
+       ReadShared requests for a test.
+   * - translation model
+     - Predicts every translation and fault from the page tables in memory.
+   * - transaction model
+     - Keeps the architectural memory, updated by plain stores when the owning
+       cache writes and by a transaction when its END is answered committed. It predicts every
+       operation answer, every commit and every abort reason with its code and
+       retry hint. It checks every transactional read against memory at the
+       commit point (with the transaction's own earlier stores on top), every
+       plain load at the time it is read, and, after everything has drained,
+       every line it has seen against the home's memory.
+
+In directed tests the model is strict. A snoop that hits a line whose access
+was answered before the snoop was sent, while END has not been presented, is
+a certain conflict, and the predicted abort must come. For a written line this
+holds only once the home has granted the core's ReadUnique, because a snoop
+ordered ahead of that ReadUnique may or may not be judged a conflict. A snoop
+that races END or an insert only allows a conflict. Random tests allow every
+conflict and rely on the read checks, the memory comparison and their own
+counters.
+
+The model takes the read-set set of a line from the low four bits of its line
+address (address bits 9:6). ``tx_read_capacity`` does not depend on that
+choice, but ``tx_read_set_full`` does.
+
+Transaction tests
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - test
+     - what it checks
+     - review case
+   * - ``tx_visibility``
+     - Stores of 1, 2, 4 and 8 bytes on both lanes, forwarding of stored and
+       filled bytes (DATA), CACHE for a line not written, and the committed
+       data seen by plain loads of every core and by another core's transaction.
+     -
+   * - ``tx_dual_lane``
+     - Both lanes on one line in the same cycle: two loads of a new line,
+       stores to two words of a new line, and stores followed by loads of the
+       same words. Everything commits and reads back right.
+     -
+   * - ``tx_conflict``
+     - Read set against a plain store, speculative line against a later
+       transactional store with each core first, speculative line against a
+       plain load, read set against a transactional store. Each aborts the
+       earlier transaction with reason 1 and retry hint 1, and the requester's
+       data wins. Two readers both commit, and a ReadOnce takes nothing from a
+       speculative line.
+     -
+   * - ``tx_read_capacity``
+     - Eight lines of one read-set set commit, a ninth aborts with reason 4
+       and no retry hint, and END after it answers not in a transaction.
+     -
+   * - ``tx_read_set_full``
+     - 128 consecutive lines fill every read-set set and commit.
+     -
+   * - ``tx_write_capacity``
+     - 32 written lines commit while stores of every size keep landing on
+       them as their fills return at full RSP rate, and every byte reads back
+       right. In a second transaction the 33rd written line aborts with
+       reason 5.
+     - DR-9, DR-14 (no A/D line yet)
+   * - ``tx_tlb_capacity``
+     - 48 marked DTLB and 32 marked ITLB translations commit, the 49th DTLB
+       and the 33rd ITLB translation abort with reason 6.
+     -
+   * - ``tx_nesting``
+     - BEGIN to depth seven with TEST at each level, END back down and commit.
+       An eighth BEGIN answers aborted at depth 0 with reason 8, and none of
+       its stores reach memory.
+     -
+   * - ``tx_explicit``
+     - ABORT codes 0x00, 0x01, 0x7F, 0x80, 0xC3 and 0xFF give reason 11 with
+       that code and the retry hint from bit 7, at depth 1 and 2.
+     -
+   * - ``tx_outside``
+     - END and ABORT outside a transaction answer not in a transaction, TEST
+       answers OK at depth 0, a transactional access answers ABORTED, a
+       transactional lookup answers aborted, and none gives an abort event.
+     -
+   * - ``tx_lookup_fault``
+     - A faulting transactional DTLB or ITLB lookup gets its page fault and
+       aborts the transaction with reason 9.
+     -
+   * - ``tx_commit_window``
+     - A SnpShared or SnpUnique to a written line and a SnpUnique to a read
+       line, swept from three cycles before END to 14 cycles after it. Each
+       snoop is judged wholly before the commit point (abort, old data) or
+       wholly after it (commit, new data), and the sweep must see both.
+     - DR-12, 2R-1
+   * - ``tx_drain_snoop``
+     - Plain loads and ReadOnces of twelve lines just committed, while their
+       WriteBacks drain slowly. Every answer carries the committed data.
+     - 2R-6
+   * - ``tx_orphan_unique``
+     - ABORT with eight ReadUniques outstanding behind a 250-cycle home, then
+       a transaction on other lines that reads their unwritten bytes. Its
+       lines hold memory's data and no transaction id is reused while its
+       request is outstanding.
+     - DR-3
+   * - ``tx_mem_error``
+     - An error on beat 0, beat 1 or both of a ReadUnique aborts with reason
+       10 and no retry hint, END answers aborted, and the retry commits.
+     -
+   * - ``tx_reset``
+     - Reset with a transaction open on every core, then reset with 16
+       committed lines held back from draining. No abort event follows a
+       reset, TEST answers depth 0, the lines that had not drained are lost
+       as specified, and a transaction presented right after reset commits.
+     - DR-4
+   * - ``tx_own_load``
+     - A core's plain load of a line that its own committed transaction has
+       not drained (the home holds the REQ credits back) is answered with the
+       committed data.
+     - 2R-6
+   * - ``tx_cache_race``
+     - Read-only transactions on lines that another core keeps storing to
+       and a third core keeps loading. Every committed read matches memory
+       at the commit point.
+     - 2R-2
+   * - ``tx_random``
+     - Lock elision on 16 shared lines at 8 cores, at 2 cores, and at 8 cores
+       with two REQ and two WDAT credits. Each section reads the lock, then
+       makes 4 to 12 loads and increments, and takes the lock with plain
+       accesses after six failed attempts. Every committed read is
+       checked, memory must match the model, and the sum of all counters must
+       equal the increments of the committed sections.
+     -
+
+Protocol cases
+--------------
+
+These are the directed cases that the protocol models turned up (see the
+protocol models document, section Counterexamples). The home can hold a line's
+block requests, delay the data caches' invalidation answers and log the
+requests it sees. It cannot hold a merged result, which stays inside the
+block, so the cases that need one sweep the snoop over the commit instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - test
+     - what it checks
+     - review case
+   * - ``pc_commit_vs_verdict``
+     - Core 1's transactional ReadUnique of a line that core 0 commits,
+       swept from 14 cycles before END to 8 after it (commit_vs_verdict and
+       snoop_in_decision_cycle). An abort leaves core 1 reading the old value,
+       a commit hands core 1 the committed one, and the sweep must see both.
+     - 2R-1, DR-12
+   * - ``pc_read_set_after_commit``
+     - A SnpUnique to a read line 0 to 12 cycles after END. A committed
+       transaction gets no abort event, and the transaction begun right after
+       it commits.
+     - DR-12
+   * - ``pc_stale_cache_read``
+     - The data caches answer invalidations 10 cycles late while core 0 reads
+       X and Y that core 1 writes together, with core 0 starting from 0 to 200
+       cycles later. Core 0 never commits the old X beside the new Y, and some
+       of its transactions must commit.
+     - 2R-2
+   * - ``pc_own_cache_speculative_line``
+     - A core's plain load of a line in its own speculative write set aborts
+       the transaction with reason 1 and reads the old data.
+     - 2R-6
+   * - ``pc_read_once_during_commit``
+     - A walk of core 1 reads a page-table line that core 0's transaction
+       writes, swept over END. The translation is right, core 0 commits and
+       memory ends with its value.
+     -
+   * - ``pc_orphan_entry``
+     - The home holds core 0's ReadUnique of X while a conflict on Y aborts
+       core 0 and the retry stores X again. The retry waits for the orphaned
+       entry, takes X with a new ReadUnique and commits.
+     - DR-3
+   * - ``pc_drained_entry_result``
+     - Core 1's store meets a line that core 0 has just committed, while
+       core 0 stores the line again at once. Both stores end in memory.
+     -
+   * - ``pc_store_waits_for_drain``
+     - The home holds core 0's WriteBack of X. Core 0's next store to X sends
+       no ReadUnique until the WriteBack is let go, then commits after it.
+     -
+   * - ``pc_abort_same_edge``
+     - A store to a new line presented from two cycles before to eight after
+       a conflict abort. A store answered ABORTED sends no ReadUnique.
+     -
+
+The case own_cache_committed_line is ``tx_own_load``. The cases
+retry_with_committed_data, retry_to_back, delay_limit, delay_per_holder and
+grant_timeout need the serialization token, and own_walker_cas needs the A/D
+unit, so they are in the planned tests below.
+
+The translation tests of the regression list keep running with the
+transaction units in place. ``idle_ports`` now checks that the shootdown port
+group stays idle and that APB answers every access with an error.
+
+Planned tests
+-------------
+
+These wait for units that are not built yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - test
+     - what it will check
+     - review case
+   * - ``tx_token_grant``
+     - After the threshold of conflict aborts the abort event carries the
+       token hint, the next BEGIN waits for the grant, and the holder answers
+       conflicting snoops with RETRY until it commits. Only conflict aborts
+       count.
+     - DR-6
+   * - ``pc_retry_with_committed_data``
+     - The holder retries a SnpUnique while another core holds the line
+       committed. The response is RETRY, the committed line gives no data and
+       is kept, only the other cores' conflicts abort, and the requester later
+       gets the last committed value.
+     - DR-6
+   * - ``pc_retry_to_back``
+     - The home serves the holder's own ReadUnique before it snoops again for
+       the request that the holder retried, and the holder commits within the
+       delay limit.
+     - DR-7
+   * - ``pc_delay_limit``
+     - With SNOOP_LIMIT at 16 the holder answers RETRY until 16 cycles after
+       its first RETRY, the next SnpUnique aborts it with reason 1, and the
+       request completes within the limit plus two home round trips.
+     -
+   * - ``pc_delay_per_holder``
+     - Two holders in turn retry one request, each for at most the limit.
+     -
+   * - ``pc_grant_timeout``
+     - A grant that sees no BEGIN within GRANT_TIMEOUT is released with the
+       core's request, the next BEGIN does not wait, and the next conflict
+       abort requests the token again.
+     - DR-13
+   * - ``pc_own_walker_cas``
+     - A plain walk's CAS to a PTE line in the core's own speculative write
+       set is not sent while the ReadUnique is outstanding, then aborts the
+       transaction with reason 1, and memory never holds both the CAS result
+       and the store.
+     -
+   * - ``tx_fairness``
+     - Eight cores on 16 shared lines over 200,000 cycles, every core
+       completing at least 60% of its equal share of sections.
+     -
+   * - ``tx_shootdown_mark``
+     - A shootdown of a marked translation aborts with reason 2, one of an
+       unmarked or other context's translation does not, and a commit before
+       the apply cycle is not affected.
+     - DR-15
+   * - ``tx_shootdown_holder``
+     - The token holder is shot down on its own marked entry.
+     -
+   * - ``tx_deferred_ad``
+     - Transactional walks log A/D updates, commit applies them through the
+       write set, a changed PTE aborts with reason 3, a ninth update aborts
+       with reason 7, and an abort leaves no A or D bit in memory.
+     - DR-2, DR-14, 2R-4, 2R-5
+   * - ``tx_counters``
+     - COUNT registers follow the commits and the aborts of every reason.
+     -

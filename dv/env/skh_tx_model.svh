@@ -1,0 +1,590 @@
+// Transaction-level reference model of transactions and plain stores
+
+// One load of a transaction: what the transaction itself had stored to those
+// bytes when the load was taken, and the value it got
+class skh_tx_read;
+  bit [47:0] pa;
+  bit [7:0] mask;
+  bit [63:0] own_data;
+  bit [7:0] own_mask;
+  bit [63:0] value;
+  bit has_value;
+endclass
+
+// One attempt of a transaction
+class skh_tx_rec;
+  int core;
+  int serial;
+  longint unsigned begin_cycle;
+  longint unsigned end_cycle;
+  bit ending;
+
+  // Read set by set, write set with the bytes written
+  bit [41:0] rset[16][$];
+  bit in_rset[bit [41:0]];
+  bit [511:0] wdata[bit [41:0]];
+  bit [63:0] wmask[bit [41:0]];
+  longint unsigned answered_cycle[bit [41:0]];
+  skh_tx_read reads[$];
+
+  // Marked translations by TLB
+  bit dtlb_pages[bit [51:0]];
+  bit itlb_pages[bit [51:0]];
+
+  // Predicted abort: certain, or only possible because of a race
+  bit [3:0] reason;
+  bit [7:0] code;
+  bit possible[ABR_COUNT];
+  int abort_depth;
+  bit [7:0] explicit_code;
+  bit observed;
+  bit committed;
+  longint unsigned abort_cycle;
+
+  function bit written(bit [41:0] line);
+    return wdata.exists(line);
+  endfunction
+endclass
+
+class skh_tx_model;
+  skh_mem mem;
+  int cores;
+
+  // Architectural memory: the home's copy until a modeled writer touches a line
+  skh_mem gold;
+  bit touched[bit [41:0]];
+
+  // Set for directed tests: a snoop that hits a line whose access was already
+  // answered, before END, is a certain conflict
+  bit strict = 1'b1;
+  int read_sets = RSET_SETS;
+  int read_ways = RSET_WAYS;
+  int write_lines = WSET_LINES;
+  int dtlb_entries = DTLB_ENTRIES;
+  int itlb_entries = ITLB_ENTRIES;
+
+  int depth[MAX_CORES];
+  bit end_presented[MAX_CORES];
+  skh_tx_rec current[MAX_CORES];
+
+  // Recent snoops, so an insert that races one is allowed to conflict
+  bit [41:0] recent_line[$];
+  int recent_src[$];
+  bit [1:0] recent_op[$];
+  longint unsigned recent_cycle[$];
+  int race_cycles = 8;
+  int unsigned operations;
+  skh_tx_rec last[MAX_CORES];
+  int serial[MAX_CORES];
+
+  int unsigned commits[MAX_CORES];
+  int unsigned aborts[MAX_CORES][ABR_COUNT];
+  int unsigned checked_reads;
+  int unsigned plain_checked;
+  int unsigned lost_lines;
+  int unsigned errors;
+  int error_limit = 20;
+
+  function new(skh_mem memory, int core_count);
+    mem   = memory;
+    cores = core_count;
+    gold  = new();
+  endfunction
+
+  function void flag(string message);
+    errors++;
+    $error("tx model: %s", message);
+    if (errors >= error_limit) $fatal(1, "tx model: stopping after %0d errors", errors);
+  endfunction
+
+  static function bit [7:0] size_mask(bit [47:0] pa, int size_log2);
+    bit [7:0] ones;
+    ones = 8'((32'd1 << (1 << size_log2)) - 1);
+    return ones << pa[2:0];
+  endfunction
+
+  static function bit retry_hint(bit [3:0] reason, bit [7:0] code);
+    case (reason)
+      ABR_CONFLICT, ABR_SHOOTDOWN, ABR_AD_CONFLICT: return 1'b1;
+      ABR_EXPLICIT: return code[7];
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Architectural memory
+  function void touch(bit [41:0] line);
+    if (touched.exists(line)) return;
+    touched[line] = 1'b1;
+    gold.write_line({line, 6'b0}, mem.read_line({line, 6'b0}), '1);
+  endfunction
+
+  function bit [63:0] gold_word(bit [47:0] pa);
+    touch(pa[47:6]);
+    return gold.read64(pa);
+  endfunction
+
+  // The test sets a starting value in both copies
+  function void preset(bit [47:0] pa, bit [63:0] value);
+    touch(pa[47:6]);
+    gold.write64(pa, value);
+    mem.write64(pa, value);
+  endfunction
+
+  function bit alive(int core);
+    return current[core] != null && current[core].reason == ABR_NONE && depth[core] > 0;
+  endfunction
+
+  // Abort predictions
+  function void predict_abort(int core, bit [3:0] reason, bit [7:0] code, longint unsigned now);
+    skh_tx_rec rec;
+    rec = current[core];
+    if (rec == null || rec.reason != ABR_NONE) return;
+    rec.reason = reason;
+    rec.code = code;
+    rec.abort_cycle = now;
+    rec.abort_depth = depth[core];
+    depth[core] = 0;
+  endfunction
+
+  // An ABORT taken while another abort is predicted but not yet seen may land first
+  function void allow_explicit(int core, bit [7:0] code);
+    if (current[core] == null) return;
+    current[core].possible[ABR_EXPLICIT] = 1'b1;
+    current[core].explicit_code = code;
+  endfunction
+
+  function void allow_abort(int core, bit [3:0] reason);
+    if (current[core] != null) current[core].possible[reason] = 1'b1;
+  endfunction
+
+  function bit abort_pending(int core);
+    return current[core] != null && current[core].reason != ABR_NONE && !current[core].observed;
+  endfunction
+
+  function bit [3:0] predicted_reason(int core);
+    return current[core] == null ? ABR_NONE : current[core].reason;
+  endfunction
+
+  function bit racing(int core);
+    if (!alive(core)) return 1'b0;
+    foreach (current[core].possible[r]) if (current[core].possible[r]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Operation accepted at the port. Returns the answer, and a second one
+  // when a racing conflict may land first.
+  function void operation(int core, bit [1:0] op, bit [7:0] code, longint unsigned now,
+                          output bit [1:0] status, output bit [2:0] new_depth,
+                          output bit alternative, output bit [1:0] alt_status,
+                          output bit [2:0] alt_depth);
+    skh_tx_rec rec;
+    rec = current[core];
+    operations++;
+    alternative = racing(core);
+    alt_status  = TXST_NOT_IN_TX;
+    alt_depth   = '0;
+    case (op)
+      TXOP_BEGIN: begin
+        if (depth[core] == 0) begin
+          rec = new();
+          rec.core = core;
+          rec.serial = serial[core]++;
+          rec.begin_cycle = now;
+          rec.reason = ABR_NONE;
+          end_presented[core] = 1'b0;
+          if (current[core] != null) last[core] = current[core];
+          current[core] = rec;
+          depth[core] = 1;
+          status = TXST_OK;
+          new_depth = 1;
+        end else if (depth[core] < MAX_DEPTH) begin
+          depth[core]++;
+          status = TXST_OK;
+          new_depth = 3'(depth[core]);
+          alt_status = TXST_ABORTED;
+          alt_depth = 0;
+        end else begin
+          predict_abort(core, ABR_NESTING, 8'h00, now);
+          status = TXST_ABORTED;
+          new_depth = 0;
+          alt_status = TXST_OK;
+          alt_depth = 1;
+        end
+      end
+      TXOP_END: begin
+        if (depth[core] == 0) begin
+          status = TXST_NOT_IN_TX;
+          new_depth = 0;
+        end else if (depth[core] > 1) begin
+          depth[core]--;
+          status = TXST_OK;
+          new_depth = 3'(depth[core]);
+        end else begin
+          rec.ending = 1'b1;
+          rec.end_cycle = now;
+          status = TXST_OK;
+          new_depth = 0;
+          alt_status = TXST_ABORTED;
+        end
+      end
+      TXOP_ABORT: begin
+        if (depth[core] == 0) begin
+          status = TXST_NOT_IN_TX;
+          new_depth = 0;
+        end else if (alternative) begin
+          rec.possible[ABR_EXPLICIT] = 1'b1;
+          rec.explicit_code = code;
+          depth[core] = 0;
+          status = TXST_OK;
+          new_depth = 0;
+        end else begin
+          predict_abort(core, ABR_EXPLICIT, code, now);
+          status = TXST_OK;
+          new_depth = 0;
+        end
+      end
+      default: begin
+        status = TXST_OK;
+        new_depth = 3'(depth[core]);
+        alt_status = TXST_OK;
+      end
+    endcase
+  endfunction
+
+  // END answered OK at depth 0: the commit point has passed
+  function void committed(int core, longint unsigned now);
+    skh_tx_rec rec;
+    rec = current[core];
+    if (rec == null || !rec.ending) begin
+      flag($sformatf("core %0d: commit answered with no END of a transaction pending", core));
+      return;
+    end
+    if (rec.reason != ABR_NONE) begin
+      flag($sformatf(
+           "core %0d: transaction %0d committed, the model predicted abort reason %0d",
+           core,
+           rec.serial,
+           rec.reason
+           ));
+    end
+    depth[core] = 0;
+    rec.ending = 1'b0;
+    rec.committed = 1'b1;
+
+    // Every read must match memory at the commit point, with the
+    // transaction's own earlier stores on top
+    foreach (rec.reads[i]) begin
+      skh_tx_read read;
+      bit [63:0] expected;
+      read = rec.reads[i];
+      if (!read.has_value) begin
+        flag($sformatf(
+             "core %0d transaction %0d committed with its read of %h unanswered",
+             core,
+             rec.serial,
+             read.pa
+             ));
+        continue;
+      end
+      expected = gold_word(read.pa);
+      for (int b = 0; b < 8; b++) begin
+        if (read.own_mask[b]) expected[b*8+:8] = read.own_data[b*8+:8];
+      end
+      checked_reads++;
+      for (int b = 0; b < 8; b++) begin
+        if (read.mask[b] && read.value[b*8+:8] != expected[b*8+:8]) begin
+          flag($sformatf(
+               "core %0d transaction %0d: read of %h gave %h, memory at commit holds %h (bytes %b)",
+               core,
+               rec.serial,
+               read.pa,
+               read.value,
+               expected,
+               read.mask
+               ));
+          break;
+        end
+      end
+    end
+
+    // Then its writes take effect together
+    foreach (rec.wdata[line]) begin
+      touch(line);
+      gold.write_line({line, 6'b0}, rec.wdata[line], rec.wmask[line]);
+    end
+    commits[core]++;
+  endfunction
+
+  // END answered aborted
+  function void end_aborted(int core);
+    if (current[core] != null) current[core].ending = 1'b0;
+    depth[core] = 0;
+  endfunction
+
+  // Abort event at the port
+  function void abort_event(int core, bit [3:0] reason, bit [7:0] code, bit retry, bit token,
+                            longint unsigned now);
+    skh_tx_rec rec;
+    rec = current[core];
+    if (rec == null || rec.observed || rec.committed) begin
+      flag($sformatf("core %0d: abort event (reason %0d) with no transaction to abort", core, reason
+           ));
+      return;
+    end
+    if (reason == ABR_EXPLICIT && rec.possible[ABR_EXPLICIT] && rec.reason != ABR_EXPLICIT) begin
+      if (code != rec.explicit_code) begin
+        flag($sformatf(
+             "core %0d: explicit abort with code %h, the ABORT carried %h",
+             core,
+             code,
+             rec.explicit_code
+             ));
+      end
+      rec.reason = reason;
+      rec.code   = code;
+    end else if (rec.reason != ABR_NONE) begin
+      if (reason != rec.reason || (reason == ABR_EXPLICIT && code != rec.code)) begin
+        flag($sformatf(
+             "core %0d transaction %0d: abort reason %0d code %h, predicted reason %0d code %h",
+             core,
+             rec.serial,
+             reason,
+             code,
+             rec.reason,
+             rec.code
+             ));
+      end
+    end else if (reason < ABR_COUNT && rec.possible[reason]) begin
+      rec.reason = reason;
+      rec.code   = code;
+    end else begin
+      flag($sformatf(
+           "core %0d transaction %0d: abort reason %0d that the model cannot explain",
+           core,
+           rec.serial,
+           reason
+           ));
+      rec.reason = reason;
+    end
+    if (reason != ABR_EXPLICIT && code != 8'h00) begin
+      flag($sformatf("core %0d: abort reason %0d carries code %h", core, reason, code));
+    end
+    if (retry != retry_hint(reason, code)) begin
+      flag($sformatf(
+           "core %0d: abort reason %0d code %h with retry hint %0d", core, reason, code, retry));
+    end
+    if (token) flag($sformatf("core %0d: token hint set while the token is never requested", core));
+    rec.observed = 1'b1;
+    rec.abort_cycle = now;
+    rec.ending = 1'b0;
+    depth[core] = 0;
+    if (reason < ABR_COUNT) aborts[core][reason]++;
+  endfunction
+
+  // Transactional access accepted at the port
+  function skh_tx_read access (int core, bit store, bit [47:0] pa, int size_log2, bit [63:0] wdata,
+                               bit [7:0] mask, longint unsigned now);
+    skh_tx_rec rec;
+    bit [41:0] line;
+    skh_tx_read read;
+    rec  = current[core];
+    line = pa[47:6];
+    if (!alive(core)) return null;
+    insert_race(core, line, store, now);
+    if (!store) begin
+      if (!rec.in_rset.exists(line)) begin
+        int set;
+        set = int'(line) % read_sets;
+        if (rec.rset[set].size() == read_ways) begin
+          predict_abort(core, ABR_READ_CAP, 8'h00, now);
+          return null;
+        end
+        rec.rset[set].push_back(line);
+        rec.in_rset[line] = 1'b1;
+      end
+      read = new();
+      read.pa = {pa[47:3], 3'b000};
+      read.mask = size_mask(pa, size_log2);
+      read.own_mask = '0;
+      read.own_data = '0;
+      if (rec.written(line)) begin
+        read.own_mask = rec.wmask[line][pa[5:3]*8+:8];
+        read.own_data = rec.wdata[line][pa[5:3]*64+:64];
+      end
+      rec.reads.push_back(read);
+      return read;
+    end
+    if (!rec.written(line)) begin
+      if (rec.wdata.num() == write_lines) begin
+        predict_abort(core, ABR_WRITE_CAP, 8'h00, now);
+        return null;
+      end
+      rec.wdata[line] = '0;
+      rec.wmask[line] = '0;
+    end
+    for (int b = 0; b < 8; b++) begin
+      if (mask[b]) begin
+        rec.wdata[line][(pa[5:3]*8+b)*8+:8] = wdata[b*8+:8];
+        rec.wmask[line][pa[5:3]*8+b] = 1'b1;
+      end
+    end
+    return null;
+  endfunction
+
+  // A snoop after the answer of an access sees its line
+  function void access_answered(int core, bit [47:0] pa, longint unsigned now);
+    if (alive(core) && !current[core].answered_cycle.exists(pa[47:6])) begin
+      current[core].answered_cycle[pa[47:6]] = now;
+    end
+  endfunction
+
+  // An insert that lands while a snoop to its line is under way may conflict
+  function void insert_race(int core, bit [41:0] line, bit store, longint unsigned now);
+    while (recent_cycle.size() > 0 && recent_cycle[0] + longint'(race_cycles) < now) begin
+      void'(recent_line.pop_front());
+      void'(recent_src.pop_front());
+      void'(recent_op.pop_front());
+      void'(recent_cycle.pop_front());
+    end
+    foreach (recent_line[i]) begin
+      if (recent_line[i] != line || recent_src[i] == core) continue;
+      if (recent_op[i] == SNP_UNIQUE || (recent_op[i] == SNP_SHARED && store)) begin
+        allow_abort(core, ABR_CONFLICT);
+      end
+    end
+  endfunction
+
+  // Snoop sent to the block by the home. Only a core's own write-set
+  // ReadUnique (own_unique) is exempt from its read-set and speculative checks.
+  // A written line is surely speculative only once the home has granted the
+  // core's ReadUnique (holder); before that the block may or may not judge it.
+  function void snoop(bit [1:0] op, bit [41:0] line, int src, bit own_unique, int holder,
+                      longint unsigned now);
+    recent_line.push_back(line);
+    recent_src.push_back(own_unique ? src : -1);
+    recent_op.push_back(op);
+    recent_cycle.push_back(now);
+    for (int c = 0; c < cores; c++) begin
+      skh_tx_rec rec;
+      bit hit_read;
+      bit hit_write;
+      bit conflict;
+      bit certain;
+      if (!alive(c) || (src == c && own_unique)) continue;
+      rec = current[c];
+      hit_read = rec.in_rset.exists(line);
+      hit_write = rec.written(line);
+      conflict = (op == SNP_UNIQUE && (hit_read || hit_write)) || (op == SNP_SHARED && hit_write);
+      if (!conflict) continue;
+      certain = strict && !rec.ending && !end_presented[c] && rec.answered_cycle.exists(line) &&
+          rec.answered_cycle[line] < now && (holder == c || op == SNP_UNIQUE && hit_read);
+      if (certain) predict_abort(c, ABR_CONFLICT, 8'h00, now);
+      else allow_abort(c, ABR_CONFLICT);
+    end
+  endfunction
+
+  // A ReadUnique answered with an error aborts only the transaction that sent it
+  function void unique_error(int core, bit [41:0] line, longint unsigned arrive_cycle);
+    skh_tx_rec rec;
+    rec = current[core];
+    if (!alive(core) || !rec.written(line) || arrive_cycle < rec.begin_cycle) return;
+    if (strict) predict_abort(core, ABR_MEM_ERROR, 8'h00, arrive_cycle);
+    else allow_abort(core, ABR_MEM_ERROR);
+  endfunction
+
+  // Transactional lookups. Returns whether the transaction was alive.
+  function bit lookup(int core, bit itlb, bit [63:0] va, longint unsigned now);
+    skh_tx_rec rec;
+    bit [51:0] page;
+    rec = current[core];
+    if (!alive(core)) return 1'b0;
+    page = va[63:12];
+    if (itlb) begin
+      if (!rec.itlb_pages.exists(page)) begin
+        if (rec.itlb_pages.num() == itlb_entries) predict_abort(core, ABR_TLB_CAP, 8'h00, now);
+        else rec.itlb_pages[page] = 1'b1;
+      end
+    end else begin
+      if (!rec.dtlb_pages.exists(page)) begin
+        if (rec.dtlb_pages.num() == dtlb_entries) predict_abort(core, ABR_TLB_CAP, 8'h00, now);
+        else rec.dtlb_pages[page] = 1'b1;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function void lookup_fault(int core, longint unsigned now);
+    if (alive(core)) predict_abort(core, ABR_FAULT, 8'h00, now);
+  endfunction
+
+  // Plain accesses of the data caches
+  function void plain_store(int core, bit [47:0] pa, bit [63:0] wdata, bit [7:0] mask,
+                            longint unsigned now);
+    bit [63:0] word;
+    word = gold_word(pa);
+    for (int b = 0; b < 8; b++) if (mask[b]) word[b*8+:8] = wdata[b*8+:8];
+    gold.write64(pa, word);
+  endfunction
+
+  function void plain_load(int core, bit [47:0] pa, bit [7:0] mask, bit [63:0] value, string label);
+    bit [63:0] expected;
+    expected = gold_word(pa);
+    plain_checked++;
+    for (int b = 0; b < 8; b++) begin
+      if (mask[b] && value[b*8+:8] != expected[b*8+:8]) begin
+        flag($sformatf(
+             "core %0d %s of %h gave %h, memory holds %h", core, label, pa, value, expected));
+        return;
+      end
+    end
+  endfunction
+
+  // Reset of the block: no transaction survives, and lines it held are lost
+  function void line_lost(bit [41:0] line, bit [511:0] memory_value);
+    touch(line);
+    if (gold.read_line({line, 6'b0}) != memory_value) lost_lines++;
+    gold.write_line({line, 6'b0}, memory_value, '1);
+  endfunction
+
+  function void block_reset(longint unsigned now);
+    for (int c = 0; c < cores; c++) begin
+      if (current[c] != null) last[c] = current[c];
+      current[c] = null;
+      depth[c]   = 0;
+    end
+  endfunction
+
+  // Memory after every writer has drained
+  function int compare_memory(skh_mem home_mem);
+    int mismatches;
+    mismatches = 0;
+    foreach (touched[line]) begin
+      bit [511:0] want;
+      bit [511:0] got;
+      want = gold.read_line({line, 6'b0});
+      got  = home_mem.read_line({line, 6'b0});
+      if (want != got) begin
+        mismatches++;
+        if (mismatches <= 8) begin
+          flag($sformatf(
+               "line %h in memory differs from the model: %h, want %h", {line, 6'b0}, got, want));
+        end
+      end
+    end
+    return mismatches;
+  endfunction
+
+  function void report();
+    for (int c = 0; c < cores; c++) begin
+      string text;
+      text = "";
+      for (int r = 1; r < ABR_COUNT; r++) begin
+        if (aborts[c][r] != 0) text = {text, $sformatf(" r%0d:%0d", r, aborts[c][r])};
+      end
+      $display("tx model: core %0d %0d commits, aborts%s", c, commits[c],
+               text == "" ? " none" : text);
+    end
+    $display("tx model: %0d transactional reads and %0d plain loads checked, %0d lines touched",
+             checked_reads, plain_checked, touched.num());
+  endfunction
+endclass
