@@ -653,8 +653,11 @@ requester, the core's own included, and are answered with their data.
      - conflict
      - ACK_DATA, line freed
 
-A written line whose ReadUnique has not been answered yet is a speculative
-line for the table above. A conflict aborts the transaction (the requester wins), except at the holder
+A snoop that hits a written line whose ReadUnique has not been answered yet is
+not a conflict by itself, because the home has ordered that ReadUnique after
+the snooping request, so the transaction's stores land after it. A read-set
+hit on the same line still is. A conflict aborts the transaction (the
+requester wins), except at the holder
 of the serialization token, which answers RETRY. The verdicts of every core
 are merged before any core acts on the snoop. If any core answers RETRY, the
 response is RETRY, no committed line gives data or is freed, and only the
