@@ -37,12 +37,17 @@ module skh_walk_chk #(
     input logic [377:0] cfg_i,
 
     input logic [  WALKERS-1:0] wk_busy,
-    input logic [WALKERS*4-1:0] wk_mq
+    input logic [WALKERS*4-1:0] wk_mq,
+    input logic [  WALKERS-1:0] wk_req_valid,
+    input logic [  WALKERS-1:0] wk_req_grant,
+    input logic [  WALKERS-1:0] wk_req_gen
 );
 
   `include "skh_defs.vh"
 
   localparam int IDS = 16;
+  localparam int ID_WALKER_W = 3;
+  localparam int ID_GEN = 3;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -214,6 +219,30 @@ module skh_walk_chk #(
   ))
   else $error("PTE read changed or dropped before it was taken");
 
+  // Walker granted for the read in the request register
+  logic [WALKERS-1:0] req_owner_q;
+  logic req_gen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_owner_q <= '0;
+      req_gen_q   <= 1'b0;
+    end else if (!mem_req_valid_o || mem_req_ready_i) begin
+      req_owner_q <= wk_req_grant & wk_req_valid;
+      req_gen_q   <= |(wk_req_grant & wk_req_gen);
+    end
+  end
+
+  a_req_granted :
+  assert property (mem_req_valid_o |->
+      req_owner_q == (WALKERS'(1) << mem_req_id_o[ID_WALKER_W-1:0]) &&
+      mem_req_id_o[ID_GEN] == req_gen_q)
+  else $error("PTE read presented that no waiting walker was granted");
+
+  a_req_kept :
+  assert property (req_owner_q != '0 |-> mem_req_valid_o)
+  else $error("PTE read granted to a walker but not presented");
+
   a_req_aligned :
   assert property (mem_req_valid_o |-> mem_req_addr_o[2:0] == 3'd0)
   else $error("PTE read not 8-byte aligned");
@@ -356,5 +385,8 @@ bind skh_walk skh_walk_chk #(
     .inv_done_tag_o(inv_done_tag_o),
     .cfg_i(cfg_i),
     .wk_busy(wk_busy),
-    .wk_mq(wk_mq)
+    .wk_mq(wk_mq),
+    .wk_req_valid(wk_req_valid),
+    .wk_req_grant(wk_req_grant),
+    .wk_req_gen(wk_req_gen)
 );
