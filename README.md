@@ -1,0 +1,145 @@
+# Skomer-HTM
+
+Skomer-HTM is the address translation and best-effort hardware transactional
+memory subsystem of an eight-core RV64 cluster, written in Verilog-2005. Each
+core gets an L1 data TLB and instruction TLB, the cores share a four-bank L2 TLB
+and a pool of page walkers, and the block reaches the cluster's coherent home
+through one credited memory port. The ports and registers are specified in
+[doc/interface.rst](doc/interface.rst).
+
+```
+  core c lookups (ITLB, DTLB x2)        core c BEGIN/END/ABORT/TEST, tx loads and stores
+        |                                       |
+  +-----v------+   marks, aborts    +-----------v----+   +------------------+
+  | skh_l1tlb  |<------------------>|   skh_txctl    |-->|    skh_txset     |
+  | DTLB 48    |                    | nesting, abort,|   | read set 16x8,   |
+  | ITLB 32    |                    | commit         |   | write set 32     |
+  +-----+------+  x CORES           +----------------+   +---+----------+---+
+        | miss / refill                                      |          ^
+  +-----v---------------------------+            ReadUnique, |          | snoop fan-out,
+  | skh_l2tlb  4 banks x 8 ways,    |            WriteBack   |          | verdict merge
+  | superpage array, context table, |                        |          |
+  | 16-entry miss queue             |                        |          |
+  +-----+---------------------------+                        |          |
+        | walk start / done                                  |          |
+  +-----v------+                                             |          |
+  | skh_walk   | WALKERS walkers, Sv39/Sv48 and x4 nested    |          |
+  +-----+------+                                             |          |
+        | PTE reads (ReadOnce)                               v          |
+  +-----v-----------------------------------------------------------+--+---+
+  | skh_mport  REQ and WDAT credits, weighted arbitration, RSP routing    |
+  +-----+------------------------------------------------------------------+
+        | REQ WDAT RSP SNP SRSP, link_active
+     cluster home (coherent L2 and memory)
+```
+
+## Features in this build
+
+These parts are built and run at the top level for every core, with
+``CORES`` from 2 to 8, ``L2TLB_ENTRIES`` from 512 to 2,048 and ``WALKERS`` from
+2 to 8:
+
+* Per-core L1 TLBs: a 48-entry DTLB with two lookups a cycle and a 32-entry
+  ITLB, hits in two cycles, permission and fault checks of the privileged
+  architecture, Bare and M-mode bypass, four and two miss buffers,
+  transactional-use marks and the TLB-capacity abort.
+* The shared L2 TLB: four banks of 8-way RAM with read-modify-write fills, a
+  32-entry superpage array, the 64-entry context table with one-cycle
+  retirement and a background scrubber, the 16-entry miss queue with merging
+  and per-core caps, and partition way and group masks.
+* The walker pool: round-robin allocation over partitions and cores, core and
+  partition quotas with cancellation, single-stage Sv39 and Sv48 walks and
+  nested walks over Sv39x4 and Sv48x4, every fault, every PTE read a coherent
+  ReadOnce.
+* Transactions: BEGIN, END, ABORT and TEST with nesting to depth seven, abort
+  reasons, codes and retry hints, the commit sequence with its registered
+  decision, the 128-line read set, the 32-line write set in two RAMs per core,
+  ReadUnique at store time, forwarding, orphaned entries after an abort, snoop
+  checks with the merged verdict, and drains by WriteBack.
+* The memory port: credited REQ and WDAT, SNP credits returned by the block,
+  the link-active output and the link reset rule, weighted round-robin over
+  cores, response routing, and the snoop fan-out with the verdict merge.
+
+The shootdown port group is held idle (ready low), and APB answers every
+access with PSLVERR, because the units behind them are not built yet (see the
+known issues).
+
+## Building and testing
+
+`make ci` is the test command. It runs `lint` (Verilator and slang on the
+default build and the parameter corners), `test` (the self-checking unit and
+top-level tests listed in `dv/tests/cases/regress.list`) and `elab` (the
+synthesis tool's structural checks). `make mutants` applies the one-line faults
+of `dv/mutants/mutants.tsv` to copies of the RTL and runs the test named for
+each. It is not part of `make ci` yet, because six rows survive (see the known
+issues). `make model` runs the protocol models of `dv/protocol/`, outside CI.
+The simulator and synthesis tool are named only in `tools/`, whose README gives
+their versions. The other steps use Verilator 5.052 and slang 11.0 for lint,
+rumur with the system C compiler for the protocol models, and GNU coreutils
+`shuf` for drawing mutants. `.ci/run` installs the Debian packages it needs and
+checks that the machine's tools are on `PATH`.
+
+## Measured results
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| L1 TLB hit | 2 cycles | 2 cycles (DTLB and ITLB) | `make test T=top_latency` |
+| L2 TLB hit after an L1 miss | 6 cycles (8 from the lookup) | 8 cycles from the lookup, 4 KiB and superpage | `make test T=top_latency` |
+| Lint, default build and six corners | clean | clean, Verilator and slang | `make lint` |
+| Latches, loops, drivers | none | none | `make elab` |
+| Regression | every test passes | 80 passed, 0 failed | `make test` |
+| Mutants | every one killed, proved equivalent or waived (two at most) | 24 of 30 killed, 6 survive, none waived | `make mutants` |
+| Protocol models | no error, under 5 minutes each | message model 23.4 M states in 149 s, walker run 2.8 M states in 241 s (with the machine shared), pipeline model 0.7 M states in 10 s, no error | `make model` |
+
+The shootdown, fairness and isolation targets are not measured yet, because
+the shootdown, fairness and register units do not exist.
+
+## Known issues
+
+Features not built yet:
+
+* The shootdown unit (skh_shoot). The shootdown ports never accept, the
+  invalidation ports of the TLBs and walkers are tied off, and the shootdown
+  latency targets are not measured. The stale-walk re-read rule of the
+  specification waits for it.
+* The walk caches (skh_wcache). Every walk reads every level from memory.
+* A/D updating (skh_adupd). Walks never write a PTE, so the block behaves as
+  Svade whatever ADUE says, the deferred A/D log and the A/D abort reasons
+  never occur, and lines for deferred updates are not counted in the write
+  set.
+* The fairness unit (skh_fair). The token threshold is held at 0, so no core
+  requests the token, no snoop is answered RETRY, and the fairness target is
+  not measured.
+* The register block (skh_csr). APB answers every access with PSLVERR, the
+  configuration stays at its reset values, there are no counters and the
+  interrupt stays low. The isolation target is not measured.
+* The coverage, formal, synthesis and layout targets (`make coverage`,
+  `make formal`, `make synth`, `make pnr`), and the cross-check of
+  single-stage translations against an instruction-set simulator.
+
+Known weaknesses of what is built:
+
+* The L2 TLB counts every lookup in its pipeline against a core's miss-queue
+  cap, so at eight cores a core has at most two lookups in the L2 at once,
+  hits included.
+* Two fault-order corners differ from the privileged architecture: a PTE read
+  error or an out-of-range table in the G-stage walk of the final address is
+  reported ahead of a failing stage-1 permission check, and a G-stage leaf
+  beyond 48 bits with a failing G-stage permission gives an access fault
+  instead of a guest-page fault.
+* A store that merges into a walk started for loads only can get a
+  translation with D clear. This matters once A/D updating exists.
+* The snoop-delay limit bounds each holder's transaction. A request retried by
+  successive holders can wait longer in total (see the protocol document).
+* In a synthesis of the L1 TLB alone, the cycle-0 CAM compare met 1.875 ns
+  with 60 ps to spare when the lookup ports were given 60% of the cycle as
+  input delay. No make target measures timing yet.
+* Six of the 30 mutant rows survive their tests, so `make mutants` fails and is
+  left out of `make ci`. M007 (reset value of the L1's applied-shootdown tag),
+  M017 (reset value of a walker register loaded at every walk start), M011
+  and M012 (default values of L2 signals that are read only under their valid
+  bits) look equivalent but are not proved. An equivalence proof of M011 with
+  the scrub number masked by its valid did not finish in ten minutes. M026
+  (release of the pin that keeps a write-set entry during a snoop data job)
+  and M030 (the same-line test between the two access lanes) need new
+  directed tests.
