@@ -305,6 +305,12 @@ These wait for units that are not built yet.
    * - ``tx_shootdown_holder``
      - The token holder is shot down on its own marked entry.
      -
+   * - ``sd_stale_walk_progress``
+     - ADDR_ASID shootdowns every 100 cycles into one 1 GiB region while
+       another thread of the address space misses on a valid Sv48 page there.
+       Every such miss is answered within a bound, because a stale walk
+       re-reads its PTEs and restarts only when one changed.
+     - 2R-3
    * - ``tx_deferred_ad``
      - Transactional walks log A/D updates, commit applies them through the
        write set, a changed PTE aborts with reason 3, a ninth update aborts
