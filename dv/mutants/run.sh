@@ -2,11 +2,15 @@
 # Runs mutants of the table against their tests
 #   dv/mutants/run.sh        every row, then the verdict
 #   dv/mutants/run.sh ID     one row
+# A survivor listed in equivalent.tsv counts as equivalent only when its proof
+# passes in the same run, against the same mutated copy.
 set -euo pipefail
 
 root=$(pwd)
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
+equivalent=${MUTANT_EQUIVALENT:-dv/mutants/equivalent.tsv}
+proof_time=${MUTANT_PROOF_TIME:-600}
 list=${TEST_LIST:-dv/tests/cases/regress.list}
 out=${MUTANT_DIR:-build/mutants}
 jobs=${MUTANT_JOBS:-$(nproc)}
@@ -35,6 +39,22 @@ run_test() {
   cat "$dir/out/$name/result" 2>/dev/null || echo error
 }
 
+# Proof of a listed survivor, with the clean tree as gold and the copy as gate.
+# A proof that does not read the mutated file from the gate tree cannot pass.
+prove() {
+  local id=$1 dir=$2 file=$3 proof work
+  proof=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { print $2 }' "$root/$equivalent")
+  [ -n "$proof" ] && [ -f "$root/$proof" ] || return 1
+  grep -qF "gate/${file#rtl/}" "$root/$proof" || return 1
+  work=$dir/proof
+  rm -rf "$work"
+  mkdir -p "$work"
+  ln -s "$root" "$work/gold"
+  ln -s .. "$work/gate"
+  cp "$root/$proof" "$work/"
+  (cd "$work" && timeout "$proof_time" sby -f "${proof##*/}" >sby.log 2>&1)
+}
+
 run_one() {
   local id=$1 file line old new name dir current
   IFS=$'\t' read -r _ file line old new name < <(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table")
@@ -49,11 +69,17 @@ run_one() {
     awk -v line="$line" -v new="$new" 'NR == line { print new; next } { print }' "$root/$file" >"$dir/$file"
     case $(run_test "$dir" "$name") in
     fail) echo killed >"$dir/status" ;;
-    pass) echo survived >"$dir/status" ;;
+    pass)
+      if prove "$id" "$dir" "$file"; then
+        echo equivalent >"$dir/status"
+      else
+        echo survived >"$dir/status"
+      fi
+      ;;
     *) echo "error: does not build" >"$dir/status" ;;
     esac
   fi
-  printf '%-5s %-9s %s:%s by %s\n' "$id" "$(cat "$dir/status")" "$file" "$line" "$name"
+  printf '%-5s %-10s %s:%s by %s\n' "$id" "$(cat "$dir/status")" "$file" "$line" "$name"
 }
 
 if [ $# -gt 0 ]; then
@@ -84,12 +110,13 @@ for name in $(awk -F'\t' 'NR > 1 { print $6 }' "$table" | sort -u); do
 done
 [ "$clean_failed" -eq 0 ] || exit 1
 
-export root table list out
-export -f make_tree run_test run_one
+export root table list out equivalent proof_time
+export -f make_tree run_test prove run_one
 xargs -P "$jobs" -n 1 bash -c 'run_one "$1"' run_one <<<"$ids"
 
 # Verdict
 killed=0
+equivalent_count=0
 survived=0
 waived=0
 errors=0
@@ -97,11 +124,16 @@ for id in $ids; do
   status=$(cat "$out/$id/status")
   case $status in
   killed) killed=$((killed + 1)) ;;
+  equivalent) equivalent_count=$((equivalent_count + 1)) ;;
   survived)
     if awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { found = 1 } END { exit !found }' "$waivers"; then
       waived=$((waived + 1))
     else
-      echo "mutants: $id survived and is not waived"
+      if [ -d "$out/$id/proof" ]; then
+        echo "mutants: $id survived and its proof did not pass, see $out/$id/proof/sby.log"
+      else
+        echo "mutants: $id survived and is not waived"
+      fi
       survived=$((survived + 1))
     fi
     ;;
@@ -111,5 +143,5 @@ for id in $ids; do
     ;;
   esac
 done
-echo "$killed killed, $survived survived, $waived waived, $errors errors"
+echo "$killed killed, $equivalent_count equivalent, $survived survived, $waived waived, $errors errors"
 [ "$survived" -eq 0 ] && [ "$errors" -eq 0 ]
