@@ -85,6 +85,14 @@ class skh_ref_model;
     if (!implicit && !arch) result.gpa[11:0] = '0;
   endfunction
 
+  // Access fault. An implicit one (a PTE read or table address) sets gpa_imp,
+  // so the L1 reports it without its own checks.
+  static function void access_fault(ref skh_walk_t result, input bit implicit);
+    result.fault   = FLT_ACCESS;
+    result.gpa_imp = implicit;
+    result.gpa     = '0;
+  endfunction
+
   // G-stage translation of one guest physical address. Returns 1 on success
   // with the host address, the leaf size and the leaf flags.
   function bit gstage(skh_ctx_t ctx, bit [63:0] gpa, bit implicit, skh_acc_e acc, bit arch,
@@ -105,7 +113,7 @@ class skh_ref_model;
     // Bare G-stage
     if (mode == ATP_BARE) begin
       if (gpa[63:48] != '0) begin
-        result.fault = FLT_ACCESS;
+        access_fault(result, implicit);
         return 1'b0;
       end
       pa = gpa[47:0];
@@ -128,12 +136,12 @@ class skh_ref_model;
       bit [55:0] pte_addr;
       pte_addr = table_addr + 56'(skh_pt_builder::vpn_index(levels, 1'b1, gpa, level) * 8);
       if (pte_addr[55:48] != '0) begin
-        result.fault = FLT_ACCESS;
+        access_fault(result, implicit);
         return 1'b0;
       end
       note_read(result, pte_addr[47:0]);
       if (!read_pte(pte_addr[47:0], pte)) begin
-        result.fault = FLT_ACCESS;
+        access_fault(result, implicit);
         return 1'b0;
       end
       if (!pte[PTE_V] || (!pte[PTE_R] && pte[PTE_W]) || pte[63:54] != '0) begin
@@ -150,7 +158,8 @@ class skh_ref_model;
     end
 
     // Leaf checks. Permission and A/D of the final address are left to the
-    // L1's entry check in walker mode.
+    // L1's entry check in walker mode, so a leaf beyond 48 bits hands its flags
+    // to the entry with the access fault.
     if (level > 2 || !pte[PTE_U]) begin
       guest_fault(result, gpa, implicit, arch);
       return 1'b0;
@@ -172,7 +181,11 @@ class skh_ref_model;
       return 1'b0;
     end
     if (pte[PTE_PPN_LSB+PPN_W+:PTE_PPN_W-PPN_W] != '0) begin
-      result.fault = FLT_ACCESS;
+      access_fault(result, implicit);
+      if (!implicit && !arch) begin
+        flags = pte[7:0];
+        result.gpa = gpa[49:0] & ~50'hfff;
+      end
       return 1'b0;
     end
 
@@ -241,14 +254,14 @@ class skh_ref_model;
             return result;
         end else begin
           if (pte_gpa[55:48] != '0) begin
-            result.fault = FLT_ACCESS;
+            access_fault(result, 1'b1);
             return result;
           end
           pte_pa = pte_gpa[47:0];
         end
         note_read(result, pte_pa);
         if (!read_pte(pte_pa, pte)) begin
-          result.fault = FLT_ACCESS;
+          access_fault(result, 1'b1);
           return result;
         end
         if (!pte[PTE_V] || (!pte[PTE_R] && pte[PTE_W]) || pte[63:54] != '0) begin
@@ -291,14 +304,21 @@ class skh_ref_model;
       gpa = 64'({pte[PTE_PPN_LSB+:PTE_PPN_W], 12'b0}) | (va & ((64'd1 << s1_size_log2) - 1));
     end
 
-    // Final address
+    // Final address. A fault here leaves the stage-1 leaf in the entry, and
+    // the G-stage flags of a leaf beyond 48 bits, for the L1's checks.
     g_flags = 8'hff;
     g_size_log2 = 30;
     if (ctx.virt) begin
-      if (!gstage(ctx, gpa, 1'b0, acc, arch, result, pa, g_size_log2, g_flags)) return result;
+      if (!gstage(ctx, gpa, 1'b0, acc, arch, result, pa, g_size_log2, g_flags)) begin
+        fill_entry(result, ctx, va, atp, '0, s1_size_log2, s1_size_log2, s1_flags, g_flags,
+                   is_global);
+        return result;
+      end
     end else begin
       if (gpa[63:48] != '0) begin
-        result.fault = FLT_ACCESS;
+        access_fault(result, 1'b0);
+        fill_entry(result, ctx, va, atp, '0, s1_size_log2, s1_size_log2, s1_flags, g_flags,
+                   is_global);
         return result;
       end
       pa = gpa[47:0];
@@ -306,6 +326,15 @@ class skh_ref_model;
 
     // Combined entry. A Bare stage 1 counts as 4 KiB pages.
     size_log2 = min_int(s1_size_log2, g_size_log2);
+    fill_entry(result, ctx, va, atp, pa, size_log2, s1_size_log2, s1_flags, g_flags, is_global);
+    if (ctx.virt) result.gpa = gpa[49:0] & ~((50'd1 << size_log2) - 1);
+    return result;
+  endfunction
+
+  static function void fill_entry(ref skh_walk_t result, input skh_ctx_t ctx, input bit [63:0] va,
+                                  input bit [63:0] atp, input bit [47:0] pa, input int size_log2,
+                                  input int s1_size_log2, input bit [7:0] s1_flags,
+                                  input bit [7:0] g_flags, input bit is_global);
     result.entry.vpn = va[49:12] & ~((38'd1 << (size_log2 - 12)) - 1);
     result.entry.ppn = pa[47:12] & ~((36'd1 << (size_log2 - 12)) - 1);
     result.entry.virt = ctx.virt;
@@ -314,7 +343,7 @@ class skh_ref_model;
     result.entry.asid = is_global ? 16'd0 : atp[59:44];
     result.entry.size = size_code(size_log2);
     result.entry.s1size = size_code(s1_size_log2);
-    result.entry.s1en = mode != ATP_BARE;
+    result.entry.s1en = atp[63:60] != ATP_BARE;
     result.entry.s1r = s1_flags[PTE_R];
     result.entry.s1w = s1_flags[PTE_W];
     result.entry.s1x = s1_flags[PTE_X];
@@ -326,8 +355,6 @@ class skh_ref_model;
     result.entry.gx = g_flags[PTE_X];
     result.entry.ga = g_flags[PTE_A];
     result.entry.gd = g_flags[PTE_D];
-    if (ctx.virt) result.gpa = gpa[49:0] & ~((50'd1 << size_log2) - 1);
-    return result;
   endfunction
 
   static function bit [1:0] size_code(int size_log2);
@@ -371,8 +398,9 @@ class skh_ref_model;
     return ({entry.ppn, 12'b0} & ~offset_mask) | (va[47:0] & offset_mask);
   endfunction
 
-  // The L1's answer from a walker result: walk faults pass through, and the
-  // entry's permission and A/D bits are checked for the access
+  // The L1's answer from a walker result. The entry's permission and A/D bits
+  // are checked for the access, on a success and ahead of a fault of the final
+  // address (gpa_imp clear), and other walk faults pass through.
   function skh_xlate_t check_entry(skh_ctx_t ctx, bit [63:0] va, skh_acc_e acc, skh_walk_t result);
     skh_xlate_t answer;
     skh_entry_t entry;
@@ -380,11 +408,12 @@ class skh_ref_model;
     answer = '{default: 0};
     entry = result.entry;
     offset_mask = (50'd1 << size_log2_of(entry.size)) - 1;
-    if (result.fault != FLT_NONE) begin
+    if (result.fault == FLT_PAGE || result.fault != FLT_NONE && result.gpa_imp) begin
       answer.fault = result.fault;
-      answer.gpa   = result.gpa_imp ? result.gpa : {result.gpa[49:12], va[11:0]};
+      if (result.fault == FLT_GUEST_PAGE) answer.gpa = result.gpa;
       return answer;
     end
+    if (result.fault != FLT_NONE) offset_mask = 50'hfff;
     if (entry.s1en && !(s1_allows(
             ctx, acc, entry.s1r, entry.s1w, entry.s1x, entry.s1u
         ) && ad_allows(
@@ -400,6 +429,11 @@ class skh_ref_model;
         ))) begin
       answer.fault = FLT_GUEST_PAGE;
       answer.gpa   = (result.gpa & ~offset_mask) | (va[49:0] & offset_mask);
+      return answer;
+    end
+    if (result.fault != FLT_NONE) begin
+      answer.fault = result.fault;
+      if (result.fault == FLT_GUEST_PAGE) answer.gpa = {result.gpa[49:12], va[11:0]};
       return answer;
     end
     answer.pa = entry_pa(entry, va);

@@ -117,6 +117,41 @@ module tb_refmodel;
     end
   endfunction
 
+  // The architectural answer, and the same answer from the walker result
+  // after the L1's entry check. expect_addr is the PA for a success and the
+  // GPA for a guest-page fault.
+  function automatic void expect_order(string name, skh_ctx_t ctx, bit [63:0] va, skh_acc_e acc,
+                                       bit [1:0] fault, bit [49:0] expect_addr = 0);
+    skh_walk_t  walked;
+    skh_xlate_t checked;
+    expect_xlate(name, ctx, va, acc, fault, expect_addr);
+    walked  = model.walk(ctx, va);
+    checked = model.check_entry(ctx, va, acc, walked);
+    checks++;
+    if (checked.fault != fault || fault == FLT_GUEST_PAGE && checked.gpa != expect_addr ||
+        fault != FLT_GUEST_PAGE && checked.gpa != '0 ||
+        fault == FLT_NONE && checked.pa != expect_addr[47:0]) begin
+      fail($sformatf(
+           "%s: va %h %s: entry check gives %s gpa %h (walk %s imp %0d), expected %s gpa %h",
+           name,
+           va,
+           acc.name(),
+           skh_fault_name(
+               checked.fault
+           ),
+           checked.gpa,
+           skh_fault_name(
+               walked.fault
+           ),
+           walked.gpa_imp,
+           skh_fault_name(
+               fault
+           ),
+           fault == FLT_GUEST_PAGE ? expect_addr : 50'd0
+           ));
+    end
+  endfunction
+
   function automatic skh_entry_t entry_of(
       bit [37:0] vpn, bit [35:0] ppn, bit virt, bit [13:0] vmid, bit [15:0] asid, bit is_global,
       bit [1:0] size, bit [1:0] s1size, bit s1en, bit [5:0] s1_rwxuad, bit [4:0] g_rwxad);
@@ -621,6 +656,157 @@ module tb_refmodel;
                  0, 0);
   endtask
 
+  // Faults of the final address against stage-1 and G-stage leaf checks:
+  // the G-stage walk of the final GPA fails on a PTE read or a table beyond
+  // 48 bits, or its leaf lies beyond 48 bits with failing G-stage bits
+  task automatic test_final_order(int levels);
+    skh_pt_builder guest;
+    bit [43:0] groot;
+    bit [43:0] vroot;
+    bit [63:0] region;
+    bit [43:0] wide_ppn;
+    skh_ctx_t vs;
+    skh_ctx_t ctx;
+    int variant;
+
+    groot = host.new_root(1'b1);
+    guest = new(mem, levels == 3 ? 48'h0200_0000 : 48'h0240_0000, 48'h0010_0000);
+    host.map_range(groot, levels, 1'b1, levels == 3 ? 64'h0200_0000 : 64'h0240_0000,
+                   levels == 3 ? 48'h0200_0000 : 48'h0240_0000, 48'h0020_0000, F_URWAD);
+    vroot = guest.new_root(1'b0);
+    vs = make_ctx(
+        PRIV_S,
+        1'b1,
+        0,
+        skh_atp(
+            ATP_SV39, 16'h31, vroot
+        ),
+        skh_atp(
+            levels == 3 ? ATP_SV39 : ATP_SV48, 16'h0321, groot)
+    );
+
+    // Root entries eight apart, so no root line is shared with the tables
+    region = levels == 3 ? 64'h2_0000_0000 : 64'h400_0000_0000;
+    wide_ppn = 44'h10_0000_0000;
+    variant = 0;
+
+    // Read error or wide table at every level of the final G-stage walk
+    for (int level = levels - 1; level >= 0; level--) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        bit [63:0] gpa;
+        bit [63:0] va;
+        string tag;
+        if (kind == 1 && level == 0) continue;
+        variant++;
+        gpa = region * 64'(8 + variant) + 64'h5_3000;
+        va = 64'h0000_0010_0000_0000 + 64'(variant) * 64'h10_0000;
+        tag =
+            $sformatf("x%0d level %0d %s", levels, level, kind == 0 ? "read error" : "wide table");
+        host.map(groot, levels, 1'b1, gpa, 44'h7_7000 + 44'(variant), 12, F_URWAD);
+        guest.map(vroot, 3, 1'b0, va, 44'(gpa >> 12), 12, 8'h43);
+        guest.map(vroot, 3, 1'b0, va + 64'h1000, 44'(gpa >> 12), 12, 8'h07);
+        guest.map(vroot, 3, 1'b0, va + 64'h2000, 44'(gpa >> 12), 12, 8'h47);
+        guest.map(vroot, 3, 1'b0, va + 64'h3000, 44'(gpa >> 12), 12, 8'hCF);
+        if (kind == 0) begin
+          model.set_error_line(host.pte_addr(groot, levels, 1'b1, gpa, level), 1'b1);
+        end else begin
+          host.set_pte(groot, levels, 1'b1, gpa, level, {10'b0, wide_ppn, 2'b00, 8'h01});
+        end
+        expect_order({tag, ", RO page, store"}, vs, va + 64'h10, SKH_ACC_STORE, FLT_PAGE);
+        expect_order({tag, ", RO page, load"}, vs, va + 64'h10, SKH_ACC_LOAD, FLT_ACCESS);
+        expect_order({tag, ", RO page, fetch"}, vs, va + 64'h10, SKH_ACC_FETCH, FLT_PAGE);
+        expect_order({tag, ", A clear, load"}, vs, va + 64'h1010, SKH_ACC_LOAD, FLT_PAGE);
+        expect_order({tag, ", D clear, store"}, vs, va + 64'h2010, SKH_ACC_STORE, FLT_PAGE);
+        expect_order({tag, ", D clear, load"}, vs, va + 64'h2010, SKH_ACC_LOAD, FLT_ACCESS);
+        ctx = vs;
+        ctx.priv = PRIV_U;
+        expect_order({tag, ", S page, U load"}, ctx, va + 64'h3010, SKH_ACC_LOAD, FLT_PAGE);
+        expect_order({tag, ", S page, S store"}, vs, va + 64'h3010, SKH_ACC_STORE, FLT_ACCESS);
+        ctx = vs;
+        ctx.vsatp = 0;
+        expect_order({tag, ", vsatp Bare"}, ctx, gpa + 64'h18, SKH_ACC_STORE, FLT_ACCESS);
+        if (kind == 0) begin
+          model.set_error_line(host.pte_addr(groot, levels, 1'b1, gpa, level), 1'b0);
+          expect_order({tag, " cleared, RO page, load"}, vs, va + 64'h10, SKH_ACC_LOAD, FLT_NONE, {
+                       2'b00, 36'h7_7000 + 36'(variant), 12'h010});
+        end
+      end
+    end
+
+    // Wide G-stage leaves whose own bits fail: 4 KiB and 2 MiB
+    for (int size = 0; size < 2; size++) begin
+      bit [7:0] g_flags[6] = '{8'hD3, 8'hCF, 8'h97, 8'h57, 8'hD9, 8'hDF};
+      for (int f = 0; f < 6; f++) begin
+        bit [63:0] gpa;
+        bit [63:0] page;
+        bit [63:0] va;
+        string tag;
+        variant++;
+        page = region * 64'(8 + variant) + (size == 0 ? 64'h6_1000 : 64'h60_0000);
+        gpa  = page + (size == 0 ? 64'h0 : 64'h1_2000);
+        va   = 64'h0000_0010_0000_0000 + 64'(variant) * 64'h10_0000;
+        tag  = $sformatf("x%0d wide %s G leaf %h", levels, size == 0 ? "4K" : "2M", g_flags[f]);
+        host.map(groot, levels, 1'b1, page, wide_ppn | (size == 0 ? 44'h123 : 44'h400),
+                 size == 0 ? 12 : 21, g_flags[f]);
+        guest.map(vroot, 3, 1'b0, va, 44'(gpa >> 12), 12, 8'hCF);
+        guest.map(vroot, 3, 1'b0, va + 64'h1000, 44'(gpa >> 12), 12, 8'h43);
+        ctx = vs;
+        ctx.mxr = 1'b1;
+        case (f)
+          // R only: stores fail at the G-stage, loads reach the wide address
+          0: begin
+            expect_order({tag, ", store"}, vs, va + 64'h28, SKH_ACC_STORE, FLT_GUEST_PAGE,
+                         50'(gpa + 64'h28));
+            expect_order({tag, ", load"}, vs, va + 64'h28, SKH_ACC_LOAD, FLT_ACCESS);
+            expect_order({tag, ", fetch"}, vs, va + 64'h28, SKH_ACC_FETCH, FLT_GUEST_PAGE,
+                         50'(gpa + 64'h28));
+          end
+          // U clear
+          1: begin
+            expect_order({tag, ", load"}, vs, va + 64'h30, SKH_ACC_LOAD, FLT_GUEST_PAGE,
+                         50'(gpa + 64'h30));
+          end
+          // A clear
+          2: begin
+            expect_order({tag, ", load"}, vs, va + 64'h38, SKH_ACC_LOAD, FLT_GUEST_PAGE,
+                         50'(gpa + 64'h38));
+          end
+          // D clear
+          3: begin
+            expect_order({tag, ", store"}, vs, va + 64'h40, SKH_ACC_STORE, FLT_GUEST_PAGE,
+                         50'(gpa + 64'h40));
+            expect_order({tag, ", load"}, vs, va + 64'h40, SKH_ACC_LOAD, FLT_ACCESS);
+          end
+          // X only: loads need sstatus.MXR
+          4: begin
+            expect_order({tag, ", load"}, vs, va + 64'h48, SKH_ACC_LOAD, FLT_GUEST_PAGE,
+                         50'(gpa + 64'h48));
+            expect_order({tag, ", load MXR"}, ctx, va + 64'h48, SKH_ACC_LOAD, FLT_ACCESS);
+            expect_order({tag, ", fetch"}, vs, va + 64'h48, SKH_ACC_FETCH, FLT_ACCESS);
+          end
+          // Every bit set
+          default: begin
+            expect_order({tag, ", load"}, vs, va + 64'h50, SKH_ACC_LOAD, FLT_ACCESS);
+            expect_order({tag, ", store"}, vs, va + 64'h50, SKH_ACC_STORE, FLT_ACCESS);
+          end
+        endcase
+        expect_order({tag, ", RO VS page, store"}, vs, va + 64'h1058, SKH_ACC_STORE, FLT_PAGE);
+        ctx = vs;
+        ctx.vsatp = 0;
+        expect_order({tag, ", vsatp Bare, store"}, ctx, gpa + 64'h60, SKH_ACC_STORE,
+                     f == 5 ? FLT_ACCESS : FLT_GUEST_PAGE, 50'(gpa + 64'h60));
+      end
+    end
+
+    // Single stage: the final-address access fault comes after the leaf checks
+    ctx = make_ctx(PRIV_S, 1'b0, skh_atp(ATP_SV39, 16'h32, vroot), 0, 0);
+    guest.map(vroot, 3, 1'b0, 64'h0000_0020_0000_0000, wide_ppn | 44'h55, 12, 8'h43);
+    expect_order("single stage wide leaf, RO, store", ctx, 64'h0000_0020_0000_0010, SKH_ACC_STORE,
+                 FLT_PAGE);
+    expect_order("single stage wide leaf, RO, load", ctx, 64'h0000_0020_0000_0010, SKH_ACC_LOAD,
+                 FLT_ACCESS);
+  endtask
+
   // Shootdown matching
   task automatic test_matching();
     skh_entry_t entry;
@@ -683,7 +869,8 @@ module tb_refmodel;
   endtask
 
   // Random tables: the walker result checked the way the L1 checks it must
-  // agree with the architectural answer
+  // agree with the architectural answer, faults included. Some leaves lie
+  // beyond 48 bits and some G-stage leaf lines answer with an error.
   task automatic test_random();
     skh_pt_builder guest;
     bit [43:0] groot;
@@ -692,6 +879,7 @@ module tb_refmodel;
     bit [63:0] pages[$];
     int mismatches;
     int agreed;
+    int final_faults[4];
     groot = host.new_root(1'b1);
     sroot = host.new_root(1'b0);
     guest = new(mem, 48'h01c0_0000, 48'h0020_0000);
@@ -709,9 +897,14 @@ module tb_refmodel;
       ppn = 44'($urandom()) & 44'h3ff_fe00;
       if ($urandom() % 8 == 0) ppn = ppn | 44'h1;
       gppn = 44'h40000 | (ppn & 44'h3ffff);
-      host.map(sroot, 3, 1'b0, va, ppn, size_log2, 8'($urandom()) | 8'h01);
+      host.map(sroot, 3, 1'b0, va, ppn | ($urandom() % 10 == 0 ? 44'h10_0000_0000 : 44'h0),
+               size_log2, 8'($urandom()) | 8'h01);
       guest.map(vroot, 3, 1'b0, va, gppn, size_log2, 8'($urandom()) | 8'h01);
-      host.map(groot, 3, 1'b1, 64'({gppn, 12'b0}), ppn, 12, 8'($urandom()) | 8'h01);
+      host.map(groot, 3, 1'b1, 64'({gppn, 12'b0}),
+               ppn | ($urandom() % 6 == 0 ? 44'h20_0000_0000 : 44'h0), 12, 8'($urandom()) | 8'h01);
+      if ($urandom() % 12 == 0) begin
+        model.set_error_line(host.pte_addr(groot, 3, 1'b1, 64'({gppn, 12'b0}), 0), 1'b1);
+      end
       pages.push_back(va | 64'($urandom() & 32'hff8));
     end
 
@@ -746,8 +939,9 @@ module tb_refmodel;
         arch = model.translate(ctx, pages[i], acc);
         checked = model.check_entry(ctx, pages[i], acc, walked);
         checks++;
-        differ = walked.fault == FLT_NONE ? arch != checked : arch.fault == FLT_NONE;
+        differ = arch != checked;
         if (walked.fault == FLT_NONE && !differ) agreed++;
+        if (walked.fault != FLT_NONE && !walked.gpa_imp && !differ) final_faults[arch.fault]++;
         if (differ) begin
           mismatches++;
           if (mismatches <= 5) begin
@@ -775,7 +969,20 @@ module tb_refmodel;
     end
     if (mismatches != 0) fail($sformatf("%0d random disagreements", mismatches));
     if (agreed < 1000) fail($sformatf("only %0d random walks succeeded", agreed));
-    $display("random: %0d successful walks agree with the architectural answer", agreed);
+    for (int fault = int'(FLT_PAGE); fault <= int'(FLT_ACCESS); fault++) begin
+      if (final_faults[fault] < 50) begin
+        fail($sformatf(
+             "only %0d %s faults came after a final-address fault of the walk",
+             final_faults[fault],
+             skh_fault_name(
+                 2'(fault)
+             )
+             ));
+      end
+    end
+    $display(
+        "random: %0d successful walks agree with the architectural answer, and after a final-address fault %0d page, %0d guest-page and %0d access faults",
+        agreed, final_faults[FLT_PAGE], final_faults[FLT_GUEST_PAGE], final_faults[FLT_ACCESS]);
   endtask
 
   initial begin
@@ -807,6 +1014,8 @@ module tb_refmodel;
     test_sv48();
     test_sv39x4();
     test_sv48x4();
+    test_final_order(3);
+    test_final_order(4);
     test_matching();
     test_random();
     test_config();
