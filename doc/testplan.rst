@@ -167,6 +167,28 @@ Transaction tests
        and a third core keeps loading. Every committed read matches memory
        at the commit point.
      - 2R-2
+   * - ``tx_lane_same_line``
+     - Pairs accepted in one cycle on lanes 0 and 1 (the core model presents
+       them together), in every combination of load and store, to one word,
+       one line and two lines that the write set does not hold yet. A lane-1
+       load sees the lane-0 store, a lane-0 load does not see the lane-1
+       store, and everything reads back right. 32 pairs of stores to one new
+       line each commit, 30 such pairs and a pair of two new lines commit,
+       and 31 pairs and a pair of two new lines abort with reason 5.
+     -
+   * - ``tx_snoop_data_pin``
+     - A probe's ReadOnce, ReadShared or ReadUnique reaches the home ahead of
+       the WriteBack of a line just committed, while the next transaction's
+       stores to both beats of that line wait for its entry. The WriteBack is
+       held back by WDAT credits, goes out freely, or has its completion held,
+       and the snoop is swept over it. The snoop gets ACK_DATA in two
+       consecutive beats with the committed line. After SnpOnce the stores
+       wait for the WriteBack completion. After SnpShared or SnpUnique with no
+       WriteBack sent, the entry is freed at the snoop and the stores take a
+       new one at once. With the WriteBack already out either order is
+       accepted and counted. A snoop after the WriteBack completion gets ACK.
+       Both transactions commit and memory ends right.
+     -
    * - ``tx_random``
      - Lock elision on 16 shared lines at 8 cores, at 2 cores, and at 8 cores
        with two REQ and two WDAT credits. Each section reads the lock, then
@@ -175,6 +197,44 @@ Transaction tests
        checked, memory must match the model, and the sum of all counters must
        equal the increments of the committed sections.
      -
+
+Fault order and L2 latency
+--------------------------
+
+The scoreboard checks every answer against the translation model, which
+orders faults as the privileged architecture does. The model's own self-test
+(``refmodel``) also checks that a walker result, checked the way the L1 checks
+its entry, gives the architectural answer for every walk of its random tables,
+faulting walks included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - what it checks
+   * - ``fault_order_gstage_final``
+     - A PTE read error at every level, or a table beyond 48 bits at every
+       non-leaf level, of the G-stage walk of the final GPA (Sv39x4 and
+       Sv48x4). A store to a read-only page, a fetch without X, A or D clear
+       and a U-mode access to an S page give a page fault. The accesses that
+       pass stage 1 get the access fault, also from both DTLB lanes sharing
+       one walk. At the default build and at two cores with two walkers.
+   * - ``fault_order_gleaf_wide``
+     - G-stage leaves of 4 KiB and 2 MiB beyond 48 bits with W, X, U, A or D
+       missing give a guest-page fault with the access's GPA, and only the
+       accesses that pass the G-stage leaf get the access fault. A failing
+       stage-1 check still comes first. Same two builds.
+   * - ``l2_hit_burst``
+     - At eight cores, other cores walk six pages into the L2, then one core
+       looks them up one a cycle so that its four DTLB and two ITLB miss
+       buffers all miss the L1 and hit the L2. Every answer must come by
+       cycle 8 from its lookup, and each latency is printed.
+   * - ``l2_cap_walks``
+     - One core keeps every miss buffer busy with walks (some faulting, some
+       merging) far past its miss-queue cap behind a 150-cycle home, beside
+       lighter traffic of the other cores. Every lookup is accepted and
+       answered exactly once with the right translation.
 
 Protocol cases
 --------------

@@ -53,6 +53,10 @@ class skh_tx_core;
   int abort_wait = 3000;
   int late_abort_cycles = 2;
 
+  // Directed tests of the lane order: both lanes present together, and an
+  // access does not wait for an older one of its line on the other lane
+  bit pair_lanes;
+
   // Operation channel, one operation outstanding
   bit op_presenting;
   bit op_driven;
@@ -512,6 +516,11 @@ class skh_tx_core;
   endfunction
 
   function void present();
+    if (pair_lanes) begin
+      present_pair();
+      drive();
+      return;
+    end
     for (int lane = 0; lane < 2; lane++) begin
       skh_tx_access access;
       if (presenting[lane] != null || lane_queue[lane].size() == 0) continue;
@@ -523,6 +532,14 @@ class skh_tx_core;
       presenting[lane] = access;
     end
     drive();
+  endfunction
+
+  function void present_pair();
+    if (presenting[0] != null || presenting[1] != null) return;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (lane_queue[lane].size() == 0 || !take_tag(lane_queue[lane][0])) continue;
+      presenting[lane] = lane_queue[lane].pop_front();
+    end
   endfunction
 
   function void drive();

@@ -419,6 +419,7 @@ module tb_top;
 
   `include "skh_tests.svh"
   `include "skh_tx_tests.svh"
+  `include "skh_fix_tests.svh"
 
   initial begin
     string test;
@@ -455,7 +456,8 @@ module tb_top;
     repeat (6) @(posedge clk);
     #3 rst_n = 1'b1;
 
-    run_test(test);
+    if (is_fix_test(test)) run_fix_test(test);
+    else run_test(test);
 
     wait_all_idle();
     wait_cycles(200);
