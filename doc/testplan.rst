@@ -187,7 +187,11 @@ Transaction tests
        WriteBack sent, the entry is freed at the snoop and the stores take a
        new one at once. With the WriteBack already out either order is
        accepted and counted. A snoop after the WriteBack completion gets ACK.
-       Both transactions commit and memory ends right.
+       In overlap rounds the home lets the snoop go once the WriteBack is
+       performed and sends WriteBack done 0 to 20 cycles after it, alone or
+       behind three more snoops of committed lines, so the entry is freed
+       while its data is read out, and the data must still be the committed
+       line. Both transactions commit and memory ends right.
      -
    * - ``tx_random``
      - Lock elision on 16 shared lines at 8 cores, at 2 cores, and at 8 cores

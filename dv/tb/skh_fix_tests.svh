@@ -433,13 +433,17 @@ task automatic lane_fill(int core, bit [47:0] base, int lines, int split_at, int
   skh_tx_access second;
   for (int i = 0; i < lines; i++) begin
     bit [47:0] line;
+    int word;
     line = base + 48'(i * 64);
-    lane_pair(core, 1'b1, line + 48'(8 * (i % 4)), random_word(), 1'b1,
-              line + 48'(32 + 8 * (i % 4)), random_word(), first, second);
+    word = i % 4;
+    lane_pair(core, 1'b1, line + 48'(8 * word), random_word(), 1'b1, line + 48'(32 + 8 * word),
+              random_word(), first, second);
   end
   for (int i = 0; i < split_lines; i += 2) begin
     bit [47:0] line;
-    line = base + 48'((split_at + i) * 64);
+    int index;
+    index = split_at + i;
+    line  = base + 48'(index * 64);
     lane_pair(core, 1'b1, line + 48'(16), random_word(), 1'b1, line + 48'(64 + 40), random_word(),
               first, second);
   end
@@ -483,7 +487,7 @@ task automatic test_tx_lane_same_line();
       store0 = kinds[1];
       store1 = kinds[0];
       base = tx_area(2);
-      pa0 = base + 48'(8 * (kinds + 1));
+      pa0 = base + 48'(8 * kinds + 8);
       pa1 = placement == 0 ? pa0 : placement == 1 ? pa0 + 48'(32) : base + 48'(64 + 8 * kinds);
       old0 = tx_model.gold_word(pa0);
       old1 = tx_model.gold_word(pa1);
@@ -569,10 +573,12 @@ task automatic test_tx_lane_same_line();
     expect_status(core, status, TXST_OK, "END with 32 lines written by pairs");
     expect_no_abort(core, events, "32 lines written by pairs");
     for (int i = 0; i < 32; i += 5) begin
-      expect_word(1, base + 48'(i * 64 + 8 * (i % 4)), tx_model.gold_word(
-                  base + 48'(i * 64 + 8 * (i % 4))), "lane-0 word of a pair");
-      expect_word(1, base + 48'(i * 64 + 32 + 8 * (i % 4)), tx_model.gold_word(
-                  base + 48'(i * 64 + 32 + 8 * (i % 4))), "lane-1 word of a pair");
+      bit [47:0] pa;
+      int offset;
+      offset = i * 64 + 8 * (i % 4);
+      pa = base + 48'(offset);
+      expect_word(1, pa, tx_model.gold_word(pa), "lane-0 word of a pair");
+      expect_word(1, pa + 48'd32, tx_model.gold_word(pa + 48'd32), "lane-1 word of a pair");
     end
     drain_quietly();
   end
@@ -716,17 +722,27 @@ end
 // A snoop to a committed line while a store of the next transaction waits
 // for that entry. The probe's request reaches the home ahead of the
 // WriteBack, which then goes out freely, has its completion held, or cannot go
-// for want of WDAT credits. In late rounds the request comes after the WriteBack.
+// for want of WDAT credits. In late rounds the request comes after the
+// WriteBack. In overlap rounds it comes after the WriteBack is performed but
+// before WriteBack done, which is let go while the snoop is in the block. In
+// crowded rounds three more committed lines of the core are snooped just
+// ahead of it, so its data waits for theirs on SRSP.
 localparam int PIN_EARLY = 0;
 localparam int PIN_HELD = 1;
 localparam int PIN_LATE = 2;
 localparam int PIN_STARVED = 3;
+localparam int PIN_OVERLAP = 4;
+localparam int PIN_CROWD = 5;
 
 int pin_freed_at_answer[3];
 int pin_freed_at_done  [3];
 
 task automatic pin_round(int core, bit [1:0] snoop, int timing, int delay, int hold);
   bit [47:0] x;
+  bit [47:0] crowd;
+  bit [63:0] crowd_words[3];
+  bit [511:0] crowd_data[3];
+  int crowd_done;
   bit [47:0] pas[$];
   bit [63:0] values[$];
   bit [63:0] committed[8];
@@ -740,14 +756,19 @@ task automatic pin_round(int core, bit [1:0] snoop, int timing, int delay, int h
   int waited;
   string what;
   skh_tx_access stores[2];
-  string timings[4] = '{
+  string timings[6] = '{
       "queued ahead of the WriteBack",
       "queued ahead of the WriteBack",
       "after the WriteBack",
-      "queued ahead of a WriteBack without WDAT credits"
+      "queued ahead of a WriteBack without WDAT credits",
+      "between the WriteBack and its completion",
+      "between the WriteBack and its completion, behind three other snoops"
   };
 
+  // The crowd lines sit below x, so the home snoops them first
+  crowd = tx_area(3);
   x = tx_area(1);
+  crowd_done = 0;
   request = snoop == SNP_ONCE ? REQ_READ_ONCE : snoop == SNP_SHARED ? REQ_READ_SHARED :
       REQ_READ_UNIQUE;
   what = $sformatf(
@@ -757,6 +778,8 @@ task automatic pin_round(int core, bit [1:0] snoop, int timing, int delay, int h
       delay,
       timing == PIN_HELD ? $sformatf(
           ", completion held %0d cycles after the snoop answer", hold
+      ) : timing >= PIN_OVERLAP ? $sformatf(
+          ", WriteBack done %0d cycles after the snoop", hold
       ) : ""
   );
   for (int w = 0; w < 8; w += 2) begin
@@ -795,10 +818,24 @@ task automatic pin_round(int core, bit [1:0] snoop, int timing, int delay, int h
   events = tx_cores[core].abort_events;
   tx_cores[core].begin_tx();
   foreach (pas[i]) void'(tx_cores[core].post(1'b1, pas[i], 3, values[i]));
+  if (timing == PIN_CROWD) begin
+    for (int i = 0; i < 3; i++) begin
+      crowd_words[i] = random_word();
+      void'(tx_cores[core].post(1'b1, crowd + 48'(72 * i), 3, crowd_words[i]));
+    end
+  end
   tx_cores[core].wait_accesses();
   wait_cycles(home.latency + 40);
   pin_start(x, core);
-  if (timing != PIN_LATE) begin
+  if (timing >= PIN_OVERLAP) begin
+    home.early_writeback_lines[x[47:6]] = 1'b1;
+    home.hold_done_lines[x[47:6]] = 1'b1;
+    for (int i = 0; i < 3; i++) begin
+      home.early_writeback_lines[crowd[47:6]+42'(i)] = 1'b1;
+      home.hold_done_lines[crowd[47:6]+42'(i)] = 1'b1;
+    end
+  end
+  if (timing != PIN_LATE && timing < PIN_OVERLAP) begin
     home.inval_cycles = delay;
     if (timing == PIN_HELD) home.hold_lines[x[47:6]] = 1'b1;
     fork
@@ -814,21 +851,40 @@ task automatic pin_round(int core, bit [1:0] snoop, int timing, int delay, int h
   expect_status(core, status, TXST_OK, {"END of the first transaction, ", what});
   expect_no_abort(core, events, {"first transaction, ", what});
   for (int w = 0; w < 8; w++) committed[w] = tx_model.gold_word(x + 48'(8 * w));
+  for (int i = 0; i < 3; i++) crowd_words[i] = tx_model.gold_word(crowd + 48'(72 * i));
 
   // The next transaction stores to both halves of the line and waits for the entry
   tx_cores[core].begin_tx();
   stores[0] = tx_cores[core].post(1'b1, x + 48'(8), 3, stored[0], 0, "waiting store, beat 0");
   stores[1] = tx_cores[core].post(1'b1, x + 48'(48), 3, stored[1], 1, "waiting store, beat 1");
   case (timing)
-    PIN_LATE: begin
+    PIN_LATE, PIN_OVERLAP, PIN_CROWD: begin
       while (pin_writebacks == 0) @(posedge clk);
       wait_cycles(delay);
+      if (timing == PIN_CROWD) begin
+        wait_cycles(home.latency + 10);
+        for (int i = 0; i < 3; i++) begin
+          fork
+            automatic int index = i;
+            begin
+              probe.read(request, crowd + 48'(64 * index), crowd_data[index]);
+              crowd_done++;
+            end
+          join_none
+        end
+      end
       fork
         begin
           probe.read(request, x, probe_data);
           probe_done = 1'b1;
         end
       join_none
+      if (timing >= PIN_OVERLAP) begin
+        while (pin_snoops == 0) @(posedge clk);
+        wait_cycles(hold);
+        home.hold_done_lines.delete(x[47:6]);
+        for (int i = 0; i < 3; i++) home.hold_done_lines.delete(crowd[47:6] + 42'(i));
+      end
     end
     PIN_HELD: begin
       while (pin_beats == 0) @(posedge clk);
@@ -849,7 +905,7 @@ task automatic pin_round(int core, bit [1:0] snoop, int timing, int delay, int h
     end
     default: ;
   endcase
-  while (!probe_done) @(posedge clk);
+  while (!probe_done || timing == PIN_CROWD && crowd_done < 3) @(posedge clk);
   tx_cores[core].wait_accesses();
   pin_writeback_watch = 1'b0;
   tx_cores[core].end_tx(status);
@@ -858,6 +914,8 @@ task automatic pin_round(int core, bit [1:0] snoop, int timing, int delay, int h
   wait_all_idle();
   while (!home.idle()) @(posedge clk);
   pin_watch = 1'b0;
+  home.early_writeback_lines.delete(x[47:6]);
+  for (int i = 0; i < 3; i++) home.early_writeback_lines.delete(crowd[47:6] + 42'(i));
 
   // The snoop: exactly one, with the committed line when it came ahead of the drain
   if (pin_snoops != 1) fail($sformatf("%s: %0d probe snoops seen", what, pin_snoops));
@@ -899,8 +957,30 @@ task automatic pin_round(int core, bit [1:0] snoop, int timing, int delay, int h
 
   // The waiting stores take a new entry once the old one is freed, and only then
   if (pin_uniques != 1) fail($sformatf("%s: %0d ReadUniques for the line", what, pin_uniques));
+  if (timing == PIN_CROWD) begin
+    for (int i = 0; i < 3; i++) begin
+      if (crowd_data[i][64*i+:64] != crowd_words[i]) begin
+        fail($sformatf(
+             "%s: probe read %h from crowd line %0d, the committed word is %h",
+             what,
+             crowd_data[i][64*i+:64],
+             i,
+             crowd_words[i]
+             ));
+      end
+    end
+  end
   freed_at_answer = pin_done_cycle == 0 || pin_unique_cycle < pin_done_cycle;
-  if (timing == PIN_LATE || snoop == SNP_ONCE) begin
+  if (timing >= PIN_OVERLAP) begin
+    if (pin_done_cycle == 0 || pin_unique_cycle <= pin_done_cycle) begin
+      fail($sformatf(
+           "%s: ReadUnique at cycle %0d, WriteBack completion at %0d",
+           what,
+           pin_unique_cycle,
+           pin_done_cycle
+           ));
+    end
+  end else if (timing == PIN_LATE || snoop == SNP_ONCE) begin
     if (pin_done_cycle == 0 || pin_unique_cycle <= pin_done_cycle) begin
       fail($sformatf(
            "%s: ReadUnique at cycle %0d, WriteBack completion at %0d",
@@ -964,16 +1044,19 @@ endtask
 
 task automatic test_tx_snoop_data_pin();
   home.rsp_gap_percent = 0;
-  for (int snoop = SNP_ONCE; snoop <= SNP_UNIQUE; snoop++) begin
+  for (int snoop = int'(SNP_ONCE); snoop <= int'(SNP_UNIQUE); snoop++) begin
     for (int delay = 8; delay <= 32; delay += 2) pin_round(3, 2'(snoop), PIN_STARVED, delay, 0);
     for (int delay = 4; delay <= 40; delay += 4)
     pin_round(delay % CORES, 2'(snoop), PIN_EARLY, delay, 0);
     for (int hold = 0; hold <= 200; hold += 100) pin_round(1, 2'(snoop), PIN_HELD, 24, hold);
     for (int delay = 0; delay <= 8; delay += 4) pin_round(2, 2'(snoop), PIN_LATE, delay, 0);
+    for (int done = 0; done <= 14; done++) pin_round(done % CORES, 2'(snoop), PIN_OVERLAP, 0, done);
+    for (int done = 0; done <= 20; done += 2)
+    pin_round(done % CORES, 2'(snoop), PIN_CROWD, 0, done);
   end
 
   // Whether a snoop frees an entry whose WriteBack is already out is left open
-  for (int snoop = SNP_SHARED; snoop <= SNP_UNIQUE; snoop++) begin
+  for (int snoop = int'(SNP_SHARED); snoop <= int'(SNP_UNIQUE); snoop++) begin
     $display(
         "tx_snoop_data_pin: snoop type %0d with the WriteBack out: entry freed at the snoop answer %0d times, at the WriteBack completion %0d times",
         snoop, pin_freed_at_answer[snoop], pin_freed_at_done[snoop]);

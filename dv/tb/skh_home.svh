@@ -133,6 +133,12 @@ class skh_home;
   // Block requests for these lines wait here until the test lets them go
   bit hold_lines[bit [41:0]];
 
+  // A WriteBack of these lines lets the next request of its line start once
+  // it is performed, so a snoop can reach the block ahead of WriteBack done.
+  // WriteBack-done beats of the held lines wait until the test lets them go.
+  bit early_writeback_lines[bit [41:0]];
+  bit hold_done_lines[bit [41:0]];
+
   // Request log
   bit log_reqs;
   skh_req_rec_t req_log[$];
@@ -617,6 +623,7 @@ class skh_home;
         txn.rsp_op = RSP_WB_DONE;
         txn.beats_left = 1;
         err = 1'b0;
+        if (txn.from_block && early_writeback_lines.exists(line)) remove_from_line(txn);
       end
       REQ_CAS: begin
         bit [63:0] old;
@@ -672,14 +679,19 @@ class skh_home;
   endfunction
 
   function void drive();
+    int sendable[$];
     drive_idle();
 
     // One response beat, picked at random so responses interleave
-    if (rsp_ready.size() > 0 && !chance(rsp_gap_percent)) begin
+    foreach (rsp_ready[i]) begin
+      if (!(rsp_ready[i].rsp_op == RSP_WB_DONE && hold_done_lines.exists(rsp_ready[i].line())))
+        sendable.push_back(i);
+    end
+    if (sendable.size() > 0 && !chance(rsp_gap_percent)) begin
       int pick;
       int beat;
       skh_home_txn txn;
-      pick = $urandom_range(rsp_ready.size() - 1);
+      pick = sendable[$urandom_range(sendable.size()-1)];
       txn  = rsp_ready[pick];
       beat = txn.next_beat;
       vif.rsp_valid <= 1'b1;
