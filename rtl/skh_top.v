@@ -8,136 +8,236 @@ module skh_top #(
     parameter L2TLB_ENTRIES = 2048,
     parameter WALKERS = 6
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // ITLB lookups, one lane per core
-    input wire [CORES-1:0] itlb_req_valid_i,
-    output wire [CORES-1:0] itlb_req_ready_o,
-    input wire [CORES*64-1:0] itlb_req_vaddr_i,
-    input wire [CORES-1:0] itlb_req_tx_i,
-    input wire [CORES*6-1:0] itlb_req_tag_i,
-    output wire [CORES-1:0] itlb_rsp_valid_o,
-    output wire [CORES*6-1:0] itlb_rsp_tag_o,
-    output wire [CORES*48-1:0] itlb_rsp_paddr_o,
-    output wire [CORES*2-1:0] itlb_rsp_fault_o,
-    output wire [CORES*50-1:0] itlb_rsp_gpa_o,
-    output wire [CORES-1:0] itlb_rsp_aborted_o,
-
-    // DTLB lookups, two lanes per core, lane l of core c at index 2*c+l
-    input wire [2*CORES-1:0] dtlb_req_valid_i,
-    output wire [2*CORES-1:0] dtlb_req_ready_o,
-    input wire [2*CORES*64-1:0] dtlb_req_vaddr_i,
-    input wire [2*CORES-1:0] dtlb_req_store_i,
-    input wire [2*CORES-1:0] dtlb_req_tx_i,
-    input wire [2*CORES*6-1:0] dtlb_req_tag_i,
-    output wire [2*CORES-1:0] dtlb_rsp_valid_o,
-    output wire [2*CORES*6-1:0] dtlb_rsp_tag_o,
-    output wire [2*CORES*48-1:0] dtlb_rsp_paddr_o,
-    output wire [2*CORES*2-1:0] dtlb_rsp_fault_o,
-    output wire [2*CORES*50-1:0] dtlb_rsp_gpa_o,
-    output wire [2*CORES-1:0] dtlb_rsp_aborted_o,
-
-    // Translation context
-    input wire [CORES*201-1:0] ctx_i,
-
-    // Transaction operations
-    input  wire [  CORES-1:0] txop_valid_i,
-    output wire [  CORES-1:0] txop_ready_o,
-    input  wire [CORES*2-1:0] txop_op_i,
-    input  wire [CORES*8-1:0] txop_code_i,
-    output wire [  CORES-1:0] txop_rsp_valid_o,
-    output wire [CORES*2-1:0] txop_rsp_status_o,
-    output wire [CORES*3-1:0] txop_rsp_depth_o,
-
-    // Transaction abort events
-    output wire [  CORES-1:0] txab_valid_o,
-    output wire [CORES*4-1:0] txab_reason_o,
-    output wire [CORES*8-1:0] txab_code_o,
-    output wire [  CORES-1:0] txab_retry_o,
-    output wire [  CORES-1:0] txab_token_o,
-
-    // Transactional accesses, two lanes per core
-    input wire [2*CORES-1:0] txa_req_valid_i,
-    output wire [2*CORES-1:0] txa_req_ready_o,
-    input wire [2*CORES-1:0] txa_req_store_i,
-    input wire [2*CORES*48-1:0] txa_req_addr_i,
-    input wire [2*CORES*2-1:0] txa_req_size_i,
-    input wire [2*CORES*64-1:0] txa_req_wdata_i,
-    input wire [2*CORES*8-1:0] txa_req_mask_i,
-    input wire [2*CORES*4-1:0] txa_req_tag_i,
-    output wire [2*CORES-1:0] txa_rsp_valid_o,
-    output wire [2*CORES*4-1:0] txa_rsp_tag_o,
-    output wire [2*CORES*2-1:0] txa_rsp_status_o,
-    output wire [2*CORES*64-1:0] txa_rsp_rdata_o,
-
-    // Shootdown commands
-    input wire [CORES-1:0] sd_req_valid_i,
-    output wire [CORES-1:0] sd_req_ready_o,
-    input wire [CORES*3-1:0] sd_req_type_i,
-    input wire [CORES-1:0] sd_req_virt_i,
-    input wire [CORES*14-1:0] sd_req_vmid_i,
-    input wire [CORES*16-1:0] sd_req_asid_i,
-    input wire [CORES*64-1:0] sd_req_addr_i,
-    output wire [CORES-1:0] sd_ack_valid_o,
-    output wire [CORES-1:0] sd_ack_err_o,
-
-    // Cluster REQ
-    output wire req_valid_o,
-    input wire req_credit_i,
-    output wire [2:0] req_op_o,
-    output wire [47:0] req_addr_o,
-    output wire [4:0] req_src_o,
-    output wire [9:0] req_txid_o,
-
-    // Cluster WDAT
-    output wire wdat_valid_o,
-    input wire wdat_credit_i,
-    output wire [255:0] wdat_data_o,
-    output wire [31:0] wdat_be_o,
-    output wire wdat_last_o,
-
-    // Cluster RSP
-    input wire rsp_valid_i,
-    input wire [1:0] rsp_op_i,
-    input wire [9:0] rsp_txid_i,
-    input wire [255:0] rsp_data_i,
-    input wire rsp_beat_i,
-    input wire rsp_err_i,
-
-    // Cluster SNP
-    input wire snp_valid_i,
-    output wire snp_credit_o,
-    input wire [1:0] snp_op_i,
-    input wire [41:0] snp_line_i,
-    input wire [4:0] snp_src_i,
-    input wire [5:0] snp_id_i,
-
-    // Cluster SRSP
-    output wire srsp_valid_o,
-    output wire [5:0] srsp_id_o,
-    output wire [1:0] srsp_resp_o,
-    output wire [255:0] srsp_data_o,
-    output wire srsp_beat_o,
-
-    output wire link_active_o,
-
-    // APB
-    input wire psel_i,
-    input wire penable_i,
-    input wire pwrite_i,
-    input wire [11:0] paddr_i,
-    input wire [31:0] pwdata_i,
-    input wire [3:0] pstrb_i,
-    input wire [2:0] pprot_i,
-    output wire [31:0] prdata_o,
-    output wire pready_o,
-    output wire pslverr_o,
-
-    output wire irq_o
+    clk,
+    rst_n,
+    itlb_req_valid_i,
+    itlb_req_ready_o,
+    itlb_req_vaddr_i,
+    itlb_req_tx_i,
+    itlb_req_tag_i,
+    itlb_rsp_valid_o,
+    itlb_rsp_tag_o,
+    itlb_rsp_paddr_o,
+    itlb_rsp_fault_o,
+    itlb_rsp_gpa_o,
+    itlb_rsp_aborted_o,
+    dtlb_req_valid_i,
+    dtlb_req_ready_o,
+    dtlb_req_vaddr_i,
+    dtlb_req_store_i,
+    dtlb_req_tx_i,
+    dtlb_req_tag_i,
+    dtlb_rsp_valid_o,
+    dtlb_rsp_tag_o,
+    dtlb_rsp_paddr_o,
+    dtlb_rsp_fault_o,
+    dtlb_rsp_gpa_o,
+    dtlb_rsp_aborted_o,
+    ctx_i,
+    txop_valid_i,
+    txop_ready_o,
+    txop_op_i,
+    txop_code_i,
+    txop_rsp_valid_o,
+    txop_rsp_status_o,
+    txop_rsp_depth_o,
+    txab_valid_o,
+    txab_reason_o,
+    txab_code_o,
+    txab_retry_o,
+    txab_token_o,
+    txa_req_valid_i,
+    txa_req_ready_o,
+    txa_req_store_i,
+    txa_req_addr_i,
+    txa_req_size_i,
+    txa_req_wdata_i,
+    txa_req_mask_i,
+    txa_req_tag_i,
+    txa_rsp_valid_o,
+    txa_rsp_tag_o,
+    txa_rsp_status_o,
+    txa_rsp_rdata_o,
+    sd_req_valid_i,
+    sd_req_ready_o,
+    sd_req_type_i,
+    sd_req_virt_i,
+    sd_req_vmid_i,
+    sd_req_asid_i,
+    sd_req_addr_i,
+    sd_ack_valid_o,
+    sd_ack_err_o,
+    req_valid_o,
+    req_credit_i,
+    req_op_o,
+    req_addr_o,
+    req_src_o,
+    req_txid_o,
+    wdat_valid_o,
+    wdat_credit_i,
+    wdat_data_o,
+    wdat_be_o,
+    wdat_last_o,
+    rsp_valid_i,
+    rsp_op_i,
+    rsp_txid_i,
+    rsp_data_i,
+    rsp_beat_i,
+    rsp_err_i,
+    snp_valid_i,
+    snp_credit_o,
+    snp_op_i,
+    snp_line_i,
+    snp_src_i,
+    snp_id_i,
+    srsp_valid_o,
+    srsp_id_o,
+    srsp_resp_o,
+    srsp_data_o,
+    srsp_beat_o,
+    link_active_o,
+    psel_i,
+    penable_i,
+    pwrite_i,
+    paddr_i,
+    pwdata_i,
+    pstrb_i,
+    pprot_i,
+    prdata_o,
+    pready_o,
+    pslverr_o,
+    irq_o
 );
 
   `include "skh_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // ITLB lookups, one lane per core
+  input wire [CORES-1:0] itlb_req_valid_i;
+  output wire [CORES-1:0] itlb_req_ready_o;
+  input wire [CORES*VA_W-1:0] itlb_req_vaddr_i;
+  input wire [CORES-1:0] itlb_req_tx_i;
+  input wire [CORES*TAG_W-1:0] itlb_req_tag_i;
+  output wire [CORES-1:0] itlb_rsp_valid_o;
+  output wire [CORES*TAG_W-1:0] itlb_rsp_tag_o;
+  output wire [CORES*PA_W-1:0] itlb_rsp_paddr_o;
+  output wire [CORES*FLT_W-1:0] itlb_rsp_fault_o;
+  output wire [CORES*GPA_W-1:0] itlb_rsp_gpa_o;
+  output wire [CORES-1:0] itlb_rsp_aborted_o;
+
+  // DTLB lookups, two lanes per core, lane l of core c at index 2*c+l
+  input wire [2*CORES-1:0] dtlb_req_valid_i;
+  output wire [2*CORES-1:0] dtlb_req_ready_o;
+  input wire [2*CORES*VA_W-1:0] dtlb_req_vaddr_i;
+  input wire [2*CORES-1:0] dtlb_req_store_i;
+  input wire [2*CORES-1:0] dtlb_req_tx_i;
+  input wire [2*CORES*TAG_W-1:0] dtlb_req_tag_i;
+  output wire [2*CORES-1:0] dtlb_rsp_valid_o;
+  output wire [2*CORES*TAG_W-1:0] dtlb_rsp_tag_o;
+  output wire [2*CORES*PA_W-1:0] dtlb_rsp_paddr_o;
+  output wire [2*CORES*FLT_W-1:0] dtlb_rsp_fault_o;
+  output wire [2*CORES*GPA_W-1:0] dtlb_rsp_gpa_o;
+  output wire [2*CORES-1:0] dtlb_rsp_aborted_o;
+
+  // Translation context
+  input wire [CORES*CTX_W-1:0] ctx_i;
+
+  // Transaction operations
+  input wire [CORES-1:0] txop_valid_i;
+  output wire [CORES-1:0] txop_ready_o;
+  input wire [CORES*TXOP_W-1:0] txop_op_i;
+  input wire [CORES*CODE_W-1:0] txop_code_i;
+  output wire [CORES-1:0] txop_rsp_valid_o;
+  output wire [CORES*TXST_W-1:0] txop_rsp_status_o;
+  output wire [CORES*DEPTH_W-1:0] txop_rsp_depth_o;
+
+  // Transaction abort events
+  output wire [CORES-1:0] txab_valid_o;
+  output wire [CORES*ABR_W-1:0] txab_reason_o;
+  output wire [CORES*CODE_W-1:0] txab_code_o;
+  output wire [CORES-1:0] txab_retry_o;
+  output wire [CORES-1:0] txab_token_o;
+
+  // Transactional accesses, two lanes per core
+  input wire [2*CORES-1:0] txa_req_valid_i;
+  output wire [2*CORES-1:0] txa_req_ready_o;
+  input wire [2*CORES-1:0] txa_req_store_i;
+  input wire [2*CORES*PA_W-1:0] txa_req_addr_i;
+  input wire [2*CORES*TXA_SIZE_W-1:0] txa_req_size_i;
+  input wire [2*CORES*TXA_DATA_W-1:0] txa_req_wdata_i;
+  input wire [2*CORES*TXA_MASK_W-1:0] txa_req_mask_i;
+  input wire [2*CORES*TXA_TAG_W-1:0] txa_req_tag_i;
+  output wire [2*CORES-1:0] txa_rsp_valid_o;
+  output wire [2*CORES*TXA_TAG_W-1:0] txa_rsp_tag_o;
+  output wire [2*CORES*TXR_W-1:0] txa_rsp_status_o;
+  output wire [2*CORES*TXA_DATA_W-1:0] txa_rsp_rdata_o;
+
+  // Shootdown commands
+  input wire [CORES-1:0] sd_req_valid_i;
+  output wire [CORES-1:0] sd_req_ready_o;
+  input wire [CORES*SDT_W-1:0] sd_req_type_i;
+  input wire [CORES-1:0] sd_req_virt_i;
+  input wire [CORES*VMID_W-1:0] sd_req_vmid_i;
+  input wire [CORES*ASID_W-1:0] sd_req_asid_i;
+  input wire [CORES*VA_W-1:0] sd_req_addr_i;
+  output wire [CORES-1:0] sd_ack_valid_o;
+  output wire [CORES-1:0] sd_ack_err_o;
+
+  // Cluster REQ
+  output wire req_valid_o;
+  input wire req_credit_i;
+  output wire [REQOP_W-1:0] req_op_o;
+  output wire [PA_W-1:0] req_addr_o;
+  output wire [AGENT_W-1:0] req_src_o;
+  output wire [REQ_ID_W-1:0] req_txid_o;
+
+  // Cluster WDAT
+  output wire wdat_valid_o;
+  input wire wdat_credit_i;
+  output wire [BEAT_W-1:0] wdat_data_o;
+  output wire [BE_W-1:0] wdat_be_o;
+  output wire wdat_last_o;
+
+  // Cluster RSP
+  input wire rsp_valid_i;
+  input wire [RSPOP_W-1:0] rsp_op_i;
+  input wire [REQ_ID_W-1:0] rsp_txid_i;
+  input wire [BEAT_W-1:0] rsp_data_i;
+  input wire rsp_beat_i;
+  input wire rsp_err_i;
+
+  // Cluster SNP
+  input wire snp_valid_i;
+  output wire snp_credit_o;
+  input wire [SNPOP_W-1:0] snp_op_i;
+  input wire [LINE_W-1:0] snp_line_i;
+  input wire [AGENT_W-1:0] snp_src_i;
+  input wire [SNP_ID_W-1:0] snp_id_i;
+
+  // Cluster SRSP
+  output wire srsp_valid_o;
+  output wire [SNP_ID_W-1:0] srsp_id_o;
+  output wire [SRSP_W-1:0] srsp_resp_o;
+  output wire [BEAT_W-1:0] srsp_data_o;
+  output wire srsp_beat_o;
+
+  output wire link_active_o;
+
+  // APB
+  input wire psel_i;
+  input wire penable_i;
+  input wire pwrite_i;
+  input wire [APB_ADDR_W-1:0] paddr_i;
+  input wire [APB_DATA_W-1:0] pwdata_i;
+  input wire [APB_STRB_W-1:0] pstrb_i;
+  input wire [APB_PROT_W-1:0] pprot_i;
+  output wire [APB_DATA_W-1:0] prdata_o;
+  output wire pready_o;
+  output wire pslverr_o;
+
+  output wire irq_o;
 
   genvar core;
 
@@ -200,9 +300,9 @@ module skh_top #(
   wire wk_req_ready;
   wire [PA_W-1:0] wk_req_addr;
   wire [CORE_W-1:0] wk_req_core;
-  wire [7:0] wk_req_id;
+  wire [PORT_ID_W-1:0] wk_req_id;
   wire wk_rsp_valid;
-  wire [7:0] wk_rsp_id;
+  wire [PORT_ID_W-1:0] wk_rsp_id;
   wire [BEAT_W-1:0] wk_rsp_data;
   wire wk_rsp_beat;
   wire wk_rsp_err;
@@ -249,13 +349,13 @@ module skh_top #(
   wire [CORES-1:0] ts_req_ready;
   wire [CORES*REQOP_W-1:0] ts_req_op;
   wire [CORES*LINE_W-1:0] ts_req_line;
-  wire [CORES*8-1:0] ts_req_id;
+  wire [CORES*PORT_ID_W-1:0] ts_req_id;
   wire [CORES-1:0] ts_wdat_valid;
   wire [CORES-1:0] ts_wdat_ready;
   wire [CORES*BEAT_W-1:0] ts_wdat_data;
   wire [CORES-1:0] ts_rsp_valid;
   wire [CORES*RSPOP_W-1:0] ts_rsp_op;
-  wire [CORES*8-1:0] ts_rsp_id;
+  wire [CORES*PORT_ID_W-1:0] ts_rsp_id;
   wire [CORES*BEAT_W-1:0] ts_rsp_data;
   wire [CORES-1:0] ts_rsp_beat;
   wire [CORES-1:0] ts_rsp_err;
@@ -382,13 +482,13 @@ module skh_top #(
           .txa_req_store_i(txa_req_store_i[core*2+:2]),
           .txa_req_addr_i(txa_req_addr_i[core*2*PA_W+:2*PA_W]),
           .txa_req_size_i(txa_req_size_i[core*2*TXA_SIZE_W+:2*TXA_SIZE_W]),
-          .txa_req_wdata_i(txa_req_wdata_i[core*2*64+:2*64]),
-          .txa_req_mask_i(txa_req_mask_i[core*2*8+:2*8]),
+          .txa_req_wdata_i(txa_req_wdata_i[core*2*TXA_DATA_W+:2*TXA_DATA_W]),
+          .txa_req_mask_i(txa_req_mask_i[core*2*TXA_MASK_W+:2*TXA_MASK_W]),
           .txa_req_tag_i(txa_req_tag_i[core*2*TXA_TAG_W+:2*TXA_TAG_W]),
           .txa_rsp_valid_o(txa_rsp_valid_o[core*2+:2]),
           .txa_rsp_tag_o(txa_rsp_tag_o[core*2*TXA_TAG_W+:2*TXA_TAG_W]),
           .txa_rsp_status_o(txa_rsp_status_o[core*2*TXR_W+:2*TXR_W]),
-          .txa_rsp_rdata_o(txa_rsp_rdata_o[core*2*64+:2*64]),
+          .txa_rsp_rdata_o(txa_rsp_rdata_o[core*2*TXA_DATA_W+:2*TXA_DATA_W]),
           .ctl_active_i(ts_active[core]),
           .ctl_abort_i(ts_abort[core]),
           .ctl_hold_i(ts_hold[core]),
@@ -403,13 +503,13 @@ module skh_top #(
           .mp_req_ready_i(ts_req_ready[core]),
           .mp_req_op_o(ts_req_op[core*REQOP_W+:REQOP_W]),
           .mp_req_line_o(ts_req_line[core*LINE_W+:LINE_W]),
-          .mp_req_id_o(ts_req_id[core*8+:8]),
+          .mp_req_id_o(ts_req_id[core*PORT_ID_W+:PORT_ID_W]),
           .mp_wdat_valid_o(ts_wdat_valid[core]),
           .mp_wdat_ready_i(ts_wdat_ready[core]),
           .mp_wdat_data_o(ts_wdat_data[core*BEAT_W+:BEAT_W]),
           .mp_rsp_valid_i(ts_rsp_valid[core]),
           .mp_rsp_op_i(ts_rsp_op[core*RSPOP_W+:RSPOP_W]),
-          .mp_rsp_id_i(ts_rsp_id[core*8+:8]),
+          .mp_rsp_id_i(ts_rsp_id[core*PORT_ID_W+:PORT_ID_W]),
           .mp_rsp_data_i(ts_rsp_data[core*BEAT_W+:BEAT_W]),
           .mp_rsp_beat_i(ts_rsp_beat[core]),
           .mp_rsp_err_i(ts_rsp_err[core]),
@@ -577,9 +677,9 @@ module skh_top #(
       .ad_req_ready_o(),
       .ad_req_addr_i({PA_W{1'b0}}),
       .ad_req_core_i({CORE_W{1'b0}}),
-      .ad_req_id_i(8'd0),
-      .ad_req_cmp_i(64'd0),
-      .ad_req_new_i(64'd0),
+      .ad_req_id_i({PORT_ID_W{1'b0}}),
+      .ad_req_cmp_i({PTE_VALUE_W{1'b0}}),
+      .ad_req_new_i({PTE_VALUE_W{1'b0}}),
       .ad_rsp_valid_o(),
       .ad_rsp_id_o(),
       .ad_rsp_old_o(),

@@ -164,6 +164,8 @@ localparam ABR_COUNT = 12;
 // Transactional accesses
 localparam TXA_TAG_W = 4;
 localparam TXA_SIZE_W = 2;
+localparam TXA_DATA_W = 64;
+localparam TXA_MASK_W = 8;
 localparam TXR_W = 2;
 localparam [TXR_W-1:0] TXR_DATA = 2'd0;
 localparam [TXR_W-1:0] TXR_CACHE = 2'd1;
@@ -203,6 +205,10 @@ localparam [REQOP_W-1:0] REQ_READ_UNIQUE = 3'd2;
 localparam [REQOP_W-1:0] REQ_WRITE_BACK = 3'd3;
 localparam [REQOP_W-1:0] REQ_CAS = 3'd4;
 localparam REQ_ID_W = 10;
+
+// Ids on the memory port's internal request ports
+localparam PORT_ID_W = 8;
+localparam PTE_VALUE_W = 64;
 
 // Request id classes (top two bits of REQ_ID)
 localparam [1:0] RID_WALK = 2'd0;
@@ -246,6 +252,8 @@ localparam CREDIT_W = 6;
 // APB
 localparam APB_ADDR_W = 12;
 localparam APB_DATA_W = 32;
+localparam APB_STRB_W = 4;
+localparam APB_PROT_W = 3;
 
 // Configuration bundle: partition table, partition masks, per-core quotas and weights, token controls
 localparam PT_ENTRIES = 8;
