@@ -31,10 +31,28 @@ skh_lookup fix_items[$];
 int fix_next_core;
 
 function automatic void fix_expect(skh_lane_e lane, skh_ctx_t c, bit [63:0] va, skh_acc_e acc,
-                                   bit [1:0] fault, string label);
+                                   bit [1:0] fault, string tag, string what);
+  string label;
+  label = {tag, ", ", what};
   fix_items.push_back(expect_fault(fix_next_core % CORES, lane, c, va, acc, fault, label));
   fix_next_core++;
 endfunction
+
+// A store on DTLB0 and a load on DTLB1 of one core in one cycle, one walk
+task automatic fix_same_walk(int core, skh_ctx_t c, bit [63:0] va, bit [1:0] store_fault,
+                             bit [1:0] load_fault, string tag);
+  string store_label;
+  string load_label;
+  store_label = {tag, ", same walk, store"};
+  load_label  = {tag, ", same walk, load"};
+  for (int k = 0; k < CORES; k++) cores[k].hold = 1'b1;
+  fix_items.push_back(expect_fault(core, LANE_DTLB0, c, va, SKH_ACC_STORE, store_fault, store_label
+                      ));
+  fix_items.push_back(expect_fault(
+                      core, LANE_DTLB1, c, va + 64'h8, SKH_ACC_LOAD, load_fault, load_label));
+  for (int k = 0; k < CORES; k++) cores[k].hold = 1'b0;
+  fix_settle();
+endtask
 
 task automatic fix_settle();
   wait_all_idle();
@@ -58,8 +76,8 @@ endfunction
 task automatic test_fault_order_gstage_final();
   skh_guest guests[2];
   skh_space spaces[2];
-  bit [43:0] wide_ppn;
-  wide_ppn   = 44'h10_0000_0000;
+  bit [63:0] wide_table;
+  wide_table = {10'b0, 44'h10_0000_0000, 10'(PF_V)};
   guests[0]  = new_guest(ATP_SV39, 14'h031);
   guests[1]  = new_guest(ATP_SV48, 14'h032);
   spaces[0]  = new_space(ATP_SV39);
@@ -93,53 +111,24 @@ task automatic test_fault_order_gstage_final();
         vs.map(va + 64'h3000, 44'(gpa >> 12), 12, PF_RWXAD);
         line = guest.pt.pte_addr(guest.root, guest.levels, 1'b1, gpa, level);
         if (kind == 0) home.set_error_line(line, 1'b1);
-        else
-          guest.pt.set_pte(guest.root, guest.levels, 1'b1, gpa, level, {10'b0, wide_ppn, 10'(PF_V)
-                           });
+        else guest.pt.set_pte(guest.root, guest.levels, 1'b1, gpa, level, wide_table);
 
         c = guest.ctx(vs);
-        fix_expect(data_lane(), c, va + 64'h10, SKH_ACC_STORE, FLT_PAGE, {tag, ", RO page, store"});
-        fix_expect(data_lane(), c, va + 64'h18, SKH_ACC_LOAD, FLT_ACCESS, {tag, ", RO page, load"});
-        fix_expect(LANE_ITLB, c, va + 64'h20, SKH_ACC_FETCH, FLT_PAGE, {tag, ", RO page, fetch"});
-        fix_expect(data_lane(), c, va + 64'h1010, SKH_ACC_LOAD, FLT_PAGE, {tag, ", A clear, load"});
-        fix_expect(data_lane(), c, va + 64'h2010, SKH_ACC_STORE, FLT_PAGE, {tag, ", D clear, store"
-                   });
-        fix_expect(data_lane(), c, va + 64'h2018, SKH_ACC_LOAD, FLT_ACCESS, {tag, ", D clear, load"
-                   });
-        fix_expect(data_lane(), guest.ctx(vs, PRIV_U), va + 64'h3010, SKH_ACC_LOAD, FLT_PAGE, {
-                   tag, ", S page, U load"});
-        fix_expect(data_lane(), c, va + 64'h3018, SKH_ACC_STORE, FLT_ACCESS, {
-                   tag, ", S page, S store"});
-        fix_expect(data_lane(), guest.ctx(null), gpa + 64'h28, SKH_ACC_STORE, FLT_ACCESS, {
-                   tag, ", vsatp Bare"});
+        fix_expect(data_lane(), c, va + 64'h10, SKH_ACC_STORE, FLT_PAGE, tag, "RO page, store");
+        fix_expect(data_lane(), c, va + 64'h18, SKH_ACC_LOAD, FLT_ACCESS, tag, "RO page, load");
+        fix_expect(LANE_ITLB, c, va + 64'h20, SKH_ACC_FETCH, FLT_PAGE, tag, "RO page, fetch");
+        fix_expect(data_lane(), c, va + 64'h1010, SKH_ACC_LOAD, FLT_PAGE, tag, "A clear, load");
+        fix_expect(data_lane(), c, va + 64'h2010, SKH_ACC_STORE, FLT_PAGE, tag, "D clear, store");
+        fix_expect(data_lane(), c, va + 64'h2018, SKH_ACC_LOAD, FLT_ACCESS, tag, "D clear, load");
+        fix_expect(data_lane(), guest.ctx(vs, PRIV_U), va + 64'h3010, SKH_ACC_LOAD, FLT_PAGE, tag,
+                   "S page, U load");
+        fix_expect(data_lane(), c, va + 64'h3018, SKH_ACC_STORE, FLT_ACCESS, tag,
+                   "S page, S store");
+        fix_expect(data_lane(), guest.ctx(null), gpa + 64'h28, SKH_ACC_STORE, FLT_ACCESS, tag,
+                   "vsatp Bare");
         fix_settle();
 
-        // Both DTLB lanes, one walk
-        for (int k = 0; k < CORES; k++) cores[k].hold = 1'b1;
-        fix_items.push_back(expect_fault(
-                            variant % CORES,
-                            LANE_DTLB0,
-                            c,
-                            va + 64'h30,
-                            SKH_ACC_STORE,
-                            FLT_PAGE,
-                            {
-                              tag, ", same walk, store"
-                            }
-                            ));
-        fix_items.push_back(expect_fault(
-                            variant % CORES,
-                            LANE_DTLB1,
-                            c,
-                            va + 64'h38,
-                            SKH_ACC_LOAD,
-                            FLT_ACCESS,
-                            {
-                              tag, ", same walk, load"
-                            }
-                            ));
-        for (int k = 0; k < CORES; k++) cores[k].hold = 1'b0;
-        fix_settle();
+        fix_same_walk(variant % CORES, c, va + 64'h30, FLT_PAGE, FLT_ACCESS, tag);
       end
     end
   end
@@ -194,74 +183,44 @@ task automatic test_fault_order_gleaf_wide();
         c = guest.ctx(vs);
         case (f)
           0: begin
-            fix_expect(data_lane(), c, va + 64'h28, SKH_ACC_STORE, FLT_GUEST_PAGE, {
-                       tag, ", no W, store"});
-            fix_expect(data_lane(), c, va + 64'h30, SKH_ACC_LOAD, FLT_ACCESS, {tag, ", no W, load"
-                       });
-            fix_expect(LANE_ITLB, c, va + 64'h34, SKH_ACC_FETCH, FLT_GUEST_PAGE, {
-                       tag, ", no X, fetch"});
+            fix_expect(data_lane(), c, va + 64'h28, SKH_ACC_STORE, FLT_GUEST_PAGE, tag,
+                       "no W, store");
+            fix_expect(data_lane(), c, va + 64'h30, SKH_ACC_LOAD, FLT_ACCESS, tag, "no W, load");
+            fix_expect(LANE_ITLB, c, va + 64'h34, SKH_ACC_FETCH, FLT_GUEST_PAGE, tag,
+                       "no X, fetch");
           end
           1: begin
-            fix_expect(data_lane(), c, va + 64'h38, SKH_ACC_LOAD, FLT_GUEST_PAGE, {
-                       tag, ", U clear, load"});
+            fix_expect(data_lane(), c, va + 64'h38, SKH_ACC_LOAD, FLT_GUEST_PAGE, tag,
+                       "U clear, load");
           end
           2: begin
-            fix_expect(data_lane(), c, va + 64'h40, SKH_ACC_LOAD, FLT_GUEST_PAGE, {
-                       tag, ", A clear, load"});
+            fix_expect(data_lane(), c, va + 64'h40, SKH_ACC_LOAD, FLT_GUEST_PAGE, tag,
+                       "A clear, load");
           end
           3: begin
-            fix_expect(data_lane(), c, va + 64'h48, SKH_ACC_STORE, FLT_GUEST_PAGE, {
-                       tag, ", D clear, store"});
-            fix_expect(data_lane(), c, va + 64'h50, SKH_ACC_LOAD, FLT_ACCESS, {
-                       tag, ", D clear, load"});
+            fix_expect(data_lane(), c, va + 64'h48, SKH_ACC_STORE, FLT_GUEST_PAGE, tag,
+                       "D clear, store");
+            fix_expect(data_lane(), c, va + 64'h50, SKH_ACC_LOAD, FLT_ACCESS, tag, "D clear, load");
           end
           4: begin
-            fix_expect(data_lane(), c, va + 64'h58, SKH_ACC_LOAD, FLT_GUEST_PAGE, {
-                       tag, ", X only, load"});
+            fix_expect(data_lane(), c, va + 64'h58, SKH_ACC_LOAD, FLT_GUEST_PAGE, tag,
+                       "X only, load");
             fix_expect(data_lane(), guest.ctx(vs, PRIV_S, 1'b0, 1'b0, 1'b1), va + 64'h60,
-                       SKH_ACC_LOAD, FLT_ACCESS, {tag, ", X only, load with MXR"});
-            fix_expect(LANE_ITLB, c, va + 64'h64, SKH_ACC_FETCH, FLT_ACCESS, {tag, ", X only, fetch"
-                       });
+                       SKH_ACC_LOAD, FLT_ACCESS, tag, "X only, load with MXR");
+            fix_expect(LANE_ITLB, c, va + 64'h64, SKH_ACC_FETCH, FLT_ACCESS, tag, "X only, fetch");
           end
           default: begin
-            fix_expect(data_lane(), c, va + 64'h68, SKH_ACC_STORE, FLT_ACCESS, {
-                       tag, ", all bits, store"});
+            fix_expect(data_lane(), c, va + 64'h68, SKH_ACC_STORE, FLT_ACCESS, tag,
+                       "all bits, store");
           end
         endcase
-        fix_expect(data_lane(), c, va + 64'h1070, SKH_ACC_STORE, FLT_PAGE, {
-                   tag, ", RO VS page, store"});
+        fix_expect(data_lane(), c, va + 64'h1070, SKH_ACC_STORE, FLT_PAGE, tag,
+                   "RO VS page, store");
         fix_expect(data_lane(), guest.ctx(null), gpa + 64'h78, SKH_ACC_STORE,
-                   f == 5 ? FLT_ACCESS : FLT_GUEST_PAGE, {tag, ", vsatp Bare, store"});
+                   f == 5 ? FLT_ACCESS : FLT_GUEST_PAGE, tag, "vsatp Bare, store");
         fix_settle();
 
-        // Both DTLB lanes, one walk
-        if (f == 0) begin
-          for (int k = 0; k < CORES; k++) cores[k].hold = 1'b1;
-          fix_items.push_back(expect_fault(
-                              variant % CORES,
-                              LANE_DTLB0,
-                              c,
-                              va + 64'h80,
-                              SKH_ACC_STORE,
-                              FLT_GUEST_PAGE,
-                              {
-                                tag, ", same walk, store"
-                              }
-                              ));
-          fix_items.push_back(expect_fault(
-                              variant % CORES,
-                              LANE_DTLB1,
-                              c,
-                              va + 64'h88,
-                              SKH_ACC_LOAD,
-                              FLT_ACCESS,
-                              {
-                                tag, ", same walk, load"
-                              }
-                              ));
-          for (int k = 0; k < CORES; k++) cores[k].hold = 1'b0;
-          fix_settle();
-        end
+        if (f == 0) fix_same_walk(variant % CORES, c, va + 64'h80, FLT_GUEST_PAGE, FLT_ACCESS, tag);
       end
     end
   end
