@@ -230,7 +230,7 @@ faulting walks included.
        accesses that pass the G-stage leaf get the access fault. A failing
        stage-1 check still comes first. Same two builds.
    * - ``l2_hit_burst``
-     - At eight cores, other cores walk six pages into the L2, then one core
+     - At eight cores, another core walks six pages into the L2, then one core
        looks them up one a cycle so that its four DTLB and two ITLB miss
        buffers all miss the L1 and hit the L2. Every answer must come by
        cycle 8 from its lookup, and each latency is printed.

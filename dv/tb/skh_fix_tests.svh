@@ -226,8 +226,8 @@ task automatic test_fault_order_gleaf_wide();
   end
 endtask
 
-// Every miss buffer of one core misses the L1 and hits the L2. Other cores
-// warm the L2, so the measuring core's L1 has never held these pages.
+// Every miss buffer of one core misses the L1 and hits the L2. Another core
+// warms the L2, so the measuring core's L1 has never held these pages.
 task automatic test_l2_hit_burst();
   skh_space space;
   int latest;
