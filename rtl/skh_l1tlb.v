@@ -3,118 +3,182 @@
 // fully associative and answering a hit in cycle 2. Misses go to the L2 over
 // one shared request port, taken in turn by the two TLBs, and refills come
 // back by miss buffer id. Shootdown commands are applied one cycle after they
-// arrive and acknowledged the cycle after that.
+// arrive, and answered two cycles after that, once any abort they caused has
+// been taken by the transaction controller.
 module skh_l1tlb #(
     // verilator lint_off UNUSEDPARAM
     // Every core builds the same logic, so CORE_ID only names the instance
     parameter CORE_ID = 0
     // verilator lint_on UNUSEDPARAM
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire        itlb_req_valid_i,
-    output wire        itlb_req_ready_o,
-    input  wire [63:0] itlb_req_vaddr_i,
-    input  wire        itlb_req_tx_i,
-    input  wire [ 5:0] itlb_req_tag_i,
-    output wire        itlb_rsp_valid_o,
-    output wire [ 5:0] itlb_rsp_tag_o,
-    output wire [47:0] itlb_rsp_paddr_o,
-    output wire [ 1:0] itlb_rsp_fault_o,
-    output wire [49:0] itlb_rsp_gpa_o,
-    output wire        itlb_rsp_aborted_o,
-
-    input  wire [  1:0] dtlb_req_valid_i,
-    output wire [  1:0] dtlb_req_ready_o,
-    input  wire [127:0] dtlb_req_vaddr_i,
-    input  wire [  1:0] dtlb_req_store_i,
-    input  wire [  1:0] dtlb_req_tx_i,
-    input  wire [ 11:0] dtlb_req_tag_i,
-    output wire [  1:0] dtlb_rsp_valid_o,
-    output wire [ 11:0] dtlb_rsp_tag_o,
-    output wire [ 95:0] dtlb_rsp_paddr_o,
-    output wire [  3:0] dtlb_rsp_fault_o,
-    output wire [ 99:0] dtlb_rsp_gpa_o,
-    output wire [  1:0] dtlb_rsp_aborted_o,
-
-    input wire [200:0] ctx_i,
-
-    output wire         l2_req_valid_o,
-    input  wire         l2_req_ready_i,
-    output wire [ 37:0] l2_req_vpn_o,
-    output wire [  2:0] l2_req_id_o,
-    output wire [  1:0] l2_req_acc_o,
-    output wire         l2_req_tx_o,
-    output wire [200:0] l2_req_ctx_o,
-
-    input wire         l2_rsp_valid_i,
-    input wire [  5:0] l2_rsp_ids_i,
-    input wire [121:0] l2_rsp_entry_i,
-    input wire [  1:0] l2_rsp_fault_i,
-    input wire [ 49:0] l2_rsp_gpa_i,
-    input wire         l2_rsp_gpa_imp_i,
-    input wire         l2_rsp_deferred_i,
-    input wire         l2_rsp_aborted_i,
-
-    input  wire        inv_valid_i,
-    input  wire [97:0] inv_cmd_i,
-    input  wire [ 2:0] inv_tag_i,
-    output wire        inv_done_o,
-    output wire [ 2:0] inv_done_tag_o,
-
-    input  wire       tx_active_i,
-    input  wire       tx_hold_i,
-    input  wire       tx_commit_i,
-    input  wire       tx_abort_i,
-    output wire       tx_abort_req_o,
-    output wire [3:0] tx_abort_reason_o
+    clk,
+    rst_n,
+    itlb_req_valid_i,
+    itlb_req_ready_o,
+    itlb_req_vaddr_i,
+    itlb_req_tx_i,
+    itlb_req_tag_i,
+    itlb_rsp_valid_o,
+    itlb_rsp_tag_o,
+    itlb_rsp_paddr_o,
+    itlb_rsp_fault_o,
+    itlb_rsp_gpa_o,
+    itlb_rsp_aborted_o,
+    dtlb_req_valid_i,
+    dtlb_req_ready_o,
+    dtlb_req_vaddr_i,
+    dtlb_req_store_i,
+    dtlb_req_tx_i,
+    dtlb_req_tag_i,
+    dtlb_rsp_valid_o,
+    dtlb_rsp_tag_o,
+    dtlb_rsp_paddr_o,
+    dtlb_rsp_fault_o,
+    dtlb_rsp_gpa_o,
+    dtlb_rsp_aborted_o,
+    ctx_i,
+    l2_req_valid_o,
+    l2_req_ready_i,
+    l2_req_vpn_o,
+    l2_req_id_o,
+    l2_req_acc_o,
+    l2_req_tx_o,
+    l2_req_ctx_o,
+    l2_rsp_valid_i,
+    l2_rsp_ids_i,
+    l2_rsp_entry_i,
+    l2_rsp_fault_i,
+    l2_rsp_gpa_i,
+    l2_rsp_gpa_imp_i,
+    l2_rsp_deferred_i,
+    l2_rsp_aborted_i,
+    inv_valid_i,
+    inv_cmd_i,
+    inv_tag_i,
+    inv_done_o,
+    inv_done_tag_o,
+    tx_active_i,
+    tx_hold_i,
+    tx_commit_i,
+    tx_abort_i,
+    tx_abort_req_o,
+    tx_abort_reason_o
 );
 
   `include "skh_defs.vh"
+
+  localparam D_LANES = 2;
+
+  input wire clk;
+  input wire rst_n;
+
+  // ITLB lane
+  input wire itlb_req_valid_i;
+  output wire itlb_req_ready_o;
+  input wire [VA_W-1:0] itlb_req_vaddr_i;
+  input wire itlb_req_tx_i;
+  input wire [TAG_W-1:0] itlb_req_tag_i;
+  output wire itlb_rsp_valid_o;
+  output wire [TAG_W-1:0] itlb_rsp_tag_o;
+  output wire [PA_W-1:0] itlb_rsp_paddr_o;
+  output wire [FLT_W-1:0] itlb_rsp_fault_o;
+  output wire [GPA_W-1:0] itlb_rsp_gpa_o;
+  output wire itlb_rsp_aborted_o;
+
+  // DTLB lanes
+  input wire [D_LANES-1:0] dtlb_req_valid_i;
+  output wire [D_LANES-1:0] dtlb_req_ready_o;
+  input wire [D_LANES*VA_W-1:0] dtlb_req_vaddr_i;
+  input wire [D_LANES-1:0] dtlb_req_store_i;
+  input wire [D_LANES-1:0] dtlb_req_tx_i;
+  input wire [D_LANES*TAG_W-1:0] dtlb_req_tag_i;
+  output wire [D_LANES-1:0] dtlb_rsp_valid_o;
+  output wire [D_LANES*TAG_W-1:0] dtlb_rsp_tag_o;
+  output wire [D_LANES*PA_W-1:0] dtlb_rsp_paddr_o;
+  output wire [D_LANES*FLT_W-1:0] dtlb_rsp_fault_o;
+  output wire [D_LANES*GPA_W-1:0] dtlb_rsp_gpa_o;
+  output wire [D_LANES-1:0] dtlb_rsp_aborted_o;
+
+  input wire [CTX_W-1:0] ctx_i;
+
+  // L2 requests
+  output wire l2_req_valid_o;
+  input wire l2_req_ready_i;
+  output wire [VPN_W-1:0] l2_req_vpn_o;
+  output wire [MISS_ID_W-1:0] l2_req_id_o;
+  output wire [ACC_W-1:0] l2_req_acc_o;
+  output wire l2_req_tx_o;
+  output wire [CTX_W-1:0] l2_req_ctx_o;
+
+  // L2 answers
+  input wire l2_rsp_valid_i;
+  input wire [MISS_IDS-1:0] l2_rsp_ids_i;
+  input wire [L1E_W-1:0] l2_rsp_entry_i;
+  input wire [FLT_W-1:0] l2_rsp_fault_i;
+  input wire [GPA_W-1:0] l2_rsp_gpa_i;
+  input wire l2_rsp_gpa_imp_i;
+  input wire l2_rsp_deferred_i;
+  input wire l2_rsp_aborted_i;
+
+  // Shootdown broadcast
+  input wire inv_valid_i;
+  input wire [SDC_W-1:0] inv_cmd_i;
+  input wire [SD_TAG_W-1:0] inv_tag_i;
+  output wire inv_done_o;
+  output wire [SD_TAG_W-1:0] inv_done_tag_o;
+
+  // Transaction controller
+  input wire tx_active_i;
+  input wire tx_hold_i;
+  input wire tx_commit_i;
+  input wire tx_abort_i;
+  output wire tx_abort_req_o;
+  output wire [ABR_W-1:0] tx_abort_reason_o;
 
   localparam DTLB = 0;
   localparam ITLB = 1;
 
   // Shootdown pipeline
-  reg                  inv_app_valid_q;
-  reg  [    SDC_W-1:0] inv_app_cmd_q;
-  reg  [ SD_TAG_W-1:0] inv_app_tag_q;
-  reg                  inv_done_q;
-  reg  [ SD_TAG_W-1:0] inv_done_tag_q;
+  reg                      inv_app_valid_q;
+  reg  [        SDC_W-1:0] inv_app_cmd_q;
+  reg  [     SD_TAG_W-1:0] inv_app_tag_q;
+  reg                      inv_abort_valid_q;
+  reg  [     SD_TAG_W-1:0] inv_abort_tag_q;
+  reg                      inv_done_q;
+  reg  [     SD_TAG_W-1:0] inv_done_tag_q;
 
   // Abort requests
-  reg                  abort_req_q;
-  reg  [    ABR_W-1:0] abort_reason_q;
-  wire [          1:0] abort_shoot;
-  wire [          1:0] abort_cap;
-  wire [          1:0] abort_fault;
+  reg                      abort_req_q;
+  reg  [        ABR_W-1:0] abort_reason_q;
+  wire [              1:0] abort_shoot;
+  wire [              1:0] abort_cap;
+  wire [              1:0] abort_fault;
 
   // Request port
-  wire [          1:0] l2_want;
-  wire [          1:0] l2_gnt;
-  wire [          1:0] l2_sel;
-  reg                  l2_lock_q;
-  reg  [          1:0] l2_lock_sel_q;
-  wire [    VPN_W-1:0] d_vpn;
-  wire [MISS_ID_W-1:0] d_id;
-  wire [    ACC_W-1:0] d_acc;
-  wire                 d_tx;
-  wire [    CTX_W-1:0] d_ctx;
-  wire [    VPN_W-1:0] i_vpn;
-  wire [MISS_ID_W-1:0] i_id;
-  wire [    ACC_W-1:0] i_acc;
-  wire                 i_tx;
-  wire [    CTX_W-1:0] i_ctx;
+  wire [              1:0] l2_want;
+  wire [              1:0] l2_gnt;
+  wire [              1:0] l2_sel;
+  reg                      l2_lock_q;
+  reg  [              1:0] l2_lock_sel_q;
+  wire [        VPN_W-1:0] d_vpn;
+  wire [    MISS_ID_W-1:0] d_id;
+  wire [        ACC_W-1:0] d_acc;
+  wire                     d_tx;
+  wire [        CTX_W-1:0] d_ctx;
+  wire [        VPN_W-1:0] i_vpn;
+  wire [    MISS_ID_W-1:0] i_id;
+  wire [        ACC_W-1:0] i_acc;
+  wire                     i_tx;
+  wire [        CTX_W-1:0] i_ctx;
 
-  wire [  2*ACC_W-1:0] dtlb_acc;
+  wire [D_LANES*ACC_W-1:0] dtlb_acc;
 
   assign dtlb_acc[0+:ACC_W] = dtlb_req_store_i[0] ? ACC_STORE : ACC_LOAD;
   assign dtlb_acc[ACC_W+:ACC_W] = dtlb_req_store_i[1] ? ACC_STORE : ACC_LOAD;
 
   skh_l1tlb_tlb #(
       .ENTRIES(DTLB_ENTRIES),
-      .LANES(2),
+      .LANES(D_LANES),
       .BUFS(DTLB_MISS_BUFS),
       .ID_BASE(0)
   ) u_dtlb (
@@ -237,21 +301,29 @@ module skh_l1tlb #(
     end
   end
 
-  // Shootdown: apply, then acknowledge
+  // Shootdown: apply, raise the abort, then answer. The answer comes one cycle
+  // after the abort request, which the transaction controller acts on at that
+  // edge, so the issuer's ack can never pass the abort.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inv_app_valid_q <= 1'b0;
-      inv_app_tag_q   <= {SD_TAG_W{1'b0}};
-      inv_done_q      <= 1'b0;
-      inv_done_tag_q  <= {SD_TAG_W{1'b0}};
+      inv_app_valid_q   <= 1'b0;
+      inv_app_tag_q     <= {SD_TAG_W{1'b0}};
+      inv_abort_valid_q <= 1'b0;
+      inv_abort_tag_q   <= {SD_TAG_W{1'b0}};
+      inv_done_q        <= 1'b0;
+      inv_done_tag_q    <= {SD_TAG_W{1'b0}};
     end else begin
-      inv_app_valid_q <= inv_valid_i;
-      inv_done_q      <= inv_app_valid_q;
+      inv_app_valid_q   <= inv_valid_i;
+      inv_abort_valid_q <= inv_app_valid_q;
+      inv_done_q        <= inv_abort_valid_q;
       if (inv_valid_i) begin
         inv_app_tag_q <= inv_tag_i;
       end
       if (inv_app_valid_q) begin
-        inv_done_tag_q <= inv_app_tag_q;
+        inv_abort_tag_q <= inv_app_tag_q;
+      end
+      if (inv_abort_valid_q) begin
+        inv_done_tag_q <= inv_abort_tag_q;
       end
     end
   end

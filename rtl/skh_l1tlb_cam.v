@@ -10,36 +10,63 @@ module skh_l1tlb_cam #(
     parameter ENTRIES = 48,
     parameter LANES   = 2
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire [   LANES-1:0] look_valid_i,
-    input wire [LANES*38-1:0] look_vpn_i,
-    input wire [   LANES-1:0] look_virt_i,
-    input wire [LANES*14-1:0] look_vmid_i,
-    input wire [LANES*16-1:0] look_asid_i,
-    input wire [   LANES-1:0] look_s1en_i,
-
-    output wire [    LANES-1:0] sel_hit_o,
-    output wire [LANES*122-1:0] sel_entry_o,
-    input  wire [    LANES-1:0] sel_hold_i,
-    input  wire [    LANES-1:0] mark_set_i,
-
-    input  wire         fill_valid_i,
-    input  wire [121:0] fill_entry_i,
-    input  wire         fill_mark_i,
-    input  wire         fill_deferred_i,
-    output wire         fill_full_o,
-
-    input  wire        inv_valid_i,
-    input  wire [97:0] inv_cmd_i,
-    output wire        inv_marked_o,
-
-    input wire tx_commit_i,
-    input wire tx_abort_i
+    clk,
+    rst_n,
+    look_valid_i,
+    look_vpn_i,
+    look_virt_i,
+    look_vmid_i,
+    look_asid_i,
+    look_s1en_i,
+    sel_hit_o,
+    sel_entry_o,
+    sel_hold_i,
+    mark_set_i,
+    fill_valid_i,
+    fill_entry_i,
+    fill_mark_i,
+    fill_deferred_i,
+    fill_full_o,
+    inv_valid_i,
+    inv_cmd_i,
+    inv_marked_o,
+    tx_commit_i,
+    tx_abort_i
 );
 
   `include "skh_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Cycle 0 keys
+  input wire [LANES-1:0] look_valid_i;
+  input wire [LANES*VPN_W-1:0] look_vpn_i;
+  input wire [LANES-1:0] look_virt_i;
+  input wire [LANES*VMID_W-1:0] look_vmid_i;
+  input wire [LANES*ASID_W-1:0] look_asid_i;
+  input wire [LANES-1:0] look_s1en_i;
+
+  // Cycle 1 read-out and marks
+  output wire [LANES-1:0] sel_hit_o;
+  output wire [LANES*L1E_W-1:0] sel_entry_o;
+  input wire [LANES-1:0] sel_hold_i;
+  input wire [LANES-1:0] mark_set_i;
+
+  // Refill
+  input wire fill_valid_i;
+  input wire [L1E_W-1:0] fill_entry_i;
+  input wire fill_mark_i;
+  input wire fill_deferred_i;
+  output wire fill_full_o;
+
+  // Shootdown
+  input wire inv_valid_i;
+  input wire [SDC_W-1:0] inv_cmd_i;
+  output wire inv_marked_o;
+
+  input wire tx_commit_i;
+  input wire tx_abort_i;
 
   function [ENTRIES-1:0] first_one;
     input [ENTRIES-1:0] vector;

@@ -9,62 +9,114 @@ module skh_l1tlb_miss #(
     parameter LANES = 2,
     parameter ID_BASE = 0
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire [    LANES-1:0] alloc_valid_i,
-    input  wire [ LANES*64-1:0] alloc_vaddr_i,
-    input  wire [  LANES*2-1:0] alloc_acc_i,
-    input  wire [    LANES-1:0] alloc_tx_i,
-    input  wire [  LANES*6-1:0] alloc_tag_i,
-    input  wire [LANES*201-1:0] alloc_ctx_i,
-    output wire [    LANES-1:0] alloc_ok_o,
-    output wire                 any_free_o,
-
-    input  wire [   LANES-1:0] lane_free_i,
-    output wire [   LANES-1:0] pending_lane_o,
-    output wire [   LANES-1:0] answer_valid_o,
-    output wire [LANES*6-1:0]  answer_tag_o,
-    output wire [LANES*48-1:0] answer_paddr_o,
-    output wire [LANES*2-1:0]  answer_fault_o,
-    output wire [LANES*50-1:0] answer_gpa_o,
-    output wire [   LANES-1:0] answer_aborted_o,
-
-    output wire         l2_valid_o,
-    input  wire         l2_shown_i,
-    input  wire         l2_ready_i,
-    output wire [ 37:0] l2_vpn_o,
-    output wire [  2:0] l2_id_o,
-    output wire [  1:0] l2_acc_o,
-    output wire         l2_tx_o,
-    output wire [200:0] l2_ctx_o,
-
-    input wire            refill_valid_i,
-    input wire [BUFS-1:0] refill_ids_i,
-    input wire [   121:0] refill_entry_i,
-    input wire [     1:0] refill_fault_i,
-    input wire [    49:0] refill_gpa_i,
-    input wire            refill_gpa_imp_i,
-    input wire            refill_deferred_i,
-    input wire            refill_aborted_i,
-
-    output wire         fill_valid_o,
-    output wire [121:0] fill_entry_o,
-    output wire         fill_mark_o,
-    output wire         fill_deferred_o,
-    input  wire         fill_full_i,
-
-    input wire        inv_valid_i,
-    input wire [97:0] inv_cmd_i,
-
-    input wire tx_active_i,
-    input wire tx_abort_i,
-
-    output wire abort_cap_o,
-    output wire abort_fault_o
+    clk,
+    rst_n,
+    alloc_valid_i,
+    alloc_vaddr_i,
+    alloc_acc_i,
+    alloc_tx_i,
+    alloc_tag_i,
+    alloc_ctx_i,
+    alloc_ok_o,
+    any_free_o,
+    lane_free_i,
+    pending_lane_o,
+    answer_valid_o,
+    answer_tag_o,
+    answer_paddr_o,
+    answer_fault_o,
+    answer_gpa_o,
+    answer_aborted_o,
+    l2_valid_o,
+    l2_shown_i,
+    l2_ready_i,
+    l2_vpn_o,
+    l2_id_o,
+    l2_acc_o,
+    l2_tx_o,
+    l2_ctx_o,
+    refill_valid_i,
+    refill_ids_i,
+    refill_entry_i,
+    refill_fault_i,
+    refill_gpa_i,
+    refill_gpa_imp_i,
+    refill_deferred_i,
+    refill_aborted_i,
+    fill_valid_o,
+    fill_entry_o,
+    fill_mark_o,
+    fill_deferred_o,
+    fill_full_i,
+    inv_valid_i,
+    inv_cmd_i,
+    tx_active_i,
+    tx_abort_i,
+    abort_cap_o,
+    abort_fault_o
 );
 
   `include "skh_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Allocation from the missing lanes
+  input wire [LANES-1:0] alloc_valid_i;
+  input wire [LANES*VA_W-1:0] alloc_vaddr_i;
+  input wire [LANES*ACC_W-1:0] alloc_acc_i;
+  input wire [LANES-1:0] alloc_tx_i;
+  input wire [LANES*TAG_W-1:0] alloc_tag_i;
+  input wire [LANES*CTX_W-1:0] alloc_ctx_i;
+  output wire [LANES-1:0] alloc_ok_o;
+  output wire any_free_o;
+
+  // Answers toward the lanes
+  input wire [LANES-1:0] lane_free_i;
+  output wire [LANES-1:0] pending_lane_o;
+  output wire [LANES-1:0] answer_valid_o;
+  output wire [LANES*TAG_W-1:0] answer_tag_o;
+  output wire [LANES*PA_W-1:0] answer_paddr_o;
+  output wire [LANES*FLT_W-1:0] answer_fault_o;
+  output wire [LANES*GPA_W-1:0] answer_gpa_o;
+  output wire [LANES-1:0] answer_aborted_o;
+
+  // L2 request port
+  output wire l2_valid_o;
+  input wire l2_shown_i;
+  input wire l2_ready_i;
+  output wire [VPN_W-1:0] l2_vpn_o;
+  output wire [MISS_ID_W-1:0] l2_id_o;
+  output wire [ACC_W-1:0] l2_acc_o;
+  output wire l2_tx_o;
+  output wire [CTX_W-1:0] l2_ctx_o;
+
+  // Refills
+  input wire refill_valid_i;
+  input wire [BUFS-1:0] refill_ids_i;
+  input wire [L1E_W-1:0] refill_entry_i;
+  input wire [FLT_W-1:0] refill_fault_i;
+  input wire [GPA_W-1:0] refill_gpa_i;
+  input wire refill_gpa_imp_i;
+  input wire refill_deferred_i;
+  input wire refill_aborted_i;
+
+  // Entry array fill
+  output wire fill_valid_o;
+  output wire [L1E_W-1:0] fill_entry_o;
+  output wire fill_mark_o;
+  output wire fill_deferred_o;
+  input wire fill_full_i;
+
+  // Applied shootdown
+  input wire inv_valid_i;
+  input wire [SDC_W-1:0] inv_cmd_i;
+
+  input wire tx_active_i;
+  input wire tx_abort_i;
+
+  output wire abort_cap_o;
+  output wire abort_fault_o;
 
   function [BUFS-1:0] first_one;
     input [BUFS-1:0] vector;

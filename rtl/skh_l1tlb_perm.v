@@ -1,20 +1,35 @@
 // L1 TLB permission, A/D check and physical address of one access
 module skh_l1tlb_perm (
-    input  wire [121:0] entry_i,
-    input  wire [ 29:0] offset_i,
-    input  wire [  1:0] acc_i,
-    input  wire [  1:0] priv_i,
-    input  wire         virt_i,
-    input  wire         sum_i,
-    input  wire         mxr_i,
-    input  wire         vsum_i,
-    input  wire         vmxr_i,
-    output wire         s1_ok_o,
-    output wire         g_ok_o,
-    output wire [ 47:0] paddr_o
+    entry_i,
+    offset_i,
+    acc_i,
+    priv_i,
+    virt_i,
+    sum_i,
+    mxr_i,
+    vsum_i,
+    vmxr_i,
+    s1_ok_o,
+    g_ok_o,
+    paddr_o
 );
 
   `include "skh_defs.vh"
+
+  localparam OFFSET_W = 30;
+
+  input wire [L1E_W-1:0] entry_i;
+  input wire [OFFSET_W-1:0] offset_i;
+  input wire [ACC_W-1:0] acc_i;
+  input wire [PRIV_W-1:0] priv_i;
+  input wire virt_i;
+  input wire sum_i;
+  input wire mxr_i;
+  input wire vsum_i;
+  input wire vmxr_i;
+  output wire s1_ok_o;
+  output wire g_ok_o;
+  output wire [PA_W-1:0] paddr_o;
 
   wire              is_fetch;
   wire              is_store;

@@ -11,57 +11,105 @@ module skh_l1tlb_tlb #(
     parameter BUFS = 4,
     parameter ID_BASE = 0
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire [   LANES-1:0] req_valid_i,
-    output wire [   LANES-1:0] req_ready_o,
-    input  wire [LANES*64-1:0] req_vaddr_i,
-    input  wire [ LANES*2-1:0] req_acc_i,
-    input  wire [   LANES-1:0] req_tx_i,
-    input  wire [ LANES*6-1:0] req_tag_i,
-
-    output wire [   LANES-1:0] rsp_valid_o,
-    output wire [ LANES*6-1:0] rsp_tag_o,
-    output wire [LANES*48-1:0] rsp_paddr_o,
-    output wire [ LANES*2-1:0] rsp_fault_o,
-    output wire [LANES*50-1:0] rsp_gpa_o,
-    output wire [   LANES-1:0] rsp_aborted_o,
-
-    input wire [200:0] ctx_i,
-
-    input wire tx_active_i,
-    input wire tx_hold_i,
-    input wire tx_commit_i,
-    input wire tx_abort_i,
-
-    input wire        inv_valid_i,
-    input wire [97:0] inv_cmd_i,
-
-    output wire         l2_valid_o,
-    input  wire         l2_shown_i,
-    input  wire         l2_ready_i,
-    output wire [ 37:0] l2_vpn_o,
-    output wire [  2:0] l2_id_o,
-    output wire [  1:0] l2_acc_o,
-    output wire         l2_tx_o,
-    output wire [200:0] l2_ctx_o,
-
-    input wire            refill_valid_i,
-    input wire [BUFS-1:0] refill_ids_i,
-    input wire [   121:0] refill_entry_i,
-    input wire [     1:0] refill_fault_i,
-    input wire [    49:0] refill_gpa_i,
-    input wire            refill_gpa_imp_i,
-    input wire            refill_deferred_i,
-    input wire            refill_aborted_i,
-
-    output wire abort_shoot_o,
-    output wire abort_cap_o,
-    output wire abort_fault_o
+    clk,
+    rst_n,
+    req_valid_i,
+    req_ready_o,
+    req_vaddr_i,
+    req_acc_i,
+    req_tx_i,
+    req_tag_i,
+    rsp_valid_o,
+    rsp_tag_o,
+    rsp_paddr_o,
+    rsp_fault_o,
+    rsp_gpa_o,
+    rsp_aborted_o,
+    ctx_i,
+    tx_active_i,
+    tx_hold_i,
+    tx_commit_i,
+    tx_abort_i,
+    inv_valid_i,
+    inv_cmd_i,
+    l2_valid_o,
+    l2_shown_i,
+    l2_ready_i,
+    l2_vpn_o,
+    l2_id_o,
+    l2_acc_o,
+    l2_tx_o,
+    l2_ctx_o,
+    refill_valid_i,
+    refill_ids_i,
+    refill_entry_i,
+    refill_fault_i,
+    refill_gpa_i,
+    refill_gpa_imp_i,
+    refill_deferred_i,
+    refill_aborted_i,
+    abort_shoot_o,
+    abort_cap_o,
+    abort_fault_o
 );
 
   `include "skh_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Lookup lanes
+  input wire [LANES-1:0] req_valid_i;
+  output wire [LANES-1:0] req_ready_o;
+  input wire [LANES*VA_W-1:0] req_vaddr_i;
+  input wire [LANES*ACC_W-1:0] req_acc_i;
+  input wire [LANES-1:0] req_tx_i;
+  input wire [LANES*TAG_W-1:0] req_tag_i;
+
+  // Answers
+  output wire [LANES-1:0] rsp_valid_o;
+  output wire [LANES*TAG_W-1:0] rsp_tag_o;
+  output wire [LANES*PA_W-1:0] rsp_paddr_o;
+  output wire [LANES*FLT_W-1:0] rsp_fault_o;
+  output wire [LANES*GPA_W-1:0] rsp_gpa_o;
+  output wire [LANES-1:0] rsp_aborted_o;
+
+  input wire [CTX_W-1:0] ctx_i;
+
+  // Transaction controller
+  input wire tx_active_i;
+  input wire tx_hold_i;
+  input wire tx_commit_i;
+  input wire tx_abort_i;
+
+  // Applied shootdown
+  input wire inv_valid_i;
+  input wire [SDC_W-1:0] inv_cmd_i;
+
+  // L2 request port
+  output wire l2_valid_o;
+  input wire l2_shown_i;
+  input wire l2_ready_i;
+  output wire [VPN_W-1:0] l2_vpn_o;
+  output wire [MISS_ID_W-1:0] l2_id_o;
+  output wire [ACC_W-1:0] l2_acc_o;
+  output wire l2_tx_o;
+  output wire [CTX_W-1:0] l2_ctx_o;
+
+  // Refills
+  input wire refill_valid_i;
+  input wire [BUFS-1:0] refill_ids_i;
+  input wire [L1E_W-1:0] refill_entry_i;
+  input wire [FLT_W-1:0] refill_fault_i;
+  input wire [GPA_W-1:0] refill_gpa_i;
+  input wire refill_gpa_imp_i;
+  input wire refill_deferred_i;
+  input wire refill_aborted_i;
+
+  // Abort causes
+  output wire abort_shoot_o;
+  output wire abort_cap_o;
+  output wire abort_fault_o;
 
   localparam REPLAY_W = CTX_W + TAG_W + 1 + ACC_W + VA_W;
 
@@ -72,70 +120,70 @@ module skh_l1tlb_tlb #(
     end
   endfunction
 
-  reg                    alive_q;
+  reg                     alive_q;
 
   // Replay queues
-  reg  [      LANES-1:0] replay_valid0_q;
-  reg  [      LANES-1:0] replay_valid1_q;
-  reg  [      LANES-1:0] replay_dead0_q;
-  reg  [      LANES-1:0] replay_dead1_q;
-  reg  [   REPLAY_W-1:0] replay_data0_q  [0:LANES-1];
-  reg  [   REPLAY_W-1:0] replay_data1_q  [0:LANES-1];
+  reg  [       LANES-1:0] replay_valid0_q;
+  reg  [       LANES-1:0] replay_valid1_q;
+  reg  [       LANES-1:0] replay_dead0_q;
+  reg  [       LANES-1:0] replay_dead1_q;
+  reg  [    REPLAY_W-1:0] replay_data0_q  [0:LANES-1];
+  reg  [    REPLAY_W-1:0] replay_data1_q  [0:LANES-1];
 
   // Lookup stage 1
-  reg  [      LANES-1:0] s1_valid_q;
-  reg  [      LANES-1:0] s1_tx_q;
-  reg  [      LANES-1:0] s1_dead_q;
-  reg  [       VA_W-1:0] s1_vaddr_q      [0:LANES-1];
-  reg  [      ACC_W-1:0] s1_acc_q        [0:LANES-1];
-  reg  [      TAG_W-1:0] s1_tag_q        [0:LANES-1];
-  reg  [      CTX_W-1:0] s1_ctx_q        [0:LANES-1];
+  reg  [       LANES-1:0] s1_valid_q;
+  reg  [       LANES-1:0] s1_tx_q;
+  reg  [       LANES-1:0] s1_dead_q;
+  reg  [        VA_W-1:0] s1_vaddr_q      [0:LANES-1];
+  reg  [       ACC_W-1:0] s1_acc_q        [0:LANES-1];
+  reg  [       TAG_W-1:0] s1_tag_q        [0:LANES-1];
+  reg  [       CTX_W-1:0] s1_ctx_q        [0:LANES-1];
 
   // Response registers
-  reg  [      LANES-1:0] rsp_valid_q;
-  reg  [      LANES-1:0] rsp_aborted_q;
-  reg  [      TAG_W-1:0] rsp_tag_q       [0:LANES-1];
-  reg  [       PA_W-1:0] rsp_paddr_q     [0:LANES-1];
-  reg  [      FLT_W-1:0] rsp_fault_q     [0:LANES-1];
-  reg  [      GPA_W-1:0] rsp_gpa_q       [0:LANES-1];
+  reg  [       LANES-1:0] rsp_valid_q;
+  reg  [       LANES-1:0] rsp_aborted_q;
+  reg  [       TAG_W-1:0] rsp_tag_q       [0:LANES-1];
+  reg  [        PA_W-1:0] rsp_paddr_q     [0:LANES-1];
+  reg  [       FLT_W-1:0] rsp_fault_q     [0:LANES-1];
+  reg  [       GPA_W-1:0] rsp_gpa_q       [0:LANES-1];
 
-  wire [      LANES-1:0] s0_valid;
-  wire [      LANES-1:0] replay_go;
-  wire [   LANES*38-1:0] look_vpn;
-  wire [      LANES-1:0] look_virt;
-  wire [   LANES*14-1:0] look_vmid;
-  wire [   LANES*16-1:0] look_asid;
-  wire [      LANES-1:0] look_s1en;
+  wire [       LANES-1:0] s0_valid;
+  wire [       LANES-1:0] replay_go;
+  wire [ LANES*VPN_W-1:0] look_vpn;
+  wire [       LANES-1:0] look_virt;
+  wire [LANES*VMID_W-1:0] look_vmid;
+  wire [LANES*ASID_W-1:0] look_asid;
+  wire [       LANES-1:0] look_s1en;
 
-  wire [      LANES-1:0] sel_hit;
-  wire [  LANES*122-1:0] sel_entry;
-  wire [      LANES-1:0] sel_hold;
-  wire [      LANES-1:0] mark_set;
+  wire [       LANES-1:0] sel_hit;
+  wire [ LANES*L1E_W-1:0] sel_entry;
+  wire [       LANES-1:0] sel_hold;
+  wire [       LANES-1:0] mark_set;
 
-  wire [      LANES-1:0] s1_answer;
-  wire [      LANES-1:0] s1_miss;
-  wire [      LANES-1:0] s1_fault_abort;
-  wire [      LANES-1:0] alloc_ok;
-  wire                   any_free;
-  wire [      LANES-1:0] pending_lane;
-  wire [      LANES-1:0] answer_valid;
-  wire [LANES*TAG_W-1:0] answer_tag;
-  wire [ LANES*PA_W-1:0] answer_paddr;
-  wire [LANES*FLT_W-1:0] answer_fault;
-  wire [LANES*GPA_W-1:0] answer_gpa;
-  wire [      LANES-1:0] answer_aborted;
-  wire [   LANES*64-1:0] alloc_vaddr;
-  wire [    LANES*2-1:0] alloc_acc;
-  wire [    LANES*6-1:0] alloc_tag;
-  wire [  LANES*201-1:0] alloc_ctx;
+  wire [       LANES-1:0] s1_answer;
+  wire [       LANES-1:0] s1_miss;
+  wire [       LANES-1:0] s1_fault_abort;
+  wire [       LANES-1:0] alloc_ok;
+  wire                    any_free;
+  wire [       LANES-1:0] pending_lane;
+  wire [       LANES-1:0] answer_valid;
+  wire [ LANES*TAG_W-1:0] answer_tag;
+  wire [  LANES*PA_W-1:0] answer_paddr;
+  wire [ LANES*FLT_W-1:0] answer_fault;
+  wire [ LANES*GPA_W-1:0] answer_gpa;
+  wire [       LANES-1:0] answer_aborted;
+  wire [  LANES*VA_W-1:0] alloc_vaddr;
+  wire [ LANES*ACC_W-1:0] alloc_acc;
+  wire [ LANES*TAG_W-1:0] alloc_tag;
+  wire [ LANES*CTX_W-1:0] alloc_ctx;
 
-  wire                   fill_valid;
-  wire [      L1E_W-1:0] fill_entry;
-  wire                   fill_mark;
-  wire                   fill_deferred;
-  wire                   fill_full;
-  wire                   replay_busy;
-  wire                   miss_fault;
+  wire                    fill_valid;
+  wire [       L1E_W-1:0] fill_entry;
+  wire                    fill_mark;
+  wire                    fill_deferred;
+  wire                    fill_full;
+  wire                    replay_busy;
+  wire                    miss_fault;
 
   genvar lane;
 

@@ -4,60 +4,114 @@ module skh_l1tlb_chk #(
     parameter I_ENTRIES = 32,
     parameter ANSWER_BOUND = 8
 ) (
-    input logic clk,
-    input logic rst_n,
-
-    input logic [1:0] dtlb_req_ready_o,
-    input logic       itlb_req_ready_o,
-    input logic [1:0] dtlb_rsp_valid_o,
-    input logic       itlb_rsp_valid_o,
-    input logic       tx_hold_i,
-
-    input logic         l2_req_valid_o,
-    input logic         l2_req_ready_i,
-    input logic [ 37:0] l2_req_vpn_o,
-    input logic [  2:0] l2_req_id_o,
-    input logic [  1:0] l2_req_acc_o,
-    input logic         l2_req_tx_o,
-    input logic [200:0] l2_req_ctx_o,
-    input logic         l2_rsp_valid_i,
-    input logic [  5:0] l2_rsp_ids_i,
-
-    input logic       inv_valid_i,
-    input logic       inv_done_o,
-    input logic       tx_commit_i,
-    input logic       tx_abort_i,
-    input logic       tx_abort_req_o,
-    input logic [3:0] tx_abort_reason_o,
-
-    // Miss buffers, DTLB then ITLB
-    input logic [5:0] buf_busy,
-    input logic [5:0] buf_waiting,
-    input logic [5:0] buf_refilled,
-
-    // Answer sources of each lane: DTLB 0, DTLB 1, ITLB
-    input logic [2:0] lane_hit_answer,
-    input logic [2:0] lane_miss_answer,
-    input logic [2:0] lane_replay_full,
-
-    // Entry arrays
-    input logic                 d_fill_write,
-    input logic                 d_fill_any_over,
-    input logic [D_ENTRIES-1:0] d_fill_target,
-    input logic [D_ENTRIES-1:0] d_fill_over,
-    input logic [D_ENTRIES-1:0] d_valid,
-    input logic [D_ENTRIES-1:0] d_mark,
-    input logic [D_ENTRIES-1:0] d_inv_hit,
-    input logic                 i_fill_write,
-    input logic                 i_fill_any_over,
-    input logic [I_ENTRIES-1:0] i_fill_target,
-    input logic [I_ENTRIES-1:0] i_fill_over,
-    input logic [I_ENTRIES-1:0] i_valid,
-    input logic [I_ENTRIES-1:0] i_mark,
-    input logic [I_ENTRIES-1:0] i_inv_hit
+    clk,
+    rst_n,
+    dtlb_req_ready_o,
+    itlb_req_ready_o,
+    dtlb_rsp_valid_o,
+    itlb_rsp_valid_o,
+    tx_hold_i,
+    l2_req_valid_o,
+    l2_req_ready_i,
+    l2_req_vpn_o,
+    l2_req_id_o,
+    l2_req_acc_o,
+    l2_req_tx_o,
+    l2_req_ctx_o,
+    l2_rsp_valid_i,
+    l2_rsp_ids_i,
+    inv_valid_i,
+    inv_tag_i,
+    inv_done_o,
+    inv_done_tag_o,
+    tx_commit_i,
+    tx_abort_i,
+    tx_abort_req_o,
+    tx_abort_reason_o,
+    inv_marked,
+    buf_busy,
+    buf_waiting,
+    buf_refilled,
+    lane_hit_answer,
+    lane_miss_answer,
+    lane_replay_full,
+    d_fill_write,
+    d_fill_any_over,
+    d_fill_target,
+    d_fill_over,
+    d_valid,
+    d_mark,
+    d_inv_hit,
+    i_fill_write,
+    i_fill_any_over,
+    i_fill_target,
+    i_fill_over,
+    i_valid,
+    i_mark,
+    i_inv_hit
 );
 
   `include "skh_defs.vh"
+
+  localparam D_LANES = 2;
+  localparam ALL_LANES = D_LANES + 1;
+
+  input logic clk;
+  input logic rst_n;
+
+  input logic [D_LANES-1:0] dtlb_req_ready_o;
+  input logic itlb_req_ready_o;
+  input logic [D_LANES-1:0] dtlb_rsp_valid_o;
+  input logic itlb_rsp_valid_o;
+  input logic tx_hold_i;
+
+  input logic l2_req_valid_o;
+  input logic l2_req_ready_i;
+  input logic [VPN_W-1:0] l2_req_vpn_o;
+  input logic [MISS_ID_W-1:0] l2_req_id_o;
+  input logic [ACC_W-1:0] l2_req_acc_o;
+  input logic l2_req_tx_o;
+  input logic [CTX_W-1:0] l2_req_ctx_o;
+  input logic l2_rsp_valid_i;
+  input logic [MISS_IDS-1:0] l2_rsp_ids_i;
+
+  input logic inv_valid_i;
+  input logic [SD_TAG_W-1:0] inv_tag_i;
+  input logic inv_done_o;
+  input logic [SD_TAG_W-1:0] inv_done_tag_o;
+  input logic tx_commit_i;
+  input logic tx_abort_i;
+  input logic tx_abort_req_o;
+  input logic [ABR_W-1:0] tx_abort_reason_o;
+
+  // A marked entry matched in the apply cycle, either TLB
+  input logic inv_marked;
+
+  // Miss buffers, DTLB then ITLB
+  input logic [MISS_IDS-1:0] buf_busy;
+  input logic [MISS_IDS-1:0] buf_waiting;
+  input logic [MISS_IDS-1:0] buf_refilled;
+
+  // Answer sources of each lane: DTLB 0, DTLB 1, ITLB
+  input logic [ALL_LANES-1:0] lane_hit_answer;
+  input logic [ALL_LANES-1:0] lane_miss_answer;
+  input logic [ALL_LANES-1:0] lane_replay_full;
+
+  // Entry arrays
+  input logic d_fill_write;
+  input logic d_fill_any_over;
+  input logic [D_ENTRIES-1:0] d_fill_target;
+  input logic [D_ENTRIES-1:0] d_fill_over;
+  input logic [D_ENTRIES-1:0] d_valid;
+  input logic [D_ENTRIES-1:0] d_mark;
+  input logic [D_ENTRIES-1:0] d_inv_hit;
+  input logic i_fill_write;
+  input logic i_fill_any_over;
+  input logic [I_ENTRIES-1:0] i_fill_target;
+  input logic [I_ENTRIES-1:0] i_fill_over;
+  input logic [I_ENTRIES-1:0] i_valid;
+  input logic [I_ENTRIES-1:0] i_mark;
+  input logic [I_ENTRIES-1:0] i_inv_hit;
 
   logic [D_ENTRIES-1:0] d_keep;
   logic [I_ENTRIES-1:0] i_keep;
@@ -128,14 +182,22 @@ module skh_l1tlb_chk #(
   ) & ~(i_valid & i_mark)) == '0)
   else $error("marked ITLB entry lost");
 
-  // Shootdown acknowledge and abort requests
+  // Shootdown answers, in order and after the abort they caused
   a_inv_done :
-  assert property (@(posedge clk) disable iff (!rst_n) inv_valid_i |-> ##2 inv_done_o)
-  else $error("shootdown not acknowledged two cycles later");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inv_valid_i |-> ##3 inv_done_o && inv_done_tag_o == $past(
+      inv_tag_i, 3
+  ))
+  else $error("shootdown not answered three cycles later with its tag");
 
   a_inv_done_only :
-  assert property (@(posedge clk) disable iff (!rst_n) inv_done_o |-> $past(inv_valid_i, 2))
-  else $error("acknowledge without a shootdown");
+  assert property (@(posedge clk) disable iff (!rst_n) inv_done_o |-> $past(inv_valid_i, 3))
+  else $error("answer without a shootdown");
+
+  a_inv_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inv_marked |=> tx_abort_req_o && tx_abort_reason_o == ABR_SHOOTDOWN ##1 inv_done_o)
+  else $error("marked entry shot down without an abort request ahead of the answer");
 
   a_abort_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -177,11 +239,14 @@ bind skh_l1tlb skh_l1tlb_chk #(
     .l2_rsp_valid_i(l2_rsp_valid_i),
     .l2_rsp_ids_i(l2_rsp_ids_i),
     .inv_valid_i(inv_valid_i),
+    .inv_tag_i(inv_tag_i),
     .inv_done_o(inv_done_o),
+    .inv_done_tag_o(inv_done_tag_o),
     .tx_commit_i(tx_commit_i),
     .tx_abort_i(tx_abort_i),
     .tx_abort_req_o(tx_abort_req_o),
     .tx_abort_reason_o(tx_abort_reason_o),
+    .inv_marked(u_dtlb.u_cam.inv_marked_o || u_itlb.u_cam.inv_marked_o),
     .buf_busy({u_itlb.u_miss.busy_q, u_dtlb.u_miss.busy_q}),
     .buf_waiting({
       u_itlb.u_miss.busy_q & u_itlb.u_miss.need_q & u_itlb.u_miss.sent_q,
