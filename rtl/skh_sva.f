@@ -7,6 +7,7 @@ rtl/sva/skh_mport_chk.sv
 rtl/sva/skh_ram_1rw_chk.sv
 rtl/sva/skh_rr_arb_chk.sv
 rtl/sva/skh_rst_sync_chk.sv
+rtl/sva/skh_shoot_chk.sv
 rtl/sva/skh_txctl_chk.sv
 rtl/sva/skh_txset_chk.sv
 rtl/sva/skh_walk_chk.sv

@@ -27,4 +27,5 @@ rtl/skh_txset_data.v
 rtl/skh_txset_snp.v
 rtl/skh_txset.v
 rtl/skh_txctl.v
+rtl/skh_shoot.v
 rtl/skh_top.v

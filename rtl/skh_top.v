@@ -207,10 +207,10 @@ module skh_top #(
   wire wk_rsp_beat;
   wire wk_rsp_err;
 
-  // Shootdown broadcast, idle until the shootdown unit exists
-  wire inv_valid = 1'b0;
-  wire [SDC_W-1:0] inv_cmd = {SDC_W{1'b0}};
-  wire [SD_TAG_W-1:0] inv_tag = {SD_TAG_W{1'b0}};
+  // Shootdown broadcast
+  wire inv_valid;
+  wire [SDC_W-1:0] inv_cmd;
+  wire [SD_TAG_W-1:0] inv_tag;
   wire [CORES-1:0] l1_inv_done;
   wire [CORES*SD_TAG_W-1:0] l1_inv_done_tag;
   wire l2_inv_done;
@@ -612,10 +612,31 @@ module skh_top #(
       .cfg_i(cfg_bundle)
   );
 
-  // Shootdown port group, idle until the shootdown unit exists
-  assign sd_req_ready_o = {CORES{1'b0}};
-  assign sd_ack_valid_o = {CORES{1'b0}};
-  assign sd_ack_err_o = {CORES{1'b0}};
+  // Shootdown unit
+  skh_shoot #(
+      .CORES(CORES)
+  ) u_shoot (
+      .clk(clk),
+      .rst_n(top_rst_n),
+      .sd_req_valid_i(sd_req_valid_i),
+      .sd_req_ready_o(sd_req_ready_o),
+      .sd_req_type_i(sd_req_type_i),
+      .sd_req_virt_i(sd_req_virt_i),
+      .sd_req_vmid_i(sd_req_vmid_i),
+      .sd_req_asid_i(sd_req_asid_i),
+      .sd_req_addr_i(sd_req_addr_i),
+      .sd_ack_valid_o(sd_ack_valid_o),
+      .sd_ack_err_o(sd_ack_err_o),
+      .inv_valid_o(inv_valid),
+      .inv_cmd_o(inv_cmd),
+      .inv_tag_o(inv_tag),
+      .l1_inv_done_i(l1_inv_done),
+      .l1_inv_done_tag_i(l1_inv_done_tag),
+      .l2_inv_done_i(l2_inv_done),
+      .l2_inv_done_tag_i(l2_inv_done_tag),
+      .walk_inv_done_i(walk_inv_done),
+      .walk_inv_done_tag_i(walk_inv_done_tag)
+  );
 
   // Register block not built yet: every access ends with an error
   assign prdata_o = {APB_DATA_W{1'b0}};
