@@ -14,6 +14,13 @@ class skh_core_model;
   bit reuse_tags;
   bit poke_idle_groups;
 
+  // Shootdown commands sent by the poke, and their acks
+  bit sd_waiting;
+  int sd_accepted;
+  int sd_acked;
+  longint unsigned sd_accept_cycle;
+  int sd_latency_max;
+
   // Lookups waiting to be presented, per lane, and the one presented now
   skh_lookup lane_queue[3][$];
   skh_lookup presenting[3];
@@ -117,6 +124,7 @@ class skh_core_model;
 
   // Reset: nothing is accepted or answered, and what was outstanding is lost
   function void reset_step();
+    sd_waiting = 1'b0;
     if (cycle == 0) begin
       in_reset = 1'b1;
       drive_idle_all();
@@ -158,15 +166,28 @@ class skh_core_model;
     drive_idle_all();
   endfunction
 
-  // The shootdown port group is not built yet
+  // Shootdown port group: one command outstanding, and an ack only for a
+  // command that was taken
   function void check_idle_groups();
     if (!idle_groups) return;
-    if (vif.sd_req_ready !== 1'b0) begin
-      fail($sformatf("core %0d: shootdown ready %b on the idle port group", core, vif.sd_req_ready
-           ));
+    if (sd_waiting && vif.sd_req_ready !== 1'b0) begin
+      fail($sformatf("core %0d: shootdown ready %b while a command waits", core, vif.sd_req_ready));
     end
-    if (vif.sd_ack_valid !== 1'b0) begin
-      fail($sformatf("core %0d: shootdown ack %b on the idle port group", core, vif.sd_ack_valid));
+    if (vif.sd_ack_valid === 1'b1) begin
+      if (!sd_waiting) fail($sformatf("core %0d: shootdown ack without a command", core));
+      else if (vif.sd_ack_err !== 1'b0) fail($sformatf("core %0d: shootdown ack with error", core));
+      sd_waiting = 1'b0;
+      sd_acked++;
+      if (int'(cycle - sd_accept_cycle) > sd_latency_max) begin
+        sd_latency_max = int'(cycle - sd_accept_cycle);
+      end
+    end else if (vif.sd_ack_valid !== 1'b0) begin
+      fail($sformatf("core %0d: shootdown ack %b", core, vif.sd_ack_valid));
+    end
+    if (vif.sd_req_valid === 1'b1 && vif.sd_req_ready === 1'b1) begin
+      sd_waiting = 1'b1;
+      sd_accepted++;
+      sd_accept_cycle = cycle;
     end
   endfunction
 
@@ -371,16 +392,17 @@ class skh_core_model;
       end
     end
 
-    // Requests on the shootdown port group, which is not built yet
+    // Shootdown commands of the poke, one after another
     vif.sd_req_valid <= poke_idle_groups;
   endfunction
 
-  // Fixed request data for the idle port group, held while valid is high
+  // Fixed command data for the poke, held while valid is high. Every command
+  // names a guest, so the host lookups beside it keep their entries.
   function void start_poke();
     poke_idle_groups = 1'b1;
-    vif.sd_req_type <= 3'($urandom_range(5));
-    vif.sd_req_virt <= 1'b0;
-    vif.sd_req_vmid <= '0;
+    vif.sd_req_type <= 3'($urandom_range(4));
+    vif.sd_req_virt <= 1'b1;
+    vif.sd_req_vmid <= 14'($urandom);
     vif.sd_req_asid <= 16'($urandom);
     vif.sd_req_addr <= {$urandom, $urandom};
   endfunction

@@ -1638,7 +1638,7 @@ task automatic test_latency();
   min_checks = 8;
 endtask
 
-// The shootdown ports stay idle, and APB answers every access with an error
+// Shootdown commands are taken and acknowledged, and APB answers every access with an error
 task automatic test_idle_ports();
   skh_space space;
   bit [11:0] addresses[5] = '{12'h000, 12'h008, 12'h018, 12'h040, 12'h400};
@@ -1671,8 +1671,21 @@ task automatic test_idle_ports();
     end
   end
   wait_cycles(400);
-  wait_all_idle();
   for (int c = 0; c < CORES; c++) cores[c].poke_idle_groups = 1'b0;
+  wait_cycles(200);
+  wait_all_idle();
+  for (int c = 0; c < CORES; c++) begin
+    if (cores[c].sd_acked == 0 || cores[c].sd_acked != cores[c].sd_accepted) begin
+      fail($sformatf("core %0d: %0d shootdowns taken and %0d acknowledged", c,
+                     cores[c].sd_accepted, cores[c].sd_acked));
+    end
+    if (cores[c].sd_latency_max > CORES + 5) begin
+      fail($sformatf("core %0d: shootdown acknowledged %0d cycles after it was taken, bound %0d",
+                     c, cores[c].sd_latency_max, CORES + 5));
+    end
+    $display("core %0d: %0d shootdowns acknowledged, at most %0d cycles after acceptance", c,
+             cores[c].sd_acked, cores[c].sd_latency_max);
+  end
   min_checks = 4 * CORES;
 endtask
 
