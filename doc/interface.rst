@@ -744,12 +744,68 @@ A GPA command over-invalidates, as the privileged architecture permits, and
 so aborts every transaction of the VM that holds a marked guest translation.
 A reserved type is acknowledged with ``sd_ack_err_o`` and invalidates nothing.
 
+Service and acknowledge
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each core has one command outstanding. ``sd_req_ready_o`` is low from the
+cycle after a command is taken until the cycle after its ack, so the next
+command of that core can be taken one cycle after the ack pulse. Commands of
+different cores wait in the shootdown unit and are broadcast round-robin over
+the cores, one a cycle, with the issuer's core number as tag. The cycle in
+which a command is on the broadcast is its apply cycle. Every L1, the L2 and
+the walker pool take a new command every cycle, so the broadcast is never
+paced. The issuer is acknowledged in the cycle after the last target has
+answered.
+
+A command taken in cycle 0 while no other command waits goes through these
+cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - event
+   * - 0
+     - the command is taken
+   * - 2
+     - apply cycle: the L2 retires context numbers and marks its pipeline stages stale, the walker pool marks walks stale
+   * - 3
+     - the L1s invalidate matching entries and compare them with the marks, the walker pool answers
+   * - 4
+     - an L1 that hit a marked entry raises the shootdown abort, which its transaction controller takes at the end of the cycle
+   * - 5
+     - the L1s and the L2 answer
+   * - 6
+     - ``sd_ack_valid_o`` pulses
+
+The answer delays of the targets do not depend on traffic, so a command that
+waits behind the commands of other cores is acknowledged at most ``CORES + 5``
+cycles after it was taken (13 cycles with eight cores). Because every target
+answers in command order, acks leave in broadcast order, several in one cycle
+at most one per core. Cores must not rely on that order, which the interface
+leaves free.
+
+A reserved type is acknowledged with ``sd_ack_err_o`` in the cycle after it is
+taken, and is never broadcast.
+
 The acknowledge means that no TLB, walk cache or in-flight walk can return the
 old translation from then on, and that every transaction whose marked entry
-matched has aborted. A transaction whose commit point came before the
-shootdown's apply cycle is not affected. A lookup accepted before the
-acknowledge can still return the old translation. Shootdowns of one context
-never touch another context's entries, walks or transactions.
+matched has aborted. A lookup accepted before the acknowledge can still return
+the old translation. Shootdowns of one context never touch another context's
+entries, walks or transactions.
+
+The commit decision of a transaction is taken from registered state, so the
+L1's abort (cycle 4 above) is seen only by a transaction that has not taken its
+decision by cycle 3. A transaction that took its commit decision in cycle 3 or
+earlier commits although its marked entry matched. Its commit point is then no
+later than cycle 4, before the acknowledge, so no committed transaction used a
+translation whose shootdown was acknowledged before its commit. Every other
+transaction whose marked entry matched aborts with the shootdown reason before
+the acknowledge. A lookup that marks an entry in cycle 3 counts as marked.
+
+A command outstanding when the block enters reset is never acknowledged. No
+command is taken in reset, and ``sd_req_ready_o`` rises with the other ready
+outputs after reset.
 
 A walk made stale is not restarted from the root at once. It keeps the
 addresses and values of the PTEs it has read, re-reads them after the apply
@@ -985,9 +1041,38 @@ with the id and the error flag.
 Shootdown broadcast
 ~~~~~~~~~~~~~~~~~~~
 
-``inv_valid`` broadcasts a command with the issuer's core number as tag to
-every L1, the L2 and the walker pool, which answer ``inv_done`` with the tag
-once they have applied it, in command order.
+``inv_valid`` broadcasts a command (``inv_cmd`` in the ``SDC_*`` layout of
+``skh_defs.vh``) with the issuer's core number as tag (``inv_tag``) to every
+L1, the L2 and the walker pool in the same cycle, at most one command a cycle.
+Each target answers every command exactly once with ``inv_done`` and the tag,
+in command order. Counted from the broadcast cycle, the targets answer with
+fixed delays:
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - applies
+     - answers
+     - meaning of the answer
+   * - L1 of each core
+     - 1 cycle later
+     - 3 cycles later
+     - entries are invalidated, and any shootdown abort was taken by the core's transaction controller a cycle earlier
+   * - L2
+     - same cycle
+     - 3 cycles later
+     - context numbers are retired and the address probe of the bank has cleared its ways
+   * - walker pool
+     - same cycle
+     - 1 cycle later
+     - matching walks are stale and the walk caches have applied the command
+
+The L2 retires context numbers in the apply cycle and reads and compares one
+bank row for an address command in the two cycles after it, one row per
+command. Back-to-back commands therefore each get their own probe, and none is
+dropped. The shootdown unit relies on the tag alone, which is unique because a
+core has one command in flight.
 
 L1 and the transaction controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -59,10 +59,13 @@ These parts are built and run at the top level for every core, with
 * The memory port: credited REQ and WDAT, SNP credits returned by the block,
   the link-active output and the link reset rule, weighted round-robin over
   cores, response routing, and the snoop fan-out with the verdict merge.
+* Shootdowns: one command outstanding a core, round-robin service of one new
+  command a cycle onto the invalidation broadcast, answers from every L1, the
+  L2 and the walker pool, shootdown aborts of marked transactions taken before
+  the ack, and error acks for reserved types.
 
-The shootdown port group is held idle (ready low), and APB answers every
-access with PSLVERR, because the units behind them are not built yet (see the
-known issues).
+APB answers every access with PSLVERR, because the register block is not built
+yet (see the known issues).
 
 ## Building and testing
 
@@ -91,17 +94,18 @@ checks that the machine's tools are on `PATH`.
 | Mutants | every one killed, proved equivalent or waived (two at most) | 24 of 30 killed, 6 survive, none waived | `make mutants` |
 | Protocol models | no error, under 5 minutes each | message model 23.4 M states in 149 s, walker run 2.8 M states in 241 s (with the machine shared), pipeline model 0.7 M states in 10 s, no error | `make model` |
 
-The shootdown, fairness and isolation targets are not measured yet, because
-the shootdown, fairness and register units do not exist.
+The shootdown targets are not measured yet. The fairness and isolation
+targets are not measured either, because the fairness and register units do
+not exist.
 
 ## Known issues
 
 Features not built yet:
 
-* The shootdown unit (skh_shoot). The shootdown ports never accept, the
-  invalidation ports of the TLBs and walkers are tied off, and the shootdown
-  latency targets are not measured. The stale-walk re-read rule of the
-  specification waits for it.
+* The stale-walk re-read rule of the specification. A walk made stale by a
+  shootdown returns its miss to waiting, so address shootdowns that keep
+  coming can hold a walk back. The shootdown latency targets are not measured
+  at the top level yet.
 * The walk caches (skh_wcache). Every walk reads every level from memory.
 * A/D updating (skh_adupd). Walks never write a PTE, so the block behaves as
   Svade whatever ADUE says, the deferred A/D log and the A/D abort reasons
