@@ -781,9 +781,9 @@ cycles:
 The answer delays of the targets do not depend on traffic, so a command that
 waits behind the commands of other cores is acknowledged at most ``CORES + 5``
 cycles after it was taken (13 cycles with eight cores). Because every target
-answers in command order, acks leave in broadcast order, several in one cycle
-at most one per core. Cores must not rely on that order, which the interface
-leaves free.
+answers in command order, acks leave in broadcast order, and several can leave
+in one cycle. Cores must not rely on that order, which the interface leaves
+free.
 
 A reserved type is acknowledged with ``sd_ack_err_o`` in the cycle after it is
 taken, and is never broadcast.
