@@ -104,8 +104,7 @@ Features not built yet:
 
 * The stale-walk re-read rule of the specification. A walk made stale by a
   shootdown returns its miss to waiting, so address shootdowns that keep
-  coming can hold a walk back. The shootdown latency targets are not measured
-  at the top level yet.
+  coming can hold a walk back.
 * The walk caches (skh_wcache). Every walk reads every level from memory.
 * A/D updating (skh_adupd). Walks never write a PTE, so the block behaves as
   Svade whatever ADUE says, the deferred A/D log and the A/D abort reasons
