@@ -84,6 +84,20 @@ module skh_l1tlb_cam #(
     end
   endfunction
 
+  // Bit i is set when any bit below i is set
+  function [ENTRIES-1:0] any_below;
+    input [ENTRIES-1:0] vector;
+    reg [ENTRIES-1:0] seen;
+    integer span;
+    begin
+      seen = vector << 1;
+      for (span = 1; span < ENTRIES; span = span * 2) begin
+        seen = seen | (seen << span);
+      end
+      any_below = seen;
+    end
+  endfunction
+
   // Page compare above a page size
   function page_match;
     input [VPN_W-1:0] vpn_a;
@@ -104,14 +118,14 @@ module skh_l1tlb_cam #(
     end
   endfunction
 
-  reg  [      L1E_W-1:0] entry_q      [0:ENTRIES-1];
+  reg  [      L1E_W-1:0] entry_q       [0:ENTRIES-1];
   reg  [    ENTRIES-1:0] valid_q;
   reg  [    ENTRIES-1:0] mark_q;
   reg  [    ENTRIES-1:0] deferred_q;
-  reg  [    ENTRIES-1:0] hit_s1_q     [  0:LANES-1];
+  reg  [    ENTRIES-1:0] hit_s1_q      [  0:LANES-1];
 
-  wire [    ENTRIES-1:0] look_match   [  0:LANES-1];
-  wire [    ENTRIES-1:0] hit_sel      [  0:LANES-1];
+  wire [    ENTRIES-1:0] look_match    [  0:LANES-1];
+  wire [    ENTRIES-1:0] hit_sel       [  0:LANES-1];
   wire [    ENTRIES-1:0] inv_hit;
   wire [    ENTRIES-1:0] fill_over;
   reg  [    ENTRIES-1:0] hold;
@@ -121,7 +135,9 @@ module skh_l1tlb_cam #(
   wire [    ENTRIES-1:0] over_first;
   wire [    ENTRIES-1:0] free_first;
   wire [    ENTRIES-1:0] victim_req;
+  wire [    ENTRIES-1:0] victim_masked;
   wire [    ENTRIES-1:0] victim_gnt;
+  reg  [    ENTRIES-1:0] victim_prio_q;
   wire [    ENTRIES-1:0] fill_target;
   wire [    ENTRIES-1:0] fill_changed;
   wire                   any_over;
@@ -270,15 +286,23 @@ module skh_l1tlb_cam #(
   // edge, so it is kept out of the victims too.
   assign victim_req = valid_q & ~mark_q & ~hold;
 
-  skh_rr_arb #(
-      .N(ENTRIES)
-  ) u_victim (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req_i(victim_req),
-      .advance_i(fill_write && !any_over && !any_free),
-      .gnt_o(victim_gnt)
-  );
+  // Round-robin victim, in the order of skh_rr_arb. We build it from
+  // log-depth prefix ORs here, because the arbiter's carry chains over 48
+  // entries made a 35-level path into the priority mask.
+  assign victim_masked = victim_req & victim_prio_q;
+  assign victim_gnt = (|victim_masked) ? (victim_masked & ~any_below(
+      victim_masked
+  )) : (victim_req & ~any_below(
+      victim_req
+  ));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim_prio_q <= {ENTRIES{1'b1}};
+    end else if (fill_write && !any_over && !any_free && (|victim_req)) begin
+      victim_prio_q <= any_below(victim_gnt);
+    end
+  end
 
   assign fill_target  = any_over ? over_first : (any_free ? free_first : victim_gnt);
   assign fill_full_o  = !any_over && !any_free && !(|victim_req);
