@@ -2,10 +2,11 @@
 // A fully associative array of combined entries held in flops, with one
 // compare port per lookup lane. Cycle 0 compares every entry against the
 // lane's key and registers the hits; cycle 1 reads the first hit entry out and
-// may set its transactional-use mark. One refill a cycle is written over an
-// entry of the same page and context when there is one, else into a free entry,
-// else into a round-robin victim among the unmarked entries. Shootdown
-// commands and transaction commit or abort clear entries and flags in place.
+// may set its transactional-use mark. One refill a cycle is written into a free
+// entry, else into a round-robin victim among the unmarked entries, and an
+// entry of the same page and context is dropped at the same edge and hands its
+// mark to the new one. Shootdown commands and transaction commit or abort
+// clear entries and flags in place.
 module skh_l1tlb_cam #(
     parameter ENTRIES = 48,
     parameter LANES   = 2
@@ -132,7 +133,6 @@ module skh_l1tlb_cam #(
   reg  [    ENTRIES-1:0] mark_now;
   reg  [LANES*L1E_W-1:0] sel_entry;
 
-  wire [    ENTRIES-1:0] over_first;
   wire [    ENTRIES-1:0] free_first;
   wire [    ENTRIES-1:0] victim_req;
   wire [    ENTRIES-1:0] victim_masked;
@@ -140,7 +140,6 @@ module skh_l1tlb_cam #(
   reg  [    ENTRIES-1:0] victim_prio_q;
   wire [    ENTRIES-1:0] fill_target;
   wire [    ENTRIES-1:0] fill_changed;
-  wire                   any_over;
   wire                   any_free;
   wire                   fill_write;
   wire                   fill_inherit;
@@ -276,10 +275,10 @@ module skh_l1tlb_cam #(
 
   assign inv_marked_o = |(inv_hit & (mark_q | mark_now));
 
-  // Refill placement
-  assign any_over = |fill_over;
+  // Refill placement. The target comes from registered state alone, so the
+  // refill's own compare reaches only the few flops of the entries it
+  // replaces and never the write enables of the whole array.
   assign any_free = |(~valid_q);
-  assign over_first = first_one(fill_over);
   assign free_first = first_one(~valid_q);
 
   // An entry hit by a transactional lookup in cycle 1 may be marked at this
@@ -299,16 +298,16 @@ module skh_l1tlb_cam #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       victim_prio_q <= {ENTRIES{1'b1}};
-    end else if (fill_write && !any_over && !any_free && (|victim_req)) begin
+    end else if (fill_write && !any_free && (|victim_req)) begin
       victim_prio_q <= any_below(victim_gnt);
     end
   end
 
-  assign fill_target  = any_over ? over_first : (any_free ? free_first : victim_gnt);
-  assign fill_full_o  = !any_over && !any_free && !(|victim_req);
+  assign fill_target  = any_free ? free_first : victim_gnt;
+  assign fill_full_o  = !any_free && !(|victim_req);
   assign fill_write   = fill_valid_i && !fill_full_o;
   assign fill_inherit = |(fill_over & (mark_q | mark_now));
-  assign fill_changed = fill_write ? (fill_target | fill_over) : {ENTRIES{1'b0}};
+  assign fill_changed = fill_write ? fill_target : {ENTRIES{1'b0}};
 
   // Cycle 0 hits, dropped when the entry is rewritten at the same edge.
   // The lookup address arrives late in cycle 0, so the pick among several

@@ -36,14 +36,12 @@ module skh_l1tlb_chk #(
     lane_miss_answer,
     lane_replay_full,
     d_fill_write,
-    d_fill_any_over,
     d_fill_target,
     d_fill_over,
     d_valid,
     d_mark,
     d_inv_hit,
     i_fill_write,
-    i_fill_any_over,
     i_fill_target,
     i_fill_over,
     i_valid,
@@ -99,14 +97,12 @@ module skh_l1tlb_chk #(
 
   // Entry arrays
   input logic d_fill_write;
-  input logic d_fill_any_over;
   input logic [D_ENTRIES-1:0] d_fill_target;
   input logic [D_ENTRIES-1:0] d_fill_over;
   input logic [D_ENTRIES-1:0] d_valid;
   input logic [D_ENTRIES-1:0] d_mark;
   input logic [D_ENTRIES-1:0] d_inv_hit;
   input logic i_fill_write;
-  input logic i_fill_any_over;
   input logic [I_ENTRIES-1:0] i_fill_target;
   input logic [I_ENTRIES-1:0] i_fill_over;
   input logic [I_ENTRIES-1:0] i_valid;
@@ -157,13 +153,30 @@ module skh_l1tlb_chk #(
   // Marked entries are never victims and stay until commit, abort or shootdown
   a_d_victim :
   assert property (@(posedge clk) disable iff (!rst_n)
-      d_fill_write && !d_fill_any_over |-> (d_fill_target & d_mark) == '0)
+      d_fill_write |-> (d_fill_target & d_mark) == '0)
   else $error("marked DTLB entry chosen as victim");
 
   a_i_victim :
   assert property (@(posedge clk) disable iff (!rst_n)
-      i_fill_write && !i_fill_any_over |-> (i_fill_target & i_mark) == '0)
+      i_fill_write |-> (i_fill_target & i_mark) == '0)
   else $error("marked ITLB entry chosen as victim");
+
+  // A refill that replaces a marked entry of the same page takes the mark over
+  a_d_mark_moved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_fill_write && (d_fill_over & d_mark) != '0 && !tx_commit_i && !tx_abort_i
+      |=> (d_mark & $past(
+      d_fill_target
+  )) != '0)
+  else $error("mark of a replaced DTLB entry lost");
+
+  a_i_mark_moved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_fill_write && (i_fill_over & i_mark) != '0 && !tx_commit_i && !tx_abort_i
+      |=> (i_mark & $past(
+      i_fill_target
+  )) != '0)
+  else $error("mark of a replaced ITLB entry lost");
 
   assign d_keep = d_mark & ~d_inv_hit & ~({D_ENTRIES{d_fill_write}} & d_fill_over)
       & {D_ENTRIES{!tx_commit_i && !tx_abort_i}};
@@ -262,14 +275,12 @@ bind skh_l1tlb skh_l1tlb_chk #(
       u_dtlb.replay_valid1_q & ~u_dtlb.replay_go & u_dtlb.s1_miss & ~u_dtlb.alloc_ok
     }),
     .d_fill_write(u_dtlb.u_cam.fill_write),
-    .d_fill_any_over(u_dtlb.u_cam.any_over),
     .d_fill_target(u_dtlb.u_cam.fill_target),
     .d_fill_over(u_dtlb.u_cam.fill_over),
     .d_valid(u_dtlb.u_cam.valid_q),
     .d_mark(u_dtlb.u_cam.mark_q),
     .d_inv_hit(u_dtlb.u_cam.inv_hit),
     .i_fill_write(u_itlb.u_cam.fill_write),
-    .i_fill_any_over(u_itlb.u_cam.any_over),
     .i_fill_target(u_itlb.u_cam.fill_target),
     .i_fill_over(u_itlb.u_cam.fill_over),
     .i_valid(u_itlb.u_cam.valid_q),
