@@ -768,7 +768,7 @@ cycles:
    * - 0
      - the command is taken
    * - 2
-     - apply cycle: the L2 retires context numbers and marks its pipeline stages stale, the walker pool marks walks stale
+     - the apply cycle, in which the L2 retires context numbers and marks its pipeline stages stale and the walker pool marks walks stale
    * - 3
      - the L1s invalidate matching entries and compare them with the marks, the walker pool answers
    * - 4
