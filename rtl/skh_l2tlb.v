@@ -1,68 +1,60 @@
 // Shared L2 TLB
 // Each of the four banks takes one lookup a cycle, picked round-robin over the
-// cores, and we answer a hit five cycles after the request was taken. Misses
-// wait in the miss queue for a walker, and a finished walk answers all of its
-// requesters at once while the fill engine writes it back. Shootdowns retire
-// context numbers in their apply cycle, probe one set and the superpage array,
-// and mark every matching translation in flight stale.
+// cores, and we answer a hit five cycles after the request was taken. A miss
+// joins or takes a miss-queue entry, or is parked and replayed as a fresh
+// lookup once its core has room under the cap, and a finished walk answers all
+// of its requesters at once while the fill engine writes it back. Shootdowns
+// retire context numbers in their apply cycle, probe one set and the superpage
+// array, and mark every matching translation in flight stale.
 module skh_l2tlb #(
     parameter CORES = 8,
     parameter L2TLB_ENTRIES = 2048
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // L1 misses
-    input  wire [    CORES-1:0] l1_req_valid_i,
-    output wire [    CORES-1:0] l1_req_ready_o,
-    input  wire [ CORES*38-1:0] l1_req_vpn_i,
-    input  wire [  CORES*3-1:0] l1_req_id_i,
-    input  wire [  CORES*2-1:0] l1_req_acc_i,
-    input  wire [    CORES-1:0] l1_req_tx_i,
-    input  wire [CORES*201-1:0] l1_req_ctx_i,
-
-    // L1 refills
-    output reg [    CORES-1:0] l1_rsp_valid_o,
-    output reg [  CORES*6-1:0] l1_rsp_ids_o,
-    output reg [CORES*122-1:0] l1_rsp_entry_o,
-    output reg [  CORES*2-1:0] l1_rsp_fault_o,
-    output reg [ CORES*50-1:0] l1_rsp_gpa_o,
-    output reg [    CORES-1:0] l1_rsp_gpa_imp_o,
-    output reg [    CORES-1:0] l1_rsp_deferred_o,
-    output reg [    CORES-1:0] l1_rsp_aborted_o,
-
-    // Miss queue toward the walker pool
-    output wire [ 15:0] mq_wait_o,
-    output wire [ 47:0] mq_core_o,
-    output wire [ 31:0] mq_part_o,
-    input  wire         walk_start_valid_i,
-    input  wire [  3:0] walk_start_mq_i,
-    output wire [ 37:0] mq_rd_vpn_o,
-    output wire [200:0] mq_rd_ctx_o,
-    output wire [  2:0] mq_rd_accmask_o,
-    output wire         mq_rd_tx_o,
-    output wire [  2:0] mq_rd_core_o,
-    input  wire [ 15:0] walk_requeue_i,
-    input  wire         walk_done_valid_i,
-    output wire         walk_done_ready_o,
-    input  wire [  3:0] walk_done_mq_i,
-    input  wire [121:0] walk_done_entry_i,
-    input  wire [  1:0] walk_done_fault_i,
-    input  wire [ 49:0] walk_done_gpa_i,
-    input  wire         walk_done_gpa_imp_i,
-    input  wire         walk_done_fill_i,
-    input  wire         walk_done_deferred_i,
-    input  wire         walk_done_aborted_i,
-
-    // Shootdown
-    input  wire        inv_valid_i,
-    input  wire [97:0] inv_cmd_i,
-    input  wire [ 2:0] inv_tag_i,
-    output wire        inv_done_o,
-    output wire [ 2:0] inv_done_tag_o,
-
-    input wire [CORES-1:0] tx_abort_i,
-    input wire [    377:0] cfg_i
+    clk,
+    rst_n,
+    l1_req_valid_i,
+    l1_req_ready_o,
+    l1_req_vpn_i,
+    l1_req_id_i,
+    l1_req_acc_i,
+    l1_req_tx_i,
+    l1_req_ctx_i,
+    l1_rsp_valid_o,
+    l1_rsp_ids_o,
+    l1_rsp_entry_o,
+    l1_rsp_fault_o,
+    l1_rsp_gpa_o,
+    l1_rsp_gpa_imp_o,
+    l1_rsp_deferred_o,
+    l1_rsp_aborted_o,
+    mq_wait_o,
+    mq_core_o,
+    mq_part_o,
+    walk_start_valid_i,
+    walk_start_mq_i,
+    mq_rd_vpn_o,
+    mq_rd_ctx_o,
+    mq_rd_accmask_o,
+    mq_rd_tx_o,
+    mq_rd_core_o,
+    walk_requeue_i,
+    walk_done_valid_i,
+    walk_done_ready_o,
+    walk_done_mq_i,
+    walk_done_entry_i,
+    walk_done_fault_i,
+    walk_done_gpa_i,
+    walk_done_gpa_imp_i,
+    walk_done_fill_i,
+    walk_done_deferred_i,
+    walk_done_aborted_i,
+    inv_valid_i,
+    inv_cmd_i,
+    inv_tag_i,
+    inv_done_o,
+    inv_done_tag_o,
+    tx_abort_i,
+    cfg_i
 );
 
   `include "skh_defs.vh"
@@ -72,16 +64,88 @@ module skh_l2tlb #(
   localparam SET_W = $clog2(SETS);
   localparam BANK_W = 2;
   localparam CNT_W = 5;
-  localparam CAP_VALUE = MQ_ENTRIES / CORES;
-  localparam [CNT_W-1:0] CORE_CAP = CAP_VALUE[CNT_W-1:0];
   localparam NUMS = 1 << CTXN_W;
+  localparam WAY_IDX_W = $clog2(L2_WAYS);
+  localparam PAGE_OFS_W = 12;
+  localparam ACC_KINDS = 3;
+
+  input wire clk;
+  input wire rst_n;
+
+  // L1 misses
+  input wire [CORES-1:0] l1_req_valid_i;
+  output wire [CORES-1:0] l1_req_ready_o;
+  input wire [CORES*VPN_W-1:0] l1_req_vpn_i;
+  input wire [CORES*MISS_ID_W-1:0] l1_req_id_i;
+  input wire [CORES*ACC_W-1:0] l1_req_acc_i;
+  input wire [CORES-1:0] l1_req_tx_i;
+  input wire [CORES*CTX_W-1:0] l1_req_ctx_i;
+
+  // L1 refills
+  output reg [CORES-1:0] l1_rsp_valid_o;
+  output reg [CORES*MISS_IDS-1:0] l1_rsp_ids_o;
+  output reg [CORES*L1E_W-1:0] l1_rsp_entry_o;
+  output reg [CORES*FLT_W-1:0] l1_rsp_fault_o;
+  output reg [CORES*GPA_W-1:0] l1_rsp_gpa_o;
+  output reg [CORES-1:0] l1_rsp_gpa_imp_o;
+  output reg [CORES-1:0] l1_rsp_deferred_o;
+  output reg [CORES-1:0] l1_rsp_aborted_o;
+
+  // Miss queue toward the walker pool
+  output wire [MQ_ENTRIES-1:0] mq_wait_o;
+  output wire [MQ_ENTRIES*CORE_W-1:0] mq_core_o;
+  output wire [MQ_ENTRIES*PART_W-1:0] mq_part_o;
+  input wire walk_start_valid_i;
+  input wire [MQ_W-1:0] walk_start_mq_i;
+  output wire [VPN_W-1:0] mq_rd_vpn_o;
+  output wire [CTX_W-1:0] mq_rd_ctx_o;
+  output wire [ACC_KINDS-1:0] mq_rd_accmask_o;
+  output wire mq_rd_tx_o;
+  output wire [CORE_W-1:0] mq_rd_core_o;
+  input wire [MQ_ENTRIES-1:0] walk_requeue_i;
+  input wire walk_done_valid_i;
+  output wire walk_done_ready_o;
+  input wire [MQ_W-1:0] walk_done_mq_i;
+  input wire [L1E_W-1:0] walk_done_entry_i;
+  input wire [FLT_W-1:0] walk_done_fault_i;
+  input wire [GPA_W-1:0] walk_done_gpa_i;
+  input wire walk_done_gpa_imp_i;
+  input wire walk_done_fill_i;
+  input wire walk_done_deferred_i;
+  input wire walk_done_aborted_i;
+
+  // Shootdown
+  input wire inv_valid_i;
+  input wire [SDC_W-1:0] inv_cmd_i;
+  input wire [SD_TAG_W-1:0] inv_tag_i;
+  output wire inv_done_o;
+  output wire [SD_TAG_W-1:0] inv_done_tag_o;
+
+  input wire [CORES-1:0] tx_abort_i;
+  input wire [CFG_W-1:0] cfg_i;
 
   integer c;
   integer l;
   genvar core;
   genvar lane;
 
+  // Replay heads, shown in place of the port while their select is high
+  wire [CORES-1:0] rp_sel;
+  wire [CORES-1:0] rp_hold;
+  wire [CORES*MISS_ID_W-1:0] rp_id;
+  wire [CORES*ACC_W-1:0] rp_acc;
+  wire [CORES-1:0] rp_tx;
+  wire [CORES*VPN_W-1:0] rp_vpn;
+  wire [CORES*CTX_W-1:0] rp_ctx;
+  wire [CORES-1:0] rp_dead;
+
   // Per-core request view
+  wire [CORES-1:0] l2_req_valid;
+  wire [CORES*MISS_ID_W-1:0] l2_req_id;
+  wire [CORES*ACC_W-1:0] l2_req_acc;
+  wire [CORES-1:0] l2_req_tx;
+  wire [CORES*VPN_W-1:0] l2_req_vpn;
+  wire [CORES*CTX_W-1:0] l2_req_ctx;
   wire [CORES-1:0] l2_req_virt;
   wire [CORES*VMID_W-1:0] l2_req_vmid;
   wire [CORES*ASID_W-1:0] l2_req_asid;
@@ -91,24 +155,32 @@ module skh_l2tlb #(
   generate
     for (core = 0; core < CORES; core = core + 1) begin : g_req
       localparam CTX_LSB = core * CTX_W;
-      wire virt = l1_req_ctx_i[CTX_LSB+CTX_VIRT];
-      wire [VMID_W-1:0] vmid = l1_req_ctx_i[CTX_LSB+CTX_HGATP_LSB+ATP_VMID_LSB+:VMID_W];
-      wire [ASID_W-1:0] asid = l1_req_ctx_i[CTX_LSB+CTX_SATP_LSB+ATP_ASID_LSB+:ASID_W];
-      wire [ASID_W-1:0] vasid = l1_req_ctx_i[CTX_LSB+CTX_VSATP_LSB+ATP_ASID_LSB+:ASID_W];
-      wire [ATP_MODE_W-1:0] vmode = l1_req_ctx_i[CTX_LSB+CTX_VSATP_LSB+ATP_MODE_LSB+:ATP_MODE_W];
+      wire replay = rp_sel[core];
+      wire [CTX_W-1:0] ctx = replay ? rp_ctx[CTX_LSB+:CTX_W] : l1_req_ctx_i[CTX_LSB+:CTX_W];
+      wire [VPN_W-1:0] vpn = replay ? rp_vpn[core*VPN_W+:VPN_W] : l1_req_vpn_i[core*VPN_W+:VPN_W];
+      wire virt = ctx[CTX_VIRT];
+      wire [VMID_W-1:0] vmid = ctx[CTX_HGATP_LSB+ATP_VMID_LSB+:VMID_W];
+      wire [ASID_W-1:0] asid = ctx[CTX_SATP_LSB+ATP_ASID_LSB+:ASID_W];
+      wire [ASID_W-1:0] vasid = ctx[CTX_VSATP_LSB+ATP_ASID_LSB+:ASID_W];
+      wire [ATP_MODE_W-1:0] vmode = ctx[CTX_VSATP_LSB+ATP_MODE_LSB+:ATP_MODE_W];
 
+      assign l2_req_valid[core] = replay || l1_req_valid_i[core];
+      assign l2_req_id[core*MISS_ID_W+:MISS_ID_W] = replay ?
+          rp_id[core*MISS_ID_W+:MISS_ID_W] : l1_req_id_i[core*MISS_ID_W+:MISS_ID_W];
+      assign l2_req_acc[core*ACC_W+:ACC_W] = replay ?
+          rp_acc[core*ACC_W+:ACC_W] : l1_req_acc_i[core*ACC_W+:ACC_W];
+      assign l2_req_tx[core] = replay ? rp_tx[core] : l1_req_tx_i[core];
+      assign l2_req_vpn[core*VPN_W+:VPN_W] = vpn;
+      assign l2_req_ctx[CTX_LSB+:CTX_W] = ctx;
       assign l2_req_virt[core] = virt;
       assign l2_req_vmid[core*VMID_W+:VMID_W] = virt ? vmid : {VMID_W{1'b0}};
       assign l2_req_asid[core*ASID_W+:ASID_W] = virt ? vasid : asid;
       assign l2_req_s1en[core] = !virt || (vmode != ATP_BARE);
-      assign l2_req_bank[core*BANK_W+:BANK_W] = l1_req_vpn_i[core*VPN_W+:BANK_W];
+      assign l2_req_bank[core*BANK_W+:BANK_W] = vpn[BANK_W-1:0];
     end
   endgenerate
 
-  // Miss-queue credit per core. We count the lookups still in the lanes as well,
-  // because any of them may miss and need an entry at the end. The count is a
-  // register, so ready does not wait for the miss queue's own tally.
-  reg [CORES*CNT_W-1:0] l2_credit_q;
+  // Lookups need no miss-queue room, so only a collision hold keeps a core out
   reg [CORES-1:0] l2_hold_q;
   reg [CORES-1:0] l2_eligible;
   reg l2_run_q;
@@ -124,8 +196,7 @@ module skh_l2tlb #(
 
   always @(*) begin
     for (c = 0; c < CORES; c = c + 1) begin
-      l2_eligible[c] = l2_run_q && l1_req_valid_i[c] && !l2_hold_q[c] &&
-          (l2_credit_q[c*CNT_W+:CNT_W] < CORE_CAP);
+      l2_eligible[c] = l2_run_q && l2_req_valid[c] && !l2_hold_q[c];
     end
   end
 
@@ -164,7 +235,7 @@ module skh_l2tlb #(
     end
   end
 
-  assign l1_req_ready_o = l2_accept;
+  assign l1_req_ready_o = l2_accept & ~rp_sel;
 
   // Granted request per lane
   reg [LANES-1:0] s0_valid;
@@ -178,6 +249,8 @@ module skh_l2tlb #(
   reg [LANES*VMID_W-1:0] s0_vmid;
   reg [LANES*ASID_W-1:0] s0_asid;
   reg [LANES-1:0] s0_s1en;
+  reg [LANES-1:0] s0_replay;
+  reg [LANES-1:0] s0_dead;
 
   always @(*) begin
     s0_valid = {LANES{1'b0}};
@@ -191,20 +264,24 @@ module skh_l2tlb #(
     s0_vmid = {LANES * VMID_W{1'b0}};
     s0_asid = {LANES * ASID_W{1'b0}};
     s0_s1en = {LANES{1'b0}};
+    s0_replay = {LANES{1'b0}};
+    s0_dead = {LANES{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
       for (c = 0; c < CORES; c = c + 1) begin
         if (l2_gnt[l][c]) begin
           s0_valid[l] = 1'b1;
           s0_core[l*CORE_W+:CORE_W] = c[CORE_W-1:0];
-          s0_id[l*MISS_ID_W+:MISS_ID_W] = l1_req_id_i[c*MISS_ID_W+:MISS_ID_W];
-          s0_acc[l*ACC_W+:ACC_W] = l1_req_acc_i[c*ACC_W+:ACC_W];
-          s0_tx[l] = l1_req_tx_i[c];
-          s0_vpn[l*VPN_W+:VPN_W] = l1_req_vpn_i[c*VPN_W+:VPN_W];
-          s0_ctx[l*CTX_W+:CTX_W] = l1_req_ctx_i[c*CTX_W+:CTX_W];
+          s0_id[l*MISS_ID_W+:MISS_ID_W] = l2_req_id[c*MISS_ID_W+:MISS_ID_W];
+          s0_acc[l*ACC_W+:ACC_W] = l2_req_acc[c*ACC_W+:ACC_W];
+          s0_tx[l] = l2_req_tx[c];
+          s0_vpn[l*VPN_W+:VPN_W] = l2_req_vpn[c*VPN_W+:VPN_W];
+          s0_ctx[l*CTX_W+:CTX_W] = l2_req_ctx[c*CTX_W+:CTX_W];
           s0_virt[l] = l2_req_virt[c];
           s0_vmid[l*VMID_W+:VMID_W] = l2_req_vmid[c*VMID_W+:VMID_W];
           s0_asid[l*ASID_W+:ASID_W] = l2_req_asid[c*ASID_W+:ASID_W];
           s0_s1en[l] = l2_req_s1en[c];
+          s0_replay[l] = rp_sel[c];
+          s0_dead[l] = rp_sel[c] && rp_dead[c];
         end
       end
     end
@@ -227,7 +304,7 @@ module skh_l2tlb #(
   reg p3_valid_q;
   reg [SD_TAG_W-1:0] p3_tag_q;
 
-  wire [VPN_W-1:0] p1_vpn = p1_cmd_q[SDC_ADDR_LSB+12+:VPN_W];
+  wire [VPN_W-1:0] p1_vpn = p1_cmd_q[SDC_ADDR_LSB+PAGE_OFS_W+:VPN_W];
   wire [NUMS-1:0] p1_scope;
 
   always @(posedge clk or negedge rst_n) begin
@@ -317,7 +394,7 @@ module skh_l2tlb #(
   wire [LANES-1:0] fl_rd;
   wire [LANES-1:0] fl_wr;
   wire fl_ok;
-  wire [2:0] fl_way;
+  wire [WAY_IDX_W-1:0] fl_way;
   wire fl_sp_valid;
   wire fl_sp_ok;
   wire [GROUPS-1:0] fl_sp_mask;
@@ -330,7 +407,7 @@ module skh_l2tlb #(
       .rst_n(rst_n),
       .start_i(fl_start),
       .entry_i(walk_done_entry_i),
-      .gppn_i(walk_done_gpa_i[GPA_W-1:12]),
+      .gppn_i(walk_done_gpa_i[GPA_W-1:PAGE_OFS_W]),
       .part_i(dn_part),
       .cfg_i(cfg_i),
       .busy_o(fl_busy),
@@ -404,6 +481,7 @@ module skh_l2tlb #(
   wire [LANES-1:0] s4_tx;
   wire [LANES*VPN_W-1:0] s4_vpn;
   wire [LANES*CTX_W-1:0] s4_ctx;
+  wire [LANES-1:0] s4_replay;
   wire [LANES-1:0] s4_hit;
   wire [LANES-1:0] s4_dead;
   wire [LANES*L1E_W-1:0] s4_entry;
@@ -432,6 +510,8 @@ module skh_l2tlb #(
           .s0_num_a_i(ct_num_a[lane*CTXN_W+:CTXN_W]),
           .s0_hit_g_i(ct_hit_g[lane]),
           .s0_num_g_i(ct_num_g[lane*CTXN_W+:CTXN_W]),
+          .s0_replay_i(s0_replay[lane]),
+          .s0_dead_i(s0_dead[lane]),
           .sp_valid_o(sp_lk_valid[lane]),
           .sp_vpn_o(sp_lk_vpn[lane*VPN_W+:VPN_W]),
           .sp_hit_a_o(sp_lk_hit_a[lane]),
@@ -471,6 +551,7 @@ module skh_l2tlb #(
           .s4_tx_o(s4_tx[lane]),
           .s4_vpn_o(s4_vpn[lane*VPN_W+:VPN_W]),
           .s4_ctx_o(s4_ctx[lane*CTX_W+:CTX_W]),
+          .s4_replay_o(s4_replay[lane]),
           .s4_hit_o(s4_hit[lane]),
           .s4_dead_o(s4_dead[lane]),
           .s4_entry_o(s4_entry[lane*L1E_W+:L1E_W]),
@@ -485,11 +566,12 @@ module skh_l2tlb #(
   wire [CORES-1:0] dn_cores;
   wire dn_accept;
   wire dn_answer;
-  wire [LANES-1:0] mq_merged;
-  wire [CORE_W-1:0] dn_core;
+  wire [LANES-1:0] mq_park;
+  wire [CORES*CNT_W-1:0] mq_count;
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [LANES-1:0] mq_merged;
   wire [CORES*CNT_W-1:0] mq_held;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CORES*MISS_IDS-1:0] dn_req;
@@ -504,6 +586,7 @@ module skh_l2tlb #(
       .rst_n(rst_n),
       .cfg_i(cfg_i),
       .al_valid_i(s4_miss),
+      .al_replay_i(s4_replay),
       .al_core_i(s4_core),
       .al_id_i(s4_id),
       .al_acc_i(s4_acc),
@@ -511,6 +594,9 @@ module skh_l2tlb #(
       .al_vpn_i(s4_vpn),
       .al_ctx_i(s4_ctx),
       .al_merged_o(mq_merged),
+      .al_park_o(mq_park),
+      .order_hold_i(rp_hold),
+      .count_o(mq_count),
       .mq_wait_o(mq_wait_o),
       .mq_core_o(mq_core_o),
       .mq_part_o(mq_part_o),
@@ -533,11 +619,39 @@ module skh_l2tlb #(
       .dn_fill_o(dn_fill),
       .dn_fillable_o(dn_fillable),
       .dn_part_o(dn_part),
-      .dn_core_o(dn_core),
       .inv_valid_i(inv_valid_i),
       .inv_cmd_i(inv_cmd_i),
       .tx_abort_i(tx_abort_i),
       .held_o(mq_held)
+  );
+
+  // Replay of parked misses
+  wire [CORES-1:0] rp_issue = l2_accept & rp_sel;
+
+  skh_l2tlb_replay #(
+      .CORES(CORES)
+  ) u_replay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_core_i(s4_core),
+      .park_valid_i(mq_park),
+      .park_id_i(s4_id),
+      .park_acc_i(s4_acc),
+      .park_tx_i(s4_tx),
+      .park_vpn_i(s4_vpn),
+      .park_ctx_i(s4_ctx),
+      .back_valid_i(s4_valid & s4_replay),
+      .count_i(mq_count),
+      .tx_abort_i(tx_abort_i),
+      .issue_i(rp_issue),
+      .sel_o(rp_sel),
+      .hold_o(rp_hold),
+      .head_id_o(rp_id),
+      .head_acc_o(rp_acc),
+      .head_tx_o(rp_tx),
+      .head_vpn_o(rp_vpn),
+      .head_ctx_o(rp_ctx),
+      .head_dead_o(rp_dead)
   );
 
   // A walk result waits while a lane answers one of its cores. We then hold
@@ -562,34 +676,10 @@ module skh_l2tlb #(
   assign dn_accept = walk_done_valid_i && walk_done_ready_o;
   assign fl_start = dn_accept && dn_fill;
 
-  // A lookup that leaves the lanes without taking an entry, or a freed entry,
-  // returns its credit
-  reg [CORES-1:0] lane_leave;
-  reg [CORES-1:0] entry_free;
-
-  always @(*) begin
-    for (c = 0; c < CORES; c = c + 1) begin
-      lane_leave[c] = 1'b0;
-      for (l = 0; l < LANES; l = l + 1) begin
-        if ((s4_answer[l] || (s4_miss[l] && mq_merged[l])) &&
-            (s4_core[l*CORE_W+:CORE_W] == c[CORE_W-1:0])) begin
-          lane_leave[c] = 1'b1;
-        end
-      end
-      entry_free[c] = dn_answer && (dn_core == c[CORE_W-1:0]);
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      l2_credit_q <= {CORES * CNT_W{1'b0}};
-      l2_hold_q   <= {CORES{1'b0}};
+      l2_hold_q <= {CORES{1'b0}};
     end else begin
-      for (c = 0; c < CORES; c = c + 1) begin
-        l2_credit_q[c*CNT_W+:CNT_W] <= l2_credit_q[c*CNT_W+:CNT_W] +
-            {{(CNT_W - 1) {1'b0}}, l2_accept[c]} - {{(CNT_W - 1) {1'b0}}, lane_leave[c]} -
-            {{(CNT_W - 1) {1'b0}}, entry_free[c]};
-      end
       l2_hold_q <= (walk_done_valid_i && dn_collide) ? dn_cores : {CORES{1'b0}};
     end
   end

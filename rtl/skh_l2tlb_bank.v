@@ -8,78 +8,69 @@ module skh_l2tlb_bank #(
     parameter CORES = 8,
     parameter SETS  = 64
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Accepted lookup
-    input wire         s0_valid_i,
-    input wire [  2:0] s0_core_i,
-    input wire [  2:0] s0_id_i,
-    input wire [  1:0] s0_acc_i,
-    input wire         s0_tx_i,
-    input wire [ 37:0] s0_vpn_i,
-    input wire [200:0] s0_ctx_i,
-    input wire         s0_virt_i,
-    input wire [ 13:0] s0_vmid_i,
-    input wire [ 15:0] s0_asid_i,
-    input wire         s0_s1en_i,
-    input wire         s0_hit_a_i,
-    input wire [  6:0] s0_num_a_i,
-    input wire         s0_hit_g_i,
-    input wire [  6:0] s0_num_g_i,
-
-    // Superpage search key and result
-    output wire         sp_valid_o,
-    output wire [ 37:0] sp_vpn_o,
-    output wire         sp_hit_a_o,
-    output wire [  6:0] sp_num_a_o,
-    output wire         sp_hit_g_o,
-    output wire [  6:0] sp_num_g_o,
-    output wire         sp_s1en_o,
-    input  wire         sp_hit_i,
-    input  wire [121:0] sp_entry_i,
-    input  wire [ 37:0] sp_gppn_i,
-
-    // Shootdown
-    input wire                    inv_valid_i,
-    input wire [            97:0] inv_cmd_i,
-    input wire                    p1_valid_i,
-    input wire [            97:0] p1_cmd_i,
-    input wire                    pr_rd_i,
-    input wire                    pr_cmp_i,
-    input wire [$clog2(SETS)-1:0] pr_rd_set_i,
-    input wire [            35:0] pr_cmp_page_i,
-    input wire [           127:0] pr_scope_i,
-    input wire                    global_clr_i,
-    input wire [       CORES-1:0] tx_abort_i,
-
-    // Fill
-    input  wire [$clog2(SETS)-1:0] fl_set_i,
-    output wire [             7:0] fl_row_valid_o,
-    input  wire                    fl_rd_i,
-    input  wire                    fl_wr_i,
-    input  wire                    fl_ok_i,
-    input  wire [             2:0] fl_way_i,
-    input  wire [           121:0] fl_entry_i,
-    input  wire [            37:0] fl_gppn_i,
-    input  wire [             6:0] fl_num_i,
-
-    // Scrubber
-    input wire       scrub_valid_i,
-    input wire [6:0] scrub_num_i,
-
-    // Lookup result
-    output reg          s4_valid_o,
-    output reg  [  2:0] s4_core_o,
-    output reg  [  2:0] s4_id_o,
-    output reg  [  1:0] s4_acc_o,
-    output reg          s4_tx_o,
-    output reg  [ 37:0] s4_vpn_o,
-    output reg  [200:0] s4_ctx_o,
-    output wire         s4_hit_o,
-    output wire         s4_dead_o,
-    output reg  [121:0] s4_entry_o,
-    output reg  [ 49:0] s4_gpa_o
+    clk,
+    rst_n,
+    s0_valid_i,
+    s0_core_i,
+    s0_id_i,
+    s0_acc_i,
+    s0_tx_i,
+    s0_vpn_i,
+    s0_ctx_i,
+    s0_virt_i,
+    s0_vmid_i,
+    s0_asid_i,
+    s0_s1en_i,
+    s0_hit_a_i,
+    s0_num_a_i,
+    s0_hit_g_i,
+    s0_num_g_i,
+    s0_replay_i,
+    s0_dead_i,
+    sp_valid_o,
+    sp_vpn_o,
+    sp_hit_a_o,
+    sp_num_a_o,
+    sp_hit_g_o,
+    sp_num_g_o,
+    sp_s1en_o,
+    sp_hit_i,
+    sp_entry_i,
+    sp_gppn_i,
+    inv_valid_i,
+    inv_cmd_i,
+    p1_valid_i,
+    p1_cmd_i,
+    pr_rd_i,
+    pr_cmp_i,
+    pr_rd_set_i,
+    pr_cmp_page_i,
+    pr_scope_i,
+    global_clr_i,
+    tx_abort_i,
+    fl_set_i,
+    fl_row_valid_o,
+    fl_rd_i,
+    fl_wr_i,
+    fl_ok_i,
+    fl_way_i,
+    fl_entry_i,
+    fl_gppn_i,
+    fl_num_i,
+    scrub_valid_i,
+    scrub_num_i,
+    s4_valid_o,
+    s4_core_o,
+    s4_id_o,
+    s4_acc_o,
+    s4_tx_o,
+    s4_vpn_o,
+    s4_ctx_o,
+    s4_replay_o,
+    s4_hit_o,
+    s4_dead_o,
+    s4_entry_o,
+    s4_gpa_o
 );
 
   `include "skh_defs.vh"
@@ -93,6 +84,84 @@ module skh_l2tlb_bank #(
   localparam WAY_W = 128;
   localparam TAG_LEN = VPN_W - BANK_W - SET_W;
   localparam TAG_LSB = BANK_W + SET_W;
+  localparam WAY_IDX_W = $clog2(L2_WAYS);
+  localparam NUMS = 1 << CTXN_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Accepted lookup
+  input wire s0_valid_i;
+  input wire [CORE_W-1:0] s0_core_i;
+  input wire [MISS_ID_W-1:0] s0_id_i;
+  input wire [ACC_W-1:0] s0_acc_i;
+  input wire s0_tx_i;
+  input wire [VPN_W-1:0] s0_vpn_i;
+  input wire [CTX_W-1:0] s0_ctx_i;
+  input wire s0_virt_i;
+  input wire [VMID_W-1:0] s0_vmid_i;
+  input wire [ASID_W-1:0] s0_asid_i;
+  input wire s0_s1en_i;
+  input wire s0_hit_a_i;
+  input wire [CTXN_W-1:0] s0_num_a_i;
+  input wire s0_hit_g_i;
+  input wire [CTXN_W-1:0] s0_num_g_i;
+  input wire s0_replay_i;
+  input wire s0_dead_i;
+
+  // Superpage search key and result
+  output wire sp_valid_o;
+  output wire [VPN_W-1:0] sp_vpn_o;
+  output wire sp_hit_a_o;
+  output wire [CTXN_W-1:0] sp_num_a_o;
+  output wire sp_hit_g_o;
+  output wire [CTXN_W-1:0] sp_num_g_o;
+  output wire sp_s1en_o;
+  input wire sp_hit_i;
+  input wire [L1E_W-1:0] sp_entry_i;
+  input wire [GPPN_W-1:0] sp_gppn_i;
+
+  // Shootdown
+  input wire inv_valid_i;
+  input wire [SDC_W-1:0] inv_cmd_i;
+  input wire p1_valid_i;
+  input wire [SDC_W-1:0] p1_cmd_i;
+  input wire pr_rd_i;
+  input wire pr_cmp_i;
+  input wire [SET_W-1:0] pr_rd_set_i;
+  input wire [VPN_W-BANK_W-1:0] pr_cmp_page_i;
+  input wire [NUMS-1:0] pr_scope_i;
+  input wire global_clr_i;
+  input wire [CORES-1:0] tx_abort_i;
+
+  // Fill
+  input wire [SET_W-1:0] fl_set_i;
+  output wire [L2_WAYS-1:0] fl_row_valid_o;
+  input wire fl_rd_i;
+  input wire fl_wr_i;
+  input wire fl_ok_i;
+  input wire [WAY_IDX_W-1:0] fl_way_i;
+  input wire [L1E_W-1:0] fl_entry_i;
+  input wire [GPPN_W-1:0] fl_gppn_i;
+  input wire [CTXN_W-1:0] fl_num_i;
+
+  // Scrubber
+  input wire scrub_valid_i;
+  input wire [CTXN_W-1:0] scrub_num_i;
+
+  // Lookup result
+  output reg s4_valid_o;
+  output reg [CORE_W-1:0] s4_core_o;
+  output reg [MISS_ID_W-1:0] s4_id_o;
+  output reg [ACC_W-1:0] s4_acc_o;
+  output reg s4_tx_o;
+  output reg [VPN_W-1:0] s4_vpn_o;
+  output reg [CTX_W-1:0] s4_ctx_o;
+  output reg s4_replay_o;
+  output wire s4_hit_o;
+  output wire s4_dead_o;
+  output reg [L1E_W-1:0] s4_entry_o;
+  output reg [GPA_W-1:0] s4_gpa_o;
 
   // RAM entry layout
   localparam EN_TAG_LSB = 0;
@@ -137,6 +206,7 @@ module skh_l2tlb_bank #(
   reg [CTXN_W-1:0] s1_num_g_q, s2_num_g_q;
   reg s1_stale_q, s2_stale_q, s3_stale_q, s4_stale_q;
   reg s1_dead_q, s2_dead_q, s3_dead_q, s4_dead_q;
+  reg s1_replay_q, s2_replay_q, s3_replay_q;
   reg s4_hit_q;
 
   // Shootdown matches
@@ -211,7 +281,7 @@ module skh_l2tlb_bank #(
     abort_any[CORES-1:0] = tx_abort_i;
   end
 
-  wire s0_dead = s0_tx_i && abort_any[s0_core_i];
+  wire s0_dead = s0_dead_i || (s0_tx_i && abort_any[s0_core_i]);
   wire s1_dead = s1_dead_q || (s1_tx_q && abort_any[s1_core_q]);
   wire s2_dead = s2_dead_q || (s2_tx_q && abort_any[s2_core_q]);
   wire s3_dead = s3_dead_q || (s3_tx_q && abort_any[s3_core_q]);
@@ -244,7 +314,7 @@ module skh_l2tlb_bank #(
 
   generate
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
-      wire write_pair = fill_write && (fl_way_i[2:1] == pair);
+      wire write_pair = fill_write && (fl_way_i[WAY_IDX_W-1:1] == pair);
       wire [ROW_W-1:0] old_row = ram_rdata[pair*ROW_W+:ROW_W];
       wire [ROW_W-1:0] new_row = fl_way_i[0] ? {fill_way, old_row[WAY_W-1:0]} :
           {old_row[ROW_W-1:WAY_W], fill_way};
@@ -282,7 +352,7 @@ module skh_l2tlb_bank #(
       row_way = ram_rdata[w*WAY_W+:WAY_W];
       probe_clear[w] = pr_cmp_i && valid_q[probe_set][w] &&
           pr_scope_i[num_q[probe_set*L2_WAYS+w]] && (row_way[EN_TAG_LSB+:EN_TAG_W] == probe_tag);
-      dup_clear[w] = fill_write && (w[2:0] != fl_way_i) && valid_q[fl_set_i][w] &&
+      dup_clear[w] = fill_write && (w[WAY_IDX_W-1:0] != fl_way_i) && valid_q[fl_set_i][w] &&
           (num_q[fl_set_i*L2_WAYS+w] == fl_num_i) && (row_way[EN_TAG_LSB+:EN_TAG_W] == fill_tag) &&
           (row_way[EN_S1EN] == fl_entry_i[L1E_S1EN]);
     end
@@ -422,6 +492,7 @@ module skh_l2tlb_bank #(
     s1_num_g_q <= s0_num_g_i;
     s1_stale_q <= s0_stale;
     s1_dead_q <= s0_dead;
+    s1_replay_q <= s0_replay_i;
 
     s2_core_q <= s1_core_q;
     s2_id_q <= s1_id_q;
@@ -439,6 +510,7 @@ module skh_l2tlb_bank #(
     s2_num_g_q <= s1_num_g_q;
     s2_stale_q <= s1_stale || s1_lost;
     s2_dead_q <= s1_dead;
+    s2_replay_q <= s1_replay_q;
     s2_row_valid_q <= valid_q[s1_vpn_q[BANK_W+:SET_W]];
     for (w = 0; w < L2_WAYS; w = w + 1) begin
       s2_row_num_q[w*CTXN_W+:CTXN_W] <= num_q[s1_vpn_q[BANK_W+:SET_W]*L2_WAYS+w];
@@ -455,6 +527,7 @@ module skh_l2tlb_bank #(
     s3_asid_q <= s2_asid_q;
     s3_stale_q <= s2_stale;
     s3_dead_q <= s2_dead;
+    s3_replay_q <= s2_replay_q;
     s3_bank_hit_q <= |way_hit;
     s3_bank_q <= s2_sel;
     s3_sp_hit_q <= sp_hit_i;
@@ -472,6 +545,7 @@ module skh_l2tlb_bank #(
     s4_asid_q <= s3_asid_q;
     s4_stale_q <= s3_stale;
     s4_dead_q <= s3_dead;
+    s4_replay_o <= s3_replay_q;
     s4_hit_q <= s3_bank_hit_q || s3_sp_hit_q;
     s4_entry_o <= s3_entry;
     s4_gpa_o <= s3_gpa;

@@ -4,38 +4,30 @@
 // cycle, and only the fill engine allocates. Shootdowns retire entries in the
 // apply cycle, and a retired number goes to the scrubber before it is free.
 module skh_l2tlb_ctxtab (
-    input wire clk,
-    input wire rst_n,
-
-    // Lookup search, one port per bank lane
-    input  wire [ 3:0] lk_valid_i,
-    input  wire [ 3:0] lk_virt_i,
-    input  wire [55:0] lk_vmid_i,
-    input  wire [63:0] lk_asid_i,
-    output reg  [ 3:0] lk_hit_a_o,
-    output reg  [27:0] lk_num_a_o,
-    output reg  [ 3:0] lk_hit_g_o,
-    output reg  [27:0] lk_num_g_o,
-
-    // Fill search and allocation
-    input  wire        fl_valid_i,
-    input  wire        fl_virt_i,
-    input  wire [13:0] fl_vmid_i,
-    input  wire [15:0] fl_asid_i,
-    input  wire        fl_global_i,
-    input  wire [ 7:0] fl_group_mask_i,
-    output wire        fl_ok_o,
-    output wire [ 6:0] fl_num_o,
-
-    // Shootdown
-    input  wire         inv_valid_i,
-    input  wire [ 97:0] inv_cmd_i,
-    output reg  [127:0] scope_o,
-
-    // Number state
-    output wire [127:0] live_o,
-    output wire         scrub_valid_o,
-    output wire [  6:0] scrub_num_o
+    clk,
+    rst_n,
+    lk_valid_i,
+    lk_virt_i,
+    lk_vmid_i,
+    lk_asid_i,
+    lk_hit_a_o,
+    lk_num_a_o,
+    lk_hit_g_o,
+    lk_num_g_o,
+    fl_valid_i,
+    fl_virt_i,
+    fl_vmid_i,
+    fl_asid_i,
+    fl_global_i,
+    fl_group_mask_i,
+    fl_ok_o,
+    fl_num_o,
+    inv_valid_i,
+    inv_cmd_i,
+    scope_o,
+    live_o,
+    scrub_valid_o,
+    scrub_num_o
 );
 
   `include "skh_defs.vh"
@@ -43,6 +35,39 @@ module skh_l2tlb_ctxtab (
   localparam LANES = L2_BANKS;
   localparam NUMS = 1 << CTXN_W;
   localparam GROUP_SIZE = CTXT_ENTRIES / GROUPS;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Lookup search, one port per bank lane
+  input wire [LANES-1:0] lk_valid_i;
+  input wire [LANES-1:0] lk_virt_i;
+  input wire [LANES*VMID_W-1:0] lk_vmid_i;
+  input wire [LANES*ASID_W-1:0] lk_asid_i;
+  output reg [LANES-1:0] lk_hit_a_o;
+  output reg [LANES*CTXN_W-1:0] lk_num_a_o;
+  output reg [LANES-1:0] lk_hit_g_o;
+  output reg [LANES*CTXN_W-1:0] lk_num_g_o;
+
+  // Fill search and allocation
+  input wire fl_valid_i;
+  input wire fl_virt_i;
+  input wire [VMID_W-1:0] fl_vmid_i;
+  input wire [ASID_W-1:0] fl_asid_i;
+  input wire fl_global_i;
+  input wire [GROUPS-1:0] fl_group_mask_i;
+  output wire fl_ok_o;
+  output wire [CTXN_W-1:0] fl_num_o;
+
+  // Shootdown
+  input wire inv_valid_i;
+  input wire [SDC_W-1:0] inv_cmd_i;
+  output reg [NUMS-1:0] scope_o;
+
+  // Number state
+  output wire [NUMS-1:0] live_o;
+  output wire scrub_valid_o;
+  output wire [CTXN_W-1:0] scrub_num_o;
 
   integer e;
   integer l;

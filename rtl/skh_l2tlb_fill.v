@@ -7,47 +7,35 @@
 module skh_l2tlb_fill #(
     parameter SETS = 64
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Walk result
-    input  wire         start_i,
-    input  wire [121:0] entry_i,
-    input  wire [ 37:0] gppn_i,
-    input  wire [  1:0] part_i,
-    input  wire [377:0] cfg_i,
-    output wire         busy_o,
-
-    // Context table
-    output wire         ct_valid_o,
-    output wire [  7:0] ct_group_mask_o,
-    input  wire         ct_ok_i,
-    input  wire [  6:0] ct_num_i,
-    input  wire [127:0] live_i,
-
-    // Shootdown
-    input wire        inv_valid_i,
-    input wire [97:0] inv_cmd_i,
-    input wire [ 3:0] pr_rd_i,
-
-    // Bank access
-    output wire [             3:0] block_o,
-    output wire [$clog2(SETS)-1:0] bk_set_o,
-    input  wire [             7:0] bk_row_valid_i,
-    output wire [             3:0] bk_rd_o,
-    output wire [             3:0] bk_wr_o,
-    output wire                    bk_ok_o,
-    output reg  [             2:0] bk_way_o,
-
-    // Superpage array access
-    output wire       sp_valid_o,
-    output wire       sp_ok_o,
-    output wire [7:0] sp_group_mask_o,
-
-    // Payload for both
-    output wire [121:0] fl_entry_o,
-    output wire [ 37:0] fl_gppn_o,
-    output reg  [  6:0] fl_num_o
+    clk,
+    rst_n,
+    start_i,
+    entry_i,
+    gppn_i,
+    part_i,
+    cfg_i,
+    busy_o,
+    ct_valid_o,
+    ct_group_mask_o,
+    ct_ok_i,
+    ct_num_i,
+    live_i,
+    inv_valid_i,
+    inv_cmd_i,
+    pr_rd_i,
+    block_o,
+    bk_set_o,
+    bk_row_valid_i,
+    bk_rd_o,
+    bk_wr_o,
+    bk_ok_o,
+    bk_way_o,
+    sp_valid_o,
+    sp_ok_o,
+    sp_group_mask_o,
+    fl_entry_o,
+    fl_gppn_o,
+    fl_num_o
 );
 
   `include "skh_defs.vh"
@@ -62,6 +50,50 @@ module skh_l2tlb_fill #(
   localparam [ST_W-1:0] ST_CHOOSE = 3'd2;
   localparam [ST_W-1:0] ST_READ = 3'd3;
   localparam [ST_W-1:0] ST_WRITE = 3'd4;
+  localparam WAY_IDX_W = $clog2(L2_WAYS);
+  localparam NUMS = 1 << CTXN_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Walk result
+  input wire start_i;
+  input wire [L1E_W-1:0] entry_i;
+  input wire [GPPN_W-1:0] gppn_i;
+  input wire [PART_W-1:0] part_i;
+  input wire [CFG_W-1:0] cfg_i;
+  output wire busy_o;
+
+  // Context table
+  output wire ct_valid_o;
+  output wire [GROUPS-1:0] ct_group_mask_o;
+  input wire ct_ok_i;
+  input wire [CTXN_W-1:0] ct_num_i;
+  input wire [NUMS-1:0] live_i;
+
+  // Shootdown
+  input wire inv_valid_i;
+  input wire [SDC_W-1:0] inv_cmd_i;
+  input wire [L2_BANKS-1:0] pr_rd_i;
+
+  // Bank access
+  output wire [L2_BANKS-1:0] block_o;
+  output wire [SET_W-1:0] bk_set_o;
+  input wire [L2_WAYS-1:0] bk_row_valid_i;
+  output wire [L2_BANKS-1:0] bk_rd_o;
+  output wire [L2_BANKS-1:0] bk_wr_o;
+  output wire bk_ok_o;
+  output reg [WAY_IDX_W-1:0] bk_way_o;
+
+  // Superpage array access
+  output wire sp_valid_o;
+  output wire sp_ok_o;
+  output wire [GROUPS-1:0] sp_group_mask_o;
+
+  // Payload for both
+  output wire [L1E_W-1:0] fl_entry_o;
+  output wire [GPPN_W-1:0] fl_gppn_o;
+  output reg [CTXN_W-1:0] fl_num_o;
 
   reg [ST_W-1:0] state_q;
   reg [L1E_W-1:0] entry_q;
@@ -71,7 +103,7 @@ module skh_l2tlb_fill #(
   reg [GROUPS-1:0] sp_mask_q;
   reg stale_q;
   reg lost_q;
-  reg [2:0] next_way_q;
+  reg [WAY_IDX_W-1:0] next_way_q;
 
   wire [BANK_W-1:0] bank = entry_q[L1E_VPN_LSB+:BANK_W];
   wire superpage = (entry_q[L1E_S1SIZE_LSB+:PGSZ_W] != PGSZ_4K);
@@ -121,13 +153,13 @@ module skh_l2tlb_fill #(
     pick = pool & (~pool + {{(L2_WAYS - 1) {1'b0}}, 1'b1});
   end
 
-  reg [2:0] pick_index;
+  reg [WAY_IDX_W-1:0] pick_index;
 
   always @(*) begin
-    pick_index = 3'd0;
+    pick_index = {WAY_IDX_W{1'b0}};
     for (w = 0; w < L2_WAYS; w = w + 1) begin
       if (pick[w]) begin
-        pick_index = w[2:0];
+        pick_index = w[WAY_IDX_W-1:0];
       end
     end
   end
@@ -145,7 +177,7 @@ module skh_l2tlb_fill #(
       state_q <= ST_IDLE;
       stale_q <= 1'b0;
       lost_q <= 1'b0;
-      next_way_q <= 3'd0;
+      next_way_q <= {WAY_IDX_W{1'b0}};
     end else begin
       case (state_q)
         ST_IDLE: begin
@@ -163,7 +195,7 @@ module skh_l2tlb_fill #(
             state_q <= ST_IDLE;
           end else begin
             state_q <= ST_READ;
-            next_way_q <= pick_index + 3'd1;
+            next_way_q <= pick_index + {{(WAY_IDX_W - 1) {1'b0}}, 1'b1};
           end
         end
         ST_READ: begin

@@ -2,59 +2,52 @@
 // Sixteen entries shared by the cores. An entry waits for a walker or walks,
 // and stays allocated until its walk has answered. A lane miss joins an entry
 // of the same context and page (plain with plain, transactional only with the
-// same core's transactional entry) or takes a free one. We keep requesters as
-// a mask of L1 miss ids per core, so one walk result answers every core.
+// same core's transactional entry) or takes a free one while its core is under
+// its cap. A miss that cannot take an entry is parked for replay instead.
 module skh_l2tlb_mq #(
     parameter CORES = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire [377:0] cfg_i,
-
-    // Lane misses
-    input  wire [  3:0] al_valid_i,
-    input  wire [ 11:0] al_core_i,
-    input  wire [ 11:0] al_id_i,
-    input  wire [  7:0] al_acc_i,
-    input  wire [  3:0] al_tx_i,
-    input  wire [151:0] al_vpn_i,
-    input  wire [803:0] al_ctx_i,
-    output wire [  3:0] al_merged_o,
-
-    // Walker pool
-    output wire [ 15:0] mq_wait_o,
-    output wire [ 47:0] mq_core_o,
-    output wire [ 31:0] mq_part_o,
-    input  wire         walk_start_valid_i,
-    input  wire [  3:0] walk_start_mq_i,
-    output wire [ 37:0] mq_rd_vpn_o,
-    output wire [200:0] mq_rd_ctx_o,
-    output wire [  2:0] mq_rd_accmask_o,
-    output wire         mq_rd_tx_o,
-    output wire [  2:0] mq_rd_core_o,
-    input  wire [ 15:0] walk_requeue_i,
-
-    // Walk result, accepted this cycle
-    input  wire               dn_valid_i,
-    input  wire [        3:0] dn_mq_i,
-    input  wire               dn_fill_i,
-    input  wire               dn_aborted_i,
-    output reg  [  CORES-1:0] dn_cores_o,
-    output wire               dn_answer_o,
-    output wire [CORES*6-1:0] dn_req_o,
-    output wire               dn_dead_o,
-    output wire               dn_fill_o,
-    output wire               dn_fillable_o,
-    output wire [        1:0] dn_part_o,
-    output wire [        2:0] dn_core_o,
-
-    // Shootdown and transaction aborts
-    input wire             inv_valid_i,
-    input wire [     97:0] inv_cmd_i,
-    input wire [CORES-1:0] tx_abort_i,
-
-    // Occupancy per first requester
-    output wire [CORES*5-1:0] held_o
+    clk,
+    rst_n,
+    cfg_i,
+    al_valid_i,
+    al_replay_i,
+    al_core_i,
+    al_id_i,
+    al_acc_i,
+    al_tx_i,
+    al_vpn_i,
+    al_ctx_i,
+    al_merged_o,
+    al_park_o,
+    order_hold_i,
+    count_o,
+    mq_wait_o,
+    mq_core_o,
+    mq_part_o,
+    walk_start_valid_i,
+    walk_start_mq_i,
+    mq_rd_vpn_o,
+    mq_rd_ctx_o,
+    mq_rd_accmask_o,
+    mq_rd_tx_o,
+    mq_rd_core_o,
+    walk_requeue_i,
+    dn_valid_i,
+    dn_mq_i,
+    dn_fill_i,
+    dn_aborted_i,
+    dn_cores_o,
+    dn_answer_o,
+    dn_req_o,
+    dn_dead_o,
+    dn_fill_o,
+    dn_fillable_o,
+    dn_part_o,
+    inv_valid_i,
+    inv_cmd_i,
+    tx_abort_i,
+    held_o
 );
 
   `include "skh_defs.vh"
@@ -69,6 +62,62 @@ module skh_l2tlb_mq #(
   localparam [ST_W-1:0] ST_WAIT = 2'd1;
   localparam [ST_W-1:0] ST_WALK = 2'd2;
   localparam CNT_W = 5;
+  localparam ACC_KINDS = 3;
+  localparam CAP_VALUE = MQ_ENTRIES / CORES;
+  localparam [CNT_W-1:0] CORE_CAP = CAP_VALUE[CNT_W-1:0];
+  localparam [CNT_W-1:0] CNT_ONE = 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CFG_W-1:0] cfg_i;
+
+  // Lane misses
+  input wire [LANES-1:0] al_valid_i;
+  input wire [LANES-1:0] al_replay_i;
+  input wire [LANES*CORE_W-1:0] al_core_i;
+  input wire [LANES*MISS_ID_W-1:0] al_id_i;
+  input wire [LANES*ACC_W-1:0] al_acc_i;
+  input wire [LANES-1:0] al_tx_i;
+  input wire [LANES*VPN_W-1:0] al_vpn_i;
+  input wire [LANES*CTX_W-1:0] al_ctx_i;
+  output wire [LANES-1:0] al_merged_o;
+  output wire [LANES-1:0] al_park_o;
+  input wire [CORES-1:0] order_hold_i;
+  output wire [CORES*CNT_W-1:0] count_o;
+
+  // Walker pool
+  output wire [MQ_ENTRIES-1:0] mq_wait_o;
+  output wire [MQ_ENTRIES*CORE_W-1:0] mq_core_o;
+  output wire [MQ_ENTRIES*PART_W-1:0] mq_part_o;
+  input wire walk_start_valid_i;
+  input wire [MQ_W-1:0] walk_start_mq_i;
+  output wire [VPN_W-1:0] mq_rd_vpn_o;
+  output wire [CTX_W-1:0] mq_rd_ctx_o;
+  output wire [ACC_KINDS-1:0] mq_rd_accmask_o;
+  output wire mq_rd_tx_o;
+  output wire [CORE_W-1:0] mq_rd_core_o;
+  input wire [MQ_ENTRIES-1:0] walk_requeue_i;
+
+  // Walk result, accepted this cycle
+  input wire dn_valid_i;
+  input wire [MQ_W-1:0] dn_mq_i;
+  input wire dn_fill_i;
+  input wire dn_aborted_i;
+  output reg [CORES-1:0] dn_cores_o;
+  output wire dn_answer_o;
+  output wire [CORES*MISS_IDS-1:0] dn_req_o;
+  output wire dn_dead_o;
+  output wire dn_fill_o;
+  output wire dn_fillable_o;
+  output wire [PART_W-1:0] dn_part_o;
+
+  // Shootdown and transaction aborts
+  input wire inv_valid_i;
+  input wire [SDC_W-1:0] inv_cmd_i;
+  input wire [CORES-1:0] tx_abort_i;
+
+  // Occupancy per first requester, counted over the entries
+  output wire [CORES*CNT_W-1:0] held_o;
 
   integer e;
   integer l;
@@ -134,8 +183,9 @@ module skh_l2tlb_mq #(
   reg [VPN_W-1:0] vpn_q[0:MQ_ENTRIES-1];
   reg [CTX_W-1:0] ctx_q[0:MQ_ENTRIES-1];
   reg [KEY_W-1:0] key_q[0:MQ_ENTRIES-1];
-  reg [2:0] acc_q[0:MQ_ENTRIES-1];
+  reg [ACC_KINDS-1:0] acc_q[0:MQ_ENTRIES-1];
   reg [REQ_W-1:0] req_q[0:MQ_ENTRIES-1];
+  reg [CORES*CNT_W-1:0] count_q;
 
   // Walker view
   genvar entry;
@@ -192,7 +242,6 @@ module skh_l2tlb_mq #(
   assign dn_fillable_o = dn_fill_i && !dn_stale && !dn_dead_now && !dn_aborted_i;
   assign dn_fill_o = dn_valid_i && dn_fillable_o;
   assign dn_part_o = part_q[dn_mq_i];
-  assign dn_core_o = dn_core;
 
   always @(*) begin
     for (c = 0; c < CORES; c = c + 1) begin
@@ -200,7 +249,10 @@ module skh_l2tlb_mq #(
     end
   end
 
-  // Merge and allocation
+  // Merge and allocation. A miss that needs an entry takes one only while its
+  // core is under the cap and no older miss of that core is parked or being
+  // replayed, so parked misses keep their order. Only replays pass that hold,
+  // because the replay unit sends them out against room it has counted.
   reg [MQ_ENTRIES-1:0] starting;
   reg [MQ_ENTRIES-1:0] freeing;
   reg [MQ_ENTRIES-1:0] taken;
@@ -208,11 +260,21 @@ module skh_l2tlb_mq #(
   reg [MQ_ENTRIES-1:0] first;
   reg [MQ_ENTRIES-1:0] merge_into[0:LANES-1];
   reg [LANES-1:0] merged;
+  reg [LANES-1:0] park;
   reg [MQ_ENTRIES-1:0] alloc_into[0:LANES-1];
   reg [KEY_W-1:0] lane_key;
   reg [CORE_W-1:0] lane_core;
+  reg [MAX_CORES-1:0] under_cap;
+  reg [MAX_CORES-1:0] order_hold;
+  reg room;
 
   always @(*) begin
+    under_cap  = {MAX_CORES{1'b0}};
+    order_hold = {MAX_CORES{1'b0}};
+    for (c = 0; c < CORES; c = c + 1) begin
+      under_cap[c]  = (count_q[c*CNT_W+:CNT_W] < CORE_CAP);
+      order_hold[c] = order_hold_i[c];
+    end
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       starting[e] = walk_start_valid_i && (walk_start_mq_i == e[MQ_W-1:0]);
       freeing[e]  = dn_answer_o && (dn_mq_i == e[MQ_W-1:0]);
@@ -232,12 +294,47 @@ module skh_l2tlb_mq #(
         cand[e] = (state_q[e] == ST_FREE) && !taken[e];
       end
       first = cand & (~cand + {{(MQ_ENTRIES - 1) {1'b0}}, 1'b1});
-      alloc_into[l] = (al_valid_i[l] && !merged[l]) ? first : {MQ_ENTRIES{1'b0}};
+      room = (|cand) && under_cap[lane_core] && (al_replay_i[l] || !order_hold[lane_core]);
+      park[l] = al_valid_i[l] && !merged[l] && !room;
+      alloc_into[l] = (al_valid_i[l] && !merged[l] && room) ? first : {MQ_ENTRIES{1'b0}};
       taken = taken | alloc_into[l];
     end
   end
 
   assign al_merged_o = merged;
+  assign al_park_o   = park;
+
+  // Entries held per core, by the core of the miss that allocated them
+  reg [CORES-1:0] count_up;
+  reg [CORES-1:0] count_down;
+
+  always @(*) begin
+    for (c = 0; c < CORES; c = c + 1) begin
+      count_up[c] = 1'b0;
+      for (l = 0; l < LANES; l = l + 1) begin
+        if ((|alloc_into[l]) && (al_core_i[l*CORE_W+:CORE_W] == c[CORE_W-1:0])) begin
+          count_up[c] = 1'b1;
+        end
+      end
+      count_down[c] = dn_answer_o && (dn_core == c[CORE_W-1:0]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= {CORES * CNT_W{1'b0}};
+    end else begin
+      for (c = 0; c < CORES; c = c + 1) begin
+        if (count_up[c] && !count_down[c]) begin
+          count_q[c*CNT_W+:CNT_W] <= count_q[c*CNT_W+:CNT_W] + CNT_ONE;
+        end else if (count_down[c] && !count_up[c]) begin
+          count_q[c*CNT_W+:CNT_W] <= count_q[c*CNT_W+:CNT_W] - CNT_ONE;
+        end
+      end
+    end
+  end
+
+  assign count_o = count_q;
 
   // Occupancy
   reg [MAX_CORES*CNT_W-1:0] held;
@@ -246,7 +343,7 @@ module skh_l2tlb_mq #(
     held = {MAX_CORES * CNT_W{1'b0}};
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       if (state_q[e] != ST_FREE) begin
-        held[core_q[e]*CNT_W+:CNT_W] = held[core_q[e]*CNT_W+:CNT_W] + 5'd1;
+        held[core_q[e]*CNT_W+:CNT_W] = held[core_q[e]*CNT_W+:CNT_W] + CNT_ONE;
       end
     end
   end
@@ -261,7 +358,7 @@ module skh_l2tlb_mq #(
         core_q[e]  <= {CORE_W{1'b0}};
         part_q[e]  <= {PART_W{1'b0}};
         req_q[e]   <= {REQ_W{1'b0}};
-        acc_q[e]   <= 3'd0;
+        acc_q[e]   <= {ACC_KINDS{1'b0}};
       end
       stale_q <= {MQ_ENTRIES{1'b0}};
       dead_q  <= {MQ_ENTRIES{1'b0}};
@@ -318,7 +415,7 @@ module skh_l2tlb_mq #(
             part_q[e] <= part_of(al_ctx_i[l*CTX_W+:CTX_W], cfg_i);
             req_q[e] <= {{(REQ_W - 1) {1'b0}}, 1'b1} <<
                 (al_core_i[l*CORE_W+:CORE_W] * MISS_IDS + al_id_i[l*MISS_ID_W+:MISS_ID_W]);
-            acc_q[e] <= 3'd1 << al_acc_i[l*ACC_W+:ACC_W];
+            acc_q[e] <= {{(ACC_KINDS - 1) {1'b0}}, 1'b1} << al_acc_i[l*ACC_W+:ACC_W];
           end
         end
       end

@@ -1,28 +1,37 @@
 // Shootdown scope match of one in-flight translation
 module skh_l2tlb_sdmatch (
-    input  wire [97:0] cmd_i,
-    input  wire        virt_i,
-    input  wire [13:0] vmid_i,
-    input  wire [15:0] asid_i,
-    input  wire [19:0] region_i,
-    output reg         match_o
+    cmd_i,
+    virt_i,
+    vmid_i,
+    asid_i,
+    region_i,
+    match_o
 );
 
   `include "skh_defs.vh"
 
   // We use the walk rule for everything in flight, so an address command hits
   // any translation of the context in the same 1 GiB region.
-  localparam REGION_W = 20;
-  localparam REGION_LSB = SDC_ADDR_LSB + 30;
+  localparam PAGE_OFS_W = 12;
+  localparam REGION_VPN_LSB = 18;
+  localparam REGION_W = VPN_W - REGION_VPN_LSB;
+  localparam REGION_LSB = SDC_ADDR_LSB + PAGE_OFS_W + REGION_VPN_LSB;
 
-  wire [   SDT_W-1:0] cmd_type;
-  wire                cmd_virt;
-  wire [  VMID_W-1:0] cmd_vmid;
-  wire [  ASID_W-1:0] cmd_asid;
+  input wire [SDC_W-1:0] cmd_i;
+  input wire virt_i;
+  input wire [VMID_W-1:0] vmid_i;
+  input wire [ASID_W-1:0] asid_i;
+  input wire [REGION_W-1:0] region_i;
+  output reg match_o;
+
+  wire [SDT_W-1:0] cmd_type;
+  wire cmd_virt;
+  wire [VMID_W-1:0] cmd_vmid;
+  wire [ASID_W-1:0] cmd_asid;
   wire [REGION_W-1:0] cmd_region;
-  wire                vm_match;
-  wire                asid_match;
-  wire                region_match;
+  wire vm_match;
+  wire asid_match;
+  wire region_match;
 
   assign cmd_type = cmd_i[SDC_TYPE_LSB+:SDT_W];
   assign cmd_virt = cmd_i[SDC_VIRT];

@@ -5,40 +5,30 @@
 // combined size and address probes at the stage-1 size, so one search still
 // catches a guest superpage that the G-stage split into 4 KiB pieces.
 module skh_l2tlb_sparray (
-    input wire clk,
-    input wire rst_n,
-
-    // Lookup search in the read cycle
-    input wire [  3:0] lk_valid_i,
-    input wire [151:0] lk_vpn_i,
-    input wire [  3:0] lk_hit_a_i,
-    input wire [ 27:0] lk_num_a_i,
-    input wire [  3:0] lk_hit_g_i,
-    input wire [ 27:0] lk_num_g_i,
-    input wire [  3:0] lk_s1en_i,
-
-    // Selected entry one cycle later
-    output reg [  3:0] rs_hit_o,
-    output reg [487:0] rs_entry_o,
-    output reg [151:0] rs_gppn_o,
-
-    // Address shootdown
-    input wire         pr_valid_i,
-    input wire [ 37:0] pr_vpn_i,
-    input wire [127:0] pr_scope_i,
-
-    // Fill
-    input wire         fl_valid_i,
-    input wire         fl_ok_i,
-    input wire [121:0] fl_entry_i,
-    input wire [ 37:0] fl_gppn_i,
-    input wire [  6:0] fl_num_i,
-    input wire [  7:0] fl_group_mask_i,
-
-    // Clearing
-    input wire       scrub_valid_i,
-    input wire [6:0] scrub_num_i,
-    input wire       global_clr_i
+    clk,
+    rst_n,
+    lk_valid_i,
+    lk_vpn_i,
+    lk_hit_a_i,
+    lk_num_a_i,
+    lk_hit_g_i,
+    lk_num_g_i,
+    lk_s1en_i,
+    rs_hit_o,
+    rs_entry_o,
+    rs_gppn_o,
+    pr_valid_i,
+    pr_vpn_i,
+    pr_scope_i,
+    fl_valid_i,
+    fl_ok_i,
+    fl_entry_i,
+    fl_gppn_i,
+    fl_num_i,
+    fl_group_mask_i,
+    scrub_valid_i,
+    scrub_num_i,
+    global_clr_i
 );
 
   `include "skh_defs.vh"
@@ -48,6 +38,42 @@ module skh_l2tlb_sparray (
   localparam GROUP_SIZE = L2_SP_ENTRIES / GROUPS;
   localparam LOW_2M = 9;
   localparam LOW_1G = 18;
+  localparam NUMS = 1 << CTXN_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Lookup search in the read cycle
+  input wire [LANES-1:0] lk_valid_i;
+  input wire [LANES*VPN_W-1:0] lk_vpn_i;
+  input wire [LANES-1:0] lk_hit_a_i;
+  input wire [LANES*CTXN_W-1:0] lk_num_a_i;
+  input wire [LANES-1:0] lk_hit_g_i;
+  input wire [LANES*CTXN_W-1:0] lk_num_g_i;
+  input wire [LANES-1:0] lk_s1en_i;
+
+  // Selected entry one cycle later
+  output reg [LANES-1:0] rs_hit_o;
+  output reg [LANES*L1E_W-1:0] rs_entry_o;
+  output reg [LANES*GPPN_W-1:0] rs_gppn_o;
+
+  // Address shootdown
+  input wire pr_valid_i;
+  input wire [VPN_W-1:0] pr_vpn_i;
+  input wire [NUMS-1:0] pr_scope_i;
+
+  // Fill
+  input wire fl_valid_i;
+  input wire fl_ok_i;
+  input wire [L1E_W-1:0] fl_entry_i;
+  input wire [GPPN_W-1:0] fl_gppn_i;
+  input wire [CTXN_W-1:0] fl_num_i;
+  input wire [GROUPS-1:0] fl_group_mask_i;
+
+  // Clearing
+  input wire scrub_valid_i;
+  input wire [CTXN_W-1:0] scrub_num_i;
+  input wire global_clr_i;
 
   integer e;
   integer l;

@@ -3,6 +3,7 @@ rtl/sva/skh_cfg_default_chk.sv
 rtl/sva/skh_fifo_chk.sv
 rtl/sva/skh_l1tlb_chk.sv
 rtl/sva/skh_l2tlb_chk.sv
+rtl/sva/skh_l2tlb_replay_chk.sv
 rtl/sva/skh_mport_chk.sv
 rtl/sva/skh_ram_1rw_chk.sv
 rtl/sva/skh_rr_arb_chk.sv

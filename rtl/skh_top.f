@@ -13,6 +13,7 @@ rtl/skh_l2tlb_bank.v
 rtl/skh_l2tlb_ctxtab.v
 rtl/skh_l2tlb_fill.v
 rtl/skh_l2tlb_mq.v
+rtl/skh_l2tlb_replay.v
 rtl/skh_l2tlb_sdmatch.v
 rtl/skh_l2tlb_sparray.v
 rtl/skh_l2tlb.v

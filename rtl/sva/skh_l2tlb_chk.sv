@@ -2,88 +2,189 @@
 module skh_l2tlb_chk #(
     parameter CORES = 8
 ) (
-    input logic clk,
-    input logic rst_n,
-
-    input logic [    CORES-1:0] l1_req_valid_i,
-    input logic [    CORES-1:0] l1_req_ready_o,
-    input logic [ CORES*38-1:0] l1_req_vpn_i,
-    input logic [  CORES*3-1:0] l1_req_id_i,
-    input logic [  CORES*2-1:0] l1_req_acc_i,
-    input logic [    CORES-1:0] l1_req_tx_i,
-    input logic [CORES*201-1:0] l1_req_ctx_i,
-    input logic [    CORES-1:0] l1_rsp_valid_o,
-    input logic [  CORES*6-1:0] l1_rsp_ids_o,
-
-    input logic         walk_done_valid_i,
-    input logic         walk_done_ready_o,
-    input logic [  3:0] walk_done_mq_i,
-    input logic [121:0] walk_done_entry_i,
-    input logic [  1:0] walk_done_fault_i,
-    input logic         walk_done_fill_i,
-    input logic         walk_done_aborted_i,
-    input logic         walk_start_valid_i,
-    input logic [  3:0] walk_start_mq_i,
-    input logic [ 15:0] mq_wait_o,
-
-    input logic       inv_valid_i,
-    input logic [2:0] inv_tag_i,
-    input logic       inv_done_o,
-    input logic [2:0] inv_done_tag_o,
-
-    input logic [CORES*5-1:0] mq_held,
-    input logic [CORES*5-1:0] l2_credit_q,
-    input logic [      127:0] ct_live,
-    input logic [      127:0] ct_retired,
-    input logic [        3:0] bank_fill_write,
-    input logic [        6:0] fl_num,
-    input logic               sp_fill_write,
-    input logic [       31:0] sp_valid,
-    input logic [      223:0] sp_num
+    clk,
+    rst_n,
+    l1_req_valid_i,
+    l1_req_ready_o,
+    l1_req_vpn_i,
+    l1_req_id_i,
+    l1_req_acc_i,
+    l1_req_tx_i,
+    l1_req_ctx_i,
+    l1_rsp_valid_o,
+    l1_rsp_ids_o,
+    walk_done_valid_i,
+    walk_done_ready_o,
+    walk_done_mq_i,
+    walk_done_entry_i,
+    walk_done_fault_i,
+    walk_done_fill_i,
+    walk_done_aborted_i,
+    walk_start_valid_i,
+    walk_start_mq_i,
+    mq_wait_o,
+    inv_valid_i,
+    inv_tag_i,
+    inv_done_o,
+    inv_done_tag_o,
+    s0_valid,
+    s0_core,
+    s4_valid,
+    s4_core,
+    s4_replay,
+    mq_park,
+    mq_held,
+    mq_count,
+    rp_hold,
+    ct_live,
+    ct_retired,
+    bank_fill_write,
+    fl_num,
+    sp_fill_write,
+    sp_valid,
+    sp_num
 );
 
-  localparam MQ_ENTRIES = 16;
+  `include "skh_defs.vh"
+
+  localparam LANES = L2_BANKS;
+  localparam CNT_W = 5;
+  localparam NUMS = 1 << CTXN_W;
   localparam CAP = MQ_ENTRIES / CORES;
-  localparam IDS = 6;
+  localparam REQ_W = VPN_W + MISS_ID_W + ACC_W + 1 + CTX_W;
+  localparam DONE_W = MQ_W + L1E_W + FLT_W + 1 + 1;
+
+  input logic clk;
+  input logic rst_n;
+
+  input logic [CORES-1:0] l1_req_valid_i;
+  input logic [CORES-1:0] l1_req_ready_o;
+  input logic [CORES*VPN_W-1:0] l1_req_vpn_i;
+  input logic [CORES*MISS_ID_W-1:0] l1_req_id_i;
+  input logic [CORES*ACC_W-1:0] l1_req_acc_i;
+  input logic [CORES-1:0] l1_req_tx_i;
+  input logic [CORES*CTX_W-1:0] l1_req_ctx_i;
+  input logic [CORES-1:0] l1_rsp_valid_o;
+  input logic [CORES*MISS_IDS-1:0] l1_rsp_ids_o;
+
+  input logic walk_done_valid_i;
+  input logic walk_done_ready_o;
+  input logic [MQ_W-1:0] walk_done_mq_i;
+  input logic [L1E_W-1:0] walk_done_entry_i;
+  input logic [FLT_W-1:0] walk_done_fault_i;
+  input logic walk_done_fill_i;
+  input logic walk_done_aborted_i;
+  input logic walk_start_valid_i;
+  input logic [MQ_W-1:0] walk_start_mq_i;
+  input logic [MQ_ENTRIES-1:0] mq_wait_o;
+
+  input logic inv_valid_i;
+  input logic [SD_TAG_W-1:0] inv_tag_i;
+  input logic inv_done_o;
+  input logic [SD_TAG_W-1:0] inv_done_tag_o;
+
+  // Lanes, miss queue and replay
+  input logic [LANES-1:0] s0_valid;
+  input logic [LANES*CORE_W-1:0] s0_core;
+  input logic [LANES-1:0] s4_valid;
+  input logic [LANES*CORE_W-1:0] s4_core;
+  input logic [LANES-1:0] s4_replay;
+  input logic [LANES-1:0] mq_park;
+  input logic [CORES*CNT_W-1:0] mq_held;
+  input logic [CORES*CNT_W-1:0] mq_count;
+  input logic [CORES-1:0] rp_hold;
+
+  // Context numbers and fills
+  input logic [NUMS-1:0] ct_live;
+  input logic [NUMS-1:0] ct_retired;
+  input logic [LANES-1:0] bank_fill_write;
+  input logic [CTXN_W-1:0] fl_num;
+  input logic sp_fill_write;
+  input logic [L2_SP_ENTRIES-1:0] sp_valid;
+  input logic [L2_SP_ENTRIES*CTXN_W-1:0] sp_num;
 
   // Miss-queue occupancy
-  logic [5:0] held_total;
+  logic [CNT_W:0] held_total;
 
   always_comb begin
     held_total = '0;
     for (int c = 0; c < CORES; c++) begin
-      held_total += 6'(mq_held[c*5+:5]);
+      held_total += (CNT_W + 1)'(mq_held[c*CNT_W+:CNT_W]);
     end
   end
 
   a_mq_capacity :
-  assert property (@(posedge clk) disable iff (!rst_n) held_total <= 6'(MQ_ENTRIES))
+  assert property (@(posedge clk) disable iff (!rst_n) held_total <= (CNT_W + 1)'(MQ_ENTRIES))
   else $error("miss queue holds %0d entries", held_total);
 
   for (genvar c = 0; c < CORES; c++) begin : g_core
     a_mq_core_cap :
-    assert property (@(posedge clk) disable iff (!rst_n) mq_held[c*5+:5] <= 5'(CAP))
-    else $error("core %0d holds %0d miss-queue entries, cap %0d", c, mq_held[c*5+:5], CAP);
+    assert property (@(posedge clk) disable iff (!rst_n) mq_held[c*CNT_W+:CNT_W] <= CNT_W'(CAP))
+    else $error("core %0d holds %0d miss-queue entries, cap %0d", c, mq_held[c*CNT_W+:CNT_W], CAP);
 
-    // Credit covers every held entry
-    a_credit_cover :
+    a_count_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        mq_held[c*5+:5] <= l2_credit_q[c*5+:5] && l2_credit_q[c*5+:5] <= 5'(CAP))
+        mq_count[c*CNT_W+:CNT_W] == mq_held[c*CNT_W+:CNT_W])
     else
       $error(
-          "core %0d credit %0d against %0d held entries", c, l2_credit_q[c*5+:5], mq_held[c*5+:5]
+          "core %0d counted %0d entries, holds %0d",
+          c,
+          mq_count[c*CNT_W+:CNT_W],
+          mq_held[c*CNT_W+:CNT_W]
       );
   end
 
+  // One lookup of a core a cycle enters the lanes, so one leaves them
+  function automatic int lanes_of(logic [LANES-1:0] valid, logic [LANES*CORE_W-1:0] core, int c);
+    int count = 0;
+    for (int l = 0; l < LANES; l++) begin
+      if (valid[l] && int'(core[l*CORE_W+:CORE_W]) == c) count++;
+    end
+    return count;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < CORES; c++) begin
+        a_s0_once :
+        assert (lanes_of(s0_valid, s0_core, c) <= 1)
+        else $error("core %0d entered %0d lanes in one cycle", c, lanes_of(s0_valid, s0_core, c));
+      end
+    end
+  end
+
+  // A miss parks only at its cap or behind an older parked miss, and a replay
+  // never parks again, because it was sent out against counted room
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (mq_park[l]) begin
+          a_park_reason :
+          assert (mq_count[int'(s4_core[l*CORE_W+:CORE_W])*CNT_W+:CNT_W] >= CNT_W'(CAP) ||
+                  rp_hold[s4_core[l*CORE_W+:CORE_W]])
+          else
+            $error(
+                "lane %0d parked a miss of core %0d with room in the queue",
+                l,
+                s4_core[l*CORE_W+:CORE_W]
+            );
+          a_replay_not_parked :
+          assert (!s4_replay[l])
+          else $error("lane %0d parked a replay of core %0d again", l, s4_core[l*CORE_W+:CORE_W]);
+        end
+      end
+    end
+  end
+
   // Every refill names only outstanding requests, so none is answered twice
-  logic [CORES*IDS-1:0] pending_q;
-  logic [CORES*IDS-1:0] taken;
+  logic [CORES*MISS_IDS-1:0] pending_q;
+  logic [CORES*MISS_IDS-1:0] taken;
 
   always_comb begin
     taken = '0;
     for (int c = 0; c < CORES; c++) begin
       if (l1_req_valid_i[c] && l1_req_ready_o[c]) begin
-        taken[c*IDS+int'(l1_req_id_i[c*3+:3])] = 1'b1;
+        taken[c*MISS_IDS+int'(l1_req_id_i[c*MISS_ID_W+:MISS_ID_W])] = 1'b1;
       end
     end
   end
@@ -95,16 +196,16 @@ module skh_l2tlb_chk #(
       for (int c = 0; c < CORES; c++) begin
         if (l1_rsp_valid_o[c]) begin
           a_rsp_pending :
-          assert ((l1_rsp_ids_o[c*IDS+:IDS] & ~pending_q[c*IDS+:IDS]) == '0)
+          assert ((l1_rsp_ids_o[c*MISS_IDS+:MISS_IDS] & ~pending_q[c*MISS_IDS+:MISS_IDS]) == '0)
           else
             $error(
                 "core %0d answered ids %b, pending %b",
                 c,
-                l1_rsp_ids_o[c*IDS+:IDS],
-                pending_q[c*IDS+:IDS]
+                l1_rsp_ids_o[c*MISS_IDS+:MISS_IDS],
+                pending_q[c*MISS_IDS+:MISS_IDS]
             );
           a_rsp_named :
-          assert (l1_rsp_ids_o[c*IDS+:IDS] != '0)
+          assert (l1_rsp_ids_o[c*MISS_IDS+:MISS_IDS] != '0)
           else $error("core %0d refill names no id", c);
         end
       end
@@ -115,11 +216,11 @@ module skh_l2tlb_chk #(
     end
   end
 
-  function automatic logic [CORES*IDS-1:0] rsp_mask();
-    logic [CORES*IDS-1:0] mask = '0;
+  function automatic logic [CORES*MISS_IDS-1:0] rsp_mask();
+    logic [CORES*MISS_IDS-1:0] mask = '0;
     for (int c = 0; c < CORES; c++) begin
       if (l1_rsp_valid_o[c]) begin
-        mask[c*IDS+:IDS] = l1_rsp_ids_o[c*IDS+:IDS];
+        mask[c*MISS_IDS+:MISS_IDS] = l1_rsp_ids_o[c*MISS_IDS+:MISS_IDS];
       end
     end
     return mask;
@@ -128,20 +229,20 @@ module skh_l2tlb_chk #(
   // Handshakes hold until taken. These are checked on registered copies, so
   // the check sees the same ready as the edge that decided the transfer.
   logic [CORES-1:0] req_stalled_q;
-  logic [CORES*(38+3+2+1+201)-1:0] req_payload_q;
+  logic [CORES*REQ_W-1:0] req_payload_q;
   logic done_stalled_q;
-  logic [4+122+2+1+1-1:0] done_payload_q;
-  logic [CORES*(38+3+2+1+201)-1:0] req_payload;
-  logic [4+122+2+1+1-1:0] done_payload;
+  logic [DONE_W-1:0] done_payload_q;
+  logic [CORES*REQ_W-1:0] req_payload;
+  logic [DONE_W-1:0] done_payload;
 
   always_comb begin
     for (int c = 0; c < CORES; c++) begin
-      req_payload[c*245+:245] = {
-        l1_req_vpn_i[c*38+:38],
-        l1_req_id_i[c*3+:3],
-        l1_req_acc_i[c*2+:2],
+      req_payload[c*REQ_W+:REQ_W] = {
+        l1_req_vpn_i[c*VPN_W+:VPN_W],
+        l1_req_id_i[c*MISS_ID_W+:MISS_ID_W],
+        l1_req_acc_i[c*ACC_W+:ACC_W],
         l1_req_tx_i[c],
-        l1_req_ctx_i[c*201+:201]
+        l1_req_ctx_i[c*CTX_W+:CTX_W]
       };
     end
     done_payload = {
@@ -157,7 +258,7 @@ module skh_l2tlb_chk #(
       for (int c = 0; c < CORES; c++) begin
         if (req_stalled_q[c]) begin
           a_req_stable :
-          assert (l1_req_valid_i[c] && (req_payload[c*245+:245] == req_payload_q[c*245+:245]))
+          assert (l1_req_valid_i[c] && (req_payload[c*REQ_W+:REQ_W] == req_payload_q[c*REQ_W+:REQ_W]))
           else $error("core %0d request changed before it was taken", c);
         end
       end
@@ -191,15 +292,15 @@ module skh_l2tlb_chk #(
   else $error("superpage fill under context number %0d that is not live", fl_num);
 
   // A valid superpage entry never carries a number that went back to the pool
-  for (genvar e = 0; e < 32; e++) begin : g_sp
+  for (genvar e = 0; e < L2_SP_ENTRIES; e++) begin : g_sp
     a_sp_number_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sp_valid[e] |-> ct_live[sp_num[e*7+:7]] || ct_retired[sp_num[e*7+:7]])
-    else $error("superpage entry %0d valid under free number %0d", e, sp_num[e*7+:7]);
+        sp_valid[e] |-> ct_live[sp_num[e*CTXN_W+:CTXN_W]] || ct_retired[sp_num[e*CTXN_W+:CTXN_W]])
+    else $error("superpage entry %0d valid under free number %0d", e, sp_num[e*CTXN_W+:CTXN_W]);
   end
 
   // Shootdowns complete in order
-  logic [2:0] tags_q[$];
+  logic [SD_TAG_W-1:0] tags_q[$];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,11 +353,18 @@ bind skh_l2tlb skh_l2tlb_chk #(
     .inv_tag_i(inv_tag_i),
     .inv_done_o(inv_done_o),
     .inv_done_tag_o(inv_done_tag_o),
+    .s0_valid(s0_valid),
+    .s0_core(s0_core),
+    .s4_valid(s4_valid),
+    .s4_core(s4_core),
+    .s4_replay(s4_replay),
+    .mq_park(mq_park),
     .mq_held(mq_held),
-    .l2_credit_q(l2_credit_q),
+    .mq_count(mq_count),
+    .rp_hold(rp_hold),
     .ct_live(ct_live),
     .ct_retired(u_ctxtab.retired_q),
-    .bank_fill_write(fl_wr & ~pr_rd & {4{fl_ok}}),
+    .bank_fill_write(fl_wr & ~pr_rd & {L2_BANKS{fl_ok}}),
     .fl_num(fl_num),
     .sp_fill_write(u_sparray.fill_write),
     .sp_valid(u_sparray.valid_q),

@@ -8,6 +8,7 @@ rtl/skh_l2tlb_bank.v
 rtl/skh_l2tlb_ctxtab.v
 rtl/skh_l2tlb_fill.v
 rtl/skh_l2tlb_mq.v
+rtl/skh_l2tlb_replay.v
 rtl/skh_l2tlb_sdmatch.v
 rtl/skh_l2tlb_sparray.v
 rtl/skh_l2tlb.v
@@ -15,5 +16,6 @@ rtl/sva/skh_ram_1rw_chk.sv
 rtl/sva/skh_rr_arb_chk.sv
 rtl/sva/skh_fifo_chk.sv
 rtl/sva/skh_l2tlb_chk.sv
+rtl/sva/skh_l2tlb_replay_chk.sv
 dv/env/skh_tb_pkg.sv
 dv/unit/l2tlb/tb_l2tlb.sv

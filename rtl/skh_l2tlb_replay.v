@@ -1,0 +1,203 @@
+// L2 TLB replay of parked misses
+// A lane miss that finds no miss-queue entry it may take is parked here, in a
+// per-core queue whose head sits in slot 0, and later goes back into its bank
+// lane as a fresh lookup. We send a core's head out only while the entries the
+// core holds plus its replays in flight stay under its cap, so a replay that
+// misses again always finds room. The queue is as deep as a core has miss ids.
+module skh_l2tlb_replay #(
+    parameter CORES = 8
+) (
+    clk,
+    rst_n,
+    lane_core_i,
+    park_valid_i,
+    park_id_i,
+    park_acc_i,
+    park_tx_i,
+    park_vpn_i,
+    park_ctx_i,
+    back_valid_i,
+    count_i,
+    tx_abort_i,
+    issue_i,
+    sel_o,
+    hold_o,
+    head_id_o,
+    head_acc_o,
+    head_tx_o,
+    head_vpn_o,
+    head_ctx_o,
+    head_dead_o
+);
+
+  `include "skh_defs.vh"
+
+  localparam LANES = L2_BANKS;
+  localparam SLOTS = MISS_IDS;
+  localparam SLOT_CNT_W = $clog2(SLOTS + 1);
+  localparam CNT_W = 5;
+  localparam SUM_W = CNT_W + 1;
+  localparam CAP_VALUE = MQ_ENTRIES / CORES;
+  localparam [SUM_W-1:0] CORE_CAP = CAP_VALUE[SUM_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+
+  // Lanes at S4: misses to park, and replays leaving
+  input wire [LANES*CORE_W-1:0] lane_core_i;
+  input wire [LANES-1:0] park_valid_i;
+  input wire [LANES*MISS_ID_W-1:0] park_id_i;
+  input wire [LANES*ACC_W-1:0] park_acc_i;
+  input wire [LANES-1:0] park_tx_i;
+  input wire [LANES*VPN_W-1:0] park_vpn_i;
+  input wire [LANES*CTX_W-1:0] park_ctx_i;
+  input wire [LANES-1:0] back_valid_i;
+
+  // Entries held in the miss queue, and transaction aborts
+  input wire [CORES*CNT_W-1:0] count_i;
+  input wire [CORES-1:0] tx_abort_i;
+
+  // Head of each core, shown to bank arbitration while sel_o is high
+  input wire [CORES-1:0] issue_i;
+  output wire [CORES-1:0] sel_o;
+  output wire [CORES-1:0] hold_o;
+  output wire [CORES*MISS_ID_W-1:0] head_id_o;
+  output wire [CORES*ACC_W-1:0] head_acc_o;
+  output wire [CORES-1:0] head_tx_o;
+  output wire [CORES*VPN_W-1:0] head_vpn_o;
+  output wire [CORES*CTX_W-1:0] head_ctx_o;
+  output wire [CORES-1:0] head_dead_o;
+
+  genvar core;
+  genvar slot;
+
+  generate
+    for (core = 0; core < CORES; core = core + 1) begin : g_core
+      localparam [CORE_W-1:0] CORE_ID = core;
+      reg sel_q;
+      reg [SLOT_CNT_W-1:0] count_q;
+      reg [SLOT_CNT_W-1:0] flight_q;
+      reg [SLOTS-1:0] dead_q;
+      reg [SLOTS-1:0] tx_q;
+      reg [MISS_ID_W-1:0] id_q[0:SLOTS-1];
+      reg [ACC_W-1:0] acc_q[0:SLOTS-1];
+      reg [VPN_W-1:0] vpn_q[0:SLOTS-1];
+      reg [CTX_W-1:0] ctx_q[0:SLOTS-1];
+
+      // This core's lane at S4, at most one a cycle
+      reg push;
+      reg back;
+      reg [MISS_ID_W-1:0] push_id;
+      reg [ACC_W-1:0] push_acc;
+      reg push_tx;
+      reg [VPN_W-1:0] push_vpn;
+      reg [CTX_W-1:0] push_ctx;
+      integer l;
+
+      always @(*) begin
+        push = 1'b0;
+        back = 1'b0;
+        push_id = {MISS_ID_W{1'b0}};
+        push_acc = {ACC_W{1'b0}};
+        push_tx = 1'b0;
+        push_vpn = {VPN_W{1'b0}};
+        push_ctx = {CTX_W{1'b0}};
+        for (l = 0; l < LANES; l = l + 1) begin
+          if (lane_core_i[l*CORE_W+:CORE_W] == CORE_ID) begin
+            back = back | back_valid_i[l];
+            if (park_valid_i[l]) begin
+              push = 1'b1;
+              push_id = push_id | park_id_i[l*MISS_ID_W+:MISS_ID_W];
+              push_acc = push_acc | park_acc_i[l*ACC_W+:ACC_W];
+              push_tx = push_tx | park_tx_i[l];
+              push_vpn = push_vpn | park_vpn_i[l*VPN_W+:VPN_W];
+              push_ctx = push_ctx | park_ctx_i[l*CTX_W+:CTX_W];
+            end
+          end
+        end
+      end
+
+      // Pop shifts every slot down by one, and a push lands behind the last
+      wire pop = issue_i[core];
+      wire [SLOT_CNT_W-1:0] kept = count_q - {{(SLOT_CNT_W - 1) {1'b0}}, pop};
+      wire [SLOT_CNT_W-1:0] count_next = kept + {{(SLOT_CNT_W - 1) {1'b0}}, push};
+      wire [SLOT_CNT_W-1:0] flight_next = flight_q + {{(SLOT_CNT_W - 1) {1'b0}}, pop} -
+          {{(SLOT_CNT_W - 1) {1'b0}}, back};
+      reg [SLOTS-1:0] dead_next;
+      reg [SLOTS-1:0] tx_next;
+      integer k;
+
+      always @(*) begin
+        for (k = 0; k < SLOTS; k = k + 1) begin
+          if (pop && (k + 1 < SLOTS)) begin
+            dead_next[k] = dead_q[(k+1)%SLOTS];
+            tx_next[k]   = tx_q[(k+1)%SLOTS];
+          end else if (pop) begin
+            dead_next[k] = 1'b0;
+            tx_next[k]   = 1'b0;
+          end else begin
+            dead_next[k] = dead_q[k];
+            tx_next[k]   = tx_q[k];
+          end
+          dead_next[k] = dead_next[k] || (tx_next[k] && tx_abort_i[core]);
+          if (push && (kept == k[SLOT_CNT_W-1:0])) begin
+            dead_next[k] = 1'b0;
+            tx_next[k]   = push_tx;
+          end
+        end
+      end
+
+      // Room counted against the cap: held entries, replays in flight and
+      // the one sent this cycle. A dead head needs no room, because the lane
+      // answers it as aborted.
+      wire [SUM_W-1:0] reserved = {1'b0, count_i[core*CNT_W+:CNT_W]} +
+          {{(SUM_W - SLOT_CNT_W) {1'b0}}, flight_q} + {{(SUM_W - 1) {1'b0}}, pop};
+      wire sel_next = (count_next != {SLOT_CNT_W{1'b0}}) && (dead_next[0] || (reserved < CORE_CAP));
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q <= {SLOT_CNT_W{1'b0}};
+          flight_q <= {SLOT_CNT_W{1'b0}};
+          dead_q <= {SLOTS{1'b0}};
+          tx_q <= {SLOTS{1'b0}};
+          sel_q <= 1'b0;
+        end else begin
+          count_q <= count_next;
+          flight_q <= flight_next;
+          dead_q <= dead_next;
+          tx_q <= tx_next;
+          sel_q <= sel_next;
+        end
+      end
+
+      // Slot payload
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+        localparam [SLOT_CNT_W-1:0] SLOT_ID = slot;
+
+        always @(posedge clk) begin
+          if (push && (kept == SLOT_ID)) begin
+            id_q[slot]  <= push_id;
+            acc_q[slot] <= push_acc;
+            vpn_q[slot] <= push_vpn;
+            ctx_q[slot] <= push_ctx;
+          end else if (pop && (slot + 1 < SLOTS)) begin
+            id_q[slot]  <= id_q[(slot+1)%SLOTS];
+            acc_q[slot] <= acc_q[(slot+1)%SLOTS];
+            vpn_q[slot] <= vpn_q[(slot+1)%SLOTS];
+            ctx_q[slot] <= ctx_q[(slot+1)%SLOTS];
+          end
+        end
+      end
+
+      assign sel_o[core] = sel_q;
+      assign hold_o[core] = (count_q != {SLOT_CNT_W{1'b0}}) || (flight_q != {SLOT_CNT_W{1'b0}});
+      assign head_id_o[core*MISS_ID_W+:MISS_ID_W] = id_q[0];
+      assign head_acc_o[core*ACC_W+:ACC_W] = acc_q[0];
+      assign head_tx_o[core] = tx_q[0];
+      assign head_vpn_o[core*VPN_W+:VPN_W] = vpn_q[0];
+      assign head_ctx_o[core*CTX_W+:CTX_W] = ctx_q[0];
+      assign head_dead_o[core] = dead_q[0];
+    end
+  endgenerate
+
+endmodule
