@@ -6,15 +6,15 @@ module skh_fifo #(
     parameter WIDTH = 8,
     parameter DEPTH = 4
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       in_valid_i,
-    output wire                       in_ready_o,
-    input  wire [          WIDTH-1:0] in_data_i,
-    output wire                       out_valid_o,
-    input  wire                       out_ready_i,
-    output wire [          WIDTH-1:0] out_data_o,
-    output wire [$clog2(DEPTH+1)-1:0] count_o
+    clk,
+    rst_n,
+    in_valid_i,
+    in_ready_o,
+    in_data_i,
+    out_valid_o,
+    out_ready_i,
+    out_data_o,
+    count_o
 );
 
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -23,6 +23,16 @@ module skh_fifo #(
   localparam [31:0] DEPTH_WORD = DEPTH;
   localparam [PTR_W-1:0] LAST_SLOT = LAST_INDEX[PTR_W-1:0];
   localparam [CNT_W-1:0] FULL_COUNT = DEPTH_WORD[CNT_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid_i;
+  output wire in_ready_o;
+  input wire [WIDTH-1:0] in_data_i;
+  output wire out_valid_o;
+  input wire out_ready_i;
+  output wire [WIDTH-1:0] out_data_o;
+  output wire [CNT_W-1:0] count_o;
 
   reg  [WIDTH-1:0] store_q    [0:DEPTH-1];
   reg  [PTR_W-1:0] wr_ptr_q;

@@ -9,15 +9,23 @@ module skh_ram_1rw #(
     parameter DEPTH = 64,
     parameter WIDTH = 32
 ) (
-    input  wire                                         clk,
-    input  wire                                         ce_i,
-    input  wire                                         we_i,
-    input  wire [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] addr_i,
-    input  wire [                            WIDTH-1:0] wdata_i,
-    output wire [                            WIDTH-1:0] rdata_o
+    clk,
+    ce_i,
+    we_i,
+    addr_i,
+    wdata_i,
+    rdata_o
 );
 
   localparam ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  input wire clk;
+  input wire ce_i;
+  input wire we_i;
+  input wire [ADDR_W-1:0] addr_i;
+  input wire [WIDTH-1:0] wdata_i;
+  output wire [WIDTH-1:0] rdata_o;
+
   localparam FLOP_MAX_BITS = 4096;
   localparam MACRO_ROWS = 64;
   localparam MACRO_ROW_W = 6;

@@ -6,12 +6,18 @@
 module skh_rr_arb #(
     parameter N = 4
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [N-1:0] req_i,
-    input  wire         advance_i,
-    output wire [N-1:0] gnt_o
+    clk,
+    rst_n,
+    req_i,
+    advance_i,
+    gnt_o
 );
+
+  input wire clk;
+  input wire rst_n;
+  input wire [N-1:0] req_i;
+  input wire advance_i;
+  output wire [N-1:0] gnt_o;
 
   localparam [N-1:0] UNIT = {{(N - 1) {1'b0}}, 1'b1};
 

@@ -1,9 +1,13 @@
 // Reset synchronizer
 module skh_rst_sync (
-    input  wire clk,
-    input  wire rst_n_i,
-    output wire rst_n_o
+    clk,
+    rst_n_i,
+    rst_n_o
 );
+
+  input wire clk;
+  input wire rst_n_i;
+  output wire rst_n_o;
 
   reg meta_q;
   reg sync_q;

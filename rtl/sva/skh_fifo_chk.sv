@@ -3,18 +3,28 @@ module skh_fifo_chk #(
     parameter WIDTH = 8,
     parameter DEPTH = 4
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       in_valid_i,
-    input logic                       in_ready_o,
-    input logic [          WIDTH-1:0] in_data_i,
-    input logic                       out_valid_o,
-    input logic                       out_ready_i,
-    input logic [          WIDTH-1:0] out_data_o,
-    input logic [$clog2(DEPTH+1)-1:0] count_o
+    clk,
+    rst_n,
+    in_valid_i,
+    in_ready_o,
+    in_data_i,
+    out_valid_o,
+    out_ready_i,
+    out_data_o,
+    count_o
 );
 
   localparam CNT_W = $clog2(DEPTH + 1);
+
+  input logic clk;
+  input logic rst_n;
+  input logic in_valid_i;
+  input logic in_ready_o;
+  input logic [WIDTH-1:0] in_data_i;
+  input logic out_valid_o;
+  input logic out_ready_i;
+  input logic [WIDTH-1:0] out_data_o;
+  input logic [CNT_W-1:0] count_o;
 
   logic push;
   logic pop;

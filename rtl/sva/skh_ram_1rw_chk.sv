@@ -3,12 +3,20 @@ module skh_ram_1rw_chk #(
     parameter DEPTH = 64,
     parameter WIDTH = 32
 ) (
-    input logic                                         clk,
-    input logic                                         ce_i,
-    input logic                                         we_i,
-    input logic [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] addr_i,
-    input logic [                            WIDTH-1:0] rdata_o
+    clk,
+    ce_i,
+    we_i,
+    addr_i,
+    rdata_o
 );
+
+  localparam ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  input logic clk;
+  input logic ce_i;
+  input logic we_i;
+  input logic [ADDR_W-1:0] addr_i;
+  input logic [WIDTH-1:0] rdata_o;
 
   // The RAM has no reset, so these hold from the first enable on
   a_ctrl_known :

@@ -2,12 +2,18 @@
 module skh_rr_arb_chk #(
     parameter N = 4
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [N-1:0] req_i,
-    input logic         advance_i,
-    input logic [N-1:0] gnt_o
+    clk,
+    rst_n,
+    req_i,
+    advance_i,
+    gnt_o
 );
+
+  input logic clk;
+  input logic rst_n;
+  input logic [N-1:0] req_i;
+  input logic advance_i;
+  input logic [N-1:0] gnt_o;
 
   // Grant shape
   a_gnt_onehot :

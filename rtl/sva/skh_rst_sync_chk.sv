@@ -1,9 +1,13 @@
 // Checker for skh_rst_sync
 module skh_rst_sync_chk (
-    input logic clk,
-    input logic rst_n_i,
-    input logic rst_n_o
+    clk,
+    rst_n_i,
+    rst_n_o
 );
+
+  input logic clk;
+  input logic rst_n_i;
+  input logic rst_n_o;
 
   // Reset asserts without delay
   always @(posedge clk) begin
