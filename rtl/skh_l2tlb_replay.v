@@ -43,7 +43,7 @@ module skh_l2tlb_replay #(
   input wire clk;
   input wire rst_n;
 
-  // Lanes at S4: misses to park, and replays leaving
+  // Lanes at S4, with misses to park and replays leaving
   input wire [LANES*CORE_W-1:0] lane_core_i;
   input wire [LANES-1:0] park_valid_i;
   input wire [LANES*MISS_ID_W-1:0] park_id_i;

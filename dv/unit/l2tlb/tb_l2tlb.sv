@@ -226,7 +226,7 @@ module tb_l2tlb;
   int cap_max[CORES];
   bit [SD_TAG_W-1:0] inv_pending[$];
   longint inv_sent_at[$];
-  bit [CORES-1:0] inv_tag_busy;
+  bit [(1<<SD_TAG_W)-1:0] inv_tag_busy;
   string case_file;
   int case_count;
   int walkers_busy;
@@ -243,6 +243,12 @@ module tb_l2tlb;
   int done_stalls;
   int request_stalls;
   int queue_full_cycles;
+  int total_parks;
+  int total_replays;
+  int burst_left;
+  int burst_kind;
+  int burst_sent;
+  bit [CORES-1:0] start_cores;
   int stale_taken;
   bit debug;
 
@@ -748,7 +754,7 @@ module tb_l2tlb;
   int change_p;
   int change_vm_index;
 
-  function automatic skh_sdcmd_t make_shootdown(bit with_change);
+  function automatic skh_sdcmd_t make_shootdown(bit with_change, int kind = -1);
     skh_sdcmd_t cmd;
     int k;
     int p;
@@ -765,6 +771,16 @@ module tb_l2tlb;
     change_p = p;
     change_vm_index = context_vm[k];
     pick = $urandom_range(0, 99);
+    case (kind)
+      SDT_ADDR_ASID: pick = 0;
+      SDT_ADDR: pick = 30;
+      SDT_ASID: pick = 50;
+      SDT_VMID: pick = 65;
+      SDT_GPA: pick = 78;
+      SDT_GLOBAL: pick = 90;
+      6, 7: pick = 95;
+      default: ;
+    endcase
     if (pick < 30) begin
       cmd.kind = SDT_ADDR_ASID;
       if (with_change && ctx_paged(k) && !is_global_page(p)) change_kind = SDT_ADDR_ASID;
@@ -1051,6 +1067,10 @@ module tb_l2tlb;
       end
     end
 
+    // Parked misses and replays sent, for the replay tests
+    total_parks += $countones(dut.mq_park);
+    total_replays += $countones(dut.rp_issue);
+
     // Backpressure seen
     if (walk_done_valid && !walk_done_ready) done_stalls++;
     for (int core = 0; core < CORES; core++) begin
@@ -1302,7 +1322,10 @@ module tb_l2tlb;
 
     // Walker pool: one start a cycle on a waiting entry
     for (int mq = 0; mq < MQ_ENTRIES; mq++) begin
-      if (mq_wait[mq] && walking[mq] == null && requeued_at[mq] != cycle) candidates.push_back(mq);
+      if (mq_wait[mq] && walking[mq] == null && requeued_at[mq] != cycle &&
+          start_cores[mq_core[mq*CORE_W+:CORE_W]]) begin
+        candidates.push_back(mq);
+      end
     end
     if (candidates.size() != 0 && walkers_busy < WALKERS && $urandom_range(0, 99) < p_start) begin
       walk_start_valid <= 1'b1;
@@ -1354,8 +1377,17 @@ module tb_l2tlb;
       );
     end
 
-    // Shootdowns, one command in flight per issuing core
-    if (random_traffic && $urandom_range(0, 999) < p_shootdown) begin
+    // Command bursts, one command a cycle over every type
+    if (burst_left > 0) begin
+      int tag;
+      tag = burst_tag();
+      if (tag >= 0) begin
+        issue_shootdown(tag, make_shootdown(1'b1, burst_kind));
+        burst_kind = (burst_kind + 1) % 8;
+        burst_left--;
+        burst_sent++;
+      end
+    end else if (random_traffic && $urandom_range(0, 999) < p_shootdown) begin
       int tag;
       tag = $urandom_range(0, CORES - 1);
       if (!inv_tag_busy[tag])
@@ -1391,6 +1423,12 @@ module tb_l2tlb;
       end
     end
   endtask
+
+  // Tags are only echoed, so a burst may use every tag value
+  function automatic int burst_tag();
+    for (int tag = 0; tag < (1 << SD_TAG_W); tag++) if (!inv_tag_busy[tag]) return tag;
+    return -1;
+  endfunction
 
   function automatic int free_tag();
     for (int tag = 0; tag < CORES; tag++) if (!inv_tag_busy[tag]) return tag;
@@ -1478,6 +1516,8 @@ module tb_l2tlb;
     latency_min = 3;
     latency_max = 8;
     hold_done = 1'b0;
+    start_cores = '1;
+    burst_left = 0;
   endfunction
 
   // Reset in mid-traffic. Every translation changes while reset is low, so
@@ -1963,6 +2003,312 @@ module tb_l2tlb;
     wait_idle("random drain", 40000);
   endtask
 
+
+  // Access kind that suits a miss id: DTLB loads and stores, ITLB fetches
+  function automatic int kind_of(int id);
+    return id >= DTLB_MISS_BUFS ? 2 : id % 2;
+  endfunction
+
+  // Pages of context 0 whose walk does not fault, for hit tests
+  function automatic void good_pages(int k, int count, ref int pages[$]);
+    pages.delete();
+    for (int p = 0; p < HOT && pages.size() < count; p++) begin
+      tb_request probe;
+      probe = new_request(0, k, p, 1'b0, 0);
+      if (expected_walk(probe.ctx, probe.vpn).fault == FLT_NONE) pages.push_back(p);
+    end
+  endfunction
+
+  // Every miss buffer of one core misses the L1 and hits the L2. Each request
+  // must be taken in the cycle it is shown and answered HIT_LATENCY cycles
+  // later, first with the core alone and then with the miss queue full of
+  // waiting entries, the core's own up to its cap among them.
+  task automatic test_six_hits();
+    int pages[$];
+    tb_request hits[$];
+    tb_request waiting[$];
+    int held;
+    int walks;
+    quiet_knobs();
+    good_pages(0, MISS_IDS, pages);
+    if (pages.size() < MISS_IDS) begin
+      fail("six hits: not enough pages without a fault");
+      return;
+    end
+    foreach (pages[i]) begin
+      tb_request fill;
+      fill = issue(i % CORES, 0, pages[i], 1'b0, 0);
+      wait_answer(fill, "six hits fill");
+    end
+    wait_idle("six hits fill");
+
+    for (int round = 0; round < 2; round++) begin
+      waiting.delete();
+      hits.delete();
+      held = 0;
+      if (round == 1) begin
+        // Every core parks its cap's worth of misses in the queue, unwalked
+        p_start = 0;
+        held = (CAP < MISS_IDS) ? CAP : 2;
+        for (int core = 0; core < CORES; core++) begin
+          int count;
+          count = (core == 0) ? held : ((CAP < MISS_IDS) ? CAP : 2);
+          for (int i = 0; i < count; i++) begin
+            waiting.push_back(issue(core, 1, COLD_FIRST + 600 + core * 8 + i, 1'b0, kind_of(i), i));
+          end
+        end
+        settle(30);
+        foreach (waiting[i]) begin
+          if (waiting[i].accepted == 0) fail("six hits: a miss that fills the queue was not taken");
+        end
+      end
+      settle(2);
+      walks = total_walks;
+      for (int i = 0; i < MISS_IDS - held; i++) begin
+        hits.push_back(issue(0, 0, pages[i], 1'b0, kind_of(held + i), held + i));
+      end
+      foreach (hits[i]) wait_answer(hits[i], "six hits");
+      foreach (hits[i]) begin
+        if (hits[i].accepted != hits[0].accepted + i) begin
+          fail($sformatf(
+               "six hits (round %0d): request %0d taken in cycle %0d, %0d cycles after the first",
+               round,
+               i,
+               hits[i].accepted,
+               hits[i].accepted - hits[0].accepted
+               ));
+        end
+        if (hits[i].answered - hits[i].accepted != HIT_LATENCY) begin
+          fail($sformatf(
+               "six hits (round %0d): request %0d answered %0d cycles after it was taken, expected %0d",
+               round,
+               i,
+               hits[i].answered - hits[i].accepted,
+               HIT_LATENCY
+               ));
+        end
+      end
+      if (total_walks != walks)
+        fail($sformatf("six hits (round %0d): a hit started a walk", round));
+      p_start = 100;
+      foreach (waiting[i]) wait_answer(waiting[i], "six hits drain");
+      wait_idle("six hits drain");
+    end
+  endtask
+
+  // Every core misses with all its miss ids on its own pages while no walk
+  // starts. Every miss must be taken at once, a core holds at most its cap,
+  // and the rest are parked. After the walks, every miss is answered once
+  // and every page walked once.
+  task automatic test_replay_full();
+    tb_request requests[$];
+    tb_request late;
+    int parks;
+    int replays;
+    if (CAP >= MISS_IDS) begin
+      $display("replay: skipped, a core cannot reach its cap of %0d with %0d miss ids", CAP,
+               MISS_IDS);
+      return;
+    end
+    quiet_knobs();
+    p_start = 0;
+    parks   = total_parks;
+    replays = total_replays;
+    for (int core = 0; core < CORES; core++) begin
+      for (int i = 0; i < MISS_IDS; i++) begin
+        if (core == 1 && i == MISS_IDS - 1) continue;
+        requests.push_back(issue(
+                           core, 2, COLD_FIRST + 700 + core * MISS_IDS + i, 1'b0, kind_of(i), i));
+      end
+    end
+    settle(40);
+    foreach (requests[i]) begin
+      if (requests[i].accepted == 0) begin
+        fail($sformatf(
+             "replay: miss %0d of core %0d not taken while the queue is full",
+             i % MISS_IDS,
+             requests[i].core
+             ));
+      end
+    end
+    if (total_parks - parks < CORES * (MISS_IDS - CAP) - 1) begin
+      fail($sformatf(
+           "replay: %0d misses parked, expected at least %0d",
+           total_parks - parks,
+           CORES * (MISS_IDS - CAP) - 1
+           ));
+    end
+
+    // Core 1 also misses on a page that core 0 has parked: one walk serves both
+    late = issue(1, 2, COLD_FIRST + 700 + MISS_IDS - 1, 1'b0, kind_of(MISS_IDS - 1), MISS_IDS - 1);
+    latency_min = 1;
+    latency_max = 12;
+    p_start = 100;
+    foreach (requests[i]) wait_answer(requests[i], "replay");
+    wait_answer(late, "replay");
+    wait_idle("replay");
+    for (int core = 0; core < CORES; core++) begin
+      for (int i = 0; i < MISS_IDS; i++) begin
+        if (core == 1 && i == MISS_IDS - 1) continue;
+        if (walks_of(2, COLD_FIRST + 700 + core * MISS_IDS + i) != 1) begin
+          fail($sformatf(
+               "replay: page of core %0d miss %0d walked %0d times",
+               core,
+               i,
+               walks_of(
+                   2, COLD_FIRST + 700 + core * MISS_IDS + i
+               )
+               ));
+        end
+      end
+    end
+    if (total_replays - replays < CORES * (MISS_IDS - CAP) - 1) begin
+      fail($sformatf(
+           "replay: %0d replays sent, expected at least %0d",
+           total_replays - replays,
+           CORES * (MISS_IDS - CAP) - 1
+           ));
+    end
+  endtask
+
+  // A parked miss while the L2 holds the old translation of its page, and a
+  // shootdown that changes the page applied at a sweep of cycles around the
+  // replay. An answer after the apply cycle must carry the new translation.
+  task automatic test_replay_race();
+    int before_apply;
+    int after_apply;
+    int held;
+    if (CAP >= MISS_IDS) begin
+      $display("replay race: skipped, a core cannot reach its cap of %0d", CAP);
+      return;
+    end
+    held = CAP;
+    before_apply = 0;
+    after_apply = 0;
+    for (int offset = 0; offset < 28; offset++) begin
+      tb_request blockers[$];
+      tb_request parked;
+      tb_request filler;
+      skh_sdcmd_t cmd;
+      int page;
+      longint released;
+      quiet_knobs();
+      latency_min = 6;
+      latency_max = 6;
+      page = COLD_FIRST + 800 + offset;
+
+      // Core 0 fills its share of the queue with entries that wait
+      start_cores = '0;
+      for (int i = 0; i < held; i++) begin
+        blockers.push_back(issue(0, 0, COLD_FIRST + 880 + offset * 5 + i, 1'b0, kind_of(i), i));
+      end
+      settle(12);
+      parked = issue(0, 0, page, 1'b0, kind_of(held), held);
+      settle(12);
+
+      // Core 1 walks the same page and fills the old translation
+      start_cores[1%CORES] = 1'b1;
+      filler = issue(1 % CORES, 0, page, 1'b0, 0);
+      filler.vpn = parked.vpn;
+      wait_answer(filler, "replay race fill");
+      if (parked.answered != 0) begin
+        fail("replay race: the parked miss was answered before its core had room");
+      end
+      settle(4);
+
+      // Release core 0's walks, then change the page in a swept cycle
+      start_cores = '1;
+      released = cycle;
+      settle(offset);
+      change_kind = SDT_ADDR_ASID;
+      change_k = 0;
+      change_p = page;
+      cmd = '0;
+      cmd.kind = SDT_ADDR_ASID;
+      cmd.asid = contexts[0].satp[59:44];
+      cmd.addr = page_va(0, page);
+      directed_cmd = cmd;
+      directed_cmd_pending = 1'b1;
+      wait_answer(parked, "replay race");
+      foreach (blockers[i]) wait_answer(blockers[i], "replay race");
+      wait_idle("replay race");
+      if (parked.answered > released + offset + 1) after_apply++;
+      else before_apply++;
+    end
+    if (after_apply == 0 || before_apply == 0) begin
+      fail($sformatf(
+           "replay race: the sweep put %0d answers before the apply cycle and %0d after",
+           before_apply,
+           after_apply
+           ));
+    end
+  endtask
+
+  // Parked transactional misses of a transaction that aborts are answered
+  // aborted and never walked
+  task automatic test_replay_abort();
+    tb_request blockers[$];
+    tb_request parked[$];
+    int held;
+    int core;
+    if (CAP >= MISS_IDS - 1) begin
+      $display("replay abort: skipped, a core cannot park two misses under its cap of %0d", CAP);
+      return;
+    end
+    core = 3 % CORES;
+    held = CAP;
+    quiet_knobs();
+    p_start = 0;
+    for (int i = 0; i < held; i++) begin
+      blockers.push_back(issue(core, 1, COLD_FIRST + 960 + i, 1'b0, kind_of(i), i));
+    end
+    settle(12);
+    for (int i = 0; i < 2; i++) begin
+      parked.push_back(issue(core, 1, COLD_FIRST + 970 + i, 1'b1, kind_of(held + i), held + i));
+    end
+    settle(12);
+    directed_abort = core;
+    settle(4);
+    p_start = 100;
+    foreach (parked[i]) wait_answer(parked[i], "replay abort");
+    foreach (blockers[i]) wait_answer(blockers[i], "replay abort");
+    wait_idle("replay abort");
+    foreach (parked[i]) begin
+      if (walks_of(1, COLD_FIRST + 970 + i) != 0) begin
+        fail($sformatf("replay abort: parked transactional miss %0d was walked after its abort", i
+             ));
+      end
+    end
+  endtask
+
+  // One shootdown a cycle, cycling through every type with table changes,
+  // while lookups hit, miss, park and replay and walks fill
+  task automatic test_back_to_back(int bursts);
+    int sent;
+    quiet_knobs();
+    random_traffic = 1'b1;
+    p_request = 70;
+    p_tx = 15;
+    p_cold = 40;
+    p_shootdown = 0;
+    p_change = 100;
+    p_abort = 2;
+    p_cancel = 5;
+    p_start = 100;
+    latency_min = 1;
+    latency_max = 10;
+    sent = burst_sent;
+    for (int i = 0; i < bursts; i++) begin
+      settle($urandom_range(20, 80));
+      burst_kind = $urandom_range(0, 7);
+      burst_left = $urandom_range(8, 24);
+      while (burst_left != 0) @(negedge clk);
+    end
+    random_traffic = 1'b0;
+    wait_idle("back-to-back drain", 40000);
+    if (burst_sent - sent < bursts * 8) fail("back-to-back: bursts sent fewer commands than asked");
+  endtask
+
   initial begin
     string phases;
     if (!$value$plusargs("cases=%s", case_file)) case_file = "";
@@ -2002,6 +2348,13 @@ module tb_l2tlb;
       test_isolation();
       test_abort();
     end
+    if (phases == "all" || phases == "replay") begin
+      test_six_hits();
+      test_replay_full();
+      test_replay_race();
+      test_replay_abort();
+      test_back_to_back(40);
+    end
     if (phases == "all" || phases == "partition") test_partitions();
     if (phases == "all" || phases == "random") begin
       test_random(30000, 1'b1);
@@ -2010,6 +2363,8 @@ module tb_l2tlb;
       test_random(20000, 1'b0);
     end
 
+    $display("tb_l2tlb: %0d misses parked, %0d replays sent, %0d back-to-back commands",
+             total_parks, total_replays, burst_sent);
     $display(
         "tb_l2tlb: %0d walk_done stall cycles, %0d request stall cycles, %0d cycles with every miss-queue entry busy",
         done_stalls, request_stalls, queue_full_cycles);
