@@ -474,6 +474,14 @@ The DTLB accepts two lookups a cycle and the ITLB one. A lookup that misses
 waits in a miss buffer (four in the DTLB, two in the ITLB). When every miss
 buffer is busy, ready drops until one frees.
 
+The L2 TLB takes one miss request of each core a cycle, and a request that
+hits needs no miss-queue entry. So when all six miss buffers of a core miss
+the L1 and hit the L2, each is answered six cycles after the L1 sent it, even
+while the core holds its whole share of the miss queue. Only a miss that needs
+a walk is bounded by that share. A miss that finds no room is parked and
+replayed later (see Miss queue and walker pool). While a core has a replay
+ready, the replay takes the core's request slot and the L1's request waits.
+
 Transactional-use marks
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -966,6 +974,33 @@ G-stage R, W, X, A and D bits. Bits of a stage that is not active are all set.
 
 Miss queue and walker pool
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The miss queue has 16 entries shared by the cores, and a core holds at most
+16/CORES of them, rounded down (two at eight cores). An entry counts for the core whose miss
+allocated it, and a miss that merges into an entry takes no room. An L2 miss
+that can neither merge nor take an entry is parked in its core's replay queue,
+which has one place for each miss buffer, and later goes back into its bank
+lane as a fresh lookup. We send a core's oldest parked miss only while the
+entries the core holds plus its replays still in the lanes are fewer than its
+share, and a new miss of a core waits behind the core's parked misses. So a
+replay that misses again always gets an entry, and a core's parked misses get
+entries in the order they parked. For example, at eight cores a core that sends
+six misses to pages that are not in the L2 takes two entries and parks four.
+When one of its walks has answered, its oldest parked miss is replayed, and it
+hits if another walk has filled its page meanwhile, merges with a matching
+entry, or takes the freed entry.
+
+Replay guarantees the following:
+
+* Every request that the L2 accepted is answered exactly once, and a parked
+  miss holds no entry and no walker.
+* A replay searches the context table, its bank and the superpage array again,
+  so it never returns a translation that a shootdown applied after its first
+  attempt has invalidated. In the lanes it is marked stale like any lookup.
+* A parked miss takes at most one entry, and it is counted once against its
+  core's share.
+* A parked transactional miss whose transaction aborts is replayed dead,
+  answered with ``aborted`` set and never walked.
 
 ``mq_wait_o`` flags the miss-queue entries waiting for a walker, with their
 core and partition. The walker pool takes one entry a cycle with

@@ -119,9 +119,6 @@ Features not built yet:
 
 Known weaknesses of what is built:
 
-* The L2 TLB counts every lookup in its pipeline against a core's miss-queue
-  cap, so at eight cores a core has at most two lookups in the L2 at once,
-  hits included.
 * Two fault-order corners differ from the privileged architecture: a PTE read
   error or an out-of-range table in the G-stage walk of the final address is
   reported ahead of a failing stage-1 permission check, and a G-stage leaf
