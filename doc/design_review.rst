@@ -23,7 +23,7 @@ First review
      - A VMID shootdown cleared L2 valid flops one context number a cycle, so a core that missed its L1 just after the apply cycle refilled the old translation from a not yet cleared entry, and the issuer was acknowledged anyway.
      - high
      - ASID, VMID and GPA commands retire every matching context-table entry in one cycle at the apply cycle. Stages carrying a retired number are stale, and a background scrubber clears valid flops before a number is reused.
-     - skh_l2tlb unit bench, context retirement for every command type (``l2tlb`` lines). The 120-cycle figure waits for the shootdown unit.
+     - skh_l2tlb unit bench, context retirement for every command type, a parked miss replayed around an address shootdown, and bursts of one command a cycle (``l2tlb`` lines). The 120-cycle figure waits for the shootdown unit.
    * - DR-2
      - A transactional store miss merged with another core's plain miss to the same page. Either the plain walk set D for a transaction that then aborted, or the plain requester got a translation whose D bit memory lacked.
      - high
@@ -43,7 +43,7 @@ First review
      - One core took every walker while alone. Cancelling its over-quota walks pushed misses back into a full miss queue, so a miss was lost or the cancel was held back.
      - high
      - A miss-queue entry stays allocated, waiting or walking, until its fill, so a cancelled or stale walk returns its miss to its own entry.
-     - ``top_walker_quota`` (three builds); skh_l2tlb unit bench, requeue
+     - ``top_walker_quota`` (three builds); skh_l2tlb unit bench, requeue, and misses parked for replay while every core holds its share of the queue
    * - DR-6
      - The token holder answered RETRY to a SnpUnique while another core held the line committed and answered with data in the same cycle. No single response was safe.
      - high
@@ -118,7 +118,7 @@ First review
      - A walk outlived its aborted transaction, logged its D update into the next transaction's log and set D in memory at that transaction's commit.
      - high
      - At an abort every transactional miss and walk of the core becomes dead, and never logs, fills or merges.
-     - skh_l2tlb unit bench (abort kills transactional entries). No top-level test until deferred A/D updates exist.
+     - skh_l2tlb unit bench (abort kills transactional entries and parked transactional misses). No top-level test until deferred A/D updates exist.
    * - 2R-5
      - Setting A in a guest PTE wrote the guest page table page without G-stage write permission and without setting that page's G-stage D bit.
      - medium
