@@ -2,10 +2,11 @@
 // Each of the four banks takes one lookup a cycle, picked round-robin over the
 // cores, and we answer a hit five cycles after the request was taken. A miss
 // joins or takes a miss-queue entry, or is parked and replayed as a fresh
-// lookup once its core has room under the cap, and a finished walk answers all
-// of its requesters at once while the fill engine writes it back. Shootdowns
-// retire context numbers in their apply cycle, probe one set and the superpage
-// array, and mark every matching translation in flight stale.
+// lookup once its core has room under its cap. A finished walk waits in a short
+// queue, then answers all of its requesters at once while the fill engine
+// writes it back. Shootdowns retire context numbers in their apply cycle, probe
+// one set and the superpage array, and mark every matching translation in
+// flight stale.
 module skh_l2tlb #(
     parameter CORES = 8,
     parameter L2TLB_ENTRIES = 2048
@@ -386,6 +387,55 @@ module skh_l2tlb #(
       .scrub_num_o(scrub_num)
   );
 
+  // Walk results wait in a two-entry queue, so the walker's choice of result
+  // and the miss-queue updates that it causes fall in different cycles
+  localparam DONE_W = MQ_W + L1E_W + FLT_W + GPA_W + 4;
+
+  wire dq_ready;
+  wire dq_valid;
+  wire dq_take;
+  wire [DONE_W-1:0] dq_data;
+  wire [MQ_W-1:0] dq_mq;
+  wire [L1E_W-1:0] dq_entry;
+  wire [FLT_W-1:0] dq_fault;
+  wire [GPA_W-1:0] dq_gpa;
+  wire dq_gpa_imp;
+  wire dq_fill;
+  wire dq_deferred;
+  wire dq_aborted;
+
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] dq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  skh_fifo #(
+      .WIDTH(DONE_W),
+      .DEPTH(2)
+  ) u_done_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid_i(walk_done_valid_i && l2_run_q),
+      .in_ready_o(dq_ready),
+      .in_data_i({
+        walk_done_mq_i,
+        walk_done_entry_i,
+        walk_done_fault_i,
+        walk_done_gpa_i,
+        walk_done_gpa_imp_i,
+        walk_done_fill_i,
+        walk_done_deferred_i,
+        walk_done_aborted_i
+      }),
+      .out_valid_o(dq_valid),
+      .out_ready_i(dq_take),
+      .out_data_o(dq_data),
+      .count_o(dq_count)
+  );
+
+  assign {dq_mq, dq_entry, dq_fault, dq_gpa, dq_gpa_imp, dq_fill, dq_deferred, dq_aborted} = dq_data;
+  assign walk_done_ready_o = l2_run_q && dq_ready;
+
   // Fill engine
   wire fl_busy;
   wire fl_start;
@@ -406,8 +456,8 @@ module skh_l2tlb #(
       .clk(clk),
       .rst_n(rst_n),
       .start_i(fl_start),
-      .entry_i(walk_done_entry_i),
-      .gppn_i(walk_done_gpa_i[GPA_W-1:PAGE_OFS_W]),
+      .entry_i(dq_entry),
+      .gppn_i(dq_gpa[GPA_W-1:PAGE_OFS_W]),
       .part_i(dn_part),
       .cfg_i(cfg_i),
       .busy_o(fl_busy),
@@ -609,9 +659,9 @@ module skh_l2tlb #(
       .mq_rd_core_o(mq_rd_core_o),
       .walk_requeue_i(walk_requeue_i),
       .dn_valid_i(dn_accept),
-      .dn_mq_i(walk_done_mq_i),
-      .dn_fill_i(walk_done_fill_i),
-      .dn_aborted_i(walk_done_aborted_i),
+      .dn_mq_i(dq_mq),
+      .dn_fill_i(dq_fill),
+      .dn_aborted_i(dq_aborted),
       .dn_cores_o(dn_cores),
       .dn_answer_o(dn_answer),
       .dn_req_o(dn_req),
@@ -672,15 +722,15 @@ module skh_l2tlb #(
 
   wire dn_collide = |(dn_cores & lane_cores);
 
-  assign walk_done_ready_o = l2_run_q && !dn_collide && !(fl_busy && dn_fillable);
-  assign dn_accept = walk_done_valid_i && walk_done_ready_o;
-  assign fl_start = dn_accept && dn_fill;
+  assign dn_accept = dq_valid && !dn_collide && !(fl_busy && dn_fillable);
+  assign dq_take   = dn_accept;
+  assign fl_start  = dn_accept && dn_fill;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       l2_hold_q <= {CORES{1'b0}};
     end else begin
-      l2_hold_q <= (walk_done_valid_i && dn_collide) ? dn_cores : {CORES{1'b0}};
+      l2_hold_q <= (dq_valid && dn_collide) ? dn_cores : {CORES{1'b0}};
     end
   end
 
@@ -698,12 +748,12 @@ module skh_l2tlb #(
     for (c = 0; c < CORES; c = c + 1) begin
       rsp_valid[c] = dn_answer && dn_cores[c];
       rsp_ids[c*MISS_IDS+:MISS_IDS] = dn_req[c*MISS_IDS+:MISS_IDS];
-      rsp_entry[c*L1E_W+:L1E_W] = walk_done_entry_i;
-      rsp_fault[c*FLT_W+:FLT_W] = walk_done_fault_i;
-      rsp_gpa[c*GPA_W+:GPA_W] = walk_done_gpa_i;
-      rsp_gpa_imp[c] = walk_done_gpa_imp_i;
-      rsp_deferred[c] = walk_done_deferred_i;
-      rsp_aborted[c] = walk_done_aborted_i || dn_dead;
+      rsp_entry[c*L1E_W+:L1E_W] = dq_entry;
+      rsp_fault[c*FLT_W+:FLT_W] = dq_fault;
+      rsp_gpa[c*GPA_W+:GPA_W] = dq_gpa;
+      rsp_gpa_imp[c] = dq_gpa_imp;
+      rsp_deferred[c] = dq_deferred;
+      rsp_aborted[c] = dq_aborted || dn_dead;
       for (l = 0; l < LANES; l = l + 1) begin
         if (s4_answer[l] && (s4_core[l*CORE_W+:CORE_W] == c[CORE_W-1:0])) begin
           rsp_valid[c] = 1'b1;
