@@ -181,6 +181,13 @@ module skh_l2tlb #(
     end
   endgenerate
 
+  // Context numbers of every core's request. We search before bank
+  // arbitration rather than after it, so the search runs beside the grant.
+  wire [CORES-1:0] ct_hit_a;
+  wire [CORES*CTXN_W-1:0] ct_num_a;
+  wire [CORES-1:0] ct_hit_g;
+  wire [CORES*CTXN_W-1:0] ct_num_g;
+
   // Lookups need no miss-queue room, so only a collision hold keeps a core out
   reg [CORES-1:0] l2_hold_q;
   reg [CORES-1:0] l2_eligible;
@@ -252,6 +259,10 @@ module skh_l2tlb #(
   reg [LANES-1:0] s0_s1en;
   reg [LANES-1:0] s0_replay;
   reg [LANES-1:0] s0_dead;
+  reg [LANES-1:0] s0_hit_a;
+  reg [LANES*CTXN_W-1:0] s0_num_a;
+  reg [LANES-1:0] s0_hit_g;
+  reg [LANES*CTXN_W-1:0] s0_num_g;
 
   always @(*) begin
     s0_valid = {LANES{1'b0}};
@@ -267,6 +278,10 @@ module skh_l2tlb #(
     s0_s1en = {LANES{1'b0}};
     s0_replay = {LANES{1'b0}};
     s0_dead = {LANES{1'b0}};
+    s0_hit_a = {LANES{1'b0}};
+    s0_num_a = {LANES * CTXN_W{1'b0}};
+    s0_hit_g = {LANES{1'b0}};
+    s0_num_g = {LANES * CTXN_W{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
       for (c = 0; c < CORES; c = c + 1) begin
         if (l2_gnt[l][c]) begin
@@ -283,6 +298,10 @@ module skh_l2tlb #(
           s0_s1en[l] = l2_req_s1en[c];
           s0_replay[l] = rp_sel[c];
           s0_dead[l] = rp_sel[c] && rp_dead[c];
+          s0_hit_a[l] = ct_hit_a[c];
+          s0_num_a[l*CTXN_W+:CTXN_W] = ct_num_a[c*CTXN_W+:CTXN_W];
+          s0_hit_g[l] = ct_hit_g[c];
+          s0_num_g[l*CTXN_W+:CTXN_W] = ct_num_g[c*CTXN_W+:CTXN_W];
         end
       end
     end
@@ -345,10 +364,6 @@ module skh_l2tlb #(
   endgenerate
 
   // Context table
-  wire [LANES-1:0] ct_hit_a;
-  wire [LANES*CTXN_W-1:0] ct_num_a;
-  wire [LANES-1:0] ct_hit_g;
-  wire [LANES*CTXN_W-1:0] ct_num_g;
   wire fl_ct_valid;
   wire [GROUPS-1:0] fl_ct_mask;
   wire fl_ct_ok;
@@ -360,13 +375,15 @@ module skh_l2tlb #(
   wire [GPPN_W-1:0] fl_gppn;
   wire [CTXN_W-1:0] fl_num;
 
-  skh_l2tlb_ctxtab u_ctxtab (
+  skh_l2tlb_ctxtab #(
+      .PORTS(CORES)
+  ) u_ctxtab (
       .clk(clk),
       .rst_n(rst_n),
-      .lk_valid_i(s0_valid),
-      .lk_virt_i(s0_virt),
-      .lk_vmid_i(s0_vmid),
-      .lk_asid_i(s0_asid),
+      .lk_valid_i(l2_accept),
+      .lk_virt_i(l2_req_virt),
+      .lk_vmid_i(l2_req_vmid),
+      .lk_asid_i(l2_req_asid),
       .lk_hit_a_o(ct_hit_a),
       .lk_num_a_o(ct_num_a),
       .lk_hit_g_o(ct_hit_g),
@@ -556,10 +573,10 @@ module skh_l2tlb #(
           .s0_vmid_i(s0_vmid[lane*VMID_W+:VMID_W]),
           .s0_asid_i(s0_asid[lane*ASID_W+:ASID_W]),
           .s0_s1en_i(s0_s1en[lane]),
-          .s0_hit_a_i(ct_hit_a[lane]),
-          .s0_num_a_i(ct_num_a[lane*CTXN_W+:CTXN_W]),
-          .s0_hit_g_i(ct_hit_g[lane]),
-          .s0_num_g_i(ct_num_g[lane*CTXN_W+:CTXN_W]),
+          .s0_hit_a_i(s0_hit_a[lane]),
+          .s0_num_a_i(s0_num_a[lane*CTXN_W+:CTXN_W]),
+          .s0_hit_g_i(s0_hit_g[lane]),
+          .s0_num_g_i(s0_num_g[lane*CTXN_W+:CTXN_W]),
           .s0_replay_i(s0_replay[lane]),
           .s0_dead_i(s0_dead[lane]),
           .sp_valid_o(sp_lk_valid[lane]),

@@ -1,9 +1,11 @@
 // L2 TLB context table
 // Maps (V, VMID, ASID), and the global kind (V, VMID), to the 7-bit numbers
-// that tag every L2 entry. All four lanes and the fill engine search it every
-// cycle, and only the fill engine allocates. Shootdowns retire entries in the
+// that tag every L2 entry. The request of every core and the fill engine search
+// it every cycle, and only the fill engine allocates. Shootdowns retire entries in the
 // apply cycle, and a retired number goes to the scrubber before it is free.
-module skh_l2tlb_ctxtab (
+module skh_l2tlb_ctxtab #(
+    parameter PORTS = 4
+) (
     clk,
     rst_n,
     lk_valid_i,
@@ -32,22 +34,21 @@ module skh_l2tlb_ctxtab (
 
   `include "skh_defs.vh"
 
-  localparam LANES = L2_BANKS;
   localparam NUMS = 1 << CTXN_W;
   localparam GROUP_SIZE = CTXT_ENTRIES / GROUPS;
 
   input wire clk;
   input wire rst_n;
 
-  // Lookup search, one port per bank lane
-  input wire [LANES-1:0] lk_valid_i;
-  input wire [LANES-1:0] lk_virt_i;
-  input wire [LANES*VMID_W-1:0] lk_vmid_i;
-  input wire [LANES*ASID_W-1:0] lk_asid_i;
-  output reg [LANES-1:0] lk_hit_a_o;
-  output reg [LANES*CTXN_W-1:0] lk_num_a_o;
-  output reg [LANES-1:0] lk_hit_g_o;
-  output reg [LANES*CTXN_W-1:0] lk_num_g_o;
+  // Lookup search, one port per core ahead of bank arbitration
+  input wire [PORTS-1:0] lk_valid_i;
+  input wire [PORTS-1:0] lk_virt_i;
+  input wire [PORTS*VMID_W-1:0] lk_vmid_i;
+  input wire [PORTS*ASID_W-1:0] lk_asid_i;
+  output reg [PORTS-1:0] lk_hit_a_o;
+  output reg [PORTS*CTXN_W-1:0] lk_num_a_o;
+  output reg [PORTS-1:0] lk_hit_g_o;
+  output reg [PORTS*CTXN_W-1:0] lk_num_g_o;
 
   // Fill search and allocation
   input wire fl_valid_i;
@@ -127,12 +128,12 @@ module skh_l2tlb_ctxtab (
   reg key_match;
 
   always @(*) begin
-    lk_hit_a_o = {LANES{1'b0}};
-    lk_hit_g_o = {LANES{1'b0}};
-    lk_num_a_o = {LANES * CTXN_W{1'b0}};
-    lk_num_g_o = {LANES * CTXN_W{1'b0}};
+    lk_hit_a_o = {PORTS{1'b0}};
+    lk_hit_g_o = {PORTS{1'b0}};
+    lk_num_a_o = {PORTS * CTXN_W{1'b0}};
+    lk_num_g_o = {PORTS * CTXN_W{1'b0}};
     lk_touch   = {CTXT_ENTRIES{1'b0}};
-    for (l = 0; l < LANES; l = l + 1) begin
+    for (l = 0; l < PORTS; l = l + 1) begin
       for (e = 0; e < CTXT_ENTRIES; e = e + 1) begin
         key_match = ent_valid_q[e] && (ent_virt_q[e] == lk_virt_i[l]) &&
             (ent_vmid_q[e] == lk_vmid_i[l*VMID_W+:VMID_W]);
