@@ -1,6 +1,6 @@
 # M011: the default of retired_num in skh_l2tlb_ctxtab, against the context
 # table alone. The scrub number is compared only under scrub valid. Inside the
-# table it is used under scrub valid (rtl/skh_l2tlb_ctxtab.v:232), and its
+# table it is used under scrub valid (rtl/skh_l2tlb_ctxtab.v:233), and its
 # other readers, the banks and the superpage array, match it only together
 # with scrub valid (rtl/skh_l2tlb_bank.v:368, rtl/skh_l2tlb_sparray.v:177).
 # Every other output and register is compared unmasked.
