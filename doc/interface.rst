@@ -658,16 +658,11 @@ not a conflict by itself, because the home has ordered that ReadUnique after
 the snooping request, so the transaction's stores land after it. A read-set
 hit on the same line still is. A conflict aborts the transaction (the
 requester wins), except at the holder
-of the serialization token, which answers RETRY. The verdicts of every core
+of the serialization token, which can answer RETRY within the limits given
+under Serialization token below. The verdicts of every core
 are merged before any core acts on the snoop. If any core answers RETRY, the
 response is RETRY, no committed line gives data or is freed, and only the
-conflicts of other cores abort. The holder's delay timer starts at its first
-RETRY. Once it reaches the snoop-delay limit (at most 512 cycles), the next
-conflicting snoop aborts the holder with the conflict reason. The limit applies
-to each holder's transaction. A request retried by one holder can be retried
-again by the next holder, so one holder delays a request by at most the limit
-plus two home round trips, and the total delay grows with the number of
-successive holders that conflict with it.
+conflicts of other cores abort.
 
 A few more rules order the snoop path:
 
@@ -695,11 +690,58 @@ Serialization token
 
 A core counts its consecutive conflict aborts, and a commit clears the count.
 Only the conflict reason counts, other reasons leave the count as it is, and
-the holder's own aborts are not counted.
-At the threshold it requests the token and its next BEGIN waits for the grant.
-Grants are round-robin, and at most one core holds the token. The holder keeps
-it for one transaction, which ends by commit or abort. A grant that sees no
-BEGIN within the grant timeout is released together with the core's request.
+the holder's own aborts are not counted. The count saturates, so a core that
+has reached TOKEN_THRESHOLD once asks again at its next conflict abort. A
+threshold of 0 turns the token off.
+
+At the threshold the core requests the token, the abort event carries
+``txab_token_o``, and the core's next BEGIN waits for the grant. There is one
+token in the cluster. We grant it round-robin over the requesting cores,
+starting after the last core granted. A request raised in cycle t is granted
+at the earliest in cycle t+1. A BEGIN that meets the grant makes its core the
+holder, and the holder keeps the token for exactly that transaction. Any abort
+reason ends it as well as a commit, and the token is released in the cycle
+after the commit or abort cycle. The next grant is visible two cycles after the
+release, so at no time do two cores hold the token or see a grant.
+
+A grant that no BEGIN takes stays visible for GRANT_TIMEOUT cycles and is then
+withdrawn, and the core's request is cleared with it. A BEGIN in the cycle of
+the withdrawal runs without the token. The next conflict abort of that core
+requests the token again. With GRANT_TIMEOUT at 0 every grant is withdrawn
+before it can be used.
+
+The holder answers a snoop that conflicts with its transaction with RETRY only
+while all of these hold:
+
+* its delay timer has not reached SNOOP_LIMIT. The timer starts in the cycle
+  of the holder's first RETRY and counts every cycle after it, so RETRY can be
+  given in SNOOP_LIMIT consecutive cycles at most. With SNOOP_LIMIT at 0 the
+  holder never answers RETRY.
+* no earlier holder has retried a request to the same line that is still
+  waiting.
+* the retry table has room. It keeps the line and requesting agent of every
+  retried request, eight entries in all, and a request that this holder has
+  already retried needs no new entry.
+
+Otherwise the conflict aborts the holder with the conflict reason, as it would
+abort any other core. A table entry is freed when a snoop for its line and
+agent gets a response other than RETRY. When the holder releases the token,
+its entries become entries of an earlier holder.
+
+For example, say core 2 holds the token and has read line X, and core 5's data
+cache sends a ReadUnique for X. Core 2 answers RETRY and the entry (X, agent
+13) is taken. If core 2 commits and core 6 is granted next, a SnpUnique for X
+that conflicts with core 6 aborts core 6, because (X, agent 13) is still in
+the table. The entry is freed once the home's snoop for core 5's request is
+answered ACK.
+
+So a request is retried by one holder only, and for at most SNOOP_LIMIT
+cycles. A request that the block answers RETRY gets a response other than
+RETRY no later than L + S + P cycles after its first RETRY, where L is
+SNOOP_LIMIT, S is the home's re-snoop interval (the most cycles from a RETRY on
+SRSP to the home's next snoop for the same request on SNP) and P is the
+block's snoop latency for that snoop (from SNP to SRSP, 5 cycles when no other
+snoop is in the snoop path and no core holds its snoop check).
 
 Shootdowns
 ----------
@@ -842,15 +884,15 @@ and masks they started with.
    * - 0x00C
      - SNOOP_LIMIT
      - RW
-     - holder's snoop-delay limit in cycles, 9:0, reset 512, writes above 512 store 512
+     - cycles in which the holder may answer RETRY, counted from its first RETRY, 9:0, reset 512, writes above 512 store 512, 0 means no RETRY
    * - 0x010
      - GRANT_TIMEOUT
      - RW
-     - cycles a grant waits for BEGIN, 15:0, reset 1024
+     - cycles an unused grant stays visible before it is withdrawn, 15:0, reset 1024
    * - 0x014
      - TOKEN_STATUS
      - RO
-     - bit 0 token held, 6:4 holder
+     - bit 0 a core holds the token (its BEGIN has taken the grant), 6:4 the core granted last
    * - 0x018
      - ERR_STATUS
      - W1C

@@ -82,6 +82,8 @@ module skh_mport #(
     snp_vrd_i,
     snp_res_valid_o,
     snp_res_retry_o,
+    snp_res_line_o,
+    snp_res_src_o,
     snp_data_valid_i,
     snp_data_i,
     cfg_i
@@ -201,6 +203,8 @@ module skh_mport #(
   input wire [CORES*VRD_W-1:0] snp_vrd_i;
   output wire snp_res_valid_o;
   output wire snp_res_retry_o;
+  output wire [LINE_W-1:0] snp_res_line_o;
+  output wire [AGENT_W-1:0] snp_res_src_o;
   input wire [CORES-1:0] snp_data_valid_i;
   input wire [CORES*BEAT_W-1:0] snp_data_i;
 
@@ -618,6 +622,8 @@ module skh_mport #(
       .snp_vrd_i(snp_vrd_i),
       .snp_res_valid_o(snp_res_valid_o),
       .snp_res_retry_o(snp_res_retry_o),
+      .snp_res_line_o(snp_res_line_o),
+      .snp_res_src_o(snp_res_src_o),
       .snp_data_valid_i(snp_data_valid_i),
       .snp_data_i(snp_data_i)
   );

@@ -30,6 +30,8 @@ module skh_mport_snp #(
     snp_vrd_i,
     snp_res_valid_o,
     snp_res_retry_o,
+    snp_res_line_o,
+    snp_res_src_o,
     snp_data_valid_i,
     snp_data_i
 );
@@ -65,6 +67,8 @@ module skh_mport_snp #(
   input wire [CORES*VRD_W-1:0] snp_vrd_i;
   output wire snp_res_valid_o;
   output wire snp_res_retry_o;
+  output wire [LINE_W-1:0] snp_res_line_o;
+  output wire [AGENT_W-1:0] snp_res_src_o;
   input wire [CORES-1:0] snp_data_valid_i;
   input wire [CORES*BEAT_W-1:0] snp_data_i;
 
@@ -135,6 +139,8 @@ module skh_mport_snp #(
   // Verdict ring state
   reg [SNP_SLOTS-1:0] slot_valid_q;
   reg [SNP_SLOTS*SNP_ID_W-1:0] slot_id_q;
+  reg [SNP_SLOTS*LINE_W-1:0] slot_line_q;
+  reg [SNP_SLOTS*AGENT_W-1:0] slot_src_q;
   reg [SNP_SLOTS*CORES-1:0] slot_got_q;
   reg [SNP_SLOTS-1:0] slot_retry_q;
   reg [SNP_SLOTS-1:0] slot_data_q;
@@ -180,6 +186,8 @@ module skh_mport_snp #(
   reg head_retry;
   reg head_data;
   reg [SNP_ID_W-1:0] res_id;
+  reg [LINE_W-1:0] res_line;
+  reg [AGENT_W-1:0] res_src;
   wire resolve;
 
   always @(*) begin
@@ -187,12 +195,16 @@ module skh_mport_snp #(
     head_retry = 1'b0;
     head_data  = 1'b0;
     res_id     = {SNP_ID_W{1'b0}};
+    res_line   = {LINE_W{1'b0}};
+    res_src    = {AGENT_W{1'b0}};
     for (h = 0; h < SNP_SLOTS; h = h + 1) begin
       if (rd_slot_q == h[SLOT_W-1:0]) begin
         head_done  = slot_valid_q[h] & (&slot_got_q[h*CORES+:CORES]);
         head_retry = slot_retry_q[h];
         head_data  = slot_data_q[h];
         res_id     = slot_id_q[h*SNP_ID_W+:SNP_ID_W];
+        res_line   = slot_line_q[h*LINE_W+:LINE_W];
+        res_src    = slot_src_q[h*AGENT_W+:AGENT_W];
       end
     end
   end
@@ -201,12 +213,16 @@ module skh_mport_snp #(
 
   assign snp_res_valid_o = resolve;
   assign snp_res_retry_o = resolve & head_retry;
+  assign snp_res_line_o = res_line;
+  assign snp_res_src_o = res_src;
 
   // Ring update
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid_q <= {SNP_SLOTS{1'b0}};
       slot_id_q <= {SNP_SLOTS * SNP_ID_W{1'b0}};
+      slot_line_q <= {SNP_SLOTS * LINE_W{1'b0}};
+      slot_src_q <= {SNP_SLOTS * AGENT_W{1'b0}};
       slot_got_q <= {SNP_SLOTS * CORES{1'b0}};
       slot_retry_q <= {SNP_SLOTS{1'b0}};
       slot_data_q <= {SNP_SLOTS{1'b0}};
@@ -219,6 +235,8 @@ module skh_mport_snp #(
         if (fan_fire && wr_slot_q == r[SLOT_W-1:0]) begin
           slot_valid_q[r] <= 1'b1;
           slot_id_q[r*SNP_ID_W+:SNP_ID_W] <= head_id;
+          slot_line_q[r*LINE_W+:LINE_W] <= snp_fan_line_o;
+          slot_src_q[r*AGENT_W+:AGENT_W] <= snp_fan_src_o;
           slot_got_q[r*CORES+:CORES] <= vrd_hit[r*CORES+:CORES];
           slot_retry_q[r] <= vrd_retry[r];
           slot_data_q[r] <= vrd_data[r];

@@ -26,5 +26,6 @@ rtl/skh_txset_wset.v
 rtl/skh_txset_data.v
 rtl/skh_txset_snp.v
 rtl/skh_txset.v
+rtl/skh_fair.v
 rtl/skh_txctl.v
 rtl/skh_top.v

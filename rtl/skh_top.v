@@ -238,12 +238,6 @@ module skh_top #(
   wire [CORES*ABR_W-1:0] ts_abort_reason;
   wire [CORES-1:0] ts_clear_done;
 
-  // Serialization token, held off until the fairness unit exists
-  wire [CORES-1:0] tok_req;
-  wire [CORES-1:0] tok_release;
-  wire [CORES-1:0] tok_grant = {CORES{1'b0}};
-  wire [CFG_TOK_THR_W-1:0] tok_threshold = {CFG_TOK_THR_W{1'b0}};
-
   // Transaction sets to the memory port
   wire [CORES-1:0] ts_req_valid;
   wire [CORES-1:0] ts_req_ready;
@@ -270,8 +264,47 @@ module skh_top #(
   wire [CORES*VRD_W-1:0] snp_vrd;
   wire snp_res_valid;
   wire snp_res_retry;
+  wire [LINE_W-1:0] snp_res_line;
+  wire [AGENT_W-1:0] snp_res_src;
   wire [CORES-1:0] snp_data_valid;
   wire [CORES*BEAT_W-1:0] snp_data;
+
+  // Serialization token
+  wire [CORES-1:0] tok_req;
+  wire [CORES-1:0] tok_release;
+  wire [CORES-1:0] tok_grant;
+  wire [CORES-1:0] tok_retry_ok;
+  wire [CORES-1:0] tok_retry_take;
+  wire [CORES*LINE_W-1:0] tok_snp_line;
+  wire [CORES*AGENT_W-1:0] tok_snp_src;
+  wire tok_held;
+  wire [CORE_W-1:0] tok_holder;
+  wire [CFG_TOK_THR_W-1:0] tok_threshold = cfg_bundle[CFG_TOK_THR_LSB+:CFG_TOK_THR_W];
+  wire [CFG_SNP_LIM_W-1:0] tok_snoop_limit = cfg_bundle[CFG_SNP_LIM_LSB+:CFG_SNP_LIM_W];
+  wire [CFG_GRANT_TO_W-1:0] tok_grant_timeout = cfg_bundle[CFG_GRANT_TO_LSB+:CFG_GRANT_TO_W];
+
+  skh_fair #(
+      .CORES(CORES)
+  ) u_fair (
+      .clk(clk),
+      .rst_n(top_rst_n),
+      .tok_req_i(tok_req),
+      .tok_release_i(tok_release),
+      .tok_holder_i(ts_holder),
+      .tok_grant_o(tok_grant),
+      .snp_line_i(tok_snp_line),
+      .snp_src_i(tok_snp_src),
+      .snp_retry_take_i(tok_retry_take),
+      .snp_retry_ok_o(tok_retry_ok),
+      .snp_res_valid_i(snp_res_valid),
+      .snp_res_retry_i(snp_res_retry),
+      .snp_res_line_i(snp_res_line),
+      .snp_res_src_i(snp_res_src),
+      .cfg_snp_lim_i(tok_snoop_limit),
+      .cfg_grant_to_i(tok_grant_timeout),
+      .tok_held_o(tok_held),
+      .tok_holder_o(tok_holder)
+  );
 
   // Per-core L1 TLBs
   generate
@@ -394,6 +427,7 @@ module skh_top #(
           .ctl_hold_i(ts_hold[core]),
           .ctl_commit_i(ts_commit[core]),
           .ctl_holder_i(ts_holder[core]),
+          .ctl_retry_ok_i(tok_retry_ok[core]),
           .ctl_owned_o(ts_owned[core]),
           .ctl_vrd_pending_o(ts_vrd_pending[core]),
           .ctl_abort_req_o(ts_abort_req[core]),
@@ -422,6 +456,9 @@ module skh_top #(
           .snp_vrd_o(snp_vrd[core*VRD_W+:VRD_W]),
           .snp_res_valid_i(snp_res_valid),
           .snp_res_retry_i(snp_res_retry),
+          .snp_chk_line_o(tok_snp_line[core*LINE_W+:LINE_W]),
+          .snp_chk_src_o(tok_snp_src[core*AGENT_W+:AGENT_W]),
+          .snp_retry_take_o(tok_retry_take[core]),
           .snp_data_valid_o(snp_data_valid[core]),
           .snp_data_o(snp_data[core*BEAT_W+:BEAT_W])
       );
@@ -607,6 +644,8 @@ module skh_top #(
       .snp_vrd_i(snp_vrd),
       .snp_res_valid_o(snp_res_valid),
       .snp_res_retry_o(snp_res_retry),
+      .snp_res_line_o(snp_res_line),
+      .snp_res_src_o(snp_res_src),
       .snp_data_valid_i(snp_data_valid),
       .snp_data_i(snp_data),
       .cfg_i(cfg_bundle)

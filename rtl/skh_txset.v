@@ -29,6 +29,7 @@ module skh_txset #(
     input  wire       ctl_hold_i,
     input  wire       ctl_commit_i,
     input  wire       ctl_holder_i,
+    input  wire       ctl_retry_ok_i,
     output wire       ctl_owned_o,
     output wire       ctl_vrd_pending_o,
     output wire       ctl_abort_req_o,
@@ -62,6 +63,9 @@ module skh_txset #(
     output wire [  1:0] snp_vrd_o,
     input  wire         snp_res_valid_i,
     input  wire         snp_res_retry_i,
+    output wire [ 41:0] snp_chk_line_o,
+    output wire [  4:0] snp_chk_src_o,
+    output wire         snp_retry_take_o,
     output wire         snp_data_valid_o,
     output wire [255:0] snp_data_o
 );
@@ -219,6 +223,8 @@ module skh_txset #(
   wire rs_empty;
   wire rs_clearing;
   wire [LINE_W-1:0] chk_line;
+
+  assign snp_chk_line_o = chk_line;
 
   skh_txset_rset u_rset (
       .clk(clk),
@@ -564,6 +570,7 @@ module skh_txset #(
       .snp_res_valid_i(snp_res_valid_i),
       .snp_res_retry_i(snp_res_retry_i),
       .chk_line_o(chk_line),
+      .chk_src_o(snp_chk_src_o),
       .rs_hit_i(rs_snp_hit),
       .ws_spec_i(ws_snp_spec),
       .ws_commit_i(ws_snp_commit),
@@ -571,8 +578,10 @@ module skh_txset #(
       .ws_entry_i(ws_snp_entry),
       .ctl_hold_i(ctl_hold_i),
       .ctl_holder_i(ctl_holder_i),
+      .ctl_retry_ok_i(ctl_retry_ok_i),
       .ctl_abort_i(ctl_abort_i),
       .vrd_pending_o(ctl_vrd_pending_o),
+      .retry_take_o(snp_retry_take_o),
       .conflict_o(snp_conflict),
       .take_o(snp_take),
       .take_entry_o(snp_take_entry),

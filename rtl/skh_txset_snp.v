@@ -20,6 +20,7 @@ module skh_txset_snp #(
     snp_res_valid_i,
     snp_res_retry_i,
     chk_line_o,
+    chk_src_o,
     rs_hit_i,
     ws_spec_i,
     ws_commit_i,
@@ -27,8 +28,10 @@ module skh_txset_snp #(
     ws_entry_i,
     ctl_hold_i,
     ctl_holder_i,
+    ctl_retry_ok_i,
     ctl_abort_i,
     vrd_pending_o,
+    retry_take_o,
     conflict_o,
     take_o,
     take_entry_o,
@@ -61,6 +64,7 @@ module skh_txset_snp #(
 
   // Lookups of the registered snoop
   output wire [LINE_W-1:0] chk_line_o;
+  output wire [AGENT_W-1:0] chk_src_o;
   input wire rs_hit_i;
   input wire ws_spec_i;
   input wire ws_commit_i;
@@ -70,8 +74,10 @@ module skh_txset_snp #(
   // Controller
   input wire ctl_hold_i;
   input wire ctl_holder_i;
+  input wire ctl_retry_ok_i;
   input wire ctl_abort_i;
   output wire vrd_pending_o;
+  output wire retry_take_o;
   output wire conflict_o;
 
   // Actions on the write set and the data path
@@ -111,6 +117,7 @@ module skh_txset_snp #(
   end
 
   assign chk_line_o = s1_line_q;
+  assign chk_src_o  = s1_src_q;
 
   // Verdict
   // Only the snoop of our own ReadUnique is exempt from the read-set and
@@ -129,7 +136,7 @@ module skh_txset_snp #(
     if (ws_commit_i) begin
       verdict = VRD_DATA;
     end else if (conflict) begin
-      verdict = ctl_holder_i ? VRD_RETRY : VRD_CONFLICT;
+      verdict = (ctl_holder_i && ctl_retry_ok_i) ? VRD_RETRY : VRD_CONFLICT;
     end else begin
       verdict = VRD_NONE;
     end
@@ -137,6 +144,8 @@ module skh_txset_snp #(
 
   reg vrd_valid_q;
   reg [VRD_W-1:0] vrd_q;
+
+  assign retry_take_o = judge & (verdict == VRD_RETRY);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,0 +1,243 @@
+// Serialization token and snoop-delay limit
+// We grant the single token round-robin to the cores that ask for it, and the
+// holder keeps it until its transaction releases it. A grant that no BEGIN
+// takes within the grant timeout is withdrawn. While a core holds the token we
+// time its RETRY answers from the first one, and we keep a small table of the
+// snoops it retried, so that a later holder never retries them again.
+module skh_fair #(
+    parameter CORES = 8
+) (
+    clk,
+    rst_n,
+    tok_req_i,
+    tok_release_i,
+    tok_holder_i,
+    tok_grant_o,
+    snp_line_i,
+    snp_src_i,
+    snp_retry_take_i,
+    snp_retry_ok_o,
+    snp_res_valid_i,
+    snp_res_retry_i,
+    snp_res_line_i,
+    snp_res_src_i,
+    cfg_snp_lim_i,
+    cfg_grant_to_i,
+    tok_held_o,
+    tok_holder_o
+);
+
+  `include "skh_defs.vh"
+
+  localparam RETRY_ENTRIES = 8;
+  localparam [CFG_SNP_LIM_W-1:0] DELAY_MAX = {CFG_SNP_LIM_W{1'b1}};
+  localparam [CFG_GRANT_TO_W-1:0] AGE_MAX = {CFG_GRANT_TO_W{1'b1}};
+
+  input wire clk;
+  input wire rst_n;
+
+  // Token handshake with the transaction controllers
+  input wire [CORES-1:0] tok_req_i;
+  input wire [CORES-1:0] tok_release_i;
+  input wire [CORES-1:0] tok_holder_i;
+  output wire [CORES-1:0] tok_grant_o;
+
+  // Snoop under check at each core
+  input wire [CORES*LINE_W-1:0] snp_line_i;
+  input wire [CORES*AGENT_W-1:0] snp_src_i;
+  input wire [CORES-1:0] snp_retry_take_i;
+  output wire [CORES-1:0] snp_retry_ok_o;
+
+  // Merged snoop results
+  input wire snp_res_valid_i;
+  input wire snp_res_retry_i;
+  input wire [LINE_W-1:0] snp_res_line_i;
+  input wire [AGENT_W-1:0] snp_res_src_i;
+
+  // Configuration
+  input wire [CFG_SNP_LIM_W-1:0] cfg_snp_lim_i;
+  input wire [CFG_GRANT_TO_W-1:0] cfg_grant_to_i;
+
+  // Status for the register block
+  output wire tok_held_o;
+  output wire [CORE_W-1:0] tok_holder_o;
+
+  integer c;
+  integer e;
+
+  reg grant_q;
+  reg [CORE_W-1:0] grantee_q;
+  reg [CFG_GRANT_TO_W-1:0] age_q;
+
+  // Arbitration among waiting requests
+  wire [CORES-1:0] arb_gnt;
+  wire arb_go = !grant_q && (|tok_req_i);
+  reg [CORE_W-1:0] arb_core;
+
+  skh_rr_arb #(
+      .N(CORES)
+  ) u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_i(tok_req_i),
+      .advance_i(arb_go),
+      .gnt_o(arb_gnt)
+  );
+
+  always @(*) begin
+    arb_core = {CORE_W{1'b0}};
+    for (c = 0; c < CORES; c = c + 1) begin
+      if (arb_gnt[c]) begin
+        arb_core = c[CORE_W-1:0];
+      end
+    end
+  end
+
+  // Grantee decode
+  reg [CORES-1:0] grantee_vec;
+
+  always @(*) begin
+    grantee_vec = {CORES{1'b0}};
+    for (c = 0; c < CORES; c = c + 1) begin
+      if (grant_q && grantee_q == c[CORE_W-1:0]) begin
+        grantee_vec[c] = 1'b1;
+      end
+    end
+  end
+
+  wire held = |(grantee_vec & tok_holder_i);
+  wire released = |(grantee_vec & tok_release_i);
+
+  // The grant drops in the cycle its age reaches the timeout, so a BEGIN in
+  // that cycle sees no grant and runs without the token.
+  wire withdraw = grant_q && !held && (age_q >= cfg_grant_to_i);
+
+  assign tok_grant_o  = withdraw ? {CORES{1'b0}} : grantee_vec;
+  assign tok_held_o   = held;
+  assign tok_holder_o = grantee_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_q   <= 1'b0;
+      grantee_q <= {CORE_W{1'b0}};
+      age_q     <= {CFG_GRANT_TO_W{1'b0}};
+    end else begin
+      if (arb_go) begin
+        grant_q   <= 1'b1;
+        grantee_q <= arb_core;
+        age_q     <= {CFG_GRANT_TO_W{1'b0}};
+      end else if (released || withdraw) begin
+        grant_q <= 1'b0;
+        age_q   <= {CFG_GRANT_TO_W{1'b0}};
+      end else if (grant_q && !held && age_q != AGE_MAX) begin
+        age_q <= age_q + 1'b1;
+      end
+    end
+  end
+
+  // Snoop under check at the grantee
+  reg [ LINE_W-1:0] chk_line;
+  reg [AGENT_W-1:0] chk_src;
+
+  always @(*) begin
+    chk_line = {LINE_W{1'b0}};
+    chk_src  = {AGENT_W{1'b0}};
+    for (c = 0; c < CORES; c = c + 1) begin
+      if (grantee_vec[c]) begin
+        chk_line = snp_line_i[c*LINE_W+:LINE_W];
+        chk_src  = snp_src_i[c*AGENT_W+:AGENT_W];
+      end
+    end
+  end
+
+  // Retried snoops. An entry is old once the holder that retried it has
+  // released the token, and a snoop to the line of an old entry gets no RETRY.
+  reg [RETRY_ENTRIES-1:0] ent_valid_q;
+  reg [RETRY_ENTRIES-1:0] ent_old_q;
+  reg [RETRY_ENTRIES*LINE_W-1:0] ent_line_q;
+  reg [RETRY_ENTRIES*AGENT_W-1:0] ent_src_q;
+
+  reg [RETRY_ENTRIES-1:0] old_hit;
+  reg [RETRY_ENTRIES-1:0] cur_hit;
+  reg [RETRY_ENTRIES-1:0] res_hit;
+  reg [RETRY_ENTRIES-1:0] free_pick;
+  reg free_found;
+
+  always @(*) begin
+    old_hit = {RETRY_ENTRIES{1'b0}};
+    cur_hit = {RETRY_ENTRIES{1'b0}};
+    res_hit = {RETRY_ENTRIES{1'b0}};
+    free_pick = {RETRY_ENTRIES{1'b0}};
+    free_found = 1'b0;
+    for (e = 0; e < RETRY_ENTRIES; e = e + 1) begin
+      if (ent_valid_q[e] && ent_line_q[e*LINE_W+:LINE_W] == chk_line) begin
+        old_hit[e] = ent_old_q[e];
+        cur_hit[e] = !ent_old_q[e] && ent_src_q[e*AGENT_W+:AGENT_W] == chk_src;
+      end
+      if (ent_valid_q[e] && ent_line_q[e*LINE_W+:LINE_W] == snp_res_line_i
+          && ent_src_q[e*AGENT_W+:AGENT_W] == snp_res_src_i) begin
+        res_hit[e] = 1'b1;
+      end
+      if (!ent_valid_q[e] && !free_found) begin
+        free_pick[e] = 1'b1;
+        free_found   = 1'b1;
+      end
+    end
+  end
+
+  // Delay timer, started by the holder's first RETRY
+  reg delay_run_q;
+  reg [CFG_SNP_LIM_W-1:0] delay_q;
+
+  wire budget = delay_run_q ? (delay_q < cfg_snp_lim_i) : (cfg_snp_lim_i != {CFG_SNP_LIM_W{1'b0}});
+  wire retry_ok = budget && !(|old_hit) && ((|cur_hit) || free_found);
+
+  assign snp_retry_ok_o = retry_ok ? grantee_vec : {CORES{1'b0}};
+
+  wire retry_take = |(grantee_vec & snp_retry_take_i);
+  wire retry_new = retry_take && !(|cur_hit);
+  wire res_done = snp_res_valid_i && !snp_res_retry_i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delay_run_q <= 1'b0;
+      delay_q     <= {CFG_SNP_LIM_W{1'b0}};
+    end else if (released || !grant_q) begin
+      delay_run_q <= 1'b0;
+      delay_q     <= {CFG_SNP_LIM_W{1'b0}};
+    end else if (retry_take && !delay_run_q) begin
+      delay_run_q <= 1'b1;
+      delay_q     <= {{(CFG_SNP_LIM_W - 1) {1'b0}}, 1'b1};
+    end else if (delay_run_q && delay_q != DELAY_MAX) begin
+      delay_q <= delay_q + 1'b1;
+    end
+  end
+
+  // Table update: a finished snoop frees its entry, a new RETRY takes the
+  // first free one, and a release ages every entry
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_valid_q <= {RETRY_ENTRIES{1'b0}};
+      ent_old_q   <= {RETRY_ENTRIES{1'b0}};
+      ent_line_q  <= {RETRY_ENTRIES * LINE_W{1'b0}};
+      ent_src_q   <= {RETRY_ENTRIES * AGENT_W{1'b0}};
+    end else begin
+      for (e = 0; e < RETRY_ENTRIES; e = e + 1) begin
+        if (retry_new && free_pick[e]) begin
+          ent_valid_q[e] <= 1'b1;
+          ent_old_q[e] <= released;
+          ent_line_q[e*LINE_W+:LINE_W] <= chk_line;
+          ent_src_q[e*AGENT_W+:AGENT_W] <= chk_src;
+        end else begin
+          if (res_done && res_hit[e] && !(retry_take && cur_hit[e])) begin
+            ent_valid_q[e] <= 1'b0;
+          end
+          if (released) begin
+            ent_old_q[e] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,98 @@
+// Assertions for skh_fair
+module skh_fair_chk #(
+    parameter CORES = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [CORES-1:0] tok_req_i,
+    input logic [CORES-1:0] tok_release_i,
+    input logic [CORES-1:0] tok_holder_i,
+    input logic [CORES-1:0] tok_grant_o,
+    input logic [CORES-1:0] snp_retry_take_i,
+    input logic [CORES-1:0] snp_retry_ok_o,
+    input logic [9:0] cfg_snp_lim_i,
+    input logic tok_held_o,
+
+    input logic grant_q,
+    input logic delay_run_q,
+    input logic [9:0] delay_q
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  // Assertions sample the asynchronous reset, which is harmless here
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Exclusivity
+  a_one_grant :
+  assert property ($onehot0(tok_grant_o))
+  else $error("two grants at once: %b", tok_grant_o);
+
+  a_one_holder :
+  assert property ($onehot0(tok_holder_i))
+  else $error("two holders at once: %b", tok_holder_i);
+
+  a_holder_granted :
+  assert property ((tok_holder_i & ~tok_grant_o) == '0)
+  else $error("holder %b without the grant %b", tok_holder_i, tok_grant_o);
+
+  // The same rule as one clocked expression, for the formal proof
+  always @(posedge clk) begin
+    if (rst_n) begin
+      f_exclusive :
+      assert ($onehot0(tok_grant_o) && $onehot0(tok_holder_i) && ((tok_holder_i & ~tok_grant_o) == '0));
+    end
+  end
+
+  // Grants and releases
+  a_grant_requested :
+  assert property ((tok_grant_o & ~tok_req_i & ~tok_holder_i & ~tok_release_i) == '0)
+  else $error("grant %b without a request", tok_grant_o);
+
+  a_release_by_grantee :
+  assert property ((tok_release_i & ~tok_grant_o) == '0)
+  else $error("release %b from a core without the grant", tok_release_i);
+
+  a_held_status :
+  assert property (tok_held_o == (|tok_holder_i))
+  else $error("held status disagrees with the holders");
+
+  // Snoop delay
+  a_retry_holder_only :
+  assert property ((snp_retry_take_i & ~tok_holder_i) == '0)
+  else $error("RETRY from a core that does not hold the token");
+
+  a_retry_allowed :
+  assert property ((snp_retry_take_i & ~snp_retry_ok_o) == '0)
+  else $error("RETRY without budget");
+
+  a_retry_within_limit :
+  assert property ((|snp_retry_take_i) && delay_run_q |-> delay_q < cfg_snp_lim_i)
+  else $error("RETRY at delay %0d with limit %0d", delay_q, cfg_snp_lim_i);
+
+  a_timer_idle_without_grant :
+  assert property (!grant_q |=> !delay_run_q)
+  else $error("delay timer running without a grant");
+
+endmodule
+
+bind skh_fair skh_fair_chk #(
+    .CORES(CORES)
+) u_skh_fair_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tok_req_i(tok_req_i),
+    .tok_release_i(tok_release_i),
+    .tok_holder_i(tok_holder_i),
+    .tok_grant_o(tok_grant_o),
+    .snp_retry_take_i(snp_retry_take_i),
+    .snp_retry_ok_o(snp_retry_ok_o),
+    .cfg_snp_lim_i(cfg_snp_lim_i),
+    .tok_held_o(tok_held_o),
+    .grant_q(grant_q),
+    .delay_run_q(delay_run_q),
+    .delay_q(delay_q)
+);

@@ -56,6 +56,9 @@ These parts are built and run at the top level for every core, with
   decision, the 128-line read set, the 32-line write set in two RAMs per core,
   ReadUnique at store time, forwarding, orphaned entries after an abort, snoop
   checks with the merged verdict, and drains by WriteBack.
+* The serialization token: requests after consecutive conflict aborts,
+  round-robin grants, the grant timeout, and the holder's RETRY answers
+  bounded by the snoop-delay limit and a retry table.
 * The memory port: credited REQ and WDAT, SNP credits returned by the block,
   the link-active output and the link reset rule, weighted round-robin over
   cores, response routing, and the snoop fan-out with the verdict merge.
@@ -91,8 +94,7 @@ checks that the machine's tools are on `PATH`.
 | Mutants | every one killed, proved equivalent or waived (two at most) | 24 of 30 killed, 6 survive, none waived | `make mutants` |
 | Protocol models | no error, under 5 minutes each | message model 23.4 M states in 149 s, walker run 2.8 M states in 241 s (with the machine shared), pipeline model 0.7 M states in 10 s, no error | `make model` |
 
-The shootdown, fairness and isolation targets are not measured yet, because
-the shootdown, fairness and register units do not exist.
+The shootdown, fairness and isolation targets are not measured yet.
 
 ## Known issues
 
@@ -107,9 +109,6 @@ Features not built yet:
   Svade whatever ADUE says, the deferred A/D log and the A/D abort reasons
   never occur, and lines for deferred updates are not counted in the write
   set.
-* The fairness unit (skh_fair). The token threshold is held at 0, so no core
-  requests the token, no snoop is answered RETRY, and the fairness target is
-  not measured.
 * The register block (skh_csr). APB answers every access with PSLVERR, the
   configuration stays at its reset values, there are no counters and the
   interrupt stays low. The isolation target is not measured.
@@ -129,8 +128,10 @@ Known weaknesses of what is built:
   instead of a guest-page fault.
 * A store that merges into a walk started for loads only can get a
   translation with D clear. This matters once A/D updating exists.
-* The snoop-delay limit bounds each holder's transaction. A request retried by
-  successive holders can wait longer in total (see the protocol document).
+* The token holder can retry requests for eight distinct line and agent pairs
+  at once. A ninth conflicting request aborts the holder, and so does a
+  request to a line that an earlier holder retried and whose request is still
+  waiting. The fairness target is not measured yet.
 * In a synthesis of the L1 TLB alone, the cycle-0 CAM compare met 1.875 ns
   with 60 ps to spare when the lookup ports were given 60% of the cycle as
   input delay. No make target measures timing yet.
