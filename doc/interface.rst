@@ -371,8 +371,8 @@ APB and interrupt
 
 ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i`` (12 bits), ``pwdata_i``,
 ``pstrb_i``, ``pprot_i``, ``prdata_o``, ``pready_o`` and ``pslverr_o`` form a
-32-bit APB4 slave. ``irq_o`` is a level interrupt, high while an enabled
-sticky error is set.
+32-bit APB4 slave (see Registers). ``irq_o`` is a level interrupt, high while
+an enabled error bit is set.
 
 Translation
 -----------
@@ -857,10 +857,16 @@ credit count (four).
 Registers
 ---------
 
-Every register is 32 bits wide. An access to an unmapped address, or a write
-to a read-only register, ends with ``pslverr_o`` and changes nothing. Writes
-take effect from the next cycle. Walks and fills in progress keep the partition
-and masks they started with.
+The register block is a 32-bit APB4 slave. Every access takes exactly one wait
+state: ``pready_o`` is low in the first access cycle and high in the second,
+which completes the transfer. A write takes effect at the end of that second
+cycle. ``pslverr_o`` is set for an access to an unmapped address and for a
+write to a read-only register, and such a write changes nothing. Byte lanes
+whose ``pstrb_i`` bit is low keep their old value. ``pprot_i`` is ignored, and
+so are ``paddr_i`` bits 1:0. While the block is in reset ``pready_o`` is low
+and no transfer is accepted, and a transfer cut by a reset is never
+completed. An access that starts in the first cycle after reset is handled
+normally. Bits that a register does not define read 0 and ignore writes.
 
 .. list-table::
    :header-rows: 1
@@ -880,11 +886,11 @@ and masks they started with.
    * - 0x008
      - TOKEN_THRESHOLD
      - RW
-     - consecutive conflict aborts before a token request, 7:0, reset 4
+     - consecutive conflict aborts before a token request, 7:0, reset 4, 0 turns the token off
    * - 0x00C
      - SNOOP_LIMIT
      - RW
-     - cycles in which the holder may answer RETRY, counted from its first RETRY, 9:0, reset 512, writes above 512 store 512, 0 means no RETRY
+     - cycles in which the holder may answer RETRY, counted from its first RETRY, 9:0, reset 512, a written value above 512 stores 512, 0 means no RETRY
    * - 0x010
      - GRANT_TIMEOUT
      - RW
@@ -896,15 +902,23 @@ and masks they started with.
    * - 0x018
      - ERR_STATUS
      - W1C
-     - bit 0 WriteBack error, bit 1 second error while bit 0 was set
-   * - 0x01C, 0x020
-     - ERR_ADDR_LO, ERR_ADDR_HI
+     - bit 0 WriteBack error, bit 1 overflow, bit 2 PTE read error, bit 3 CAS error, bit 4 ReadUnique error, reset 0
+   * - 0x01C
+     - ERR_ADDR_LO
      - RO
-     - line address of the first WriteBack error (47:0 over both words)
+     - bits 31:0 of the logged address
+   * - 0x020
+     - ERR_ADDR_HI
+     - RO
+     - bits 47:32 of the logged address in 15:0
    * - 0x024
      - IRQ_ENABLE
      - RW
-     - bit 0 enables ``irq_o`` for ERR_STATUS bit 0, reset 0
+     - one enable for each ERR_STATUS bit, 4:0, reset 0
+   * - 0x028
+     - ERR_INFO
+     - RO
+     - kind of the logged error in 1:0 (0 PTE read, 1 CAS, 2 ReadUnique, 3 WriteBack), its core in 6:4
    * - 0x040 + 4c
      - CORE_QUOTA[c]
      - RW
@@ -912,28 +926,99 @@ and masks they started with.
    * - 0x060 + 4c
      - CORE_WEIGHT[c]
      - RW
-     - weight of core c on REQ, 3:0, reset 1
+     - weight of core c on REQ, 3:0, reset 1 (0 counts as 1)
    * - 0x080 + 4e
      - PART_MAP[e]
      - RW
-     - entry e of the partition table: bit 0 valid, 14:1 VMID, 16:15 partition, reset 0
+     - entry e of the partition table (e from 0 to 7): bit 0 valid, 14:1 VMID, 16:15 partition, reset 0
    * - 0x0C0 + 8p
      - PART_MASK[p]
      - RW
-     - partition p: L2 way mask 7:0, superpage group mask 15:8, context group mask 23:16, walk-cache group mask 31:24, reset 0xFFFFFFFF
+     - partition p (p from 0 to 3): L2 way mask 7:0, superpage group mask 15:8, context group mask 23:16, walk-cache group mask 31:24, reset 0xFFFFFFFF
    * - 0x0C4 + 8p
      - PART_QUOTA[p]
      - RW
      - walkers partition p may hold while another partition waits, 3:0, reset 8
    * - 0x400 + 0x40c + 4k
      - COUNT[c][k]
-     - RO
-     - core c counters: k=0 commits, k=1 to 11 aborts by reason code k, k=12 walks, k=13 walk reads, k=14 shootdowns issued, k=15 reads 0
+     - RW, write clears
+     - core c counter k, reset 0, see below
 
 Core-indexed registers of cores at or above ``CORES`` are unmapped. There are
 four partitions. The host and any VMID not in the partition table use
-partition 0. Counters wrap. The register header ``include/skh_regs.h`` gives
-these offsets to software.
+partition 0. The register header ``include/skh_regs.h`` gives these offsets
+and fields to software.
+
+Counters
+~~~~~~~~
+
+Each core has sixteen 32-bit counters. A counter adds its events of every
+cycle and stops at 0xFFFFFFFF. A write to a counter clears the bytes whose
+strobe is set, whatever the write data, and the counter's events of that cycle
+are not counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - counts
+   * - 0
+     - commits of core c
+   * - 1 to 11
+     - aborts of core c with reason code k
+   * - 12
+     - walks started for a miss of core c
+   * - 13
+     - PTE reads sent for core c
+   * - 14
+     - shootdown commands accepted from core c
+   * - 15
+     - walk cycles of core c, one for every walker serving core c in every cycle
+
+Error log
+~~~~~~~~~
+
+The memory port reports a response with the error flag once, with the kind of
+its request, the core it was sent for and its address (the line address, or
+the 8-byte address of a CAS). The first error while no error bit (0, 2, 3 or 4)
+of ERR_STATUS is set is logged in ERR_ADDR_LO, ERR_ADDR_HI and ERR_INFO, and
+its bit is set. A later error sets its own bit and the overflow bit and leaves
+the log as it is. The log takes a new error once software has cleared every
+error bit. ``irq_o`` is high while a bit of ERR_STATUS is set whose IRQ_ENABLE
+bit is set. The CAS error cannot occur until A/D updating is built, because no
+CAS is sent before then.
+
+For example, a WriteBack of line 0x1234_5678_9A40 answered with an error by the
+home of core 3 gives ERR_STATUS 0x01, ERR_ADDR_LO 0x56789A40, ERR_ADDR_HI
+0x1234 and ERR_INFO 0x33. Writing 0x01 to ERR_STATUS clears it.
+
+Changes under traffic
+~~~~~~~~~~~~~~~~~~~~~
+
+A written value holds from the cycle after the transfer completes. Requests
+already under way see the old or the new value as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - which requests see the new value
+   * - PART_MAP
+     - misses allocated in the L2 miss queue after the write. A miss keeps the partition it was allocated with until it is filled.
+   * - PART_MASK way, superpage and context group masks
+     - fills that start after the write. A fill in progress keeps the masks it latched at its start, and a waiting miss fills with the masks current when its fill starts.
+   * - PART_MASK walk-cache group mask
+     - not used until the walk caches are built
+   * - CORE_QUOTA, PART_QUOTA
+     - every walker allocation and cancellation from the next cycle, so lowering a quota can cancel walks already running
+   * - CORE_WEIGHT
+     - REQ arbitration from the next cycle
+   * - TOKEN_THRESHOLD
+     - conflict aborts from the next cycle
+   * - SNOOP_LIMIT
+     - the current holder as well, so lowering it can end a holder's RETRY window at once
+   * - GRANT_TIMEOUT
+     - the current grant as well, which is withdrawn at once if it is already older than the new value
 
 Requests that meet
 ------------------
@@ -1053,5 +1138,5 @@ Configuration bundle
 
 The register block drives ``cfg`` with the partition table, the partition
 masks and quotas, the core quotas and weights and the token controls, in the
-``CFG_*`` layout of ``skh_defs.vh``. Until the register block exists the bundle
-holds the reset values of the register map.
+``CFG_*`` layout of ``skh_defs.vh``. Quotas and weights of cores at or above
+``CORES`` are 0.

@@ -7,18 +7,26 @@
 #define SKH_BUILD               0x004u
 #define SKH_TOKEN_THRESHOLD     0x008u
 #define SKH_SNOOP_LIMIT         0x00Cu
+#define SKH_SNOOP_LIMIT_MAX     512u
 #define SKH_GRANT_TIMEOUT       0x010u
 #define SKH_TOKEN_STATUS        0x014u
 #define SKH_ERR_STATUS          0x018u
 #define SKH_ERR_ADDR_LO         0x01Cu
 #define SKH_ERR_ADDR_HI         0x020u
 #define SKH_IRQ_ENABLE          0x024u
+#define SKH_ERR_INFO            0x028u
 #define SKH_CORE_QUOTA(c)       (0x040u + 4u * (c))
 #define SKH_CORE_WEIGHT(c)      (0x060u + 4u * (c))
 #define SKH_PART_MAP(e)         (0x080u + 4u * (e))
 #define SKH_PART_MASK(p)        (0x0C0u + 8u * (p))
 #define SKH_PART_QUOTA(p)       (0x0C4u + 8u * (p))
 #define SKH_COUNT(c, k)         (0x400u + 0x40u * (c) + 4u * (k))
+
+/* Array sizes */
+#define SKH_MAX_CORES           8u
+#define SKH_PART_MAP_ENTRIES    8u
+#define SKH_PARTS               4u
+#define SKH_COUNTERS            16u
 
 /* BUILD fields */
 #define SKH_BUILD_CORES(v)      ((v) & 0xFu)
@@ -29,9 +37,21 @@
 #define SKH_TOKEN_HELD          0x1u
 #define SKH_TOKEN_HOLDER(v)     (((v) >> 4) & 0x7u)
 
-/* ERR_STATUS bits */
-#define SKH_ERR_WRITEBACK       0x1u
-#define SKH_ERR_OVERFLOW        0x2u
+/* ERR_STATUS and IRQ_ENABLE bits */
+#define SKH_ERR_WRITEBACK       0x01u
+#define SKH_ERR_OVERFLOW        0x02u
+#define SKH_ERR_PTE_READ        0x04u
+#define SKH_ERR_CAS             0x08u
+#define SKH_ERR_READ_UNIQUE     0x10u
+
+/* ERR_ADDR_HI and ERR_INFO fields */
+#define SKH_ERR_ADDR_HI_BITS(v) ((v) & 0xFFFFu)
+#define SKH_ERR_INFO_KIND(v)    ((v) & 0x3u)
+#define SKH_ERR_INFO_CORE(v)    (((v) >> 4) & 0x7u)
+#define SKH_ERR_KIND_PTE_READ   0u
+#define SKH_ERR_KIND_CAS        1u
+#define SKH_ERR_KIND_READ_UNIQUE 2u
+#define SKH_ERR_KIND_WRITEBACK  3u
 
 /* PART_MAP fields */
 #define SKH_PART_MAP_VALID      0x1u
@@ -50,6 +70,7 @@
 #define SKH_COUNT_WALKS         12u
 #define SKH_COUNT_WALK_READS    13u
 #define SKH_COUNT_SHOOTDOWNS    14u
+#define SKH_COUNT_WALK_CYCLES   15u
 
 /* Abort reasons */
 #define SKH_ABORT_CONFLICT      1u

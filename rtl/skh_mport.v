@@ -86,6 +86,10 @@ module skh_mport #(
     snp_res_src_o,
     snp_data_valid_i,
     snp_data_i,
+    err_valid_o,
+    err_kind_o,
+    err_core_o,
+    err_addr_o,
     cfg_i
 );
 
@@ -207,6 +211,12 @@ module skh_mport #(
   output wire [AGENT_W-1:0] snp_res_src_o;
   input wire [CORES-1:0] snp_data_valid_i;
   input wire [CORES*BEAT_W-1:0] snp_data_i;
+
+  // Error reports
+  output wire err_valid_o;
+  output wire [ERRK_W-1:0] err_kind_o;
+  output wire [CORE_W-1:0] err_core_o;
+  output wire [PA_W-1:0] err_addr_o;
 
   input wire [CFG_W-1:0] cfg_i;
 
@@ -594,6 +604,25 @@ module skh_mport #(
       assign tx_rsp_err_o[gr] = rs_err_q;
     end
   endgenerate
+
+  // Error reports
+  skh_mport_err u_err (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_valid_i(req_valid_q),
+      .req_op_i(req_op_q),
+      .req_addr_i(req_addr_q),
+      .req_core_i(req_core_q),
+      .req_txid_i(req_txid_q),
+      .rsp_valid_i(rs_valid_q),
+      .rsp_op_i(rs_op_q),
+      .rsp_txid_i(rs_txid_q),
+      .rsp_err_i(rs_err_q),
+      .err_valid_o(err_valid_o),
+      .err_kind_o(err_kind_o),
+      .err_core_o(err_core_o),
+      .err_addr_o(err_addr_o)
+  );
 
   // Snoop path
   skh_mport_snp #(

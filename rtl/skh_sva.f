@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/sva/skh_cfg_default_chk.sv
+rtl/sva/skh_csr_chk.sv
 rtl/sva/skh_fair_chk.sv
 rtl/sva/skh_fifo_chk.sv
 rtl/sva/skh_l1tlb_chk.sv

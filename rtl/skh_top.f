@@ -19,6 +19,7 @@ rtl/skh_l2tlb.v
 rtl/skh_walk_alloc.v
 rtl/skh_walk_engine.v
 rtl/skh_walk.v
+rtl/skh_mport_err.v
 rtl/skh_mport_snp.v
 rtl/skh_mport.v
 rtl/skh_txset_rset.v
@@ -26,6 +27,8 @@ rtl/skh_txset_wset.v
 rtl/skh_txset_data.v
 rtl/skh_txset_snp.v
 rtl/skh_txset.v
+rtl/skh_csr_cnt.v
+rtl/skh_csr.v
 rtl/skh_fair.v
 rtl/skh_txctl.v
 rtl/skh_top.v

@@ -150,10 +150,16 @@ module skh_top #(
       .rst_n_o(top_rst_n)
   );
 
-  // Configuration defaults until the register block exists
+  // Configuration from the register block, and its error and walker inputs
   wire [CFG_W-1:0] cfg_bundle;
+  wire mp_err_valid;
+  wire [ERRK_W-1:0] mp_err_kind;
+  wire [CORE_W-1:0] mp_err_core;
+  wire [PA_W-1:0] mp_err_addr;
 
-  skh_cfg_default #(.CORES(CORES)) u_cfg_default (.cfg_o(cfg_bundle));
+  // Held idle until the walker pool drives them, so walk cycles count nothing
+  wire [WALKERS-1:0] walk_busy = {WALKERS{1'b0}};
+  wire [WALKERS*CORE_W-1:0] walk_core = {WALKERS * CORE_W{1'b0}};
 
   // L1 to L2
   wire [CORES-1:0] l1_req_valid;
@@ -610,6 +616,8 @@ module skh_top #(
       .wk_rsp_data_o(wk_rsp_data),
       .wk_rsp_beat_o(wk_rsp_beat),
       .wk_rsp_err_o(wk_rsp_err),
+      // No CAS is sent until A/D updating exists, so the CAS error kind of
+      // the error log cannot occur yet
       .ad_req_valid_i(1'b0),
       .ad_req_ready_o(),
       .ad_req_addr_i({PA_W{1'b0}}),
@@ -648,18 +656,54 @@ module skh_top #(
       .snp_res_src_o(snp_res_src),
       .snp_data_valid_i(snp_data_valid),
       .snp_data_i(snp_data),
+      .err_valid_o(mp_err_valid),
+      .err_kind_o(mp_err_kind),
+      .err_core_o(mp_err_core),
+      .err_addr_o(mp_err_addr),
       .cfg_i(cfg_bundle)
   );
 
   // Shootdown port group, idle until the shootdown unit exists
   assign sd_req_ready_o = {CORES{1'b0}};
   assign sd_ack_valid_o = {CORES{1'b0}};
-  assign sd_ack_err_o = {CORES{1'b0}};
+  assign sd_ack_err_o   = {CORES{1'b0}};
 
-  // Register block not built yet: every access ends with an error
-  assign prdata_o = {APB_DATA_W{1'b0}};
-  assign pready_o = top_rst_n;
-  assign pslverr_o = psel_i & penable_i & top_rst_n;
-  assign irq_o = 1'b0;
+  // Register block
+  skh_csr #(
+      .CORES(CORES),
+      .L2TLB_ENTRIES(L2TLB_ENTRIES),
+      .WALKERS(WALKERS)
+  ) u_csr (
+      .clk(clk),
+      .rst_n(top_rst_n),
+      .psel_i(psel_i),
+      .penable_i(penable_i),
+      .pwrite_i(pwrite_i),
+      .paddr_i(paddr_i),
+      .pwdata_i(pwdata_i),
+      .pstrb_i(pstrb_i),
+      .pprot_i(pprot_i),
+      .prdata_o(prdata_o),
+      .pready_o(pready_o),
+      .pslverr_o(pslverr_o),
+      .irq_o(irq_o),
+      .cfg_o(cfg_bundle),
+      .tok_held_i(tok_held),
+      .tok_holder_i(tok_holder),
+      .ev_commit_i(tx_commit),
+      .ev_abort_i(txab_valid_o),
+      .ev_abort_reason_i(txab_reason_o),
+      .ev_walk_i(walk_start_valid),
+      .ev_walk_core_i(mq_rd_core),
+      .ev_read_i(wk_req_valid & wk_req_ready),
+      .ev_read_core_i(wk_req_core),
+      .ev_shoot_i(sd_req_valid_i & sd_req_ready_o),
+      .walk_busy_i(walk_busy),
+      .walk_core_i(walk_core),
+      .err_valid_i(mp_err_valid),
+      .err_kind_i(mp_err_kind),
+      .err_core_i(mp_err_core),
+      .err_addr_i(mp_err_addr)
+  );
 
 endmodule

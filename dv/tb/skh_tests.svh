@@ -1638,10 +1638,9 @@ task automatic test_latency();
   min_checks = 8;
 endtask
 
-// The shootdown ports stay idle, and APB answers every access with an error
+// The shootdown ports stay idle, and APB reads the ID register
 task automatic test_idle_ports();
   skh_space space;
-  bit [11:0] addresses[5] = '{12'h000, 12'h008, 12'h018, 12'h040, 12'h400};
   space = new_space(ATP_SV39);
   space.map(64'h0000_0000_0001_0000, data_ppn(12), 12, PF_RWXAD);
   for (int c = 0; c < CORES; c++) cores[c].start_poke();
@@ -1658,16 +1657,14 @@ task automatic test_idle_ports();
       ));
     end
   end
-  foreach (addresses[i]) begin
-    for (int write = 0; write < 2; write++) begin
-      bit error;
-      bit answered;
-      bit [31:0] rdata;
-      apb_access(write[0], addresses[i], 32'h1234_5678, error, rdata, answered);
-      if (!answered) fail($sformatf("APB %s of %h not answered", write[0] ? "write" : "read",
-                                    addresses[i]));
-      else if (!error) fail($sformatf("APB %s of %h answered without an error", write[0] ? "write" :
-                                      "read", addresses[i]));
+  begin
+    bit error;
+    bit answered;
+    bit [31:0] rdata;
+    apb_access(1'b0, 12'h000, 32'h0, error, rdata, answered);
+    if (!answered) fail("APB read of ID not answered");
+    else if (error || rdata != 32'h534B_4801) begin
+      fail($sformatf("APB read of ID: error %0d data %h", error, rdata));
     end
   end
   wait_cycles(400);

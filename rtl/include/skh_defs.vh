@@ -243,6 +243,13 @@ localparam [VRD_W-1:0] VRD_DATA = 2'd3;
 // Credit counters
 localparam CREDIT_W = 6;
 
+// Error log kinds reported by the memory port
+localparam ERRK_W = 2;
+localparam [ERRK_W-1:0] ERRK_PTE_READ = 2'd0;
+localparam [ERRK_W-1:0] ERRK_CAS = 2'd1;
+localparam [ERRK_W-1:0] ERRK_READ_UNIQUE = 2'd2;
+localparam [ERRK_W-1:0] ERRK_WRITE_BACK = 2'd3;
+
 // APB
 localparam APB_ADDR_W = 12;
 localparam APB_DATA_W = 32;
