@@ -43,7 +43,7 @@ module skh_csr #(
 
   `include "skh_defs.vh"
 
-  localparam STRB_W = APB_DATA_W / 8;
+
   localparam WORD_W = APB_ADDR_W - 2;
   localparam INDEX_W = 4;
   localparam ERR_BITS = 5;
@@ -84,8 +84,8 @@ module skh_csr #(
   input wire pwrite_i;
   input wire [APB_ADDR_W-1:0] paddr_i;
   input wire [APB_DATA_W-1:0] pwdata_i;
-  input wire [STRB_W-1:0] pstrb_i;
-  input wire [2:0] pprot_i;
+  input wire [APB_STRB_W-1:0] pstrb_i;
+  input wire [APB_PROT_W-1:0] pprot_i;
   output wire [APB_DATA_W-1:0] prdata_o;
   output wire pready_o;
   output wire pslverr_o;
@@ -239,7 +239,7 @@ module skh_csr #(
   reg [APB_DATA_W-1:0] strobe_mask;
 
   always @(*) begin
-    for (i = 0; i < STRB_W; i = i + 1) begin
+    for (i = 0; i < APB_STRB_W; i = i + 1) begin
       strobe_mask[i*8+:8] = {8{pstrb_i[i]}};
     end
   end
