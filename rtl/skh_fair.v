@@ -93,42 +93,37 @@ module skh_fair #(
     end
   end
 
-  // Grantee decode
-  reg [CORES-1:0] grantee_vec;
+  // The grantee is also kept one-hot, because it selects the snoop under
+  // check in a path that crosses from the transaction sets and back.
+  reg [CORES-1:0] grantee_onehot_q;
 
-  always @(*) begin
-    grantee_vec = {CORES{1'b0}};
-    for (c = 0; c < CORES; c = c + 1) begin
-      if (grant_q && grantee_q == c[CORE_W-1:0]) begin
-        grantee_vec[c] = 1'b1;
-      end
-    end
-  end
-
-  wire held = |(grantee_vec & tok_holder_i);
-  wire released = |(grantee_vec & tok_release_i);
+  wire held = |(grantee_onehot_q & tok_holder_i);
+  wire released = |(grantee_onehot_q & tok_release_i);
 
   // The grant drops in the cycle its age reaches the timeout, so a BEGIN in
   // that cycle sees no grant and runs without the token.
   wire withdraw = grant_q && !held && (age_q >= cfg_grant_to_i);
 
-  assign tok_grant_o  = withdraw ? {CORES{1'b0}} : grantee_vec;
+  assign tok_grant_o  = withdraw ? {CORES{1'b0}} : grantee_onehot_q;
   assign tok_held_o   = held;
   assign tok_holder_o = grantee_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grant_q   <= 1'b0;
-      grantee_q <= {CORE_W{1'b0}};
-      age_q     <= {CFG_GRANT_TO_W{1'b0}};
+      grant_q          <= 1'b0;
+      grantee_q        <= {CORE_W{1'b0}};
+      grantee_onehot_q <= {CORES{1'b0}};
+      age_q            <= {CFG_GRANT_TO_W{1'b0}};
     end else begin
       if (arb_go) begin
-        grant_q   <= 1'b1;
-        grantee_q <= arb_core;
-        age_q     <= {CFG_GRANT_TO_W{1'b0}};
+        grant_q          <= 1'b1;
+        grantee_q        <= arb_core;
+        grantee_onehot_q <= arb_gnt;
+        age_q            <= {CFG_GRANT_TO_W{1'b0}};
       end else if (released || withdraw) begin
-        grant_q <= 1'b0;
-        age_q   <= {CFG_GRANT_TO_W{1'b0}};
+        grant_q          <= 1'b0;
+        grantee_onehot_q <= {CORES{1'b0}};
+        age_q            <= {CFG_GRANT_TO_W{1'b0}};
       end else if (grant_q && !held && age_q != AGE_MAX) begin
         age_q <= age_q + 1'b1;
       end
@@ -143,7 +138,7 @@ module skh_fair #(
     chk_line = {LINE_W{1'b0}};
     chk_src  = {AGENT_W{1'b0}};
     for (c = 0; c < CORES; c = c + 1) begin
-      if (grantee_vec[c]) begin
+      if (grantee_onehot_q[c]) begin
         chk_line = snp_line_i[c*LINE_W+:LINE_W];
         chk_src  = snp_src_i[c*AGENT_W+:AGENT_W];
       end
@@ -192,9 +187,9 @@ module skh_fair #(
   wire budget = delay_run_q ? (delay_q < cfg_snp_lim_i) : (cfg_snp_lim_i != {CFG_SNP_LIM_W{1'b0}});
   wire retry_ok = budget && !(|old_hit) && ((|cur_hit) || free_found);
 
-  assign snp_retry_ok_o = retry_ok ? grantee_vec : {CORES{1'b0}};
+  assign snp_retry_ok_o = retry_ok ? grantee_onehot_q : {CORES{1'b0}};
 
-  wire retry_take = |(grantee_vec & snp_retry_take_i);
+  wire retry_take = |(grantee_onehot_q & snp_retry_take_i);
   wire retry_new = retry_take && !(|cur_hit);
   wire res_done = snp_res_valid_i && !snp_res_retry_i;
 

@@ -11,48 +11,88 @@ module skh_txctl #(
     parameter CORE_ID = 0
     // verilator lint_on UNUSEDPARAM
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire       txop_valid_i,
-    output wire       txop_ready_o,
-    input  wire [1:0] txop_op_i,
-    input  wire [7:0] txop_code_i,
-    output wire       txop_rsp_valid_o,
-    output wire [1:0] txop_rsp_status_o,
-    output wire [2:0] txop_rsp_depth_o,
-
-    output wire       txab_valid_o,
-    output wire [3:0] txab_reason_o,
-    output wire [7:0] txab_code_o,
-    output wire       txab_retry_o,
-    output wire       txab_token_o,
-
-    output wire       l1_active_o,
-    output wire       l1_hold_o,
-    output wire       l1_commit_o,
-    output wire       l1_abort_o,
-    input  wire       l1_abort_req_i,
-    input  wire [3:0] l1_abort_reason_i,
-
-    output wire       ts_active_o,
-    output wire       ts_abort_o,
-    output wire       ts_hold_o,
-    output wire       ts_commit_o,
-    output wire       ts_holder_o,
-    input  wire       ts_owned_i,
-    input  wire       ts_vrd_pending_i,
-    input  wire       ts_abort_req_i,
-    input  wire [3:0] ts_abort_reason_i,
-    input  wire       ts_clear_done_i,
-
-    output wire       tok_req_o,
-    input  wire       tok_grant_i,
-    output wire       tok_release_o,
-    input  wire [7:0] cfg_tok_thr_i
+    clk,
+    rst_n,
+    txop_valid_i,
+    txop_ready_o,
+    txop_op_i,
+    txop_code_i,
+    txop_rsp_valid_o,
+    txop_rsp_status_o,
+    txop_rsp_depth_o,
+    txab_valid_o,
+    txab_reason_o,
+    txab_code_o,
+    txab_retry_o,
+    txab_token_o,
+    l1_active_o,
+    l1_hold_o,
+    l1_commit_o,
+    l1_abort_o,
+    l1_abort_req_i,
+    l1_abort_reason_i,
+    ts_active_o,
+    ts_abort_o,
+    ts_hold_o,
+    ts_commit_o,
+    ts_holder_o,
+    ts_owned_i,
+    ts_vrd_pending_i,
+    ts_abort_req_i,
+    ts_abort_reason_i,
+    ts_clear_done_i,
+    tok_req_o,
+    tok_grant_i,
+    tok_release_o,
+    cfg_tok_thr_i
 );
 
   `include "skh_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Operations
+  input wire txop_valid_i;
+  output wire txop_ready_o;
+  input wire [TXOP_W-1:0] txop_op_i;
+  input wire [CODE_W-1:0] txop_code_i;
+  output wire txop_rsp_valid_o;
+  output wire [TXST_W-1:0] txop_rsp_status_o;
+  output wire [DEPTH_W-1:0] txop_rsp_depth_o;
+
+  // Abort events
+  output wire txab_valid_o;
+  output wire [ABR_W-1:0] txab_reason_o;
+  output wire [CODE_W-1:0] txab_code_o;
+  output wire txab_retry_o;
+  output wire txab_token_o;
+
+  // L1 TLB controls
+  output wire l1_active_o;
+  output wire l1_hold_o;
+  output wire l1_commit_o;
+  output wire l1_abort_o;
+  input wire l1_abort_req_i;
+  input wire [ABR_W-1:0] l1_abort_reason_i;
+
+  // Transaction set controls
+  output wire ts_active_o;
+  output wire ts_abort_o;
+  output wire ts_hold_o;
+  output wire ts_commit_o;
+  output wire ts_holder_o;
+  input wire ts_owned_i;
+  input wire ts_vrd_pending_i;
+  input wire ts_abort_req_i;
+  input wire [ABR_W-1:0] ts_abort_reason_i;
+  input wire ts_clear_done_i;
+
+  // Serialization token
+  output wire tok_req_o;
+  input wire tok_grant_i;
+  output wire tok_release_o;
+  input wire [CFG_TOK_THR_W-1:0] cfg_tok_thr_i;
 
   // Controller states
   localparam ST_W = 3;

@@ -8,69 +8,129 @@
 module skh_txset #(
     parameter CORE_ID = 0
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire [  1:0] txa_req_valid_i,
-    output wire [  1:0] txa_req_ready_o,
-    input  wire [  1:0] txa_req_store_i,
-    input  wire [ 95:0] txa_req_addr_i,
-    input  wire [  3:0] txa_req_size_i,
-    input  wire [127:0] txa_req_wdata_i,
-    input  wire [ 15:0] txa_req_mask_i,
-    input  wire [  7:0] txa_req_tag_i,
-    output wire [  1:0] txa_rsp_valid_o,
-    output wire [  7:0] txa_rsp_tag_o,
-    output wire [  3:0] txa_rsp_status_o,
-    output wire [127:0] txa_rsp_rdata_o,
-
-    input  wire       ctl_active_i,
-    input  wire       ctl_abort_i,
-    input  wire       ctl_hold_i,
-    input  wire       ctl_commit_i,
-    input  wire       ctl_holder_i,
-    input  wire       ctl_retry_ok_i,
-    output wire       ctl_owned_o,
-    output wire       ctl_vrd_pending_o,
-    output wire       ctl_abort_req_o,
-    output wire [3:0] ctl_abort_reason_o,
-    output wire       ctl_clear_done_o,
-
-    output wire         mp_req_valid_o,
-    input  wire         mp_req_ready_i,
-    output wire [  2:0] mp_req_op_o,
-    output wire [ 41:0] mp_req_line_o,
-    output wire [  7:0] mp_req_id_o,
-    output wire         mp_wdat_valid_o,
-    input  wire         mp_wdat_ready_i,
-    output wire [255:0] mp_wdat_data_o,
-    input  wire         mp_rsp_valid_i,
-    input  wire [  1:0] mp_rsp_op_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // The memory port routes responses by core, so only the entry bits count
-    input  wire [  7:0] mp_rsp_id_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input  wire [255:0] mp_rsp_data_i,
-    input  wire         mp_rsp_beat_i,
-    input  wire         mp_rsp_err_i,
-
-    input  wire         snp_valid_i,
-    output wire         snp_ready_o,
-    input  wire [  1:0] snp_op_i,
-    input  wire [ 41:0] snp_line_i,
-    input  wire [  4:0] snp_src_i,
-    output wire         snp_vrd_valid_o,
-    output wire [  1:0] snp_vrd_o,
-    input  wire         snp_res_valid_i,
-    input  wire         snp_res_retry_i,
-    output wire [ 41:0] snp_chk_line_o,
-    output wire [  4:0] snp_chk_src_o,
-    output wire         snp_retry_take_o,
-    output wire         snp_data_valid_o,
-    output wire [255:0] snp_data_o
+    clk,
+    rst_n,
+    txa_req_valid_i,
+    txa_req_ready_o,
+    txa_req_store_i,
+    txa_req_addr_i,
+    txa_req_size_i,
+    txa_req_wdata_i,
+    txa_req_mask_i,
+    txa_req_tag_i,
+    txa_rsp_valid_o,
+    txa_rsp_tag_o,
+    txa_rsp_status_o,
+    txa_rsp_rdata_o,
+    ctl_active_i,
+    ctl_abort_i,
+    ctl_hold_i,
+    ctl_commit_i,
+    ctl_holder_i,
+    ctl_retry_ok_i,
+    ctl_owned_o,
+    ctl_vrd_pending_o,
+    ctl_abort_req_o,
+    ctl_abort_reason_o,
+    ctl_clear_done_o,
+    mp_req_valid_o,
+    mp_req_ready_i,
+    mp_req_op_o,
+    mp_req_line_o,
+    mp_req_id_o,
+    mp_wdat_valid_o,
+    mp_wdat_ready_i,
+    mp_wdat_data_o,
+    mp_rsp_valid_i,
+    mp_rsp_op_i,
+    mp_rsp_id_i,
+    mp_rsp_data_i,
+    mp_rsp_beat_i,
+    mp_rsp_err_i,
+    snp_valid_i,
+    snp_ready_o,
+    snp_op_i,
+    snp_line_i,
+    snp_src_i,
+    snp_vrd_valid_o,
+    snp_vrd_o,
+    snp_res_valid_i,
+    snp_res_retry_i,
+    snp_chk_line_o,
+    snp_chk_src_o,
+    snp_retry_take_o,
+    snp_data_valid_o,
+    snp_data_o
 );
 
   `include "skh_defs.vh"
+
+  localparam LANES = 2;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Transactional accesses, two lanes
+  input wire [LANES-1:0] txa_req_valid_i;
+  output wire [LANES-1:0] txa_req_ready_o;
+  input wire [LANES-1:0] txa_req_store_i;
+  input wire [LANES*PA_W-1:0] txa_req_addr_i;
+  input wire [LANES*TXA_SIZE_W-1:0] txa_req_size_i;
+  input wire [LANES*TXA_DATA_W-1:0] txa_req_wdata_i;
+  input wire [LANES*TXA_MASK_W-1:0] txa_req_mask_i;
+  input wire [LANES*TXA_TAG_W-1:0] txa_req_tag_i;
+  output wire [LANES-1:0] txa_rsp_valid_o;
+  output wire [LANES*TXA_TAG_W-1:0] txa_rsp_tag_o;
+  output wire [LANES*TXR_W-1:0] txa_rsp_status_o;
+  output wire [LANES*TXA_DATA_W-1:0] txa_rsp_rdata_o;
+
+  // Transaction controller
+  input wire ctl_active_i;
+  input wire ctl_abort_i;
+  input wire ctl_hold_i;
+  input wire ctl_commit_i;
+  input wire ctl_holder_i;
+  input wire ctl_retry_ok_i;
+  output wire ctl_owned_o;
+  output wire ctl_vrd_pending_o;
+  output wire ctl_abort_req_o;
+  output wire [ABR_W-1:0] ctl_abort_reason_o;
+  output wire ctl_clear_done_o;
+
+  // Memory port
+  output wire mp_req_valid_o;
+  input wire mp_req_ready_i;
+  output wire [REQOP_W-1:0] mp_req_op_o;
+  output wire [LINE_W-1:0] mp_req_line_o;
+  output wire [PORT_ID_W-1:0] mp_req_id_o;
+  output wire mp_wdat_valid_o;
+  input wire mp_wdat_ready_i;
+  output wire [BEAT_W-1:0] mp_wdat_data_o;
+  input wire mp_rsp_valid_i;
+  input wire [RSPOP_W-1:0] mp_rsp_op_i;
+  // verilator lint_off UNUSEDSIGNAL
+  // The memory port routes responses by core, so only the entry bits count
+  input wire [PORT_ID_W-1:0] mp_rsp_id_i;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire [BEAT_W-1:0] mp_rsp_data_i;
+  input wire mp_rsp_beat_i;
+  input wire mp_rsp_err_i;
+
+  // Snoops
+  input wire snp_valid_i;
+  output wire snp_ready_o;
+  input wire [SNPOP_W-1:0] snp_op_i;
+  input wire [LINE_W-1:0] snp_line_i;
+  input wire [AGENT_W-1:0] snp_src_i;
+  output wire snp_vrd_valid_o;
+  output wire [VRD_W-1:0] snp_vrd_o;
+  input wire snp_res_valid_i;
+  input wire snp_res_retry_i;
+  output wire [LINE_W-1:0] snp_chk_line_o;
+  output wire [AGENT_W-1:0] snp_chk_src_o;
+  output wire snp_retry_take_o;
+  output wire snp_data_valid_o;
+  output wire [BEAT_W-1:0] snp_data_o;
 
   localparam ENT_W = 5;
   localparam GEN_W = 2;

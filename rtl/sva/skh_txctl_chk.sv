@@ -1,48 +1,82 @@
 // Checker for skh_txctl
 module skh_txctl_chk (
-    input logic clk,
-    input logic rst_n,
-
-    input logic       txop_valid_i,
-    input logic       txop_ready_o,
-    input logic [1:0] txop_op_i,
-    input logic [7:0] txop_code_i,
-    input logic       txop_rsp_valid_o,
-    input logic [1:0] txop_rsp_status_o,
-    input logic [2:0] txop_rsp_depth_o,
-
-    input logic       txab_valid_o,
-    input logic [3:0] txab_reason_o,
-    input logic [7:0] txab_code_o,
-    input logic       txab_retry_o,
-    input logic       txab_token_o,
-
-    input logic l1_active_o,
-    input logic l1_hold_o,
-    input logic l1_commit_o,
-    input logic l1_abort_o,
-    input logic l1_abort_req_i,
-
-    input logic ts_active_o,
-    input logic ts_abort_o,
-    input logic ts_hold_o,
-    input logic ts_commit_o,
-    input logic ts_holder_o,
-    input logic ts_owned_i,
-    input logic ts_vrd_pending_i,
-    input logic ts_abort_req_i,
-    input logic ts_clear_done_i,
-
-    input logic tok_req_o,
-    input logic tok_grant_i,
-    input logic tok_release_o,
-
-    // Controller internals
-    input logic       own_wait,
-    input logic [2:0] depth
+    clk,
+    rst_n,
+    txop_valid_i,
+    txop_ready_o,
+    txop_op_i,
+    txop_code_i,
+    txop_rsp_valid_o,
+    txop_rsp_status_o,
+    txop_rsp_depth_o,
+    txab_valid_o,
+    txab_reason_o,
+    txab_code_o,
+    txab_retry_o,
+    txab_token_o,
+    l1_active_o,
+    l1_hold_o,
+    l1_commit_o,
+    l1_abort_o,
+    l1_abort_req_i,
+    ts_active_o,
+    ts_abort_o,
+    ts_hold_o,
+    ts_commit_o,
+    ts_holder_o,
+    ts_owned_i,
+    ts_vrd_pending_i,
+    ts_abort_req_i,
+    ts_clear_done_i,
+    tok_req_o,
+    tok_grant_i,
+    tok_release_o,
+    own_wait,
+    depth
 );
 
   `include "skh_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+
+  input logic txop_valid_i;
+  input logic txop_ready_o;
+  input logic [TXOP_W-1:0] txop_op_i;
+  input logic [CODE_W-1:0] txop_code_i;
+  input logic txop_rsp_valid_o;
+  input logic [TXST_W-1:0] txop_rsp_status_o;
+  input logic [DEPTH_W-1:0] txop_rsp_depth_o;
+
+  input logic txab_valid_o;
+  input logic [ABR_W-1:0] txab_reason_o;
+  input logic [CODE_W-1:0] txab_code_o;
+  input logic txab_retry_o;
+  input logic txab_token_o;
+
+  input logic l1_active_o;
+  input logic l1_hold_o;
+  input logic l1_commit_o;
+  input logic l1_abort_o;
+  input logic l1_abort_req_i;
+
+  input logic ts_active_o;
+  input logic ts_abort_o;
+  input logic ts_hold_o;
+  input logic ts_commit_o;
+  input logic ts_holder_o;
+  input logic ts_owned_i;
+  input logic ts_vrd_pending_i;
+  input logic ts_abort_req_i;
+  input logic ts_clear_done_i;
+
+  input logic tok_req_o;
+  input logic tok_grant_i;
+  input logic tok_release_o;
+
+  // Controller internals
+  input logic own_wait;
+  input logic [DEPTH_W-1:0] depth;
 
   logic op_take;
 

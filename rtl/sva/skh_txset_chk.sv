@@ -2,62 +2,119 @@
 module skh_txset_chk #(
     parameter CORE_ID = 0
 ) (
-    input logic clk,
-    input logic rst_n,
-
-    input logic [1:0] txa_req_valid_i,
-    input logic [1:0] txa_req_ready_o,
-    input logic [1:0] txa_rsp_valid_o,
-
-    input logic ctl_active_i,
-    input logic ctl_abort_i,
-    input logic ctl_hold_i,
-    input logic ctl_commit_i,
-    input logic ctl_owned_o,
-    input logic ctl_vrd_pending_o,
-    input logic ctl_abort_req_o,
-    input logic [3:0] ctl_abort_reason_o,
-    input logic ctl_clear_done_o,
-
-    input logic mp_req_valid_o,
-    input logic mp_req_ready_i,
-    input logic [2:0] mp_req_op_o,
-    input logic [41:0] mp_req_line_o,
-    input logic [7:0] mp_req_id_o,
-    input logic mp_wdat_valid_o,
-    input logic mp_wdat_ready_i,
-    input logic [255:0] mp_wdat_data_o,
-    input logic mp_rsp_valid_i,
-    input logic [1:0] mp_rsp_op_i,
-    input logic [7:0] mp_rsp_id_i,
-    input logic mp_rsp_beat_i,
-
-    input logic snp_valid_i,
-    input logic snp_ready_o,
-    input logic snp_vrd_valid_o,
-    input logic [1:0] snp_vrd_o,
-    input logic snp_res_valid_i,
-    input logic snp_res_retry_i,
-    input logic snp_data_valid_o,
-
-    input logic [1:0] pair_count,
-    input logic [1:0] ex_count,
-    input logic ws_alloc,
-    input logic [4:0] ws_alloc_entry,
-    input logic [41:0] ws_alloc_line,
-    input logic ws_mset,
-    input logic [4:0] ehd_entry,
-    input logic [1:0] read_cap,
-    input logic [7:0] ln_set,
-    input logic [127:0] rs_valid,
-    input logic [37:0] rs_tag[128],
-    input logic [2:0] ws_state[32],
-    input logic [41:0] ws_tag[32],
-    input logic [31:0] ws_gone,
-    input logic fill_we
+    clk,
+    rst_n,
+    txa_req_valid_i,
+    txa_req_ready_o,
+    txa_rsp_valid_o,
+    ctl_active_i,
+    ctl_abort_i,
+    ctl_hold_i,
+    ctl_commit_i,
+    ctl_owned_o,
+    ctl_vrd_pending_o,
+    ctl_abort_req_o,
+    ctl_abort_reason_o,
+    ctl_clear_done_o,
+    mp_req_valid_o,
+    mp_req_ready_i,
+    mp_req_op_o,
+    mp_req_line_o,
+    mp_req_id_o,
+    mp_wdat_valid_o,
+    mp_wdat_ready_i,
+    mp_wdat_data_o,
+    mp_rsp_valid_i,
+    mp_rsp_op_i,
+    mp_rsp_id_i,
+    mp_rsp_beat_i,
+    snp_valid_i,
+    snp_ready_o,
+    snp_vrd_valid_o,
+    snp_vrd_o,
+    snp_res_valid_i,
+    snp_res_retry_i,
+    snp_data_valid_o,
+    pair_count,
+    ex_count,
+    ws_alloc,
+    ws_alloc_entry,
+    ws_alloc_line,
+    ws_mset,
+    ehd_entry,
+    read_cap,
+    ln_set,
+    rs_valid,
+    rs_tag,
+    ws_state,
+    ws_tag,
+    ws_gone,
+    fill_we
 );
 
   `include "skh_defs.vh"
+
+  localparam LANES = 2;
+  localparam ENT_W = 5;
+  localparam SET_W = 4;
+  localparam RS_SLOTS = RSET_SETS * RSET_WAYS;
+  localparam RTAG_W = LINE_W - SET_W;
+  localparam WS_ST_W = 3;
+  localparam COUNT_W = 2;
+
+  input logic clk;
+  input logic rst_n;
+
+  input logic [LANES-1:0] txa_req_valid_i;
+  input logic [LANES-1:0] txa_req_ready_o;
+  input logic [LANES-1:0] txa_rsp_valid_o;
+
+  input logic ctl_active_i;
+  input logic ctl_abort_i;
+  input logic ctl_hold_i;
+  input logic ctl_commit_i;
+  input logic ctl_owned_o;
+  input logic ctl_vrd_pending_o;
+  input logic ctl_abort_req_o;
+  input logic [ABR_W-1:0] ctl_abort_reason_o;
+  input logic ctl_clear_done_o;
+
+  input logic mp_req_valid_o;
+  input logic mp_req_ready_i;
+  input logic [REQOP_W-1:0] mp_req_op_o;
+  input logic [LINE_W-1:0] mp_req_line_o;
+  input logic [PORT_ID_W-1:0] mp_req_id_o;
+  input logic mp_wdat_valid_o;
+  input logic mp_wdat_ready_i;
+  input logic [BEAT_W-1:0] mp_wdat_data_o;
+  input logic mp_rsp_valid_i;
+  input logic [RSPOP_W-1:0] mp_rsp_op_i;
+  input logic [PORT_ID_W-1:0] mp_rsp_id_i;
+  input logic mp_rsp_beat_i;
+
+  input logic snp_valid_i;
+  input logic snp_ready_o;
+  input logic snp_vrd_valid_o;
+  input logic [VRD_W-1:0] snp_vrd_o;
+  input logic snp_res_valid_i;
+  input logic snp_res_retry_i;
+  input logic snp_data_valid_o;
+
+  input logic [COUNT_W-1:0] pair_count;
+  input logic [COUNT_W-1:0] ex_count;
+  input logic ws_alloc;
+  input logic [ENT_W-1:0] ws_alloc_entry;
+  input logic [LINE_W-1:0] ws_alloc_line;
+  input logic ws_mset;
+  input logic [ENT_W-1:0] ehd_entry;
+  input logic [LANES-1:0] read_cap;
+  input logic [LANES*SET_W-1:0] ln_set;
+  input logic [RS_SLOTS-1:0] rs_valid;
+  input logic [RTAG_W-1:0] rs_tag[RS_SLOTS];
+  input logic [WS_ST_W-1:0] ws_state[WSET_LINES];
+  input logic [LINE_W-1:0] ws_tag[WSET_LINES];
+  input logic [WSET_LINES-1:0] ws_gone;
+  input logic fill_we;
 
   localparam logic [2:0] ST_FREE = 3'd0;
   localparam logic [2:0] ST_SPEC = 3'd1;

@@ -61,11 +61,15 @@ These parts are built and run at the top level for every core, with
   bounded by the snoop-delay limit and a retry table.
 * The memory port: credited REQ and WDAT, SNP credits returned by the block,
   the link-active output and the link reset rule, weighted round-robin over
-  cores, response routing, and the snoop fan-out with the verdict merge.
+  cores, response routing, the snoop fan-out with the verdict merge, and
+  error reports with the address of the failed request.
+* The register block: APB4 with one wait state, byte strobes and PSLVERR,
+  the token, partition, quota and weight registers that drive the
+  configuration, sixteen saturating counters a core, and the error log with
+  its interrupt.
 
-The shootdown port group is held idle (ready low), and APB answers every
-access with PSLVERR, because the units behind them are not built yet (see the
-known issues).
+The shootdown port group is held idle (ready low), because the unit behind it
+is not built yet (see the known issues).
 
 ## Building and testing
 
@@ -109,9 +113,9 @@ Features not built yet:
   Svade whatever ADUE says, the deferred A/D log and the A/D abort reasons
   never occur, and lines for deferred updates are not counted in the write
   set.
-* The register block (skh_csr). APB answers every access with PSLVERR, the
-  configuration stays at its reset values, there are no counters and the
-  interrupt stays low. The isolation target is not measured.
+* The walk-cycle counters (COUNT index 15) count nothing until the walker
+  pool reports which core each busy walker serves. The isolation target is
+  not measured.
 * The coverage, formal, synthesis and layout targets (`make coverage`,
   `make formal`, `make synth`, `make pnr`), and the cross-check of
   single-stage translations against an instruction-set simulator.
