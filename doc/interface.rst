@@ -1133,6 +1133,29 @@ committed line. It then pulses the merged result to every core (retry if any
 core said retry) and sends the SRSP, with the data of the core that has the
 committed line unless the result is retry.
 
+Token and the snoop check
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each transaction controller raises ``tok_req`` at its threshold, sees its
+``tok_grant`` and pulses ``tok_release`` in the cycle after the holder's commit
+or abort. Its ``ts_holder`` output tells the token unit that the grant has
+been taken. Each transaction set shows the line and requesting agent of the
+snoop in its check register, and the token unit answers in the same cycle with
+``tok_retry_ok``, which is set only for the holder and only when the holder may
+answer RETRY to that snoop. The set pulses ``tok_retry_take`` when it judges a
+RETRY, so the unit can start the delay timer and fill its retry table. The
+memory port gives the line and agent of every merged result, from which the
+unit frees table entries.
+
+Memory-port errors
+~~~~~~~~~~~~~~~~~~
+
+The memory port keeps the opcode, core and address of every request on REQ
+until its response ends (64 entries, more than the 63 REQ credits a home can
+give). A response beat with the error flag makes one pulse on ``mp_err_valid``
+in the next cycle with the kind, core and address, and later beats of the same
+response are not reported again.
+
 Configuration bundle
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -40,12 +40,9 @@ module skh_fair_chk #(
   else $error("holder %b without the grant %b", tok_holder_i, tok_grant_o);
 
   // The same rule as one clocked expression, for the formal proof
-  always @(posedge clk) begin
-    if (rst_n) begin
-      f_exclusive :
-      assert ($onehot0(tok_grant_o) && $onehot0(tok_holder_i) && ((tok_holder_i & ~tok_grant_o) == '0));
-    end
-  end
+  f_exclusive :
+  assert property (@(posedge clk) !rst_n || ($onehot0(tok_grant_o) && $onehot0(tok_holder_i)
+      && (tok_holder_i & ~tok_grant_o) == '0));
 
   // Grants and releases
   a_grant_requested :
