@@ -890,7 +890,7 @@ normally. Bits that a register does not define read 0 and ignore writes.
    * - 0x00C
      - SNOOP_LIMIT
      - RW
-     - cycles in which the holder may answer RETRY, counted from its first RETRY, 9:0, reset 512, a written value above 512 stores 512, 0 means no RETRY
+     - cycles in which the holder may answer RETRY, counted from its first RETRY, 9:0, reset 512, a value above 512 written to 9:0 stores 512, 0 means no RETRY
    * - 0x010
      - GRANT_TIMEOUT
      - RW

@@ -63,7 +63,7 @@ module skh_csr #(
   localparam [WORD_W-1:0] W_ERR_INFO = 10'h00A;
 
   localparam [APB_DATA_W-1:0] ID_VALUE = 32'h534B_4801;
-  localparam [APB_DATA_W-1:0] SNP_LIM_TOP = 32'd512;
+  localparam [CFG_SNP_LIM_W-1:0] SNP_LIM_TOP = 10'd512;
   localparam [31:0] CORES_WORD = CORES;
   localparam [CORE_W:0] CORES_N = CORES_WORD[CORE_W:0];
 
@@ -247,7 +247,8 @@ module skh_csr #(
   wire write_go = done_q && access && pwrite_i && !err_q;
   wire [APB_DATA_W-1:0] write_ones = pwdata_i & strobe_mask;
   wire [APB_DATA_W-1:0] merged = (rd_value & ~strobe_mask) | write_ones;
-  wire [APB_DATA_W-1:0] lim_merged = (merged > SNP_LIM_TOP) ? SNP_LIM_TOP : merged;
+  wire [CFG_SNP_LIM_W-1:0] lim_merged = (merged[CFG_SNP_LIM_W-1:0] > SNP_LIM_TOP) ? SNP_LIM_TOP
+      : merged[CFG_SNP_LIM_W-1:0];
 
   // Control registers
   always @(posedge clk or negedge rst_n) begin
@@ -259,7 +260,7 @@ module skh_csr #(
     end else if (write_go) begin
       case (word)
         W_TOK_THR: tok_thr_q <= merged[CFG_TOK_THR_W-1:0];
-        W_SNP_LIM: snp_lim_q <= lim_merged[CFG_SNP_LIM_W-1:0];
+        W_SNP_LIM: snp_lim_q <= lim_merged;
         W_GRANT_TO: grant_to_q <= merged[CFG_GRANT_TO_W-1:0];
         W_IRQ_ENABLE: irq_en_q <= merged[ERR_BITS-1:0];
         default: ;
@@ -395,6 +396,6 @@ module skh_csr #(
   assign cfg_o[CFG_GRANT_TO_LSB+:CFG_GRANT_TO_W] = grant_to_q;
 
   // PPROT is ignored, and the byte address is word aligned
-  wire apb_unused = ^{pprot_i, paddr_i[1:0], write_ones[APB_DATA_W-1:ERR_BITS], lim_merged[APB_DATA_W-1:CFG_SNP_LIM_W]};
+  wire apb_unused = ^{pprot_i, paddr_i[1:0], write_ones[APB_DATA_W-1:ERR_BITS]};
 
 endmodule

@@ -260,7 +260,7 @@ module tb_csr;
     merged = (model_read(addr) & ~mask) | (data & mask);
     case (decode(addr, index, sub))
       R_THR: m_thr = merged[7:0];
-      R_LIM: m_lim = merged > 512 ? 10'd512 : merged[9:0];
+      R_LIM: m_lim = merged[9:0] > 512 ? 10'd512 : merged[9:0];
       R_GTO: m_gto = merged[15:0];
       R_IRQ_EN: m_irq_en = merged[4:0];
       R_ERR: m_err = m_err & ~(data[4:0] & mask[4:0]);
@@ -496,6 +496,9 @@ module tb_csr;
     apb(1'b1, 12'h00C, 32'h0000_03FF, 4'hF, rdata, error);
     apb(1'b0, 12'h00C, 32'h0, 4'h0, rdata, error);
     if (rdata !== 32'd512) fail($sformatf("SNOOP_LIMIT after writing 1023: %0d", rdata));
+    apb(1'b1, 12'h00C, 32'hD0C0_314A, 4'hF, rdata, error);
+    apb(1'b0, 12'h00C, 32'h0, 4'h0, rdata, error);
+    if (rdata !== 32'h14A) fail($sformatf("SNOOP_LIMIT after writing D0C0314A: %h", rdata));
     apb(1'b1, 12'h000, 32'hFFFF_FFFF, 4'hF, rdata, error);
     if (!error) fail("write to ID without an error");
 
