@@ -16,6 +16,8 @@ module skh_mport_chk #(
     input logic [31:0] wdat_be_o,
     input logic wdat_last_o,
     input logic rsp_valid_i,
+    input logic rsp_err_i,
+    input logic err_valid_o,
     input logic snp_valid_i,
     input logic snp_credit_o,
     input logic [5:0] snp_id_i,
@@ -405,6 +407,11 @@ module skh_mport_chk #(
   assert property (ad_req_ready_o |-> ad_req_valid_i)
   else $error("CAS request granted without valid");
 
+  // Error reports follow a response beat with its error flag
+  a_err_after_rsp :
+  assert property (err_valid_o |-> $past(rsp_valid_i && rsp_err_i && link_active_o, 2))
+  else $error("error report without a failed response beat");
+
 endmodule
 
 bind skh_mport skh_mport_chk #(
@@ -423,6 +430,8 @@ bind skh_mport skh_mport_chk #(
     .wdat_be_o(wdat_be_o),
     .wdat_last_o(wdat_last_o),
     .rsp_valid_i(rsp_valid_i),
+    .rsp_err_i(rsp_err_i),
+    .err_valid_o(err_valid_o),
     .snp_valid_i(snp_valid_i),
     .snp_credit_o(snp_credit_o),
     .snp_id_i(snp_id_i),
