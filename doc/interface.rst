@@ -371,8 +371,8 @@ APB and interrupt
 
 ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i`` (12 bits), ``pwdata_i``,
 ``pstrb_i``, ``pprot_i``, ``prdata_o``, ``pready_o`` and ``pslverr_o`` form a
-32-bit APB4 slave. ``irq_o`` is a level interrupt, high while an enabled
-sticky error is set.
+32-bit APB4 slave (see Registers). ``irq_o`` is a level interrupt, high while
+an enabled error bit is set.
 
 Translation
 -----------
@@ -666,16 +666,11 @@ not a conflict by itself, because the home has ordered that ReadUnique after
 the snooping request, so the transaction's stores land after it. A read-set
 hit on the same line still is. A conflict aborts the transaction (the
 requester wins), except at the holder
-of the serialization token, which answers RETRY. The verdicts of every core
+of the serialization token, which can answer RETRY within the limits given
+under Serialization token below. The verdicts of every core
 are merged before any core acts on the snoop. If any core answers RETRY, the
 response is RETRY, no committed line gives data or is freed, and only the
-conflicts of other cores abort. The holder's delay timer starts at its first
-RETRY. Once it reaches the snoop-delay limit (at most 512 cycles), the next
-conflicting snoop aborts the holder with the conflict reason. The limit applies
-to each holder's transaction. A request retried by one holder can be retried
-again by the next holder, so one holder delays a request by at most the limit
-plus two home round trips, and the total delay grows with the number of
-successive holders that conflict with it.
+conflicts of other cores abort.
 
 A few more rules order the snoop path:
 
@@ -703,11 +698,58 @@ Serialization token
 
 A core counts its consecutive conflict aborts, and a commit clears the count.
 Only the conflict reason counts, other reasons leave the count as it is, and
-the holder's own aborts are not counted.
-At the threshold it requests the token and its next BEGIN waits for the grant.
-Grants are round-robin, and at most one core holds the token. The holder keeps
-it for one transaction, which ends by commit or abort. A grant that sees no
-BEGIN within the grant timeout is released together with the core's request.
+the holder's own aborts are not counted. The count saturates, so a core that
+has reached TOKEN_THRESHOLD once asks again at its next conflict abort. A
+threshold of 0 turns the token off.
+
+At the threshold the core requests the token, the abort event carries
+``txab_token_o``, and the core's next BEGIN waits for the grant. There is one
+token in the cluster. We grant it round-robin over the requesting cores,
+starting after the last core granted. A request raised in cycle t is granted
+at the earliest in cycle t+1. A BEGIN that meets the grant makes its core the
+holder, and the holder keeps the token for exactly that transaction. Any abort
+reason ends it as well as a commit, and the token is released in the cycle
+after the commit or abort cycle. The next grant is visible two cycles after the
+release, so at no time do two cores hold the token or see a grant.
+
+A grant that no BEGIN takes stays visible for GRANT_TIMEOUT cycles and is then
+withdrawn, and the core's request is cleared with it. A BEGIN in the cycle of
+the withdrawal runs without the token. The next conflict abort of that core
+requests the token again. With GRANT_TIMEOUT at 0 every grant is withdrawn
+before it can be used.
+
+The holder answers a snoop that conflicts with its transaction with RETRY only
+while all of these hold:
+
+* its delay timer has not reached SNOOP_LIMIT. The timer starts in the cycle
+  of the holder's first RETRY and counts every cycle after it, so RETRY can be
+  given in SNOOP_LIMIT consecutive cycles at most. With SNOOP_LIMIT at 0 the
+  holder never answers RETRY.
+* no earlier holder has retried a request to the same line that is still
+  waiting.
+* the retry table has room. It keeps the line and requesting agent of every
+  retried request, eight entries in all, and a request that this holder has
+  already retried needs no new entry.
+
+Otherwise the conflict aborts the holder with the conflict reason, as it would
+abort any other core. A table entry is freed when a snoop for its line and
+agent gets a response other than RETRY. When the holder releases the token,
+its entries become entries of an earlier holder.
+
+For example, say core 2 holds the token and has read line X, and core 5's data
+cache sends a ReadUnique for X. Core 2 answers RETRY and the entry (X, agent
+13) is taken. If core 2 commits and core 6 is granted next, a SnpUnique for X
+that conflicts with core 6 aborts core 6, because (X, agent 13) is still in
+the table. The entry is freed once the home's snoop for core 5's request is
+answered ACK.
+
+So a request is retried by one holder only, and for at most SNOOP_LIMIT
+cycles. A request that the block answers RETRY gets a response other than
+RETRY no later than L + S + P cycles after its first RETRY, where L is
+SNOOP_LIMIT, S is the home's re-snoop interval (the most cycles from a RETRY on
+SRSP to the home's next snoop for the same request on SNP) and P is the
+block's snoop latency for that snoop (from SNP to SRSP, 5 cycles when no other
+snoop is in the snoop path and no core holds its snoop check).
 
 Shootdowns
 ----------
@@ -879,10 +921,16 @@ credit count (four).
 Registers
 ---------
 
-Every register is 32 bits wide. An access to an unmapped address, or a write
-to a read-only register, ends with ``pslverr_o`` and changes nothing. Writes
-take effect from the next cycle. Walks and fills in progress keep the partition
-and masks they started with.
+The register block is a 32-bit APB4 slave. Every access takes exactly one wait
+state: ``pready_o`` is low in the first access cycle and high in the second,
+which completes the transfer. A write takes effect at the end of that second
+cycle. ``pslverr_o`` is set for an access to an unmapped address and for a
+write to a read-only register, and such a write changes nothing. Byte lanes
+whose ``pstrb_i`` bit is low keep their old value. ``pprot_i`` is ignored, and
+so are ``paddr_i`` bits 1:0. While the block is in reset ``pready_o`` is low
+and no transfer is accepted, and a transfer cut by a reset is never
+completed. An access that starts in the first cycle after reset is handled
+normally. Bits that a register does not define read 0 and ignore writes.
 
 .. list-table::
    :header-rows: 1
@@ -902,31 +950,39 @@ and masks they started with.
    * - 0x008
      - TOKEN_THRESHOLD
      - RW
-     - consecutive conflict aborts before a token request, 7:0, reset 4
+     - consecutive conflict aborts before a token request, 7:0, reset 4, 0 turns the token off
    * - 0x00C
      - SNOOP_LIMIT
      - RW
-     - holder's snoop-delay limit in cycles, 9:0, reset 512, writes above 512 store 512
+     - cycles in which the holder may answer RETRY, counted from its first RETRY, 9:0, reset 512, a value above 512 written to 9:0 stores 512, 0 means no RETRY
    * - 0x010
      - GRANT_TIMEOUT
      - RW
-     - cycles a grant waits for BEGIN, 15:0, reset 1024
+     - cycles an unused grant stays visible before it is withdrawn, 15:0, reset 1024
    * - 0x014
      - TOKEN_STATUS
      - RO
-     - bit 0 token held, 6:4 holder
+     - bit 0 a core holds the token (its BEGIN has taken the grant), 6:4 the core granted last
    * - 0x018
      - ERR_STATUS
      - W1C
-     - bit 0 WriteBack error, bit 1 second error while bit 0 was set
-   * - 0x01C, 0x020
-     - ERR_ADDR_LO, ERR_ADDR_HI
+     - bit 0 WriteBack error, bit 1 overflow, bit 2 PTE read error, bit 3 CAS error, bit 4 ReadUnique error, reset 0
+   * - 0x01C
+     - ERR_ADDR_LO
      - RO
-     - line address of the first WriteBack error (47:0 over both words)
+     - bits 31:0 of the logged address
+   * - 0x020
+     - ERR_ADDR_HI
+     - RO
+     - bits 47:32 of the logged address in 15:0
    * - 0x024
      - IRQ_ENABLE
      - RW
-     - bit 0 enables ``irq_o`` for ERR_STATUS bit 0, reset 0
+     - one enable for each ERR_STATUS bit, 4:0, reset 0
+   * - 0x028
+     - ERR_INFO
+     - RO
+     - kind of the logged error in 1:0 (0 PTE read, 1 CAS, 2 ReadUnique, 3 WriteBack), its core in 6:4
    * - 0x040 + 4c
      - CORE_QUOTA[c]
      - RW
@@ -934,28 +990,99 @@ and masks they started with.
    * - 0x060 + 4c
      - CORE_WEIGHT[c]
      - RW
-     - weight of core c on REQ, 3:0, reset 1
+     - weight of core c on REQ, 3:0, reset 1 (0 counts as 1)
    * - 0x080 + 4e
      - PART_MAP[e]
      - RW
-     - entry e of the partition table: bit 0 valid, 14:1 VMID, 16:15 partition, reset 0
+     - entry e of the partition table (e from 0 to 7): bit 0 valid, 14:1 VMID, 16:15 partition, reset 0
    * - 0x0C0 + 8p
      - PART_MASK[p]
      - RW
-     - partition p: L2 way mask 7:0, superpage group mask 15:8, context group mask 23:16, walk-cache group mask 31:24, reset 0xFFFFFFFF
+     - partition p (p from 0 to 3): L2 way mask 7:0, superpage group mask 15:8, context group mask 23:16, walk-cache group mask 31:24, reset 0xFFFFFFFF
    * - 0x0C4 + 8p
      - PART_QUOTA[p]
      - RW
      - walkers partition p may hold while another partition waits, 3:0, reset 8
    * - 0x400 + 0x40c + 4k
      - COUNT[c][k]
-     - RO
-     - core c counters: k=0 commits, k=1 to 11 aborts by reason code k, k=12 walks, k=13 walk reads, k=14 shootdowns issued, k=15 reads 0
+     - RW, write clears
+     - core c counter k, reset 0, see below
 
 Core-indexed registers of cores at or above ``CORES`` are unmapped. There are
 four partitions. The host and any VMID not in the partition table use
-partition 0. Counters wrap. The register header ``include/skh_regs.h`` gives
-these offsets to software.
+partition 0. The register header ``include/skh_regs.h`` gives these offsets
+and fields to software.
+
+Counters
+~~~~~~~~
+
+Each core has sixteen 32-bit counters. A counter adds its events of every
+cycle and stops at 0xFFFFFFFF. A write to a counter clears the bytes whose
+strobe is set, whatever the write data, and the counter's events of that cycle
+are not counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - counts
+   * - 0
+     - commits of core c
+   * - 1 to 11
+     - aborts of core c with reason code k
+   * - 12
+     - walks started for a miss of core c
+   * - 13
+     - PTE reads sent for core c
+   * - 14
+     - shootdown commands accepted from core c
+   * - 15
+     - walk cycles of core c, one for every walker serving core c in every cycle
+
+Error log
+~~~~~~~~~
+
+The memory port reports a response with the error flag once, with the kind of
+its request, the core it was sent for and its address (the line address, or
+the 8-byte address of a CAS). The first error while no error bit (0, 2, 3 or 4)
+of ERR_STATUS is set is logged in ERR_ADDR_LO, ERR_ADDR_HI and ERR_INFO, and
+its bit is set. A later error sets its own bit and the overflow bit and leaves
+the log as it is. The log takes a new error once software has cleared every
+error bit. ``irq_o`` is high while a bit of ERR_STATUS is set whose IRQ_ENABLE
+bit is set. The CAS error cannot occur until A/D updating is built, because no
+CAS is sent before then.
+
+For example, a WriteBack of line 0x1234_5678_9A40 answered with an error by the
+home of core 3 gives ERR_STATUS 0x01, ERR_ADDR_LO 0x56789A40, ERR_ADDR_HI
+0x1234 and ERR_INFO 0x33. Writing 0x01 to ERR_STATUS clears it.
+
+Changes under traffic
+~~~~~~~~~~~~~~~~~~~~~
+
+A written value holds from the cycle after the transfer completes. Requests
+already under way see the old or the new value as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - which requests see the new value
+   * - PART_MAP
+     - misses allocated in the L2 miss queue after the write. A miss keeps the partition it was allocated with until it is filled.
+   * - PART_MASK way, superpage and context group masks
+     - fills that start after the write. A fill in progress keeps the masks it latched at its start, and a waiting miss fills with the masks current when its fill starts.
+   * - PART_MASK walk-cache group mask
+     - not used until the walk caches are built
+   * - CORE_QUOTA, PART_QUOTA
+     - every walker allocation and cancellation from the next cycle, so lowering a quota can cancel walks already running
+   * - CORE_WEIGHT
+     - REQ arbitration from the next cycle
+   * - TOKEN_THRESHOLD
+     - conflict aborts from the next cycle
+   * - SNOOP_LIMIT
+     - the current holder as well, so lowering it can end a holder's RETRY window at once
+   * - GRANT_TIMEOUT
+     - the current grant as well, which is withdrawn at once if it is already older than the new value
 
 Requests that meet
 ------------------
@@ -1126,10 +1253,33 @@ committed line. It then pulses the merged result to every core (retry if any
 core said retry) and sends the SRSP, with the data of the core that has the
 committed line unless the result is retry.
 
+Token and the snoop check
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each transaction controller raises ``tok_req`` at its threshold, sees its
+``tok_grant`` and pulses ``tok_release`` in the cycle after the holder's commit
+or abort. Its ``ts_holder`` output tells the token unit that the grant has
+been taken. Each transaction set shows the line and requesting agent of the
+snoop in its check register, and the token unit answers in the same cycle with
+``tok_retry_ok``, which is set only for the holder and only when the holder may
+answer RETRY to that snoop. The set pulses ``tok_retry_take`` when it judges a
+RETRY, so the unit can start the delay timer and fill its retry table. The
+memory port gives the line and agent of every merged result, from which the
+unit frees table entries.
+
+Memory-port errors
+~~~~~~~~~~~~~~~~~~
+
+The memory port keeps the opcode, core and address of every request on REQ
+until its response ends (64 entries, more than the 63 REQ credits a home can
+give). A response beat with the error flag makes one pulse on ``mp_err_valid``
+in the next cycle with the kind, core and address, and later beats of the same
+response are not reported again.
+
 Configuration bundle
 ~~~~~~~~~~~~~~~~~~~~
 
 The register block drives ``cfg`` with the partition table, the partition
 masks and quotas, the core quotas and weights and the token controls, in the
-``CFG_*`` layout of ``skh_defs.vh``. Until the register block exists the bundle
-holds the reset values of the register map.
+``CFG_*`` layout of ``skh_defs.vh``. Quotas and weights of cores at or above
+``CORES`` are 0.

@@ -250,10 +250,16 @@ module skh_top #(
       .rst_n_o(top_rst_n)
   );
 
-  // Configuration defaults until the register block exists
+  // Configuration from the register block, and its error and walker inputs
   wire [CFG_W-1:0] cfg_bundle;
+  wire mp_err_valid;
+  wire [ERRK_W-1:0] mp_err_kind;
+  wire [CORE_W-1:0] mp_err_core;
+  wire [PA_W-1:0] mp_err_addr;
 
-  skh_cfg_default #(.CORES(CORES)) u_cfg_default (.cfg_o(cfg_bundle));
+  // Held idle until the walker pool drives them, so walk cycles count nothing
+  wire [WALKERS-1:0] walk_busy = {WALKERS{1'b0}};
+  wire [WALKERS*CORE_W-1:0] walk_core = {WALKERS * CORE_W{1'b0}};
 
   // L1 to L2
   wire [CORES-1:0] l1_req_valid;
@@ -338,12 +344,6 @@ module skh_top #(
   wire [CORES*ABR_W-1:0] ts_abort_reason;
   wire [CORES-1:0] ts_clear_done;
 
-  // Serialization token, held off until the fairness unit exists
-  wire [CORES-1:0] tok_req;
-  wire [CORES-1:0] tok_release;
-  wire [CORES-1:0] tok_grant = {CORES{1'b0}};
-  wire [CFG_TOK_THR_W-1:0] tok_threshold = {CFG_TOK_THR_W{1'b0}};
-
   // Transaction sets to the memory port
   wire [CORES-1:0] ts_req_valid;
   wire [CORES-1:0] ts_req_ready;
@@ -370,8 +370,47 @@ module skh_top #(
   wire [CORES*VRD_W-1:0] snp_vrd;
   wire snp_res_valid;
   wire snp_res_retry;
+  wire [LINE_W-1:0] snp_res_line;
+  wire [AGENT_W-1:0] snp_res_src;
   wire [CORES-1:0] snp_data_valid;
   wire [CORES*BEAT_W-1:0] snp_data;
+
+  // Serialization token
+  wire [CORES-1:0] tok_req;
+  wire [CORES-1:0] tok_release;
+  wire [CORES-1:0] tok_grant;
+  wire [CORES-1:0] tok_retry_ok;
+  wire [CORES-1:0] tok_retry_take;
+  wire [CORES*LINE_W-1:0] tok_snp_line;
+  wire [CORES*AGENT_W-1:0] tok_snp_src;
+  wire tok_held;
+  wire [CORE_W-1:0] tok_holder;
+  wire [CFG_TOK_THR_W-1:0] tok_threshold = cfg_bundle[CFG_TOK_THR_LSB+:CFG_TOK_THR_W];
+  wire [CFG_SNP_LIM_W-1:0] tok_snoop_limit = cfg_bundle[CFG_SNP_LIM_LSB+:CFG_SNP_LIM_W];
+  wire [CFG_GRANT_TO_W-1:0] tok_grant_timeout = cfg_bundle[CFG_GRANT_TO_LSB+:CFG_GRANT_TO_W];
+
+  skh_fair #(
+      .CORES(CORES)
+  ) u_fair (
+      .clk(clk),
+      .rst_n(top_rst_n),
+      .tok_req_i(tok_req),
+      .tok_release_i(tok_release),
+      .tok_holder_i(ts_holder),
+      .tok_grant_o(tok_grant),
+      .snp_line_i(tok_snp_line),
+      .snp_src_i(tok_snp_src),
+      .snp_retry_take_i(tok_retry_take),
+      .snp_retry_ok_o(tok_retry_ok),
+      .snp_res_valid_i(snp_res_valid),
+      .snp_res_retry_i(snp_res_retry),
+      .snp_res_line_i(snp_res_line),
+      .snp_res_src_i(snp_res_src),
+      .cfg_snp_lim_i(tok_snoop_limit),
+      .cfg_grant_to_i(tok_grant_timeout),
+      .tok_held_o(tok_held),
+      .tok_holder_o(tok_holder)
+  );
 
   // Per-core L1 TLBs
   generate
@@ -494,6 +533,7 @@ module skh_top #(
           .ctl_hold_i(ts_hold[core]),
           .ctl_commit_i(ts_commit[core]),
           .ctl_holder_i(ts_holder[core]),
+          .ctl_retry_ok_i(tok_retry_ok[core]),
           .ctl_owned_o(ts_owned[core]),
           .ctl_vrd_pending_o(ts_vrd_pending[core]),
           .ctl_abort_req_o(ts_abort_req[core]),
@@ -522,6 +562,9 @@ module skh_top #(
           .snp_vrd_o(snp_vrd[core*VRD_W+:VRD_W]),
           .snp_res_valid_i(snp_res_valid),
           .snp_res_retry_i(snp_res_retry),
+          .snp_chk_line_o(tok_snp_line[core*LINE_W+:LINE_W]),
+          .snp_chk_src_o(tok_snp_src[core*AGENT_W+:AGENT_W]),
+          .snp_retry_take_o(tok_retry_take[core]),
           .snp_data_valid_o(snp_data_valid[core]),
           .snp_data_o(snp_data[core*BEAT_W+:BEAT_W])
       );
@@ -673,6 +716,8 @@ module skh_top #(
       .wk_rsp_data_o(wk_rsp_data),
       .wk_rsp_beat_o(wk_rsp_beat),
       .wk_rsp_err_o(wk_rsp_err),
+      // No CAS is sent until A/D updating exists, so the CAS error kind of
+      // the error log cannot occur yet
       .ad_req_valid_i(1'b0),
       .ad_req_ready_o(),
       .ad_req_addr_i({PA_W{1'b0}}),
@@ -707,8 +752,14 @@ module skh_top #(
       .snp_vrd_i(snp_vrd),
       .snp_res_valid_o(snp_res_valid),
       .snp_res_retry_o(snp_res_retry),
+      .snp_res_line_o(snp_res_line),
+      .snp_res_src_o(snp_res_src),
       .snp_data_valid_i(snp_data_valid),
       .snp_data_i(snp_data),
+      .err_valid_o(mp_err_valid),
+      .err_kind_o(mp_err_kind),
+      .err_core_o(mp_err_core),
+      .err_addr_o(mp_err_addr),
       .cfg_i(cfg_bundle)
   );
 
@@ -738,10 +789,42 @@ module skh_top #(
       .walk_inv_done_tag_i(walk_inv_done_tag)
   );
 
-  // Register block not built yet: every access ends with an error
-  assign prdata_o = {APB_DATA_W{1'b0}};
-  assign pready_o = top_rst_n;
-  assign pslverr_o = psel_i & penable_i & top_rst_n;
-  assign irq_o = 1'b0;
+  // Register block
+  skh_csr #(
+      .CORES(CORES),
+      .L2TLB_ENTRIES(L2TLB_ENTRIES),
+      .WALKERS(WALKERS)
+  ) u_csr (
+      .clk(clk),
+      .rst_n(top_rst_n),
+      .psel_i(psel_i),
+      .penable_i(penable_i),
+      .pwrite_i(pwrite_i),
+      .paddr_i(paddr_i),
+      .pwdata_i(pwdata_i),
+      .pstrb_i(pstrb_i),
+      .pprot_i(pprot_i),
+      .prdata_o(prdata_o),
+      .pready_o(pready_o),
+      .pslverr_o(pslverr_o),
+      .irq_o(irq_o),
+      .cfg_o(cfg_bundle),
+      .tok_held_i(tok_held),
+      .tok_holder_i(tok_holder),
+      .ev_commit_i(tx_commit),
+      .ev_abort_i(txab_valid_o),
+      .ev_abort_reason_i(txab_reason_o),
+      .ev_walk_i(walk_start_valid),
+      .ev_walk_core_i(mq_rd_core),
+      .ev_read_i(wk_req_valid & wk_req_ready),
+      .ev_read_core_i(wk_req_core),
+      .ev_shoot_i(sd_req_valid_i & sd_req_ready_o),
+      .walk_busy_i(walk_busy),
+      .walk_core_i(walk_core),
+      .err_valid_i(mp_err_valid),
+      .err_kind_i(mp_err_kind),
+      .err_core_i(mp_err_core),
+      .err_addr_i(mp_err_addr)
+  );
 
 endmodule
