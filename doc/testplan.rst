@@ -237,13 +237,148 @@ block, so the cases that need one sweep the snoop over the commit instead.
      -
 
 The case own_cache_committed_line is ``tx_own_load``. The cases
-retry_with_committed_data, retry_to_back, delay_limit, delay_per_holder and
-grant_timeout need the serialization token, and own_walker_cas needs the A/D
-unit, so they are in the planned tests below.
+delay_limit, delay_per_holder and grant_timeout are ``token_delay_limit``,
+``token_successive`` and ``token_grant_timeout`` below. The cases
+retry_with_committed_data and retry_to_back are still planned, and
+own_walker_cas needs the A/D unit.
 
 The translation tests of the regression list keep running with the
 transaction units in place. ``idle_ports`` now checks that the shootdown port
 group stays idle and that APB answers every access with an error.
+
+Token, register and isolation tests
+-----------------------------------
+
+The transaction model follows each core's count of conflict aborts and
+predicts the token hint of every abort event. The count saturates at
+TOKEN_THRESHOLD and only a commit clears it, and the holder's own aborts do
+not count. A BEGIN presented within GRANT_TIMEOUT of the core's request is
+taken to be the holder's, and a conflict at the holder is never a certain
+abort. In every token test and in the fairness runs a monitor on SNP and SRSP
+checks that no request gets RETRY later than SNOOP_LIMIT cycles after its
+first RETRY, and that each retried request gets another response within L + S
++ P cycles of its first RETRY. S is the longest re-snoop interval seen so far
+and P the latency of the closing snoop.
+
+Registers are read and written through an APB4 master in the bench, with
+random PPROT, wait states up to 16 and a transfer that reset cuts off left
+unanswered. The register map test compiles ``include/skh_regs.h`` into the
+bench through DPI-C and checks every offset it gives against the register map
+of the specification.
+
+The walker tests count the ReadOnce requests that the home holds for each
+core. The home gets 63 REQ credits there, so a walker that a core holds always
+has a read out except for a few cycles between two reads. A core with lookups
+pending and no read out for 12 cycles holds no walker and is waiting.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - test
+     - what it checks
+     - review case
+   * - ``fair_target``
+     - Eight cores run sections of 4 to 12 accesses (loads, and increments as
+       a load and a store) over 16 shared lines for 200,000 cycles, each
+       section retried until it commits. Every core must complete at least
+       60% of its equal share (total sections divided by the cores), and the
+       counters in memory must equal the committed increments. The test prints
+       each core's sections and the lowest share.
+     -
+   * - ``fair_token_off``
+     - The same run with TOKEN_THRESHOLD written to 0 over APB. It reports the
+       lowest share but does not fail on it, so the token's effect can be
+       seen. It still fails on any model or memory error.
+     -
+   * - ``token_all``
+     - Every core reaches the threshold at once, the abort event carries the
+       token hint on exactly the threshold-th conflict abort, and every BEGIN
+       then waits. The holders follow one another round-robin, each BEGIN
+       answered only after the previous holder's END. Each holder retries the
+       probe's ReadUnique of its read line and commits, and the probe then
+       reads the committed data. At two and eight cores.
+     -
+   * - ``token_capacity``
+     - Two cores request the token. The holder aborts with reason 4 and no
+       token hint, the other core is granted within 40 cycles, and the former
+       holder's next BEGIN does not wait and its transaction aborts on a
+       conflict without RETRY. At two and eight cores.
+     -
+   * - ``token_delay_limit``
+     - The holder keeps a transaction open while the probe's ReadUnique of
+       its read line is retried. The holder aborts with reason 1 no earlier
+       than SNOOP_LIMIT cycles after its first RETRY and within 64 more, and
+       the request completes. At two and eight cores.
+     -
+   * - ``token_grant_timeout``
+     - A core requests the token and never begins. Another core's BEGIN is
+       answered once the unused grant is withdrawn, GRANT_TIMEOUT cycles
+       after the first request (within 40 cycles), and the idle core's next
+       BEGIN does not wait. At two and eight cores.
+     - DR-13
+   * - ``token_reset``
+     - Reset while one core holds the token and another waits in BEGIN. The
+       waiting BEGIN is never answered, and after reset neither core waits or
+       holds the token. At two and eight cores.
+     -
+   * - ``token_successive``
+     - The first holder retries the probe's ReadUnique three times and
+       commits. The next holder reads the line at once, and the next snoop
+       for the waiting request aborts it with reason 1 instead of a second
+       round of RETRY. At two and eight cores.
+     -
+   * - ``reg_map``
+     - Every offset of the register header against the register map, the
+       header's field macros and abort codes, every register's reset value,
+       RO registers refusing writes unchanged, RW registers keeping exactly
+       their field bits, W1C bits staying clear, and every other word address
+       (core slots at or above CORES among them) refused on read and write.
+       At eight cores, and at two cores with two walkers and 512 entries.
+     -
+   * - ``reg_access``
+     - All 16 PSTRB patterns on four RW registers, reset in the setup phase
+       and in the access phase of a write (the transfer is never answered and
+       the register holds its reset value), and transfers started in the first
+       cycle after reset.
+     -
+   * - ``reg_counters``
+     - A short run of lookups to fresh pages (each exactly one walk) and of
+       transactions that commit, abort explicitly, overflow a read-set set,
+       nest too deep and conflict. Every COUNT register must equal the counts
+       of the core models and the transaction model, with walk reads counted
+       from the ReadOnce requests on REQ. At two and eight cores.
+     -
+   * - ``quota_cores``
+     - One core floods misses on all three lanes alone, then another core
+       starts. From then on the first core never holds more than its quota of
+       two walkers for longer than a home round trip while the other waits.
+       At two and eight cores.
+     -
+   * - ``quota_parts``
+     - Two guests in partitions 1 and 2, each with PART_QUOTA 2 and the core
+       quotas raised to 15, flood nested walks. Neither partition holds more
+       than two walkers for longer than a home round trip while a core of the
+       other waits. At two and eight cores.
+     -
+   * - ``quota_change``
+     - CORE_QUOTA of a flooding core is lowered from 4 to 1 while its walks
+       are in flight. Once the walks in flight have had time to finish, the
+       core holds at most one walker while another waits. At two cores.
+     -
+   * - ``mask_change``
+     - The host partition's way mask goes from 0x0F to 0xF0 while a walk is
+       in flight. Pages filled under 0x0F, the walk in flight among them,
+       survive 64 fills of the same set under 0xF0, and a first round under
+       one mask shows that the same fills evict them.
+     -
+   * - ``iso_target``
+     - VM A runs on four cores, walks at full rate and issues a shootdown
+       every 100 cycles, while VM B runs translations and transactions on the
+       other four. VM B's 99th-percentile translation latency may rise by at
+       most 25% over the run in which VM A is idle, and no VM B transaction
+       may abort because of VM A.
+     -
 
 Planned tests
 -------------
@@ -257,12 +392,6 @@ These wait for units that are not built yet.
    * - test
      - what it will check
      - review case
-   * - ``tx_token_grant``
-     - After the threshold of conflict aborts the abort event carries the
-       token hint, the next BEGIN waits for the grant, and the holder answers
-       conflicting snoops with RETRY until it commits. Only conflict aborts
-       count.
-     - DR-6
    * - ``pc_retry_with_committed_data``
      - The holder retries a SnpUnique while another core holds the line
        committed. The response is RETRY, the committed line gives no data and
@@ -274,28 +403,11 @@ These wait for units that are not built yet.
        the request that the holder retried, and the holder commits within the
        delay limit.
      - DR-7
-   * - ``pc_delay_limit``
-     - With SNOOP_LIMIT at 16 the holder answers RETRY until 16 cycles after
-       its first RETRY, the next SnpUnique aborts it with reason 1, and the
-       request completes within the limit plus two home round trips.
-     -
-   * - ``pc_delay_per_holder``
-     - Two holders in turn retry one request, each for at most the limit.
-     -
-   * - ``pc_grant_timeout``
-     - A grant that sees no BEGIN within GRANT_TIMEOUT is released with the
-       core's request, the next BEGIN does not wait, and the next conflict
-       abort requests the token again.
-     - DR-13
    * - ``pc_own_walker_cas``
      - A plain walk's CAS to a PTE line in the core's own speculative write
        set is not sent while the ReadUnique is outstanding, then aborts the
        transaction with reason 1, and memory never holds both the CAS result
        and the store.
-     -
-   * - ``tx_fairness``
-     - Eight cores on 16 shared lines over 200,000 cycles, every core
-       completing at least 60% of its equal share of sections.
      -
    * - ``tx_shootdown_mark``
      - A shootdown of a marked translation aborts with reason 2, one of an
@@ -316,6 +428,3 @@ These wait for units that are not built yet.
        write set, a changed PTE aborts with reason 3, a ninth update aborts
        with reason 7, and an abort leaves no A or D bit in memory.
      - DR-2, DR-14, 2R-4, 2R-5
-   * - ``tx_counters``
-     - COUNT registers follow the commits and the aborts of every reason.
-     -

@@ -41,6 +41,10 @@ class skh_tx_rec;
   bit committed;
   longint unsigned abort_cycle;
 
+  // Token holder for this attempt: surely, or only if the grant was still there
+  bit holder;
+  bit holder_maybe;
+
   function bit written(bit [41:0] line);
     return wdata.exists(line);
   endfunction
@@ -79,6 +83,17 @@ class skh_tx_model;
 
   int unsigned commits[MAX_CORES];
   int unsigned aborts[MAX_CORES][ABR_COUNT];
+
+  // Serialization token. A core's count of conflict aborts saturates and is
+  // cleared only by a commit, so once at the threshold the core asks again at
+  // each conflict abort that counts.
+  int token_threshold = int'(DEF_TOK_THR);
+  int grant_timeout = int'(DEF_GRANT_TO);
+  int conflict_count[MAX_CORES];
+  bit token_requested[MAX_CORES];
+  longint unsigned token_request_cycle[MAX_CORES];
+  int unsigned token_requests[MAX_CORES];
+  int unsigned holder_attempts[MAX_CORES];
   int unsigned checked_reads;
   int unsigned plain_checked;
   int unsigned lost_lines;
@@ -270,6 +285,7 @@ class skh_tx_model;
     depth[core] = 0;
     rec.ending = 1'b0;
     rec.committed = 1'b1;
+    conflict_count[core] = 0;
 
     // Every read must match memory at the commit point, with the
     // transaction's own earlier stores on top
@@ -373,12 +389,56 @@ class skh_tx_model;
       flag($sformatf(
            "core %0d: abort reason %0d code %h with retry hint %0d", core, reason, code, retry));
     end
-    if (token) flag($sformatf("core %0d: token hint set while the token is never requested", core));
+    token_event(core, rec, reason, token, now);
     rec.observed = 1'b1;
     rec.abort_cycle = now;
     rec.ending = 1'b0;
     depth[core] = 0;
     if (reason < ABR_COUNT) aborts[core][reason]++;
+  endfunction
+
+  // Token hint of an abort event. Only a non-holder's conflict abort counts,
+  // and it requests the token once the count has reached the threshold. When
+  // the grant may have been withdrawn before the BEGIN, either hint is right.
+  function void token_event(int core, skh_tx_rec rec, bit [3:0] reason, bit token,
+                            longint unsigned now);
+    bit counted;
+    bit want;
+    counted = reason == ABR_CONFLICT && !rec.holder && !rec.holder_maybe;
+    if (counted && conflict_count[core] < token_threshold) conflict_count[core]++;
+    want = counted && token_threshold != 0 && conflict_count[core] >= token_threshold;
+    if (reason == ABR_CONFLICT && rec.holder_maybe) want = token;
+    if (token != want) begin
+      flag($sformatf(
+           "core %0d: abort reason %0d with token hint %0d after %0d conflict aborts, threshold %0d%s",
+           core, reason, token, conflict_count[core], token_threshold,
+           rec.holder ? ", as the holder" : ""));
+    end
+    if (token) begin
+      token_requested[core] = 1'b1;
+      token_request_cycle[core] = now;
+      token_requests[core]++;
+    end
+  endfunction
+
+  // BEGIN at depth 0 taken. After a token request it waited for the grant,
+  // which it surely used if it was presented within the grant timeout of the
+  // request.
+  function void begin_taken(int core, longint unsigned presented, longint unsigned now);
+    skh_tx_rec rec;
+    rec = current[core];
+    if (rec == null || !token_requested[core]) return;
+    token_requested[core] = 1'b0;
+    if (presented < token_request_cycle[core] + longint'(grant_timeout)) begin
+      rec.holder = 1'b1;
+      holder_attempts[core]++;
+    end else begin
+      rec.holder_maybe = 1'b1;
+    end
+  endfunction
+
+  function bit holds_token(int core);
+    return alive(core) && (current[core].holder || current[core].holder_maybe);
   endfunction
 
   // Transactional access accepted at the port
@@ -476,7 +536,8 @@ class skh_tx_model;
       hit_write = rec.written(line);
       conflict = (op == SNP_UNIQUE && (hit_read || hit_write)) || (op == SNP_SHARED && hit_write);
       if (!conflict) continue;
-      certain = strict && !rec.ending && !end_presented[c] && rec.answered_cycle.exists(line) &&
+      certain = strict && !rec.holder && !rec.holder_maybe && !rec.ending && !end_presented[c] &&
+          rec.answered_cycle.exists(line) &&
           rec.answered_cycle[line] < now && (holder == c || op == SNP_UNIQUE && hit_read);
       if (certain) predict_abort(c, ABR_CONFLICT, 8'h00, now);
       else allow_abort(c, ABR_CONFLICT);
@@ -551,6 +612,8 @@ class skh_tx_model;
       if (current[c] != null) last[c] = current[c];
       current[c] = null;
       depth[c]   = 0;
+      token_requested[c] = 1'b0;
+      conflict_count[c] = 0;
     end
   endfunction
 

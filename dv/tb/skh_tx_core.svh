@@ -71,6 +71,15 @@ class skh_tx_core;
   bit [2:0] got_depth;
   bit [2:0] depth_before;
   bit pending_abort;
+  longint unsigned op_present_cycle;
+
+  // Token requests and the wait of the BEGIN after one
+  bit last_token;
+  int unsigned token_hints;
+  longint unsigned begin_wait;
+  longint unsigned begin_wait_max;
+  longint unsigned begin_answer_cycle;
+  bit holder;
 
   // Abort events
   int unsigned abort_events;
@@ -192,6 +201,8 @@ class skh_tx_core;
     last_reason = vif.txab_reason;
     last_code = vif.txab_code;
     last_retry = vif.txab_retry;
+    last_token = vif.txab_token;
+    if (last_token) token_hints++;
     last_abort_cycle = cycle;
     aborted_serial = tx_serial;
     if (last_reason < ABR_COUNT) abort_by_reason[last_reason]++;
@@ -220,6 +231,10 @@ class skh_tx_core;
       pending_abort = model.abort_pending(core);
       model.operation(core, op_op, op_code, cycle, want_status, want_depth, want_alt, alt_status,
                       alt_depth);
+      if (op_op == TXOP_BEGIN && depth_before == 0) begin
+        model.begin_taken(core, op_present_cycle, cycle);
+        holder = model.holds_token(core);
+      end
 
       // The model predicts an abort when the snoop is sent, so the block may
       // still take the operation inside the transaction
@@ -239,6 +254,13 @@ class skh_tx_core;
     got_status = vif.txop_rsp_status;
     got_depth  = vif.txop_rsp_depth;
     ops_done++;
+
+    // A BEGIN that needs the token is answered once it is granted
+    if (op_op == TXOP_BEGIN && depth_before == 0) begin
+      begin_wait = cycle - op_present_cycle;
+      begin_answer_cycle = cycle;
+      if (begin_wait > begin_wait_max) begin_wait_max = begin_wait;
+    end
     if (debug)
       $display(
           "cycle %0d core %0d: %s answered %0d depth %0d",
@@ -625,6 +647,7 @@ class skh_tx_core;
     op_done = 1'b0;
     op_lost = 1'b0;
     op_presenting = 1'b1;
+    op_present_cycle = cycle;
     if (op == TXOP_END) model.end_presented[core] = 1'b1;
     while (!op_done && !op_lost) @(posedge vif.clk);
     status = op_lost ? TXST_NOT_IN_TX : got_status;

@@ -8,3 +8,4 @@ dv/env/skh_tb_pkg.sv
 dv/tb/skh_tb_if.sv
 dv/tb/skh_top_env_pkg.sv
 dv/tb/tb_top.sv
+dv/tb/skh_regs_dpi.c

@@ -480,4 +480,9 @@ module tb_top;
     $display("PASS %s after %0d cycles", test, cycle);
     $finish;
   end
+
+  `include "skh_apb.svh"
+  `include "skh_csr_tests.svh"
+  `include "skh_fair_tests.svh"
+  `include "skh_iso_tests.svh"
 endmodule

@@ -1,0 +1,539 @@
+// Register tests, included in tb_top
+
+import "DPI-C" function int skh_regs_count();
+import "DPI-C" function string skh_regs_name(int i);
+import "DPI-C" function int skh_regs_index(int i);
+import "DPI-C" function int skh_regs_offset(int i);
+import "DPI-C" function int unsigned skh_regs_id_value();
+import "DPI-C" function int skh_regs_build_cores(int unsigned value);
+import "DPI-C" function int skh_regs_build_walkers(int unsigned value);
+import "DPI-C" function int skh_regs_build_l2tlb(int unsigned value);
+import "DPI-C" function int skh_regs_token_held(int unsigned value);
+import "DPI-C" function int skh_regs_token_holder(int unsigned value);
+import "DPI-C" function int unsigned skh_regs_part_map(int vmid, int partition);
+import "DPI-C" function int unsigned skh_regs_part_mask(int unsigned way, int unsigned superpage,
+                                                         int unsigned context_group,
+                                                         int unsigned walk_cache);
+import "DPI-C" function int skh_regs_count_commits();
+import "DPI-C" function int skh_regs_count_aborts(int reason);
+import "DPI-C" function int skh_regs_count_walks();
+import "DPI-C" function int skh_regs_count_walk_reads();
+import "DPI-C" function int skh_regs_count_shootdowns();
+import "DPI-C" function int skh_regs_abort_reason(int row);
+
+typedef enum int {
+  REG_RO,
+  REG_RW,
+  REG_W1C
+} skh_reg_access_e;
+
+// One register of the register map
+class skh_reg_spec;
+  string name;
+  int index;
+  bit [11:0] offset;
+  skh_reg_access_e access;
+  bit [31:0] reset_value;
+  bit reset_known;
+  bit [31:0] writable;
+
+  function string describe();
+    return index < 0 ? $sformatf("%s at %h", name, offset) :
+        $sformatf("%s[%0d] at %h", name, index, offset);
+  endfunction
+endclass
+
+localparam int REG_PART_MAP_ENTRIES = 8;
+localparam int REG_PARTITIONS = 4;
+localparam int REG_COUNTERS = 16;
+
+localparam int COUNT_COMMITS = 0;
+localparam int COUNT_WALKS = 12;
+localparam int COUNT_WALK_READS = 13;
+localparam int COUNT_SHOOTDOWNS = 14;
+
+skh_reg_spec reg_table[$];
+skh_reg_spec reg_at[int];
+
+// Offsets of the register map, for any core, partition or table index
+function automatic int reg_spec_offset(string name, int index);
+  case (name)
+    "ID": return 'h000;
+    "BUILD": return 'h004;
+    "TOKEN_THRESHOLD": return 'h008;
+    "SNOOP_LIMIT": return 'h00C;
+    "GRANT_TIMEOUT": return 'h010;
+    "TOKEN_STATUS": return 'h014;
+    "ERR_STATUS": return 'h018;
+    "ERR_ADDR_LO": return 'h01C;
+    "ERR_ADDR_HI": return 'h020;
+    "IRQ_ENABLE": return 'h024;
+    "CORE_QUOTA": return 'h040 + 4 * index;
+    "CORE_WEIGHT": return 'h060 + 4 * index;
+    "PART_MAP": return 'h080 + 4 * index;
+    "PART_MASK": return 'h0C0 + 8 * index;
+    "PART_QUOTA": return 'h0C4 + 8 * index;
+    "COUNT": return 'h400 + 'h40 * (index / REG_COUNTERS) + 4 * (index % REG_COUNTERS);
+    default: return -1;
+  endcase
+endfunction
+
+function automatic void reg_add(string name, int index, skh_reg_access_e access,
+                                bit [31:0] reset_value, bit [31:0] writable,
+                                bit reset_known = 1'b1);
+  skh_reg_spec reg_spec;
+  reg_spec = new();
+  reg_spec.name = name;
+  reg_spec.index = index;
+  reg_spec.offset = 12'(reg_spec_offset(name, index));
+  reg_spec.access = access;
+  reg_spec.reset_value = reset_value;
+  reg_spec.reset_known = reset_known;
+  reg_spec.writable = writable;
+  reg_table.push_back(reg_spec);
+  reg_at[int'(reg_spec.offset)] = reg_spec;
+endfunction
+
+// The register map at this build's CORES
+function automatic void build_reg_table();
+  bit [31:0] build;
+  if (reg_table.size() != 0) return;
+  build = 32'(CORES) | 32'(WALKERS) << 4 | 32'(L2TLB_ENTRIES) << 8;
+  reg_add("ID", -1, REG_RO, 32'h534B_4801, '0);
+  reg_add("BUILD", -1, REG_RO, build, '0);
+  reg_add("TOKEN_THRESHOLD", -1, REG_RW, 32'(DEF_TOK_THR), 32'h0000_00FF);
+  reg_add("SNOOP_LIMIT", -1, REG_RW, 32'(DEF_SNP_LIM), 32'h0000_03FF);
+  reg_add("GRANT_TIMEOUT", -1, REG_RW, 32'(DEF_GRANT_TO), 32'h0000_FFFF);
+  reg_add("TOKEN_STATUS", -1, REG_RO, '0, '0);
+  reg_add("ERR_STATUS", -1, REG_W1C, '0, 32'h0000_0003);
+
+  // The log's address is meaningful only while ERR_STATUS is set
+  reg_add("ERR_ADDR_LO", -1, REG_RO, '0, '0, 1'b0);
+  reg_add("ERR_ADDR_HI", -1, REG_RO, '0, '0, 1'b0);
+  reg_add("IRQ_ENABLE", -1, REG_RW, '0, 32'h0000_0001);
+  for (int c = 0; c < CORES; c++) reg_add("CORE_QUOTA", c, REG_RW, 32'(DEF_CORE_QUOTA), 32'hF);
+  for (int c = 0; c < CORES; c++) reg_add("CORE_WEIGHT", c, REG_RW, 32'(DEF_WEIGHT), 32'hF);
+  for (int e = 0; e < REG_PART_MAP_ENTRIES; e++) reg_add("PART_MAP", e, REG_RW, '0, 32'h0001_FFFF);
+  for (int p = 0; p < REG_PARTITIONS; p++) begin
+    reg_add("PART_MASK", p, REG_RW, '1, '1);
+    reg_add("PART_QUOTA", p, REG_RW, 32'(DEF_PART_QUOTA), 32'hF);
+  end
+  for (int c = 0; c < CORES; c++) begin
+    for (int k = 0; k < REG_COUNTERS; k++) reg_add("COUNT", c * REG_COUNTERS + k, REG_RO, '0, '0);
+  end
+endfunction
+
+function automatic skh_reg_spec reg_find(string name, int index = -1);
+  foreach (reg_table[i]) if (reg_table[i].name == name && reg_table[i].index == index) return reg_table[i];
+  $fatal(1, "register %s[%0d] is not in the bench's register table", name, index);
+  return null;
+endfunction
+
+function automatic bit [11:0] reg_offset(string name, int index = -1);
+  return reg_find(name, index).offset;
+endfunction
+
+function automatic bit [11:0] count_offset(int core, int k);
+  return 12'(reg_spec_offset("COUNT", core * REG_COUNTERS + k));
+endfunction
+
+// What a write leaves in a register
+function automatic bit [31:0] reg_stored(skh_reg_spec reg_spec, bit [31:0] old, bit [31:0] data,
+                                         bit [3:0] strobe);
+  bit [31:0] value;
+  value = old;
+  for (int b = 0; b < 4; b++) if (strobe[b]) value[b*8+:8] = data[b*8+:8];
+  value &= reg_spec.writable;
+  if (reg_spec.name == "SNOOP_LIMIT" && value > 32'(DEF_SNP_LIM)) value = 32'(DEF_SNP_LIM);
+  return value;
+endfunction
+
+// Field writes used by the other tests
+task automatic set_token_threshold(int threshold);
+  reg_write(reg_offset("TOKEN_THRESHOLD"), 32'(threshold), "token threshold");
+  tx_model.token_threshold = threshold;
+endtask
+
+task automatic set_snoop_limit(int limit);
+  reg_write(reg_offset("SNOOP_LIMIT"), 32'(limit), "snoop-delay limit");
+endtask
+
+task automatic set_grant_timeout(int timeout);
+  reg_write(reg_offset("GRANT_TIMEOUT"), 32'(timeout), "grant timeout");
+  tx_model.grant_timeout = timeout;
+endtask
+
+task automatic run_csr_test(string name);
+  build_reg_table();
+  case (name)
+    "reg_map": test_reg_map();
+    "reg_access": test_reg_access();
+    "reg_counters": test_reg_counters();
+    default: run_fair_test(name);
+  endcase
+endtask
+
+// The header's offsets against the register map, then every register's
+// reset value and access type, and every other address unmapped
+task automatic test_reg_map();
+  int count;
+  int found[string];
+  bit [31:0] value;
+  bit [31:0] other;
+  bit error;
+  min_checks = 0;
+
+  // Header against the map
+  count = skh_regs_count();
+  if (count <= 0) fail($sformatf("the register header table gave %0d entries", count));
+  for (int i = 0; i < count; i++) begin
+    string name;
+    int index;
+    int offset;
+    int want;
+    name = skh_regs_name(i);
+    index = skh_regs_index(i);
+    offset = skh_regs_offset(i);
+    want = reg_spec_offset(name, index);
+    if (want < 0) fail($sformatf("the header names %s, which the register map lacks", name));
+    else if (offset != want) begin
+      fail($sformatf("the header puts %s[%0d] at %h, the register map at %h", name, index, offset,
+                     want));
+    end
+    found[$sformatf("%s/%0d", name, index)] = 1;
+  end
+  foreach (reg_table[i]) begin
+    if (!found.exists($sformatf("%s/%0d", reg_table[i].name, reg_table[i].index))) begin
+      fail($sformatf("%s is missing from the header", reg_table[i].describe()));
+    end
+  end
+  if (skh_regs_id_value() != 32'h534B_4801) begin
+    fail($sformatf("the header's ID value is %h", skh_regs_id_value()));
+  end
+  for (int r = 1; r < ABR_COUNT; r++) begin
+    if (skh_regs_abort_reason(r) != r) begin
+      fail($sformatf("the header's abort reason in row %0d is %0d", r, skh_regs_abort_reason(r)));
+    end
+    if (skh_regs_count_aborts(r) != r) fail($sformatf("the header's counter of reason %0d is %0d", r, skh_regs_count_aborts(r)));
+  end
+  if (skh_regs_count_commits() != COUNT_COMMITS || skh_regs_count_walks() != COUNT_WALKS ||
+      skh_regs_count_walk_reads() != COUNT_WALK_READS ||
+      skh_regs_count_shootdowns() != COUNT_SHOOTDOWNS) begin
+    fail("the header's counter indices differ from the register map");
+  end
+  if (skh_regs_part_map(32'h2a5, 3) != (32'h1 | 32'h2a5 << 1 | 32'h3 << 15)) begin
+    fail($sformatf("the header's PART_MAP fields give %h", skh_regs_part_map(32'h2a5, 3)));
+  end
+  if (skh_regs_part_mask(32'h01, 32'h02, 32'h04, 32'h08) != 32'h0804_0201) begin
+    fail($sformatf("the header's PART_MASK fields give %h", skh_regs_part_mask(1, 2, 4, 8)));
+  end
+
+  // Reset values
+  foreach (reg_table[i]) begin
+    skh_reg_spec reg_spec;
+    reg_spec = reg_table[i];
+    apb_read(reg_spec.offset, value, error);
+    if (error) fail($sformatf("read of %s ended with an error", reg_spec.describe()));
+    else if (reg_spec.reset_known && value != reg_spec.reset_value) begin
+      fail($sformatf("%s reads %h after reset, the map gives %h", reg_spec.describe(), value,
+                     reg_spec.reset_value));
+    end
+  end
+  reg_read(reg_offset("BUILD"), value);
+  if (skh_regs_build_cores(value) != CORES || skh_regs_build_walkers(value) != WALKERS ||
+      skh_regs_build_l2tlb(value) != L2TLB_ENTRIES) begin
+    fail($sformatf("BUILD %h decodes through the header to %0d cores, %0d walkers, %0d entries",
+                   value, skh_regs_build_cores(value), skh_regs_build_walkers(value),
+                   skh_regs_build_l2tlb(value)));
+  end
+  reg_read(reg_offset("TOKEN_STATUS"), value);
+  if (skh_regs_token_held(value) != 0) fail("TOKEN_STATUS shows a holder after reset");
+
+  // Access types
+  foreach (reg_table[i]) begin
+    skh_reg_spec reg_spec;
+    bit [31:0] previous;
+    bit [31:0] data;
+    reg_spec = reg_table[i];
+    reg_read(reg_spec.offset, previous, reg_spec.describe());
+    case (reg_spec.access)
+      REG_RO: begin
+        apb_write(reg_spec.offset, ~previous, error);
+        if (!error) fail($sformatf("write to read-only %s ended without an error", reg_spec.describe()));
+        reg_read(reg_spec.offset, value, reg_spec.describe());
+        if (value != previous) begin
+          fail($sformatf("refused write changed %s from %h to %h", reg_spec.describe(), previous,
+                         value));
+        end
+      end
+      REG_RW: begin
+        for (int round = 0; round < 3; round++) begin
+          data = round == 0 ? '1 : round == 1 ? '0 : $urandom;
+          apb_write(reg_spec.offset, data, error);
+          if (error) fail($sformatf("write of %h to %s ended with an error", data, reg_spec.describe()));
+          reg_read(reg_spec.offset, value, reg_spec.describe());
+          if (value != reg_stored(reg_spec, previous, data, 4'hf)) begin
+            fail($sformatf("%s reads %h after a write of %h, expected %h", reg_spec.describe(),
+                           value, data, reg_stored(reg_spec, previous, data, 4'hf)));
+          end
+          previous = value;
+        end
+        reg_write(reg_spec.offset, reg_spec.reset_value, reg_spec.describe());
+      end
+      default: begin
+        apb_write(reg_spec.offset, '1, error);
+        if (error) fail($sformatf("write of ones to %s ended with an error", reg_spec.describe()));
+        reg_read(reg_spec.offset, value, reg_spec.describe());
+        if (value != '0) begin
+          fail($sformatf("%s reads %h after ones were written with no error logged",
+                         reg_spec.describe(), value));
+        end
+      end
+    endcase
+  end
+
+  // Every other word address, core slots beyond CORES among them
+  count = 0;
+  for (int address = 0; address < 4096; address += 4) begin
+    if (reg_at.exists(address)) continue;
+    count++;
+    apb_read(12'(address), value, error);
+    if (!error) fail($sformatf("read of unmapped address %h answered %h without an error", address, value));
+    apb_write(12'(address), $urandom, error);
+    if (!error) fail($sformatf("write to unmapped address %h ended without an error", address));
+  end
+
+  // Nothing changed under the refused writes
+  foreach (reg_table[i]) begin
+    if (reg_table[i].access != REG_RW) continue;
+    reg_read(reg_table[i].offset, other, reg_table[i].describe());
+    if (other != reg_table[i].reset_value) begin
+      fail($sformatf("%s reads %h after the unmapped sweep, expected %h", reg_table[i].describe(),
+                     other, reg_table[i].reset_value));
+    end
+  end
+  $display("registers: %0d in the header, %0d mapped at %0d cores, %0d unmapped words refused, at most %0d wait states",
+           skh_regs_count(), reg_table.size(), CORES, count, apb_waits_max);
+endtask
+
+// Write strobes, reset during a transfer and a transfer right after reset
+task automatic test_reg_access();
+  bit [31:0] value;
+  bit [31:0] expected;
+  bit error;
+  bit answered;
+  skh_reg_spec targets[$];
+  min_checks = 0;
+  targets.push_back(reg_find("PART_MASK", 1));
+  targets.push_back(reg_find("PART_MAP", REG_PART_MAP_ENTRIES - 1));
+  targets.push_back(reg_find("GRANT_TIMEOUT"));
+  targets.push_back(reg_find("TOKEN_THRESHOLD"));
+
+  // Every strobe pattern over a known value
+  foreach (targets[t]) begin
+    skh_reg_spec reg_spec;
+    reg_spec = targets[t];
+    for (int strobe = 0; strobe < 16; strobe++) begin
+      bit [31:0] data;
+      data = $urandom;
+      reg_write(reg_spec.offset, 32'h5A5A_5A5A & reg_spec.writable, reg_spec.describe());
+      apb_write(reg_spec.offset, data, error, 4'(strobe));
+      if (error) fail($sformatf("strobed write to %s ended with an error", reg_spec.describe()));
+      expected = reg_stored(reg_spec, 32'h5A5A_5A5A & reg_spec.writable, data, 4'(strobe));
+      reg_read(reg_spec.offset, value, reg_spec.describe());
+      if (value != expected) begin
+        fail($sformatf("%s reads %h after %h with strobes %b, expected %h", reg_spec.describe(),
+                       value, data, 4'(strobe), expected));
+      end
+    end
+    reg_write(reg_spec.offset, reg_spec.reset_value, reg_spec.describe());
+  end
+
+  // Reset in the setup phase and in the access phase of a write
+  for (int phase = 0; phase < 2; phase++) begin
+    reg_write(reg_offset("GRANT_TIMEOUT"), 32'h0000_0777);
+    fork
+      apb_transfer(1'b1, reg_offset("TOKEN_THRESHOLD"), 32'h0000_0033, 4'hf, value, error,
+                   answered);
+      begin
+        if (phase == 0) @(posedge psel);
+        else @(posedge penable);
+        #1 rst_n = 1'b0;
+      end
+    join
+    if (answered) fail($sformatf("APB write answered although reset came in phase %0d", phase));
+    repeat (3) @(posedge clk);
+    #3 rst_n = 1'b1;
+
+    // The next transfer starts in the first cycle after the reset
+    if (phase == 0) begin
+      apb_transfer(1'b0, reg_offset("ID"), '0, 4'h0, value, error, answered);
+      if (!answered || error || value != 32'h534B_4801) begin
+        fail($sformatf("ID read right after reset: answered %0d error %0d value %h", answered,
+                       error, value));
+      end
+    end else begin
+      apb_transfer(1'b1, reg_offset("PART_QUOTA", 2), 32'h0000_0005, 4'hf, value, error, answered);
+      if (!answered || error) fail("PART_QUOTA write right after reset was not taken");
+      reg_read(reg_offset("PART_QUOTA", 2), value);
+      if (value != 32'h5) fail($sformatf("PART_QUOTA[2] reads %h after a write right after reset", value));
+      reg_write(reg_offset("PART_QUOTA", 2), 32'(DEF_PART_QUOTA));
+    end
+    reg_read(reg_offset("TOKEN_THRESHOLD"), value);
+    if (value != 32'(DEF_TOK_THR)) fail($sformatf("TOKEN_THRESHOLD reads %h after reset in mid-write", value));
+    reg_read(reg_offset("GRANT_TIMEOUT"), value);
+    if (value != 32'(DEF_GRANT_TO)) fail($sformatf("GRANT_TIMEOUT reads %h after reset", value));
+  end
+  $display("registers: strobes and resets checked on %0d registers, %0d transfers abandoned at reset, at most %0d wait states",
+           targets.size(), apb_abandoned, apb_waits_max);
+  if (apb_abandoned != 2) fail($sformatf("%0d transfers were cut by reset, the test made 2", apb_abandoned));
+endtask
+
+// A transaction of one kind on one core, for the counter run
+task automatic counter_transaction(int core, int kind, bit [47:0] own_lines, bit [47:0] shared);
+  bit [1:0] status;
+  bit [2:0] depth;
+  bit [63:0] value;
+  case (kind)
+    0: begin
+      tx_cores[core].begin_tx();
+      for (int i = 0; i < 3; i++) begin
+        bit [47:0] pa;
+        pa = own_lines + 48'($urandom_range(3) * 64 + $urandom_range(7) * 8);
+        if (chance(50)) void'(tx_cores[core].post(1'b1, pa, 3, random_word()));
+        else void'(tx_cores[core].post(1'b0, pa, 3));
+      end
+      tx_cores[core].end_tx(status);
+    end
+    1: begin
+      tx_cores[core].begin_tx();
+      void'(tx_cores[core].post(1'b0, own_lines, 3));
+      tx_cores[core].abort_tx(8'($urandom));
+    end
+    2: begin
+      bit [47:0] pa;
+      skh_tx_access access;
+      pa = shared + 48'($urandom_range(1) * 64);
+      tx_cores[core].begin_tx();
+      access = tx_cores[core].post(1'b0, pa, 3);
+      tx_cores[core].access_wait(access);
+      if (access.status != TXR_ABORTED) begin
+        wait_cycles($urandom_range(0, 40));
+        void'(tx_cores[core].post(1'b1, pa, 3, skh_tx_core::loaded(access) + 1));
+      end
+      tx_cores[core].end_tx(status);
+    end
+    3: begin
+      // Lines 1 MiB apart share a read-set set
+      tx_cores[core].begin_tx();
+      for (int i = 0; i < RSET_WAYS + 1; i++) begin
+        void'(tx_cores[core].post(1'b0, own_lines + 48'(i + 1) * 48'h10_0000, 3));
+      end
+      tx_cores[core].end_tx(status);
+    end
+    default: begin
+      for (int d = 0; d <= MAX_DEPTH; d++) tx_cores[core].txop(TXOP_BEGIN, 8'h00, status, depth);
+      tx_cores[core].txop(TXOP_TEST, 8'h00, status, depth);
+    end
+  endcase
+endtask
+
+// Counters after a short run of translations and transactions on every core.
+// Every lookup goes to a page not seen before, at most two outstanding a
+// core, so each one is exactly one walk and no walk is cancelled.
+task automatic test_reg_counters();
+  skh_space spaces[MAX_CORES];
+  bit [63:0] vas[MAX_CORES][$];
+  int walk_reads[MAX_CORES];
+  int pages;
+  int mismatches;
+  bit [47:0] shared;
+  bit [47:0] own_lines[MAX_CORES];
+  int finished;
+  if (!$value$plusargs("PAGES=%d", pages)) pages = 24;
+  tx_model.strict = 1'b0;
+  home.start_log();
+  shared = tx_area(2);
+  for (int c = 0; c < CORES; c++) begin
+    spaces[c] = new_space(c % 2 == 0 ? ATP_SV39 : ATP_SV48);
+    own_lines[c] = tx_area(4);
+    for (int i = 0; i < pages; i++) begin
+      bit [63:0] va;
+      va = 64'h0000_0000_4000_0000 + 64'(i) * 64'h1_0000 + 64'(c) * 64'h1000;
+      spaces[c].map(va, data_ppn(12), 12, i % 7 == 3 ? PF_RWXAD & ~PF_V : PF_RWXAD);
+      vas[c].push_back(va);
+    end
+  end
+
+  for (int c = 0; c < CORES; c++) begin
+    fork
+      automatic int core = c;
+      begin
+        skh_lookup items[$];
+        for (int i = 0; i < pages; i++) begin
+          if (i >= 2) while (!items[i-2].answered) @(posedge clk);
+          items.push_back(cores[core].lookup(i % 2 == 0 ? LANE_DTLB0 : LANE_DTLB1,
+                                             spaces[core].ctx(), vas[core][i] + 64'h18,
+                                             SKH_ACC_LOAD));
+        end
+        finished++;
+      end
+      begin
+        for (int n = 0; n < 14; n++) begin
+          int kind;
+          kind = n == 5 ? 3 : n == 9 ? 4 : n % 3 == 1 ? 1 : n % 3 == 2 ? 2 : 0;
+          counter_transaction(core, kind, own_lines[core], shared);
+          wait_cycles($urandom_range(0, 20));
+        end
+        finished++;
+      end
+    join_none
+  end
+  while (finished < 2 * CORES) @(posedge clk);
+  wait_all_idle();
+  wait_cycles(100);
+
+  // Walk reads are the ReadOnces sent for each core
+  foreach (walk_reads[c]) walk_reads[c] = 0;
+  foreach (home.req_log[i]) begin
+    if (home.req_log[i].op == REQ_READ_ONCE && int'(home.req_log[i].src) < CORES) begin
+      walk_reads[int'(home.req_log[i].src)]++;
+    end
+  end
+
+  mismatches = 0;
+  for (int c = 0; c < CORES; c++) begin
+    int expected[REG_COUNTERS];
+    string text;
+    foreach (expected[k]) expected[k] = 0;
+    expected[COUNT_COMMITS] = int'(tx_cores[c].commits);
+    for (int r = 1; r < ABR_COUNT; r++) expected[r] = int'(tx_cores[c].abort_by_reason[r]);
+    expected[COUNT_WALKS] = pages;
+    expected[COUNT_WALK_READS] = walk_reads[c];
+    expected[COUNT_SHOOTDOWNS] = 0;
+    if (tx_model.commits[c] != tx_cores[c].commits) begin
+      fail($sformatf("core %0d: the model counts %0d commits, the core %0d", c, tx_model.commits[c],
+                     tx_cores[c].commits));
+    end
+    text = "";
+    for (int k = 0; k < REG_COUNTERS; k++) begin
+      bit [31:0] value;
+      reg_read(count_offset(c, k), value, $sformatf("COUNT[%0d][%0d]", c, k));
+      text = {text, $sformatf(" %0d", value)};
+      if (value != 32'(expected[k])) begin
+        mismatches++;
+        fail($sformatf("COUNT[%0d][%0d] reads %0d, the models count %0d", c, k, value, expected[k]));
+      end
+    end
+    $display("counters: core %0d:%s", c, text);
+  end
+  for (int c = 0; c < CORES; c++) begin
+    if (tx_cores[c].commits == 0 || tx_cores[c].abort_by_reason[ABR_EXPLICIT] == 0 ||
+        tx_cores[c].abort_by_reason[ABR_READ_CAP] == 0 || tx_cores[c].abort_by_reason[ABR_NESTING] == 0) begin
+      fail($sformatf("core %0d did not make every kind of event the test needs", c));
+    end
+  end
+  $display("counters: %0d cores, %0d walks a core, %0d counters differ", CORES, pages, mismatches);
+  min_checks = CORES * pages;
+  drain_and_compare();
+endtask

@@ -1,0 +1,358 @@
+// Walker quota, partition and isolation tests, included in tb_top
+
+// A core with lookups pending and no walker read out for this many cycles
+// holds no walker, since the home has credits for every walker
+localparam int WALKER_IDLE_EVIDENCE = 12;
+
+// Walker reads outstanding at the home by core
+int walk_reads_out[MAX_CORES];
+int walker_idle_run[MAX_CORES];
+int walk_reads_seen[MAX_CORES];
+bit walker_monitor_on;
+
+task automatic run_iso_test(string name);
+  case (name)
+    "quota_cores": test_quota_cores();
+    "quota_parts": test_quota_parts();
+    "quota_change": test_quota_change();
+    "mask_change": test_mask_change();
+    "iso_target": test_iso_target();
+    default: $fatal(1, "unknown test %s", name);
+  endcase
+endtask
+
+// Sampled every cycle from the home's outstanding block requests
+task automatic walker_monitor();
+  walker_monitor_on = 1'b1;
+  fork
+    forever begin
+      @(posedge clk);
+      foreach (walk_reads_out[c]) walk_reads_out[c] = 0;
+      foreach (home.block_txns[id]) begin
+        if (home.block_txns[id].op == REQ_READ_ONCE && int'(home.block_txns[id].src) < CORES) begin
+          walk_reads_out[int'(home.block_txns[id].src)]++;
+        end
+      end
+      for (int c = 0; c < CORES; c++) begin
+        if (walk_reads_out[c] == 0 && cores[c].pending() > 0) walker_idle_run[c]++;
+        else walker_idle_run[c] = 0;
+      end
+    end
+  join_none
+endtask
+
+function automatic bit walker_waiting(int core);
+  return walker_idle_run[core] >= WALKER_IDLE_EVIDENCE;
+endfunction
+
+typedef bit [63:0] skh_va_list_t[$];
+
+// Fresh 4 KiB pages of a space, each looked up once
+function automatic skh_va_list_t fresh_pages(skh_space space, bit [63:0] base, int count);
+  skh_va_list_t vas;
+  for (int i = 0; i < count; i++) begin
+    bit [63:0] va;
+    va = base + 64'(i) * 64'h1000;
+    space.map(va, data_ppn(12), 12, PF_RWXAD);
+    vas.push_back(va);
+  end
+  return vas;
+endfunction
+
+// Lookups on all three lanes, as fast as the core takes them
+function automatic void flood(int core, skh_ctx_t lookup_ctx, bit [63:0] vas[$]);
+  cores[core].gap_percent = 0;
+  foreach (vas[i]) begin
+    skh_lane_e lane;
+    lane = i % 3 == 0 ? LANE_ITLB : i % 3 == 1 ? LANE_DTLB0 : LANE_DTLB1;
+    void'(cores[core].lookup(lane, lookup_ctx, vas[i] + 64'h40,
+                             lane == LANE_ITLB ? SKH_ACC_FETCH : SKH_ACC_LOAD));
+  end
+endfunction
+
+// More walkers than the quota for longer than one read takes, while a core
+// of the other group holds none and waits
+task automatic watch_quota(int group[$], int others[$], int quota, longint unsigned stop_cycle,
+                           string what, output int over_max, output int violations);
+  int over_run;
+  int grace;
+  grace = home.latency + 40;
+  over_run = 0;
+  over_max = 0;
+  violations = 0;
+  while (cycle < stop_cycle) begin
+    int held;
+    bit other_waits;
+    @(posedge clk);
+    held = 0;
+    foreach (group[i]) held += walk_reads_out[group[i]];
+    other_waits = 1'b0;
+    foreach (others[i]) if (walker_waiting(others[i])) other_waits = 1'b1;
+    if (held > over_max) over_max = held;
+    if (held > quota && other_waits) over_run++;
+    else over_run = 0;
+    if (over_run == grace) begin
+      violations++;
+      fail($sformatf("%s: %0d walker reads out for %0d cycles against a quota of %0d while another waits",
+                     what, held, grace, quota));
+    end
+    if (cores_idle(group) && cores_idle(others)) break;
+  end
+endtask
+
+function automatic bit cores_idle(int group[$]);
+  foreach (group[i]) if (cores[group[i]].pending() != 0) return 1'b0;
+  return 1'b1;
+endfunction
+
+// Home with a credit for every walker, so a held walker always has its read out
+task automatic ample_credits();
+  home.req_credits = 63;
+  home.rsp_gap_percent = 0;
+  pulse_reset(3);
+  wait_cycles(10);
+endtask
+
+// One core floods alone, then another core starts: the first drops to its
+// quota of walkers
+task automatic test_quota_cores();
+  skh_space spaces[2];
+  bit [63:0] vas[2][$];
+  int group[$];
+  int others[$];
+  int alone_max;
+  int over_max;
+  int violations;
+  int flooder;
+  int victim;
+  flooder = 0;
+  victim = CORES - 1;
+  ample_credits();
+  walker_monitor();
+  for (int i = 0; i < 2; i++) begin
+    spaces[i] = new_space(ATP_SV48);
+    vas[i] = fresh_pages(spaces[i], 64'h0000_0040_0000_0000 + 64'(i) * 64'h10_0000_0000, 90);
+  end
+
+  // Alone, the flooder may use every walker
+  flood(flooder, spaces[0].ctx(), vas[0]);
+  alone_max = 0;
+  repeat (400) begin
+    @(posedge clk);
+    if (walk_reads_out[flooder] > alone_max) alone_max = walk_reads_out[flooder];
+  end
+
+  group.push_back(flooder);
+  others.push_back(victim);
+  flood(victim, spaces[1].ctx(), vas[1]);
+  watch_quota(group, others, int'(DEF_CORE_QUOTA), cycle + 20000, "flooder core", over_max,
+              violations);
+  wait_all_idle();
+  $display("walker quota: core %0d alone had up to %0d reads out, with core %0d waiting up to %0d (quota %0d)",
+           flooder, alone_max, victim, over_max, DEF_CORE_QUOTA);
+  min_checks = 2 * vas[0].size();
+endtask
+
+// Pages of a guest's VS-stage space, with the data pages mapped one to one
+function automatic skh_va_list_t guest_pages(skh_guest guest, skh_space space, bit [63:0] base,
+                                             int count);
+  skh_va_list_t vas;
+  vas = fresh_pages(space, base, count);
+  guest.identity(DATA_BASE, next_data_pa - DATA_BASE);
+  return vas;
+endfunction
+
+task automatic program_partition(int entry, bit [13:0] vmid, int partition);
+  reg_write(reg_offset("PART_MAP", entry), skh_regs_part_map(int'(vmid), partition), "partition map");
+endtask
+
+task automatic test_quota_parts();
+  skh_guest guests[2];
+  skh_space spaces[2];
+  bit [63:0] vas[2][$];
+  int vm_cores[2][$];
+  int over_max[2];
+  int violations;
+  int part_quota;
+  part_quota = 2;
+  ample_credits();
+  walker_monitor();
+  for (int vm = 0; vm < 2; vm++) begin
+    guests[vm] = new_guest(ATP_SV48, 14'(vm == 0 ? 'h0a1 : 'h0b2));
+    spaces[vm] = new_space(ATP_SV39);
+    program_partition(vm, guests[vm].vmid, vm + 1);
+    reg_write(reg_offset("PART_QUOTA", vm + 1), 32'(part_quota), "partition quota");
+  end
+  for (int c = 0; c < CORES; c++) begin
+    reg_write(reg_offset("CORE_QUOTA", c), 32'hF, "core quota");
+    vm_cores[c < CORES / 2 ? 0 : 1].push_back(c);
+  end
+  for (int vm = 0; vm < 2; vm++) begin
+    for (int i = 0; i < vm_cores[vm].size(); i++) begin
+      skh_va_list_t core_vas;
+      core_vas = guest_pages(guests[vm], spaces[vm],
+                             64'h0000_0010_0000_0000 + 64'(vm_cores[vm][i]) * 64'h1_0000_0000,
+                             240 / CORES);
+      vas[vm] = {vas[vm], core_vas};
+    end
+  end
+
+  // VM A floods first and may take every walker, then VM B starts
+  for (int i = 0; i < vm_cores[0].size(); i++) begin
+    bit [63:0] core_vas[$];
+    for (int p = i * (240 / CORES); p < (i + 1) * (240 / CORES); p++) core_vas.push_back(vas[0][p]);
+    flood(vm_cores[0][i], guests[0].ctx(spaces[0]), core_vas);
+  end
+  wait_cycles(300);
+  for (int i = 0; i < vm_cores[1].size(); i++) begin
+    bit [63:0] core_vas[$];
+    for (int p = i * (240 / CORES); p < (i + 1) * (240 / CORES); p++) core_vas.push_back(vas[1][p]);
+    flood(vm_cores[1][i], guests[1].ctx(spaces[1]), core_vas);
+  end
+  fork
+    begin
+      int count;
+      watch_quota(vm_cores[0], vm_cores[1], part_quota, cycle + 40000, "VM A", over_max[0], count);
+      violations += count;
+    end
+    begin
+      int count;
+      watch_quota(vm_cores[1], vm_cores[0], part_quota, cycle + 40000, "VM B", over_max[1], count);
+      violations += count;
+    end
+  join
+  wait_all_idle();
+  $display("partition quota: VM A up to %0d reads out, VM B up to %0d, quota %0d each, %0d violations",
+           over_max[0], over_max[1], part_quota, violations);
+  min_checks = vas[0].size() + vas[1].size();
+endtask
+
+// CORE_QUOTA lowered while the core's walks are in flight: from the write on,
+// the core holds no more than the new quota while another waits
+task automatic test_quota_change();
+  skh_space spaces[2];
+  bit [63:0] vas[2][$];
+  int group[$];
+  int others[$];
+  int before_max;
+  int over_max;
+  int violations;
+  int flooder;
+  int victim;
+  longint unsigned written;
+  flooder = 0;
+  victim = CORES - 1;
+  ample_credits();
+  walker_monitor();
+  reg_write(reg_offset("CORE_QUOTA", flooder), 32'd4, "core quota");
+  for (int i = 0; i < 2; i++) begin
+    spaces[i] = new_space(ATP_SV48);
+    vas[i] = fresh_pages(spaces[i], 64'h0000_0060_0000_0000 + 64'(i) * 64'h10_0000_0000, 120);
+  end
+  group.push_back(flooder);
+  others.push_back(victim);
+  flood(flooder, spaces[0].ctx(), vas[0]);
+  wait_cycles(200);
+  flood(victim, spaces[1].ctx(), vas[1]);
+  before_max = 0;
+  repeat (600) begin
+    @(posedge clk);
+    if (walk_reads_out[flooder] > before_max) before_max = walk_reads_out[flooder];
+  end
+  if (before_max < 3) fail($sformatf("core %0d never had more than %0d reads out under a quota of 4", flooder, before_max));
+
+  // Walks in flight at the write may finish, which takes a walk's four reads
+  reg_write(reg_offset("CORE_QUOTA", flooder), 32'd1, "core quota");
+  written = cycle;
+  wait_cycles(4 * (home.latency + 40));
+  watch_quota(group, others, 1, cycle + 30000, "flooder core after the quota write", over_max,
+              violations);
+  wait_all_idle();
+  $display("quota change: core %0d up to %0d reads out under quota 4, up to %0d after the write of quota 1",
+           flooder, before_max, over_max);
+  min_checks = vas[0].size() + vas[1].size();
+endtask
+
+// Way mask of the host partition changed while a walk is in flight. The walk
+// fills with the mask it started with, later walks with the new mask. Pages
+// 16 MiB apart are taken to share an L2 set, which a first round without a
+// mask change confirms.
+task automatic test_mask_change();
+  skh_space space;
+  bit [63:0] keep[$];
+  bit [63:0] sweep[$];
+  bit [63:0] late;
+  int walks_before;
+  int evicted;
+  int l1_hits;
+  bit [11:0] mask_reg;
+  mask_reg = reg_offset("PART_MASK", 0);
+  space = new_space(ATP_SV39);
+  home.start_log();
+  for (int round = 0; round < 2; round++) begin
+    bit [63:0] base;
+    base = 64'h0000_0020_0000_0000 + 64'(round) * 64'h8_0000_0000;
+    keep.delete();
+    sweep.delete();
+    for (int i = 0; i < 3; i++) begin
+      keep.push_back(base + 64'(i) * 64'h100_0000);
+      space.map(keep[i], data_ppn(12), 12, PF_RWXAD);
+    end
+    late = base + 64'(3) * 64'h100_0000;
+    space.map(late, data_ppn(12), 12, PF_RWXAD);
+    for (int i = 0; i < 64; i++) begin
+      sweep.push_back(base + 64'(i + 8) * 64'h100_0000);
+      space.map(sweep[i], data_ppn(12), 12, PF_RWXAD);
+    end
+
+    // Ways 0 to 3 for the pages to keep and for the walk in flight
+    reg_write(mask_reg, skh_regs_part_mask(32'h0F, 32'hFF, 32'hFF, 32'hFF), "way mask");
+    foreach (keep[i]) begin
+      skh_lookup item;
+      item = cores[0].lookup(LANE_DTLB0, space.ctx(), keep[i], SKH_ACC_LOAD);
+      while (!item.answered) @(posedge clk);
+    end
+    home.latency = 300;
+    void'(cores[0].lookup(LANE_DTLB1, space.ctx(), late, SKH_ACC_LOAD));
+    wait_cycles(40);
+    if (round == 1) reg_write(mask_reg, skh_regs_part_mask(32'hF0, 32'hFF, 32'hFF, 32'hFF), "way mask");
+    wait_all_idle();
+    home.latency = 60;
+
+    // The sweep fills 64 pages of the same set under the mask now in force
+    foreach (sweep[i]) void'(cores[0].lookup(i % 2 == 0 ? LANE_DTLB0 : LANE_DTLB1, space.ctx(),
+                                              sweep[i], SKH_ACC_LOAD));
+    wait_all_idle();
+
+    // Kept pages and the late page again: an L2 hit sends no walker read
+    evicted = 0;
+    l1_hits = 0;
+    keep.push_back(late);
+    foreach (keep[i]) begin
+      skh_lookup item;
+      walks_before = home.req_log.size();
+      item = cores[0].lookup(LANE_DTLB0, space.ctx(), keep[i], SKH_ACC_LOAD);
+      while (!item.answered) @(posedge clk);
+      wait_cycles(4);
+      if (item.latency <= 2) l1_hits++;
+      else if (home.req_log.size() != walks_before) evicted++;
+    end
+    if (l1_hits != 0) fail($sformatf("round %0d: %0d pages still in the L1 after the sweep", round, l1_hits));
+    if (round == 0 && evicted != keep.size()) begin
+      fail($sformatf("under one mask the sweep evicted %0d of %0d pages, so they do not share a set",
+                     evicted, keep.size()));
+    end
+    if (round == 1 && evicted != 0) begin
+      fail($sformatf("%0d of %0d pages filled under way mask 0x0F were evicted by fills under 0xF0",
+                     evicted, keep.size()));
+    end
+    $display("mask change: round %0d, %0d of %0d pages walked again after the sweep", round, evicted,
+             keep.size());
+    reg_write(mask_reg, '1, "way mask");
+  end
+  min_checks = 2 * (2 * 4 + 64);
+endtask
+
+task automatic test_iso_target();
+  fail("the isolation target needs the shootdown driver of the core models");
+endtask
