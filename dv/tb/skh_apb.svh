@@ -3,6 +3,7 @@
 int apb_wait_bound = 16;
 int unsigned apb_transfers;
 int unsigned apb_waits_max;
+int unsigned apb_waits_min = 1000;
 int unsigned apb_abandoned;
 bit apb_busy;
 
@@ -53,6 +54,7 @@ task automatic apb_transfer(bit write, bit [11:0] addr, bit [31:0] data, bit [3:
   if (answered) begin
     apb_transfers++;
     if (waits > apb_waits_max) apb_waits_max = waits;
+    if (waits < apb_waits_min) apb_waits_min = waits;
     if ($isunknown(pslverr)) fail($sformatf("pslverr_o unknown in a transfer to %h", addr));
     error = pslverr === 1'b1;
     if (!write && !error && $isunknown(prdata)) begin

@@ -21,10 +21,12 @@ import "DPI-C" function int skh_regs_count_walk_reads();
 import "DPI-C" function int skh_regs_count_shootdowns();
 import "DPI-C" function int skh_regs_abort_reason(int row);
 
+// A write to a counter clears the bytes whose strobe is set
 typedef enum int {
   REG_RO,
   REG_RW,
-  REG_W1C
+  REG_W1C,
+  REG_CLEAR
 } skh_reg_access_e;
 
 // One register of the register map
@@ -51,6 +53,14 @@ localparam int COUNT_COMMITS = 0;
 localparam int COUNT_WALKS = 12;
 localparam int COUNT_WALK_READS = 13;
 localparam int COUNT_SHOOTDOWNS = 14;
+localparam int COUNT_WALK_CYCLES = 15;
+
+localparam bit [31:0] ERR_WRITEBACK = 32'h01;
+localparam bit [31:0] ERR_OVERFLOW = 32'h02;
+localparam bit [31:0] ERR_PTE_READ = 32'h04;
+localparam bit [31:0] ERR_READ_UNIQUE = 32'h10;
+localparam int ERR_KIND_PTE_READ = 0;
+localparam int ERR_KIND_READ_UNIQUE = 2;
 
 skh_reg_spec reg_table[$];
 skh_reg_spec reg_at[int];
@@ -68,6 +78,7 @@ function automatic int reg_spec_offset(string name, int index);
     "ERR_ADDR_LO": return 'h01C;
     "ERR_ADDR_HI": return 'h020;
     "IRQ_ENABLE": return 'h024;
+    "ERR_INFO": return 'h028;
     "CORE_QUOTA": return 'h040 + 4 * index;
     "CORE_WEIGHT": return 'h060 + 4 * index;
     "PART_MAP": return 'h080 + 4 * index;
@@ -105,12 +116,13 @@ function automatic void build_reg_table();
   reg_add("SNOOP_LIMIT", -1, REG_RW, 32'(DEF_SNP_LIM), 32'h0000_03FF);
   reg_add("GRANT_TIMEOUT", -1, REG_RW, 32'(DEF_GRANT_TO), 32'h0000_FFFF);
   reg_add("TOKEN_STATUS", -1, REG_RO, '0, '0);
-  reg_add("ERR_STATUS", -1, REG_W1C, '0, 32'h0000_0003);
+  reg_add("ERR_STATUS", -1, REG_W1C, '0, 32'h0000_001F);
 
-  // The log's address is meaningful only while ERR_STATUS is set
+  // The log is meaningful only while an error bit is set
   reg_add("ERR_ADDR_LO", -1, REG_RO, '0, '0, 1'b0);
   reg_add("ERR_ADDR_HI", -1, REG_RO, '0, '0, 1'b0);
-  reg_add("IRQ_ENABLE", -1, REG_RW, '0, 32'h0000_0001);
+  reg_add("IRQ_ENABLE", -1, REG_RW, '0, 32'h0000_001F);
+  reg_add("ERR_INFO", -1, REG_RO, '0, '0, 1'b0);
   for (int c = 0; c < CORES; c++) reg_add("CORE_QUOTA", c, REG_RW, 32'(DEF_CORE_QUOTA), 32'hF);
   for (int c = 0; c < CORES; c++) reg_add("CORE_WEIGHT", c, REG_RW, 32'(DEF_WEIGHT), 32'hF);
   for (int e = 0; e < REG_PART_MAP_ENTRIES; e++) reg_add("PART_MAP", e, REG_RW, '0, 32'h0001_FFFF);
@@ -119,7 +131,7 @@ function automatic void build_reg_table();
     reg_add("PART_QUOTA", p, REG_RW, 32'(DEF_PART_QUOTA), 32'hF);
   end
   for (int c = 0; c < CORES; c++) begin
-    for (int k = 0; k < REG_COUNTERS; k++) reg_add("COUNT", c * REG_COUNTERS + k, REG_RO, '0, '0);
+    for (int k = 0; k < REG_COUNTERS; k++) reg_add("COUNT", c * REG_COUNTERS + k, REG_CLEAR, '0, '0);
   end
 endfunction
 
@@ -150,17 +162,10 @@ endfunction
 
 // Field writes used by the other tests
 task automatic set_token_threshold(int threshold);
-  reg_write(reg_offset("TOKEN_THRESHOLD"), 32'(threshold), "token threshold");
-  tx_model.token_threshold = threshold;
-endtask
-
-task automatic set_snoop_limit(int limit);
-  reg_write(reg_offset("SNOOP_LIMIT"), 32'(limit), "snoop-delay limit");
-endtask
-
-task automatic set_grant_timeout(int timeout);
-  reg_write(reg_offset("GRANT_TIMEOUT"), 32'(timeout), "grant timeout");
-  tx_model.grant_timeout = timeout;
+  bit error;
+  apb_write(reg_offset("TOKEN_THRESHOLD"), 32'(threshold), error);
+  if (error) fail($sformatf("TOKEN_THRESHOLD write of %0d ended with an error", threshold));
+  else tx_model.token_threshold = threshold;
 endtask
 
 task automatic run_csr_test(string name);
@@ -169,6 +174,7 @@ task automatic run_csr_test(string name);
     "reg_map": test_reg_map();
     "reg_access": test_reg_access();
     "reg_counters": test_reg_counters();
+    "reg_errors": test_reg_errors();
     default: run_fair_test(name);
   endcase
 endtask
@@ -285,7 +291,7 @@ task automatic test_reg_map();
         if (error) fail($sformatf("write of ones to %s ended with an error", reg_spec.describe()));
         reg_read(reg_spec.offset, value, reg_spec.describe());
         if (value != '0) begin
-          fail($sformatf("%s reads %h after ones were written with no error logged",
+          fail($sformatf("%s reads %h after a write of ones with nothing to count or log",
                          reg_spec.describe(), value));
         end
       end
@@ -312,8 +318,12 @@ task automatic test_reg_map();
                      other, reg_table[i].reset_value));
     end
   end
-  $display("registers: %0d in the header, %0d mapped at %0d cores, %0d unmapped words refused, at most %0d wait states",
-           skh_regs_count(), reg_table.size(), CORES, count, apb_waits_max);
+  if (apb_waits_min != 1 || apb_waits_max != 1) begin
+    fail($sformatf("transfers took %0d to %0d wait states, the register block takes exactly one",
+                   apb_waits_min, apb_waits_max));
+  end
+  $display("registers: %0d in the header, %0d mapped at %0d cores, %0d unmapped words refused, %0d to %0d wait states",
+           skh_regs_count(), reg_table.size(), CORES, count, apb_waits_min, apb_waits_max);
 endtask
 
 // Write strobes, reset during a transfer and a transfer right after reset
@@ -348,6 +358,19 @@ task automatic test_reg_access();
     end
     reg_write(reg_spec.offset, reg_spec.reset_value, reg_spec.describe());
   end
+
+  // Address bits 1:0 are ignored
+  for (int low = 1; low < 4; low++) begin
+    reg_write(reg_offset("GRANT_TIMEOUT") | 12'(low), 32'h0000_0100 + 32'(low));
+    reg_read(reg_offset("GRANT_TIMEOUT") | 12'(4 - low), value);
+    if (value != 32'h0000_0100 + 32'(low)) begin
+      fail($sformatf("GRANT_TIMEOUT written at offset +%0d and read at +%0d gives %h", low, 4 - low,
+                     value));
+    end
+    reg_read(reg_offset("ID") | 12'(low), value);
+    if (value != 32'h534B_4801) fail($sformatf("ID read at offset +%0d gives %h", low, value));
+  end
+  reg_write(reg_offset("GRANT_TIMEOUT"), 32'(DEF_GRANT_TO));
 
   // Reset in the setup phase and in the access phase of a write
   for (int phase = 0; phase < 2; phase++) begin
@@ -384,8 +407,12 @@ task automatic test_reg_access();
     reg_read(reg_offset("GRANT_TIMEOUT"), value);
     if (value != 32'(DEF_GRANT_TO)) fail($sformatf("GRANT_TIMEOUT reads %h after reset", value));
   end
-  $display("registers: strobes and resets checked on %0d registers, %0d transfers abandoned at reset, at most %0d wait states",
-           targets.size(), apb_abandoned, apb_waits_max);
+  $display("registers: strobes and resets checked on %0d registers, %0d transfers abandoned at reset, %0d to %0d wait states",
+           targets.size(), apb_abandoned, apb_waits_min, apb_waits_max);
+  if (apb_waits_min != 1 || apb_waits_max != 1) begin
+    fail($sformatf("transfers took %0d to %0d wait states, the register block takes exactly one",
+                   apb_waits_min, apb_waits_max));
+  end
   if (apb_abandoned != 2) fail($sformatf("%0d transfers were cut by reset, the test made 2", apb_abandoned));
 endtask
 
@@ -438,6 +465,30 @@ task automatic counter_transaction(int core, int kind, bit [47:0] own_lines, bit
   endcase
 endtask
 
+// Cycles each core's ReadOnce requests spend at the home
+longint unsigned read_cycles[MAX_CORES];
+longint unsigned read_sent[int];
+int read_core[int];
+
+task automatic read_time_monitor();
+  fork
+    forever begin
+      @(posedge clk);
+      if (cluster.req_valid === 1'b1 && cluster.req_op == REQ_READ_ONCE) begin
+        read_sent[int'(cluster.req_txid)] = cycle;
+        read_core[int'(cluster.req_txid)] = int'(cluster.req_src);
+      end
+      if (cluster.rsp_valid === 1'b1 && cluster.rsp_beat === 1'b1 &&
+          read_sent.exists(int'(cluster.rsp_txid))) begin
+        int core;
+        core = read_core[int'(cluster.rsp_txid)];
+        if (core < CORES) read_cycles[core] += cycle - read_sent[int'(cluster.rsp_txid)];
+        read_sent.delete(int'(cluster.rsp_txid));
+      end
+    end
+  join_none
+endtask
+
 // Counters after a short run of translations and transactions on every core.
 // Every lookup goes to a page not seen before, at most two outstanding a
 // core, so each one is exactly one walk and no walk is cancelled.
@@ -450,9 +501,11 @@ task automatic test_reg_counters();
   bit [47:0] shared;
   bit [47:0] own_lines[MAX_CORES];
   int finished;
+  longint unsigned lookup_cycles[MAX_CORES];
   if (!$value$plusargs("PAGES=%d", pages)) pages = 24;
   tx_model.strict = 1'b0;
   home.start_log();
+  read_time_monitor();
   shared = tx_area(2);
   for (int c = 0; c < CORES; c++) begin
     spaces[c] = new_space(c % 2 == 0 ? ATP_SV39 : ATP_SV48);
@@ -476,6 +529,9 @@ task automatic test_reg_counters();
                                              spaces[core].ctx(), vas[core][i] + 64'h18,
                                              SKH_ACC_LOAD));
         end
+        foreach (items[i]) while (!items[i].answered) @(posedge clk);
+        lookup_cycles[core] = 0;
+        foreach (items[i]) lookup_cycles[core] += longint'(items[i].latency);
         finished++;
       end
       begin
@@ -520,12 +576,40 @@ task automatic test_reg_counters();
       bit [31:0] value;
       reg_read(count_offset(c, k), value, $sformatf("COUNT[%0d][%0d]", c, k));
       text = {text, $sformatf(" %0d", value)};
-      if (value != 32'(expected[k])) begin
+      if (k == COUNT_WALK_CYCLES) begin
+        // Each walker is busy at least while its read is out, and each walk
+        // ends before the answer of the one lookup it serves
+        if (longint'(value) < read_cycles[c] || longint'(value) > lookup_cycles[c]) begin
+          mismatches++;
+          fail($sformatf("COUNT[%0d][%0d] reads %0d walk cycles, outside %0d (reads out) to %0d (lookup latency)",
+                         c, k, value, read_cycles[c], lookup_cycles[c]));
+        end
+      end else if (value != 32'(expected[k])) begin
         mismatches++;
         fail($sformatf("COUNT[%0d][%0d] reads %0d, the models count %0d", c, k, value, expected[k]));
       end
     end
     $display("counters: core %0d:%s", c, text);
+  end
+
+  // A write clears the bytes whose strobe is set
+  for (int c = 0; c < CORES; c++) begin
+    bit [31:0] old_value;
+    bit [31:0] value;
+    bit error;
+    reg_read(count_offset(c, COUNT_WALK_CYCLES), old_value);
+    apb_write(count_offset(c, COUNT_WALK_CYCLES), $urandom, error, 4'b0010);
+    if (error) fail($sformatf("write to COUNT[%0d][%0d] ended with an error", c, COUNT_WALK_CYCLES));
+    reg_read(count_offset(c, COUNT_WALK_CYCLES), value);
+    if (value != (old_value & 32'hFFFF_00FF)) begin
+      fail($sformatf("COUNT[%0d][%0d] reads %h after clearing byte 1 of %h", c, COUNT_WALK_CYCLES,
+                     value, old_value));
+    end
+    for (int k = 0; k < REG_COUNTERS; k++) begin
+      reg_write(count_offset(c, k), $urandom);
+      reg_read(count_offset(c, k), value);
+      if (value != 0) fail($sformatf("COUNT[%0d][%0d] reads %0d after a clear", c, k, value));
+    end
   end
   for (int c = 0; c < CORES; c++) begin
     if (tx_cores[c].commits == 0 || tx_cores[c].abort_by_reason[ABR_EXPLICIT] == 0 ||
@@ -535,5 +619,93 @@ task automatic test_reg_counters();
   end
   $display("counters: %0d cores, %0d walks a core, %0d counters differ", CORES, pages, mismatches);
   min_checks = CORES * pages;
+  drain_and_compare();
+endtask
+
+// Error log: a PTE read error, a ReadUnique error behind it, W1C and the interrupt
+task automatic expect_irq(bit level, string what);
+  wait_cycles(2);
+  if (irq !== level) fail($sformatf("irq_o is %b %s", irq, what));
+endtask
+
+task automatic expect_error_log(bit [31:0] status, bit [47:0] address, int kind, int core,
+                                string what);
+  bit [31:0] value;
+  bit [31:0] high;
+  bit [31:0] info;
+  reg_read(reg_offset("ERR_STATUS"), value);
+  if (value != status) fail($sformatf("ERR_STATUS reads %h %s, expected %h", value, what, status));
+  reg_read(reg_offset("ERR_ADDR_LO"), value);
+  reg_read(reg_offset("ERR_ADDR_HI"), high);
+  reg_read(reg_offset("ERR_INFO"), info);
+  if (value != address[31:0] || high != 32'(address[47:32]) || info != 32'(kind | core << 4)) begin
+    fail($sformatf("error log reads address %h_%h info %h %s, expected %h info %h", high[15:0],
+                   value, info, what, address, kind | core << 4));
+  end
+endtask
+
+task automatic test_reg_errors();
+  skh_space space;
+  skh_lookup item;
+  bit [63:0] va;
+  bit [47:0] pte_line;
+  bit [47:0] x;
+  bit [1:0] status;
+  int walker_core;
+  int tx_core;
+  walker_core = CORES - 1;
+  tx_core = 0;
+  irq_checked_by_test = 1'b1;
+  space = new_space(ATP_SV39);
+  va = 64'h0000_0000_1234_5000;
+  space.map(va, data_ppn(12), 12, PF_RWXAD);
+  pte_line = space.pte_addr(va, 0) & ~48'h3F;
+  x = tx_area(1);
+
+  // PTE read error of a walk: access fault and the first log entry
+  home.set_error_line(pte_line, 1'b1);
+  item = expect_fault(walker_core, LANE_DTLB0, space.ctx(), va, SKH_ACC_LOAD, FLT_ACCESS,
+                      "PTE read error");
+  while (!item.answered) @(posedge clk);
+  home.set_error_line(pte_line, 1'b0);
+  wait_cycles(4);
+  expect_error_log(ERR_PTE_READ, pte_line, ERR_KIND_PTE_READ, walker_core, "after a PTE read error");
+  expect_irq(1'b0, "with every enable clear");
+  reg_write(reg_offset("IRQ_ENABLE"), ERR_READ_UNIQUE);
+  expect_irq(1'b0, "with only another bit enabled");
+  reg_write(reg_offset("IRQ_ENABLE"), ERR_PTE_READ);
+  expect_irq(1'b1, "with the PTE read error enabled");
+
+  // A ReadUnique error while the log is full sets its bit and the overflow
+  home.set_error_line(x, 1'b1);
+  tx_cores[tx_core].begin_tx();
+  tx_cores[tx_core].store(x, 3, random_word());
+  tx_cores[tx_core].end_tx(status);
+  expect_status(tx_core, status, TXST_ABORTED, "END after a ReadUnique error");
+  home.set_error_line(x, 1'b0);
+  expect_error_log(ERR_PTE_READ | ERR_READ_UNIQUE | ERR_OVERFLOW, pte_line, ERR_KIND_PTE_READ,
+                   walker_core, "after a second error");
+
+  // W1C one bit at a time; the log takes a new error once every error bit is clear
+  reg_write(reg_offset("ERR_STATUS"), ERR_PTE_READ | ERR_OVERFLOW);
+  expect_irq(1'b0, "once the enabled bit is cleared");
+  expect_error_log(ERR_READ_UNIQUE, pte_line, ERR_KIND_PTE_READ, walker_core,
+                   "after clearing the PTE read and overflow bits");
+  reg_write(reg_offset("IRQ_ENABLE"), ERR_READ_UNIQUE | ERR_PTE_READ);
+  expect_irq(1'b1, "with the ReadUnique error enabled");
+  reg_write(reg_offset("ERR_STATUS"), '1);
+  expect_irq(1'b0, "with ERR_STATUS clear");
+
+  home.set_error_line(x + 64, 1'b1);
+  tx_cores[tx_core].begin_tx();
+  tx_cores[tx_core].store(x + 64, 3, random_word());
+  tx_cores[tx_core].end_tx(status);
+  home.set_error_line(x + 64, 1'b0);
+  expect_error_log(ERR_READ_UNIQUE, x + 64, ERR_KIND_READ_UNIQUE, tx_core, "after a fresh error");
+  expect_irq(1'b1, "for the fresh ReadUnique error");
+  reg_write(reg_offset("ERR_STATUS"), ERR_READ_UNIQUE);
+  expect_irq(1'b0, "after the last clear");
+  reg_write(reg_offset("IRQ_ENABLE"), '0);
+  min_checks = 1;
   drain_and_compare();
 endtask

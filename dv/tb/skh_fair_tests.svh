@@ -82,7 +82,9 @@ task automatic retry_monitor();
 endtask
 
 task automatic run_fair_test(string name);
-  if (name.substr(0, 4) == "token" || name == "fair_target") retry_monitor();
+  bit monitored;
+  monitored = name.substr(0, 4) == "token" || name == "fair_target";
+  if (monitored) retry_monitor();
   case (name)
     "fair_target": test_fair_target();
     "token_all": test_token_all();
@@ -93,6 +95,10 @@ task automatic run_fair_test(string name);
     "token_successive": test_token_successive();
     default: run_iso_test(name);
   endcase
+  if (monitored) begin
+    $display("retry monitor: %0d retried requests, longest wait %0d cycles after the first RETRY, longest re-snoop %0d cycles",
+             retried_requests, retried_wait_max, resnoop_max);
+  end
 endtask
 
 // One conflict abort: the core reads a fresh line and the probe takes it

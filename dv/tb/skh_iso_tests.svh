@@ -239,7 +239,6 @@ task automatic test_quota_change();
   int violations;
   int flooder;
   int victim;
-  longint unsigned written;
   flooder = 0;
   victim = CORES - 1;
   ample_credits();
@@ -261,10 +260,9 @@ task automatic test_quota_change();
   end
   if (before_max < 3) fail($sformatf("core %0d never had more than %0d reads out under a quota of 4", flooder, before_max));
 
-  // Walks in flight at the write may finish, which takes a walk's four reads
+  // The new quota applies to allocations and cancellations from the next
+  // cycle, so only reads already out may outlast it by a round trip
   reg_write(reg_offset("CORE_QUOTA", flooder), 32'd1, "core quota");
-  written = cycle;
-  wait_cycles(4 * (home.latency + 40));
   watch_quota(group, others, 1, cycle + 30000, "flooder core after the quota write", over_max,
               violations);
   wait_all_idle();
@@ -273,8 +271,9 @@ task automatic test_quota_change();
   min_checks = vas[0].size() + vas[1].size();
 endtask
 
-// Way mask of the host partition changed while a walk is in flight. The walk
-// fills with the mask it started with, later walks with the new mask. Pages
+// Way mask of the host partition changed while a walk is in flight. Pages
+// filled before the write keep their ways, and the walk that was in flight
+// fills with the new mask because its fill starts after the write. Pages
 // 16 MiB apart are taken to share an L2 set, which a first round without a
 // mask change confirms.
 task automatic test_mask_change();
@@ -285,6 +284,7 @@ task automatic test_mask_change();
   int walks_before;
   int evicted;
   int l1_hits;
+  bit late_evicted;
   bit [11:0] mask_reg;
   mask_reg = reg_offset("PART_MASK", 0);
   space = new_space(ATP_SV39);
@@ -327,6 +327,7 @@ task automatic test_mask_change();
     // Kept pages and the late page again: an L2 hit sends no walker read
     evicted = 0;
     l1_hits = 0;
+    late_evicted = 1'b0;
     keep.push_back(late);
     foreach (keep[i]) begin
       skh_lookup item;
@@ -335,16 +336,19 @@ task automatic test_mask_change();
       while (!item.answered) @(posedge clk);
       wait_cycles(4);
       if (item.latency <= 2) l1_hits++;
-      else if (home.req_log.size() != walks_before) evicted++;
+      else if (home.req_log.size() != walks_before) begin
+        evicted++;
+        if (keep[i] == late) late_evicted = 1'b1;
+      end
     end
     if (l1_hits != 0) fail($sformatf("round %0d: %0d pages still in the L1 after the sweep", round, l1_hits));
     if (round == 0 && evicted != keep.size()) begin
       fail($sformatf("under one mask the sweep evicted %0d of %0d pages, so they do not share a set",
                      evicted, keep.size()));
     end
-    if (round == 1 && evicted != 0) begin
-      fail($sformatf("%0d of %0d pages filled under way mask 0x0F were evicted by fills under 0xF0",
-                     evicted, keep.size()));
+    if (round == 1 && (evicted != 1 || !late_evicted)) begin
+      fail($sformatf("after the mask change %0d of %0d pages were walked again (the late page %0s), only the late page should be",
+                     evicted, keep.size(), late_evicted ? "among them" : "not"));
     end
     $display("mask change: round %0d, %0d of %0d pages walked again after the sweep", round, evicted,
              keep.size());

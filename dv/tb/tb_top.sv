@@ -307,6 +307,7 @@ module tb_top;
 
   // Clock, cycle count and watchdog
   longint unsigned watchdog_limit = 200000;
+  bit irq_checked_by_test;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -333,7 +334,9 @@ module tb_top;
       if (home != null) home.dump();
       $fatal(1, "watchdog: test still running after %0d cycles", cycle);
     end
-    if (rst_n === 1'b1 && irq !== 1'b0) fail("irq_o raised with every interrupt disabled");
+    if (rst_n === 1'b1 && !irq_checked_by_test && irq !== 1'b0) begin
+      fail("irq_o raised with every interrupt disabled");
+    end
     if (rst_n !== 1'b1 && cycle > 0 && cluster.link_active === 1'b1) begin
       fail("link_active_o high in reset");
     end
