@@ -337,9 +337,10 @@ pending and no read out for 12 cycles holds no walker and is waiting.
        At eight cores, and at two cores with two walkers and 512 entries.
      -
    * - ``reg_access``
-     - All 16 PSTRB patterns on four RW registers, reset in the setup phase
-       and in the access phase of a write (the transfer is never answered and
-       the register holds its reset value), and transfers started in the first
+     - All 16 PSTRB patterns on four RW registers, address bits 1:0 ignored,
+       exactly one wait state on every transfer, reset in the setup phase and
+       in the access phase of a write (the transfer is never answered and the
+       register holds its reset value), and transfers started in the first
        cycle after reset.
      -
    * - ``reg_counters``
@@ -347,7 +348,17 @@ pending and no read out for 12 cycles holds no walker and is waiting.
        transactions that commit, abort explicitly, overflow a read-set set,
        nest too deep and conflict. Every COUNT register must equal the counts
        of the core models and the transaction model, with walk reads counted
-       from the ReadOnce requests on REQ. At two and eight cores.
+       from the ReadOnce requests on REQ. Walk cycles must lie between the
+       cycles the core's reads spent at the home and the summed latency of
+       its lookups. A strobed write clears only its bytes, and a full write
+       clears the counter. Saturation is not reached. At two and eight cores.
+     -
+   * - ``reg_errors``
+     - A PTE read error gives an access fault and logs its line, kind and
+       core. A ReadUnique error behind it sets its own bit and the overflow
+       bit and leaves the log. ERR_STATUS clears bit by bit on W1C, the log
+       takes a fresh error once every error bit is clear, and ``irq_o``
+       follows ERR_STATUS and IRQ_ENABLE.
      -
    * - ``quota_cores``
      - One core floods misses on all three lanes alone, then another core
@@ -363,14 +374,16 @@ pending and no read out for 12 cycles holds no walker and is waiting.
      -
    * - ``quota_change``
      - CORE_QUOTA of a flooding core is lowered from 4 to 1 while its walks
-       are in flight. Once the walks in flight have had time to finish, the
-       core holds at most one walker while another waits. At two cores.
+       are in flight. From then on the core holds at most one walker, beyond
+       reads already out, while another waits. At two cores, because at eight
+       cores the miss queue's cap for each core can keep it below four walkers.
      -
    * - ``mask_change``
      - The host partition's way mask goes from 0x0F to 0xF0 while a walk is
-       in flight. Pages filled under 0x0F, the walk in flight among them,
-       survive 64 fills of the same set under 0xF0, and a first round under
-       one mask shows that the same fills evict them.
+       in flight. Pages filled under 0x0F survive 64 fills of the same set
+       under 0xF0, and the page of the walk in flight, whose fill starts after
+       the write, does not. A first round under one mask shows that the same
+       fills evict every page.
      -
    * - ``iso_target``
      - VM A runs on four cores, walks at full rate and issues a shootdown
