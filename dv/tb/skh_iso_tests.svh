@@ -71,7 +71,8 @@ function automatic void flood(int core, skh_ctx_t lookup_ctx, bit [63:0] vas[$])
 endfunction
 
 // More walkers than the quota for longer than one read takes, while a core
-// of the other group holds none and waits
+// of the other group holds none and waits and that group is below the same
+// quota. A group at its own quota can take no freed walker anyway.
 task automatic watch_quota(int group[$], int others[$], int quota, longint unsigned stop_cycle,
                            string what, output int over_max, output int violations);
   int over_run;
@@ -82,12 +83,18 @@ task automatic watch_quota(int group[$], int others[$], int quota, longint unsig
   violations = 0;
   while (cycle < stop_cycle) begin
     int held;
+    int other_held;
     bit other_waits;
     @(posedge clk);
     held = 0;
     foreach (group[i]) held += walk_reads_out[group[i]];
     other_waits = 1'b0;
-    foreach (others[i]) if (walker_waiting(others[i])) other_waits = 1'b1;
+    other_held = 0;
+    foreach (others[i]) begin
+      if (walker_waiting(others[i])) other_waits = 1'b1;
+      other_held += walk_reads_out[others[i]];
+    end
+    if (other_held >= quota) other_waits = 1'b0;
     if (held > over_max) over_max = held;
     if (held > quota && other_waits) over_run++;
     else over_run = 0;
