@@ -1,10 +1,13 @@
 // Serialization token and fairness tests, included in tb_top
 
-// Snoops a holder may retry once its delay has run out, and the home's path
-// from a retried snoop to the next one
+// Slack over the spec's figures. The abort at the delay limit waits for the
+// home's next snoop, and a grant reaches the BEGIN answer in a few cycles.
 localparam longint TOKEN_SNOOP_SLACK = 64;
 localparam longint TOKEN_GRANT_SLACK = 40;
 localparam longint BEGIN_NO_WAIT = 8;
+
+// The END answer may trail the commit point, and so the release, by a few cycles
+localparam longint HANDOVER_SLACK = 4;
 
 int token_threshold_now = int'(DEF_TOK_THR);
 longint snoop_limit_now = longint'(DEF_SNP_LIM);
@@ -241,7 +244,7 @@ task automatic test_token_all();
 
   // One holder at a time, granted round-robin
   for (int i = 1; i < order.size(); i++) begin
-    if (granted[order[i]] + TOKEN_GRANT_SLACK / 10 < ended[order[i-1]]) begin
+    if (granted[order[i]] + HANDOVER_SLACK < ended[order[i-1]]) begin
       fail($sformatf("core %0d's BEGIN was answered in cycle %0d, before core %0d's END answer in %0d",
                      order[i], granted[order[i]], order[i-1], ended[order[i-1]]));
     end
