@@ -375,7 +375,8 @@ class skh_tx_model;
       rec.code   = code;
     end else begin
       flag($sformatf(
-           "core %0d transaction %0d: abort reason %0d that the model cannot explain",
+           "cycle %0d core %0d transaction %0d: abort reason %0d that the model cannot explain",
+           now,
            core,
            rec.serial,
            reason

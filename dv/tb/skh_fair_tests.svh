@@ -607,6 +607,10 @@ task automatic test_fair_target();
   end
   watchdog_limit = cycle + longint'(cycles) + 150000;
   tx_model.strict = 1'b0;
+
+  // RETRY traffic queues snoops in the block for well over the usual eight
+  // cycles, and an insert that meets a snoop still in flight may conflict
+  tx_model.race_cycles = 64;
   for (int c = 0; c < CORES; c++) begin
     dcaches[c].evict_percent = 1;
     dcaches[c].capacity = 12;
