@@ -373,13 +373,15 @@ pending and no read out for 12 cycles holds no walker and is waiting.
      - The holder keeps a transaction open while the probe's ReadUnique of
        its read line is retried. The holder aborts with reason 1 no earlier
        than SNOOP_LIMIT cycles after its first RETRY and within 64 more, and
-       the request completes. At two and eight cores.
+       the request completes. At two and eight cores, and with SNOOP_LIMIT
+       written to 16.
      -
    * - ``token_grant_timeout``
      - A core requests the token and never begins. Another core's BEGIN is
        answered once the unused grant is withdrawn, GRANT_TIMEOUT cycles
        after the first request (within 40 cycles), and the idle core's next
-       BEGIN does not wait. At two and eight cores.
+       BEGIN does not wait. At two and eight cores, and with GRANT_TIMEOUT
+       written to 200.
      - DR-13
    * - ``token_reset``
      - Reset while one core holds the token and another waits in BEGIN. The

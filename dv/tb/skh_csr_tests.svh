@@ -686,7 +686,7 @@ task automatic test_reg_errors();
   expect_error_log(ERR_PTE_READ | ERR_READ_UNIQUE | ERR_OVERFLOW, pte_line, ERR_KIND_PTE_READ,
                    walker_core, "after a second error");
 
-  // W1C one bit at a time; the log takes a new error once every error bit is clear
+  // W1C one bit at a time, then a fresh error once every error bit is clear
   reg_write(reg_offset("ERR_STATUS"), ERR_PTE_READ | ERR_OVERFLOW);
   expect_irq(1'b0, "once the enabled bit is cleared");
   expect_error_log(ERR_READ_UNIQUE, pte_line, ERR_KIND_PTE_READ, walker_core,

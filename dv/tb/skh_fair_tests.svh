@@ -86,8 +86,18 @@ endtask
 
 task automatic run_fair_test(string name);
   bit monitored;
+  int value;
   monitored = name.substr(0, 4) == "token" || name == "fair_target";
   if (monitored) retry_monitor();
+  if ($value$plusargs("SNOOP_LIMIT=%d", value)) begin
+    reg_write(reg_offset("SNOOP_LIMIT"), 32'(value), "snoop-delay limit");
+    snoop_limit_now = longint'(value);
+  end
+  if ($value$plusargs("GRANT_TIMEOUT=%d", value)) begin
+    reg_write(reg_offset("GRANT_TIMEOUT"), 32'(value), "grant timeout");
+    grant_timeout_now = longint'(value);
+    tx_model.grant_timeout = value;
+  end
   case (name)
     "fair_target": test_fair_target();
     "token_all": test_token_all();
@@ -121,14 +131,16 @@ task automatic conflict_abort(int core, output bit token);
   token = tx_cores[core].last_token;
 endtask
 
-// A commit clears the count, then the threshold-th conflict abort requests the token
-task automatic request_token(int core);
+// A commit clears the count, then the threshold-th conflict abort requests
+// the token. With aborts given, the core stops after that many.
+task automatic request_token(int core, int aborts = 0);
   bit [1:0] status;
   bit token;
   tx_cores[core].begin_tx();
   tx_cores[core].end_tx(status);
   expect_status(core, status, TXST_OK, "empty transaction");
-  for (int n = 1; n <= token_threshold_now; n++) begin
+  if (aborts == 0) aborts = token_threshold_now;
+  for (int n = 1; n <= aborts; n++) begin
     conflict_abort(core, token);
     if (token != (n == token_threshold_now)) begin
       fail($sformatf("core %0d: conflict abort %0d of %0d gave token hint %0d", core, n,
@@ -402,30 +414,46 @@ endtask
 task automatic test_token_grant_timeout();
   int idle;
   int busy;
+  bit token;
   longint unsigned requested;
+  longint unsigned busy_requested;
+  longint unsigned due;
   bit [1:0] status;
   idle = 0;
   busy = CORES - 1;
-  request_token(idle);
+
+  // Both cores one abort short of the threshold, then the idle core asks
+  // first and the busy core right after it
+  fork
+    request_token(idle, token_threshold_now - 1);
+    request_token(busy, token_threshold_now - 1);
+  join
+  conflict_abort(idle, token);
+  if (!token) fail($sformatf("core %0d: no token hint at the threshold", idle));
   requested = tx_cores[idle].last_abort_cycle;
-  request_token(busy);
+  conflict_abort(busy, token);
+  if (!token) fail($sformatf("core %0d: no token hint at the threshold", busy));
+  busy_requested = tx_cores[busy].last_abort_cycle;
 
   // The idle core was granted first and never begins, so the busy core waits
   // out the rest of the grant timeout
   tx_cores[busy].begin_tx();
   if (!tx_cores[busy].holder) fail("BEGIN after the token hint is not the holder's");
-  if (tx_cores[busy].begin_answer_cycle > requested + longint'(grant_timeout_now + TOKEN_GRANT_SLACK)) begin
+  due = requested + longint'(grant_timeout_now);
+  if (busy_requested > due) due = busy_requested;
+  if (tx_cores[busy].begin_answer_cycle > due + TOKEN_GRANT_SLACK) begin
     fail($sformatf("core %0d's BEGIN answered %0d cycles after core %0d's request, the grant timeout is %0d",
                    busy, tx_cores[busy].begin_answer_cycle - requested, idle, grant_timeout_now));
   end
-  if (tx_cores[busy].begin_answer_cycle + longint'(TOKEN_GRANT_SLACK) < requested + longint'(grant_timeout_now)) begin
+  if (tx_cores[busy].begin_answer_cycle + TOKEN_GRANT_SLACK < requested + longint'(grant_timeout_now)) begin
     fail($sformatf("core %0d's BEGIN answered %0d cycles after core %0d's request, inside the grant timeout of %0d",
                    busy, tx_cores[busy].begin_answer_cycle - requested, idle, grant_timeout_now));
   end
   tx_cores[busy].end_tx(status);
   expect_status(busy, status, TXST_OK, "END of the busy core");
-  $display("token: unused grant withdrawn, the next BEGIN answered %0d cycles after the idle core's request (timeout %0d)",
-           tx_cores[busy].begin_answer_cycle - requested, grant_timeout_now);
+  $display("token: unused grant withdrawn, the next BEGIN answered %0d cycles after the idle core's request and %0d after its own (timeout %0d)",
+           tx_cores[busy].begin_answer_cycle - requested,
+           tx_cores[busy].begin_answer_cycle - busy_requested, grant_timeout_now);
 
   // The idle core's request went with its grant
   expect_plain_transaction(idle, "after its grant was withdrawn");
