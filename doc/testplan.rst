@@ -320,9 +320,12 @@ not count. A BEGIN presented within GRANT_TIMEOUT of the core's request is
 taken to be the holder's, and a conflict at the holder is never a certain
 abort. In every token test and in the fairness runs a monitor on SNP and SRSP
 checks that no request gets RETRY later than SNOOP_LIMIT cycles after its
-first RETRY, and that each retried request gets another response within L + S
-+ P cycles of its first RETRY. S is the longest re-snoop interval seen so far
-and P the latency of the closing snoop.
+first RETRY, and that each retried request gets another response within
+L + S + P cycles of its first RETRY. S is the longest re-snoop interval seen
+so far and P the latency of the closing snoop. In the fairness runs the model
+allows a conflict for an insert up to 64 cycles after a snoop of its line
+(eight elsewhere), because RETRY traffic keeps snoops queued in the block
+that long.
 
 Registers are read and written through an APB4 master in the bench, with
 random PPROT, wait states up to 16 and a transfer that reset cuts off left
