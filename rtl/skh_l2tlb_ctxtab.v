@@ -1,48 +1,74 @@
 // L2 TLB context table
 // Maps (V, VMID, ASID), and the global kind (V, VMID), to the 7-bit numbers
-// that tag every L2 entry. All four lanes and the fill engine search it every
-// cycle, and only the fill engine allocates. Shootdowns retire entries in the
+// that tag every L2 entry. The request of every core and the fill engine search
+// it every cycle, and only the fill engine allocates. Shootdowns retire entries in the
 // apply cycle, and a retired number goes to the scrubber before it is free.
-module skh_l2tlb_ctxtab (
-    input wire clk,
-    input wire rst_n,
-
-    // Lookup search, one port per bank lane
-    input  wire [ 3:0] lk_valid_i,
-    input  wire [ 3:0] lk_virt_i,
-    input  wire [55:0] lk_vmid_i,
-    input  wire [63:0] lk_asid_i,
-    output reg  [ 3:0] lk_hit_a_o,
-    output reg  [27:0] lk_num_a_o,
-    output reg  [ 3:0] lk_hit_g_o,
-    output reg  [27:0] lk_num_g_o,
-
-    // Fill search and allocation
-    input  wire        fl_valid_i,
-    input  wire        fl_virt_i,
-    input  wire [13:0] fl_vmid_i,
-    input  wire [15:0] fl_asid_i,
-    input  wire        fl_global_i,
-    input  wire [ 7:0] fl_group_mask_i,
-    output wire        fl_ok_o,
-    output wire [ 6:0] fl_num_o,
-
-    // Shootdown
-    input  wire         inv_valid_i,
-    input  wire [ 97:0] inv_cmd_i,
-    output reg  [127:0] scope_o,
-
-    // Number state
-    output wire [127:0] live_o,
-    output wire         scrub_valid_o,
-    output wire [  6:0] scrub_num_o
+module skh_l2tlb_ctxtab #(
+    parameter PORTS = 4
+) (
+    clk,
+    rst_n,
+    lk_valid_i,
+    lk_virt_i,
+    lk_vmid_i,
+    lk_asid_i,
+    lk_hit_a_o,
+    lk_num_a_o,
+    lk_hit_g_o,
+    lk_num_g_o,
+    fl_valid_i,
+    fl_virt_i,
+    fl_vmid_i,
+    fl_asid_i,
+    fl_global_i,
+    fl_group_mask_i,
+    fl_ok_o,
+    fl_num_o,
+    inv_valid_i,
+    inv_cmd_i,
+    scope_o,
+    live_o,
+    scrub_valid_o,
+    scrub_num_o
 );
 
   `include "skh_defs.vh"
 
-  localparam LANES = L2_BANKS;
   localparam NUMS = 1 << CTXN_W;
   localparam GROUP_SIZE = CTXT_ENTRIES / GROUPS;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Lookup search, one port per core ahead of bank arbitration
+  input wire [PORTS-1:0] lk_valid_i;
+  input wire [PORTS-1:0] lk_virt_i;
+  input wire [PORTS*VMID_W-1:0] lk_vmid_i;
+  input wire [PORTS*ASID_W-1:0] lk_asid_i;
+  output reg [PORTS-1:0] lk_hit_a_o;
+  output reg [PORTS*CTXN_W-1:0] lk_num_a_o;
+  output reg [PORTS-1:0] lk_hit_g_o;
+  output reg [PORTS*CTXN_W-1:0] lk_num_g_o;
+
+  // Fill search and allocation
+  input wire fl_valid_i;
+  input wire fl_virt_i;
+  input wire [VMID_W-1:0] fl_vmid_i;
+  input wire [ASID_W-1:0] fl_asid_i;
+  input wire fl_global_i;
+  input wire [GROUPS-1:0] fl_group_mask_i;
+  output wire fl_ok_o;
+  output wire [CTXN_W-1:0] fl_num_o;
+
+  // Shootdown
+  input wire inv_valid_i;
+  input wire [SDC_W-1:0] inv_cmd_i;
+  output reg [NUMS-1:0] scope_o;
+
+  // Number state
+  output wire [NUMS-1:0] live_o;
+  output wire scrub_valid_o;
+  output wire [CTXN_W-1:0] scrub_num_o;
 
   integer e;
   integer l;
@@ -102,12 +128,12 @@ module skh_l2tlb_ctxtab (
   reg key_match;
 
   always @(*) begin
-    lk_hit_a_o = {LANES{1'b0}};
-    lk_hit_g_o = {LANES{1'b0}};
-    lk_num_a_o = {LANES * CTXN_W{1'b0}};
-    lk_num_g_o = {LANES * CTXN_W{1'b0}};
+    lk_hit_a_o = {PORTS{1'b0}};
+    lk_hit_g_o = {PORTS{1'b0}};
+    lk_num_a_o = {PORTS * CTXN_W{1'b0}};
+    lk_num_g_o = {PORTS * CTXN_W{1'b0}};
     lk_touch   = {CTXT_ENTRIES{1'b0}};
-    for (l = 0; l < LANES; l = l + 1) begin
+    for (l = 0; l < PORTS; l = l + 1) begin
       for (e = 0; e < CTXT_ENTRIES; e = e + 1) begin
         key_match = ent_valid_q[e] && (ent_virt_q[e] == lk_virt_i[l]) &&
             (ent_vmid_q[e] == lk_vmid_i[l*VMID_W+:VMID_W]);
