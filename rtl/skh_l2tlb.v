@@ -639,7 +639,6 @@ module skh_l2tlb #(
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [LANES-1:0] mq_merged;
-  wire [CORES*CNT_W-1:0] mq_held;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CORES*MISS_IDS-1:0] dn_req;
   wire dn_dead;
@@ -688,8 +687,7 @@ module skh_l2tlb #(
       .dn_part_o(dn_part),
       .inv_valid_i(inv_valid_i),
       .inv_cmd_i(inv_cmd_i),
-      .tx_abort_i(tx_abort_i),
-      .held_o(mq_held)
+      .tx_abort_i(tx_abort_i)
   );
 
   // Replay of parked misses

@@ -46,8 +46,7 @@ module skh_l2tlb_mq #(
     dn_part_o,
     inv_valid_i,
     inv_cmd_i,
-    tx_abort_i,
-    held_o
+    tx_abort_i
 );
 
   `include "skh_defs.vh"
@@ -116,9 +115,6 @@ module skh_l2tlb_mq #(
   input wire [SDC_W-1:0] inv_cmd_i;
   input wire [CORES-1:0] tx_abort_i;
 
-  // Occupancy per first requester, counted over the entries
-  output wire [CORES*CNT_W-1:0] held_o;
-
   integer e;
   integer l;
   integer c;
@@ -185,7 +181,6 @@ module skh_l2tlb_mq #(
   reg [KEY_W-1:0] key_q[0:MQ_ENTRIES-1];
   reg [ACC_KINDS-1:0] acc_q[0:MQ_ENTRIES-1];
   reg [REQ_W-1:0] req_q[0:MQ_ENTRIES-1];
-  reg [CORES*CNT_W-1:0] count_q;
 
   // Walker view
   genvar entry;
@@ -249,6 +244,24 @@ module skh_l2tlb_mq #(
     end
   end
 
+  // Entries held per core, counted by the core of the miss that allocated them.
+  // We count from the entry state rather than keep a counter, so the count has
+  // no path from this cycle's walk result or allocations.
+  reg [CORES*CNT_W-1:0] held;
+
+  always @(*) begin
+    held = {CORES * CNT_W{1'b0}};
+    for (c = 0; c < CORES; c = c + 1) begin
+      for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+        if ((state_q[e] != ST_FREE) && (core_q[e] == c[CORE_W-1:0])) begin
+          held[c*CNT_W+:CNT_W] = held[c*CNT_W+:CNT_W] + CNT_ONE;
+        end
+      end
+    end
+  end
+
+  assign count_o = held;
+
   // Merge and allocation. A miss that needs an entry takes one only while its
   // core is under the cap and no older miss of that core is parked or being
   // replayed, so parked misses keep their order. Only replays pass that hold,
@@ -272,7 +285,7 @@ module skh_l2tlb_mq #(
     under_cap  = {MAX_CORES{1'b0}};
     order_hold = {MAX_CORES{1'b0}};
     for (c = 0; c < CORES; c = c + 1) begin
-      under_cap[c]  = (count_q[c*CNT_W+:CNT_W] < CORE_CAP);
+      under_cap[c]  = (held[c*CNT_W+:CNT_W] < CORE_CAP);
       order_hold[c] = order_hold_i[c];
     end
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
@@ -304,51 +317,6 @@ module skh_l2tlb_mq #(
   assign al_merged_o = merged;
   assign al_park_o   = park;
 
-  // Entries held per core, by the core of the miss that allocated them
-  reg [CORES-1:0] count_up;
-  reg [CORES-1:0] count_down;
-
-  always @(*) begin
-    for (c = 0; c < CORES; c = c + 1) begin
-      count_up[c] = 1'b0;
-      for (l = 0; l < LANES; l = l + 1) begin
-        if ((|alloc_into[l]) && (al_core_i[l*CORE_W+:CORE_W] == c[CORE_W-1:0])) begin
-          count_up[c] = 1'b1;
-        end
-      end
-      count_down[c] = dn_answer_o && (dn_core == c[CORE_W-1:0]);
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_q <= {CORES * CNT_W{1'b0}};
-    end else begin
-      for (c = 0; c < CORES; c = c + 1) begin
-        if (count_up[c] && !count_down[c]) begin
-          count_q[c*CNT_W+:CNT_W] <= count_q[c*CNT_W+:CNT_W] + CNT_ONE;
-        end else if (count_down[c] && !count_up[c]) begin
-          count_q[c*CNT_W+:CNT_W] <= count_q[c*CNT_W+:CNT_W] - CNT_ONE;
-        end
-      end
-    end
-  end
-
-  assign count_o = count_q;
-
-  // Occupancy
-  reg [MAX_CORES*CNT_W-1:0] held;
-
-  always @(*) begin
-    held = {MAX_CORES * CNT_W{1'b0}};
-    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-      if (state_q[e] != ST_FREE) begin
-        held[core_q[e]*CNT_W+:CNT_W] = held[core_q[e]*CNT_W+:CNT_W] + CNT_ONE;
-      end
-    end
-  end
-
-  assign held_o = held[CORES*CNT_W-1:0];
 
   // Entry control
   always @(posedge clk or negedge rst_n) begin

@@ -33,7 +33,6 @@ module skh_l2tlb_chk #(
     s4_core,
     s4_replay,
     mq_park,
-    mq_held,
     mq_count,
     rp_hold,
     ct_live,
@@ -90,7 +89,6 @@ module skh_l2tlb_chk #(
   input logic [LANES*CORE_W-1:0] s4_core;
   input logic [LANES-1:0] s4_replay;
   input logic [LANES-1:0] mq_park;
-  input logic [CORES*CNT_W-1:0] mq_held;
   input logic [CORES*CNT_W-1:0] mq_count;
   input logic [CORES-1:0] rp_hold;
 
@@ -109,7 +107,7 @@ module skh_l2tlb_chk #(
   always_comb begin
     held_total = '0;
     for (int c = 0; c < CORES; c++) begin
-      held_total += (CNT_W + 1)'(mq_held[c*CNT_W+:CNT_W]);
+      held_total += (CNT_W + 1)'(mq_count[c*CNT_W+:CNT_W]);
     end
   end
 
@@ -119,19 +117,8 @@ module skh_l2tlb_chk #(
 
   for (genvar c = 0; c < CORES; c++) begin : g_core
     a_mq_core_cap :
-    assert property (@(posedge clk) disable iff (!rst_n) mq_held[c*CNT_W+:CNT_W] <= CNT_W'(CAP))
-    else $error("core %0d holds %0d miss-queue entries, cap %0d", c, mq_held[c*CNT_W+:CNT_W], CAP);
-
-    a_count_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        mq_count[c*CNT_W+:CNT_W] == mq_held[c*CNT_W+:CNT_W])
-    else
-      $error(
-          "core %0d counted %0d entries, holds %0d",
-          c,
-          mq_count[c*CNT_W+:CNT_W],
-          mq_held[c*CNT_W+:CNT_W]
-      );
+    assert property (@(posedge clk) disable iff (!rst_n) mq_count[c*CNT_W+:CNT_W] <= CNT_W'(CAP))
+    else $error("core %0d holds %0d miss-queue entries, cap %0d", c, mq_count[c*CNT_W+:CNT_W], CAP);
   end
 
   // One lookup of a core a cycle enters the lanes, so one leaves them
@@ -359,7 +346,6 @@ bind skh_l2tlb skh_l2tlb_chk #(
     .s4_core(s4_core),
     .s4_replay(s4_replay),
     .mq_park(mq_park),
-    .mq_held(mq_held),
     .mq_count(mq_count),
     .rp_hold(rp_hold),
     .ct_live(ct_live),
