@@ -10,3 +10,4 @@ rtl/sva/skh_rst_sync_chk.sv
 rtl/sva/skh_txctl_chk.sv
 rtl/sva/skh_txset_chk.sv
 rtl/sva/skh_walk_chk.sv
+rtl/sva/skh_wcache_chk.sv

@@ -16,6 +16,8 @@ rtl/skh_l2tlb_mq.v
 rtl/skh_l2tlb_sdmatch.v
 rtl/skh_l2tlb_sparray.v
 rtl/skh_l2tlb.v
+rtl/skh_wcache_array.v
+rtl/skh_wcache.v
 rtl/skh_walk_alloc.v
 rtl/skh_walk_engine.v
 rtl/skh_walk.v
