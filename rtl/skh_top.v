@@ -194,6 +194,8 @@ module skh_top #(
   wire walk_done_fill;
   wire walk_done_deferred;
   wire walk_done_aborted;
+  wire [WALKERS-1:0] walk_busy;
+  wire [WALKERS*CORE_W-1:0] walk_core;
 
   // Walker reads through the memory port
   wire wk_req_valid;
@@ -508,6 +510,8 @@ module skh_top #(
       .walk_done_fill_o(walk_done_fill),
       .walk_done_deferred_o(walk_done_deferred),
       .walk_done_aborted_o(walk_done_aborted),
+      .walk_busy_o(walk_busy),
+      .walk_core_o(walk_core),
       .mem_req_valid_o(wk_req_valid),
       .mem_req_ready_i(wk_req_ready),
       .mem_req_addr_o(wk_req_addr),

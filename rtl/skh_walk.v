@@ -1,74 +1,123 @@
 // Walker pool
-// WALKERS page walkers are shared by every core. The allocator starts at most
-// one waiting miss a cycle and may take a walker over from a walk held beyond
-// its quota. PTE reads leave through one registered request port with the id
-// {generation, walker}, and finished walks are offered one at a time on the
-// done port, where the offered walker stays locked until the transfer.
-module skh_walk #(
-    parameter CORES   = 8,
-    parameter WALKERS = 6
-) (
-    input wire clk,
-    input wire rst_n,
-
-    // Miss queue
-    input  wire [ 15:0] mq_wait_i,
-    input  wire [ 47:0] mq_core_i,
-    input  wire [ 31:0] mq_part_i,
-    output wire         walk_start_valid_o,
-    output wire [  3:0] walk_start_mq_o,
-    input  wire [ 37:0] mq_rd_vpn_i,
-    input  wire [200:0] mq_rd_ctx_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // The access mask chooses A and D updates, which this build does not make.
-    input  wire [  2:0] mq_rd_accmask_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input  wire         mq_rd_tx_i,
-    input  wire [  2:0] mq_rd_core_i,
-    output wire [ 15:0] walk_requeue_o,
-    output wire         walk_done_valid_o,
-    input  wire         walk_done_ready_i,
-    output wire [  3:0] walk_done_mq_o,
-    output wire [121:0] walk_done_entry_o,
-    output wire [  1:0] walk_done_fault_o,
-    output wire [ 49:0] walk_done_gpa_o,
-    output wire         walk_done_gpa_imp_o,
-    output wire         walk_done_fill_o,
-    output wire         walk_done_deferred_o,
-    output wire         walk_done_aborted_o,
-
-    // PTE reads
-    output wire         mem_req_valid_o,
-    input  wire         mem_req_ready_i,
-    output wire [ 47:0] mem_req_addr_o,
-    output wire [  2:0] mem_req_core_o,
-    output wire [  7:0] mem_req_id_o,
-    input  wire         mem_rsp_valid_i,
-    input  wire [  7:0] mem_rsp_id_i,
-    input  wire [255:0] mem_rsp_data_i,
-    input  wire         mem_rsp_beat_i,
-    input  wire         mem_rsp_err_i,
-
-    // Shootdown
-    input  wire        inv_valid_i,
-    input  wire [97:0] inv_cmd_i,
-    input  wire [ 2:0] inv_tag_i,
-    output wire        inv_done_o,
-    output wire [ 2:0] inv_done_tag_o,
-
-    input wire [CORES-1:0] tx_abort_i,
-
-    // verilator lint_off UNUSEDSIGNAL
-    // Only the core and partition walker quotas are used here.
-    input wire [377:0] cfg_i
-    // verilator lint_on UNUSEDSIGNAL
+// WALKERS page walkers are shared by every core, together with the two walk
+// caches. The allocator starts at most one waiting miss a cycle and may take a
+// walker over from a walk held beyond its quota. PTE reads leave through one
+// registered request port with the id {slot, walker}, and finished walks are
+// offered one at a time on the done port, where the offered walker stays
+// locked until the transfer.
+module skh_walk (
+    clk,
+    rst_n,
+    mq_wait_i,
+    mq_core_i,
+    mq_part_i,
+    walk_start_valid_o,
+    walk_start_mq_o,
+    mq_rd_vpn_i,
+    mq_rd_ctx_i,
+    mq_rd_accmask_i,
+    mq_rd_tx_i,
+    mq_rd_core_i,
+    walk_requeue_o,
+    walk_done_valid_o,
+    walk_done_ready_i,
+    walk_done_mq_o,
+    walk_done_entry_o,
+    walk_done_fault_o,
+    walk_done_gpa_o,
+    walk_done_gpa_imp_o,
+    walk_done_fill_o,
+    walk_done_deferred_o,
+    walk_done_aborted_o,
+    walk_busy_o,
+    walk_core_o,
+    mem_req_valid_o,
+    mem_req_ready_i,
+    mem_req_addr_o,
+    mem_req_core_o,
+    mem_req_id_o,
+    mem_rsp_valid_i,
+    mem_rsp_id_i,
+    mem_rsp_data_i,
+    mem_rsp_beat_i,
+    mem_rsp_err_i,
+    inv_valid_i,
+    inv_cmd_i,
+    inv_tag_i,
+    inv_done_o,
+    inv_done_tag_o,
+    tx_abort_i,
+    cfg_i
 );
+
+  parameter CORES = 8;
+  parameter WALKERS = 6;
 
   `include "skh_defs.vh"
 
-  // Read id, the generation above a three-bit walker index
+  // Read id, the slot above a three-bit walker index
+  localparam WALK_ID_W = 8;
   localparam ID_WK_W = 3;
-  localparam ID_GEN = 3;
+  localparam SLOT_W = WALK_ID_W - ID_WK_W;
+  localparam ACCMASK_W = ACC_FETCH + 1;
+  localparam LVL_W = 2;
+  localparam PERM_W = 5;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Miss queue
+  input wire [MQ_ENTRIES-1:0] mq_wait_i;
+  input wire [MQ_ENTRIES*CORE_W-1:0] mq_core_i;
+  input wire [MQ_ENTRIES*PART_W-1:0] mq_part_i;
+  output wire walk_start_valid_o;
+  output wire [MQ_W-1:0] walk_start_mq_o;
+  input wire [VPN_W-1:0] mq_rd_vpn_i;
+  input wire [CTX_W-1:0] mq_rd_ctx_i;
+  input wire [ACCMASK_W-1:0] mq_rd_accmask_i;
+  input wire mq_rd_tx_i;
+  input wire [CORE_W-1:0] mq_rd_core_i;
+  output wire [MQ_ENTRIES-1:0] walk_requeue_o;
+  output wire walk_done_valid_o;
+  input wire walk_done_ready_i;
+  output wire [MQ_W-1:0] walk_done_mq_o;
+  output wire [L1E_W-1:0] walk_done_entry_o;
+  output wire [FLT_W-1:0] walk_done_fault_o;
+  output wire [GPA_W-1:0] walk_done_gpa_o;
+  output wire walk_done_gpa_imp_o;
+  output wire walk_done_fill_o;
+  output wire walk_done_deferred_o;
+  output wire walk_done_aborted_o;
+
+  // Walker occupancy for the counters
+  output wire [WALKERS-1:0] walk_busy_o;
+  output wire [WALKERS*CORE_W-1:0] walk_core_o;
+
+  // PTE reads
+  output wire mem_req_valid_o;
+  input wire mem_req_ready_i;
+  output wire [PA_W-1:0] mem_req_addr_o;
+  output wire [CORE_W-1:0] mem_req_core_o;
+  output wire [WALK_ID_W-1:0] mem_req_id_o;
+  input wire mem_rsp_valid_i;
+  input wire [WALK_ID_W-1:0] mem_rsp_id_i;
+  input wire [BEAT_W-1:0] mem_rsp_data_i;
+  input wire mem_rsp_beat_i;
+  input wire mem_rsp_err_i;
+
+  // Shootdown
+  input wire inv_valid_i;
+  input wire [SDC_W-1:0] inv_cmd_i;
+  input wire [SD_TAG_W-1:0] inv_tag_i;
+  output wire inv_done_o;
+  output wire [SD_TAG_W-1:0] inv_done_tag_o;
+
+  input wire [CORES-1:0] tx_abort_i;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the quotas and the walk-cache group masks are used here.
+  input wire [CFG_W-1:0] cfg_i;
+  // verilator lint_on UNUSEDSIGNAL
 
   integer w;
   genvar walker;
@@ -87,13 +136,15 @@ module skh_walk #(
   // Per-walker signals
   wire [WALKERS-1:0] wk_busy;
   wire [WALKERS-1:0] wk_cancel_ok;
+  wire [WALKERS-1:0] wk_over;
   wire [WALKERS*MQ_W-1:0] wk_mq;
+  wire [WALKERS*CORE_W-1:0] wk_core;
   wire [WALKERS-1:0] wk_requeue;
   wire [WALKERS-1:0] wk_req_valid;
   wire [WALKERS-1:0] wk_req_grant;
   wire [WALKERS*PA_W-1:0] wk_req_addr;
   wire [WALKERS*CORE_W-1:0] wk_req_core;
-  wire [WALKERS-1:0] wk_req_gen;
+  wire [WALKERS*SLOT_W-1:0] wk_req_slot;
   wire [WALKERS-1:0] wk_rsp_valid;
   wire [WALKERS-1:0] wk_done_valid;
   wire [WALKERS-1:0] wk_present;
@@ -104,6 +155,36 @@ module skh_walk #(
   wire [WALKERS-1:0] wk_done_gpa_imp;
   wire [WALKERS-1:0] wk_done_fill;
   wire [WALKERS-1:0] wk_done_aborted;
+
+  // Walk-cache traffic per walker
+  wire [WALKERS-1:0] wk_lk_valid;
+  wire [WALKERS-1:0] wk_lk_gstage;
+  wire [WALKERS-1:0] wk_lk_virt;
+  wire [WALKERS*VMID_W-1:0] wk_lk_vmid;
+  wire [WALKERS*ASID_W-1:0] wk_lk_asid;
+  wire [WALKERS-1:0] wk_lk_sv48;
+  wire [WALKERS*VPN_W-1:0] wk_lk_key;
+  wire [WALKERS-1:0] wk_lk_grant;
+  wire [WALKERS-1:0] wk_fl_valid;
+  wire [WALKERS-1:0] wk_fl_gstage;
+  wire [WALKERS*VPN_W-1:0] wk_fl_key;
+  wire [WALKERS*LVL_W-1:0] wk_fl_level;
+  wire [WALKERS*GPPN_W-1:0] wk_fl_ppn;
+  wire [WALKERS-1:0] wk_fl_global;
+  wire [WALKERS*PERM_W-1:0] wk_fl_perm;
+  wire [WALKERS*PART_W-1:0] wk_fl_part;
+  wire [WALKERS-1:0] wk_fl_grant;
+
+  wire [WALKERS-1:0] s1_rsp_valid;
+  wire s1_rsp_hit;
+  wire [LVL_W-1:0] s1_rsp_level;
+  wire [GPPN_W-1:0] s1_rsp_ppn;
+  wire s1_rsp_global;
+  wire [WALKERS-1:0] g_rsp_valid;
+  wire g_rsp_hit;
+  wire [LVL_W-1:0] g_rsp_level;
+  wire [PPN_W-1:0] g_rsp_ppn;
+  wire [PERM_W-1:0] g_rsp_perm;
 
   // Allocation
   wire alloc_valid;
@@ -128,12 +209,16 @@ module skh_walk #(
       .alloc_valid_o(alloc_valid),
       .alloc_walker_o(alloc_walker),
       .alloc_mq_o(alloc_mq),
-      .alloc_cancel_o(alloc_cancel)
+      .alloc_cancel_o(alloc_cancel),
+      .wk_over_o(wk_over)
   );
 
+  wire [CORE_W-1:0] alloc_core = mq_core_i[alloc_mq*CORE_W+:CORE_W];
+  wire [PART_W-1:0] alloc_part = mq_part_i[alloc_mq*PART_W+:PART_W];
+
   // A walk loaded now was chosen last cycle, so an abort seen then kills it too
-  reg  [CORES-1:0] tx_abort_q;
-  wire [CORES-1:0] ld_abort = tx_abort_i | tx_abort_q;
+  reg  [ CORES-1:0] tx_abort_q;
+  wire [ CORES-1:0] ld_abort = tx_abort_i | tx_abort_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,12 +229,9 @@ module skh_walk #(
   end
 
   // Walkers
-  wire rsp_for_pool = (mem_rsp_id_i[7:ID_GEN+1] == {(7 - ID_GEN) {1'b0}});
-
   generate
     for (walker = 0; walker < WALKERS; walker = walker + 1) begin : g_walker
-      assign wk_rsp_valid[walker] = mem_rsp_valid_i && rsp_for_pool &&
-          (mem_rsp_id_i[ID_WK_W-1:0] == walker);
+      assign wk_rsp_valid[walker] = mem_rsp_valid_i && (mem_rsp_id_i[ID_WK_W-1:0] == walker);
 
       skh_walk_engine #(
           .CORES(CORES)
@@ -158,24 +240,56 @@ module skh_walk #(
           .rst_n(rst_n),
           .alloc_i(alloc_valid && alloc_walker[walker]),
           .alloc_mq_i(alloc_mq),
+          .alloc_core_i(alloc_core),
+          .alloc_part_i(alloc_part),
           .ld_vpn_i(mq_rd_vpn_i),
           .ld_ctx_i(mq_rd_ctx_i),
           .ld_tx_i(mq_rd_tx_i),
           .ld_core_i(mq_rd_core_i),
+          .ld_accmask_i(mq_rd_accmask_i),
           .busy_o(wk_busy[walker]),
           .cancel_ok_o(wk_cancel_ok[walker]),
           .mq_o(wk_mq[walker*MQ_W+:MQ_W]),
+          .core_o(wk_core[walker*CORE_W+:CORE_W]),
+          .over_i(wk_over[walker]),
           .requeue_o(wk_requeue[walker]),
           .req_valid_o(wk_req_valid[walker]),
           .req_grant_i(wk_req_grant[walker]),
           .req_addr_o(wk_req_addr[walker*PA_W+:PA_W]),
           .req_core_o(wk_req_core[walker*CORE_W+:CORE_W]),
-          .req_gen_o(wk_req_gen[walker]),
+          .req_slot_o(wk_req_slot[walker*SLOT_W+:SLOT_W]),
           .rsp_valid_i(wk_rsp_valid[walker]),
-          .rsp_gen_i(mem_rsp_id_i[ID_GEN]),
+          .rsp_slot_i(mem_rsp_id_i[WALK_ID_W-1:ID_WK_W]),
           .rsp_data_i(mem_rsp_data_i),
           .rsp_beat_i(mem_rsp_beat_i),
           .rsp_err_i(mem_rsp_err_i),
+          .lk_valid_o(wk_lk_valid[walker]),
+          .lk_gstage_o(wk_lk_gstage[walker]),
+          .lk_virt_o(wk_lk_virt[walker]),
+          .lk_vmid_o(wk_lk_vmid[walker*VMID_W+:VMID_W]),
+          .lk_asid_o(wk_lk_asid[walker*ASID_W+:ASID_W]),
+          .lk_sv48_o(wk_lk_sv48[walker]),
+          .lk_key_o(wk_lk_key[walker*VPN_W+:VPN_W]),
+          .lk_grant_i(wk_lk_grant[walker]),
+          .s1_rsp_valid_i(s1_rsp_valid[walker]),
+          .s1_rsp_hit_i(s1_rsp_hit),
+          .s1_rsp_level_i(s1_rsp_level),
+          .s1_rsp_ppn_i(s1_rsp_ppn),
+          .s1_rsp_global_i(s1_rsp_global),
+          .g_rsp_valid_i(g_rsp_valid[walker]),
+          .g_rsp_hit_i(g_rsp_hit),
+          .g_rsp_level_i(g_rsp_level),
+          .g_rsp_ppn_i(g_rsp_ppn),
+          .g_rsp_perm_i(g_rsp_perm),
+          .fl_valid_o(wk_fl_valid[walker]),
+          .fl_gstage_o(wk_fl_gstage[walker]),
+          .fl_key_o(wk_fl_key[walker*VPN_W+:VPN_W]),
+          .fl_level_o(wk_fl_level[walker*LVL_W+:LVL_W]),
+          .fl_ppn_o(wk_fl_ppn[walker*GPPN_W+:GPPN_W]),
+          .fl_global_o(wk_fl_global[walker]),
+          .fl_perm_o(wk_fl_perm[walker*PERM_W+:PERM_W]),
+          .fl_part_o(wk_fl_part[walker*PART_W+:PART_W]),
+          .fl_grant_i(wk_fl_grant[walker]),
           .done_valid_o(wk_done_valid[walker]),
           .present_i(wk_present[walker]),
           .done_i(wk_done[walker]),
@@ -192,6 +306,54 @@ module skh_walk #(
       );
     end
   endgenerate
+
+  // Walk caches
+  wire wc_inv_done;
+  wire [SD_TAG_W-1:0] wc_inv_done_tag;
+
+  skh_wcache #(
+      .WALKERS(WALKERS)
+  ) u_wcache (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lk_valid_i(wk_lk_valid),
+      .lk_gstage_i(wk_lk_gstage),
+      .lk_virt_i(wk_lk_virt),
+      .lk_vmid_i(wk_lk_vmid),
+      .lk_asid_i(wk_lk_asid),
+      .lk_sv48_i(wk_lk_sv48),
+      .lk_key_i(wk_lk_key),
+      .lk_grant_o(wk_lk_grant),
+      .s1_rsp_valid_o(s1_rsp_valid),
+      .s1_rsp_hit_o(s1_rsp_hit),
+      .s1_rsp_level_o(s1_rsp_level),
+      .s1_rsp_ppn_o(s1_rsp_ppn),
+      .s1_rsp_global_o(s1_rsp_global),
+      .g_rsp_valid_o(g_rsp_valid),
+      .g_rsp_hit_o(g_rsp_hit),
+      .g_rsp_level_o(g_rsp_level),
+      .g_rsp_ppn_o(g_rsp_ppn),
+      .g_rsp_perm_o(g_rsp_perm),
+      .fl_valid_i(wk_fl_valid),
+      .fl_gstage_i(wk_fl_gstage),
+      .fl_virt_i(wk_lk_virt),
+      .fl_vmid_i(wk_lk_vmid),
+      .fl_asid_i(wk_lk_asid),
+      .fl_sv48_i(wk_lk_sv48),
+      .fl_key_i(wk_fl_key),
+      .fl_level_i(wk_fl_level),
+      .fl_ppn_i(wk_fl_ppn),
+      .fl_global_i(wk_fl_global),
+      .fl_perm_i(wk_fl_perm),
+      .fl_part_i(wk_fl_part),
+      .fl_grant_o(wk_fl_grant),
+      .cfg_i(cfg_i),
+      .inv_valid_i(inv_valid_i),
+      .inv_cmd_i(inv_cmd_i),
+      .inv_tag_i(inv_tag_i),
+      .inv_done_o(wc_inv_done),
+      .inv_done_tag_o(wc_inv_done_tag)
+  );
 
   // Start and requeue
   reg start_valid_q;
@@ -223,6 +385,8 @@ module skh_walk #(
   assign walk_start_valid_o = start_valid_q;
   assign walk_start_mq_o = start_mq_q;
   assign walk_requeue_o = requeue_q;
+  assign walk_busy_o = wk_busy;
+  assign walk_core_o = wk_core;
 
   // Read request register
   wire [WALKERS-1:0] req_gnt;
@@ -231,10 +395,10 @@ module skh_walk #(
   reg req_valid_q;
   reg [PA_W-1:0] req_addr_q;
   reg [CORE_W-1:0] req_core_q;
-  reg [7:0] req_id_q;
+  reg [WALK_ID_W-1:0] req_id_q;
   reg [PA_W-1:0] req_addr_next;
   reg [CORE_W-1:0] req_core_next;
-  reg [7:0] req_id_next;
+  reg [WALK_ID_W-1:0] req_id_next;
 
   skh_rr_arb #(
       .N(WALKERS)
@@ -251,12 +415,12 @@ module skh_walk #(
   always @(*) begin
     req_addr_next = {PA_W{1'b0}};
     req_core_next = {CORE_W{1'b0}};
-    req_id_next   = 8'd0;
+    req_id_next   = {WALK_ID_W{1'b0}};
     for (w = 0; w < WALKERS; w = w + 1) begin
       if (req_gnt[w]) begin
         req_addr_next = wk_req_addr[w*PA_W+:PA_W];
         req_core_next = wk_req_core[w*CORE_W+:CORE_W];
-        req_id_next   = {4'd0, wk_req_gen[w], w[ID_WK_W-1:0]};
+        req_id_next   = {wk_req_slot[w*SLOT_W+:SLOT_W], w[ID_WK_W-1:0]};
       end
     end
   end
@@ -266,7 +430,7 @@ module skh_walk #(
       req_valid_q <= 1'b0;
       req_addr_q <= {PA_W{1'b0}};
       req_core_q <= {CORE_W{1'b0}};
-      req_id_q <= 8'd0;
+      req_id_q <= {WALK_ID_W{1'b0}};
     end else if (req_slot_free) begin
       req_valid_q <= req_load;
       if (req_load) begin
@@ -354,21 +518,10 @@ module skh_walk #(
   assign walk_done_deferred_o = 1'b0;
   assign walk_done_aborted_o = done_aborted;
 
-  // Shootdown answer, one cycle after the apply cycle
-  reg inv_done_q;
-  reg [SD_TAG_W-1:0] inv_done_tag_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inv_done_q <= 1'b0;
-      inv_done_tag_q <= {SD_TAG_W{1'b0}};
-    end else begin
-      inv_done_q <= inv_valid_i;
-      inv_done_tag_q <= inv_tag_i;
-    end
-  end
-
-  assign inv_done_o = inv_done_q;
-  assign inv_done_tag_o = inv_done_tag_q;
+  // Shootdown answer
+  // Walks are marked in the apply cycle itself, so the walk caches' answer
+  // one cycle later stands for the whole pool.
+  assign inv_done_o = wc_inv_done;
+  assign inv_done_tag_o = wc_inv_done_tag;
 
 endmodule

@@ -4,31 +4,50 @@
 // lowest waiting entry of that core. A miss whose core or partition is at its
 // quota while another one waits is not eligible. With no free walker, the
 // youngest walk held beyond either quota gives its walker up.
-module skh_walk_alloc #(
-    parameter CORES   = 8,
-    parameter WALKERS = 6
-) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire [15:0] mq_wait_i,
-    input wire [47:0] mq_core_i,
-    input wire [31:0] mq_part_i,
-
-    input wire [  WALKERS-1:0] wk_busy_i,
-    input wire [  WALKERS-1:0] wk_cancel_ok_i,
-    input wire [WALKERS*4-1:0] wk_mq_i,
-
-    input wire [CORES*4-1:0] core_quota_i,
-    input wire [15:0] part_quota_i,
-
-    output wire               alloc_valid_o,
-    output wire [WALKERS-1:0] alloc_walker_o,
-    output wire [        3:0] alloc_mq_o,
-    output wire               alloc_cancel_o
+module skh_walk_alloc (
+    clk,
+    rst_n,
+    mq_wait_i,
+    mq_core_i,
+    mq_part_i,
+    wk_busy_i,
+    wk_cancel_ok_i,
+    wk_mq_i,
+    core_quota_i,
+    part_quota_i,
+    alloc_valid_o,
+    alloc_walker_o,
+    alloc_mq_o,
+    alloc_cancel_o,
+    wk_over_o
 );
 
+  parameter CORES = 8;
+  parameter WALKERS = 6;
+
   `include "skh_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [MQ_ENTRIES-1:0] mq_wait_i;
+  input wire [MQ_ENTRIES*CORE_W-1:0] mq_core_i;
+  input wire [MQ_ENTRIES*PART_W-1:0] mq_part_i;
+
+  input wire [WALKERS-1:0] wk_busy_i;
+  input wire [WALKERS-1:0] wk_cancel_ok_i;
+  input wire [WALKERS*MQ_W-1:0] wk_mq_i;
+
+  input wire [CORES*QUOTA_W-1:0] core_quota_i;
+  input wire [PARTS*QUOTA_W-1:0] part_quota_i;
+
+  output wire alloc_valid_o;
+  output wire [WALKERS-1:0] alloc_walker_o;
+  output wire [MQ_W-1:0] alloc_mq_o;
+  output wire alloc_cancel_o;
+
+  // Walks held beyond a quota while another core or partition waits
+  output wire [WALKERS-1:0] wk_over_o;
 
   localparam COUNT_W = 4;
 
@@ -208,6 +227,7 @@ module skh_walk_alloc #(
 
   // Free walker, else the youngest walk beyond a quota
   reg [WALKERS-1:0] free_pick;
+  reg [WALKERS-1:0] over;
   reg [WALKERS-1:0] victims;
   reg [WALKERS-1:0] victim_pick;
 
@@ -220,17 +240,18 @@ module skh_walk_alloc #(
       end
     end
     for (w = 0; w < WALKERS; w = w + 1) begin
-      victims[w] = 1'b0;
+      over[w] = 1'b0;
       for (c = 0; c < CORES; c = c + 1) begin
         if (core_over[c] && (acct_core_q[w] == c[CORE_W-1:0])) begin
-          victims[w] = wk_busy_i[w] && wk_cancel_ok_i[w];
+          over[w] = wk_busy_i[w];
         end
       end
       for (p = 0; p < PARTS; p = p + 1) begin
         if (part_over[p] && (acct_part_q[w] == p[PART_W-1:0])) begin
-          victims[w] = wk_busy_i[w] && wk_cancel_ok_i[w];
+          over[w] = wk_busy_i[w];
         end
       end
+      victims[w] = over[w] && wk_cancel_ok_i[w];
     end
     for (w = 0; w < WALKERS; w = w + 1) begin
       victim_pick[w] = victims[w] && ((older_q[w] & victims) == {WALKERS{1'b0}});
@@ -272,5 +293,6 @@ module skh_walk_alloc #(
   assign alloc_walker_o = walker;
   assign alloc_mq_o = pick_mq;
   assign alloc_cancel_o = !any_free;
+  assign wk_over_o = over;
 
 endmodule

@@ -1,127 +1,280 @@
 // Page walker
 // A walker runs one walk at a time, stage 1 by satp or vsatp and, under V=1,
 // a G-stage walk by hgatp for every stage-1 table address and for the final
-// guest physical address. Each table address passes through the XLATE state,
-// which starts a G-stage walk or reads the PTE directly, so nested and
-// single-stage walks share one sequence. A walk given up early leaves its read
-// outstanding, and the generation bit in the read id lets the response go by.
-module skh_walk_engine #(
-    parameter CORES = 8
-) (
-    input wire clk,
-    input wire rst_n,
-
-    // Allocation and load
-    input wire alloc_i,
-    input wire [3:0] alloc_mq_i,
-    input wire [37:0] ld_vpn_i,
-    input wire [200:0] ld_ctx_i,
-    input wire ld_tx_i,
-    input wire [2:0] ld_core_i,
-
-    // State toward the pool
-    output wire busy_o,
-    output wire cancel_ok_o,
-    output wire [3:0] mq_o,
-    output wire requeue_o,
-
-    // PTE reads
-    output wire req_valid_o,
-    input wire req_grant_i,
-    output wire [47:0] req_addr_o,
-    output wire [2:0] req_core_o,
-    output wire req_gen_o,
-    input wire rsp_valid_i,
-    input wire rsp_gen_i,
-    input wire [255:0] rsp_data_i,
-    input wire rsp_beat_i,
-    input wire rsp_err_i,
-
-    // Result
-    output wire done_valid_o,
-    input wire present_i,
-    input wire done_i,
-    output wire [121:0] done_entry_o,
-    output wire [1:0] done_fault_o,
-    output wire [49:0] done_gpa_o,
-    output wire done_gpa_imp_o,
-    output wire done_fill_o,
-    output wire done_aborted_o,
-
-    // Shootdown and transaction abort
-    input wire inv_valid_i,
-    input wire [97:0] inv_cmd_i,
-    input wire [CORES-1:0] tx_abort_i,
-    input wire [CORES-1:0] ld_abort_i
+// guest physical address. It starts from the deepest stage-1 walk-cache hit
+// and looks up the G-stage cache before each G-stage walk. Every PTE it reads
+// is kept, so a walk made stale re-reads them all with its next read and
+// restarts only when one changed or when it used a walk-cache entry that the
+// command may have cleared.
+module skh_walk_engine (
+    clk,
+    rst_n,
+    alloc_i,
+    alloc_mq_i,
+    alloc_core_i,
+    alloc_part_i,
+    ld_vpn_i,
+    ld_ctx_i,
+    ld_tx_i,
+    ld_core_i,
+    ld_accmask_i,
+    busy_o,
+    cancel_ok_o,
+    mq_o,
+    core_o,
+    over_i,
+    requeue_o,
+    req_valid_o,
+    req_grant_i,
+    req_addr_o,
+    req_core_o,
+    req_slot_o,
+    rsp_valid_i,
+    rsp_slot_i,
+    rsp_data_i,
+    rsp_beat_i,
+    rsp_err_i,
+    lk_valid_o,
+    lk_gstage_o,
+    lk_virt_o,
+    lk_vmid_o,
+    lk_asid_o,
+    lk_sv48_o,
+    lk_key_o,
+    lk_grant_i,
+    s1_rsp_valid_i,
+    s1_rsp_hit_i,
+    s1_rsp_level_i,
+    s1_rsp_ppn_i,
+    s1_rsp_global_i,
+    g_rsp_valid_i,
+    g_rsp_hit_i,
+    g_rsp_level_i,
+    g_rsp_ppn_i,
+    g_rsp_perm_i,
+    fl_valid_o,
+    fl_gstage_o,
+    fl_key_o,
+    fl_level_o,
+    fl_ppn_o,
+    fl_global_o,
+    fl_perm_o,
+    fl_part_o,
+    fl_grant_i,
+    done_valid_o,
+    present_i,
+    done_i,
+    done_entry_o,
+    done_fault_o,
+    done_gpa_o,
+    done_gpa_imp_o,
+    done_fill_o,
+    done_aborted_o,
+    inv_valid_i,
+    inv_cmd_i,
+    tx_abort_i,
+    ld_abort_i
 );
+
+  parameter CORES = 8;
 
   `include "skh_defs.vh"
 
+  // Reads of one walk, slots for reads in flight
+  localparam TRAIL = 24;
+  localparam POS_W = 5;
+  localparam SLOTS = 32;
+  localparam SLOT_W = 5;
+  localparam OUT_W = 6;
+  localparam ACCMASK_W = ACC_FETCH + 1;
+  localparam LVL_W = 2;
+  localparam PERM_W = 5;
+  localparam PTE_BITS = 64;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Allocation and load
+  input wire alloc_i;
+  input wire [MQ_W-1:0] alloc_mq_i;
+  input wire [CORE_W-1:0] alloc_core_i;
+  input wire [PART_W-1:0] alloc_part_i;
+  input wire [VPN_W-1:0] ld_vpn_i;
+  input wire [CTX_W-1:0] ld_ctx_i;
+  input wire ld_tx_i;
+  input wire [CORE_W-1:0] ld_core_i;
+  input wire [ACCMASK_W-1:0] ld_accmask_i;
+
+  // State toward the pool
+  output wire busy_o;
+  output wire cancel_ok_o;
+  output wire [MQ_W-1:0] mq_o;
+  output wire [CORE_W-1:0] core_o;
+  input wire over_i;
+  output wire requeue_o;
+
+  // PTE reads
+  output wire req_valid_o;
+  input wire req_grant_i;
+  output wire [PA_W-1:0] req_addr_o;
+  output wire [CORE_W-1:0] req_core_o;
+  output wire [SLOT_W-1:0] req_slot_o;
+  input wire rsp_valid_i;
+  input wire [SLOT_W-1:0] rsp_slot_i;
+  input wire [BEAT_W-1:0] rsp_data_i;
+  input wire rsp_beat_i;
+  input wire rsp_err_i;
+
+  // Walk-cache lookups
+  output wire lk_valid_o;
+  output wire lk_gstage_o;
+  output wire lk_virt_o;
+  output wire [VMID_W-1:0] lk_vmid_o;
+  output wire [ASID_W-1:0] lk_asid_o;
+  output wire lk_sv48_o;
+  output wire [VPN_W-1:0] lk_key_o;
+  input wire lk_grant_i;
+  input wire s1_rsp_valid_i;
+  input wire s1_rsp_hit_i;
+  input wire [LVL_W-1:0] s1_rsp_level_i;
+  input wire [GPPN_W-1:0] s1_rsp_ppn_i;
+  input wire s1_rsp_global_i;
+  input wire g_rsp_valid_i;
+  input wire g_rsp_hit_i;
+  input wire [LVL_W-1:0] g_rsp_level_i;
+  input wire [PPN_W-1:0] g_rsp_ppn_i;
+  input wire [PERM_W-1:0] g_rsp_perm_i;
+
+  // Walk-cache fills
+  output wire fl_valid_o;
+  output wire fl_gstage_o;
+  output wire [VPN_W-1:0] fl_key_o;
+  output wire [LVL_W-1:0] fl_level_o;
+  output wire [GPPN_W-1:0] fl_ppn_o;
+  output wire fl_global_o;
+  output wire [PERM_W-1:0] fl_perm_o;
+  output wire [PART_W-1:0] fl_part_o;
+  input wire fl_grant_i;
+
+  // Result
+  output wire done_valid_o;
+  input wire present_i;
+  input wire done_i;
+  output wire [L1E_W-1:0] done_entry_o;
+  output wire [FLT_W-1:0] done_fault_o;
+  output wire [GPA_W-1:0] done_gpa_o;
+  output wire done_gpa_imp_o;
+  output wire done_fill_o;
+  output wire done_aborted_o;
+
+  // Shootdown and transaction abort
+  input wire inv_valid_i;
+  input wire [SDC_W-1:0] inv_cmd_i;
+  input wire [CORES-1:0] tx_abort_i;
+  input wire [CORES-1:0] ld_abort_i;
+
   // Walk states
-  localparam ST_W = 3;
-  localparam [ST_W-1:0] ST_IDLE = 3'd0;
-  localparam [ST_W-1:0] ST_LOAD = 3'd1;
-  localparam [ST_W-1:0] ST_START = 3'd2;
-  localparam [ST_W-1:0] ST_XLATE = 3'd3;
-  localparam [ST_W-1:0] ST_ISSUE = 3'd4;
-  localparam [ST_W-1:0] ST_WAIT = 3'd5;
-  localparam [ST_W-1:0] ST_CHECK = 3'd6;
-  localparam [ST_W-1:0] ST_DONE = 3'd7;
+  localparam ST_W = 4;
+  localparam [ST_W-1:0] ST_IDLE = 4'd0;
+  localparam [ST_W-1:0] ST_LOAD = 4'd1;
+  localparam [ST_W-1:0] ST_START = 4'd2;
+  localparam [ST_W-1:0] ST_S1LOOK = 4'd3;
+  localparam [ST_W-1:0] ST_XLATE = 4'd4;
+  localparam [ST_W-1:0] ST_GLOOK = 4'd5;
+  localparam [ST_W-1:0] ST_ISSUE = 4'd6;
+  localparam [ST_W-1:0] ST_WAIT = 4'd7;
+  localparam [ST_W-1:0] ST_CHECK = 4'd8;
+  localparam [ST_W-1:0] ST_DONE = 4'd9;
 
   // Address widths inside the walk
   localparam TADDR_W = PTE_PPN_W + 12;
-  localparam LVL_W = 2;
   localparam IDX_W = 9;
   localparam ROOT_IDX_W = 11;
   localparam PHASE_S1 = 1'b0;
   localparam PHASE_G = 1'b1;
 
+  integer                 c;
+  integer                 s;
+
   // Current walk
-  reg  [     ST_W-1:0] state_q;
-  reg  [     MQ_W-1:0] mq_q;
-  reg                  gen_q;
-  reg  [          1:0] pend_q;
-  reg  [          1:0] got0_q;
-  reg  [          1:0] got1_q;
-  reg                  tx_q;
-  reg  [   CORE_W-1:0] core_q;
-  reg                  dead_q;
-  reg                  stale_q;
+  reg     [     ST_W-1:0] state_q;
+  reg     [     MQ_W-1:0] mq_q;
+  reg                     tx_q;
+  reg     [   CORE_W-1:0] core_q;
+  reg     [   PART_W-1:0] part_q;
+  reg                     dead_q;
+  reg                     stale_q;
 
   // Captured context
-  reg  [    VPN_W-1:0] vpn_q;
-  reg                  virt_q;
-  reg                  s1_on_q;
-  reg                  s1_sv48_q;
-  reg  [PTE_PPN_W-1:0] s1_root_q;
-  reg  [   ASID_W-1:0] asid_q;
-  reg                  g_on_q;
-  reg                  g_sv48_q;
-  reg  [PTE_PPN_W-1:2] g_root_q;
-  reg  [   VMID_W-1:0] vmid_q;
+  reg     [    VPN_W-1:0] vpn_q;
+  reg                     virt_q;
+  reg                     mxr_q;
+  reg     [ACCMASK_W-1:0] acc_q;
+  reg                     s1_on_q;
+  reg                     s1_sv48_q;
+  reg     [PTE_PPN_W-1:0] s1_root_q;
+  reg     [   ASID_W-1:0] asid_q;
+  reg                     g_on_q;
+  reg                     g_sv48_q;
+  reg     [PTE_PPN_W-1:2] g_root_q;
+  reg     [   VMID_W-1:0] vmid_q;
 
   // Walk progress
-  reg                  phase_q;
-  reg                  final_q;
-  reg  [    LVL_W-1:0] s1_level_q;
-  reg  [    LVL_W-1:0] g_level_q;
-  reg  [  TADDR_W-1:0] gpa_q;
-  reg  [     PA_W-1:0] addr_q;
-  reg  [         63:0] pte_q;
-  reg                  err_q;
-  reg                  s1_global_q;
+  reg                     phase_q;
+  reg                     final_q;
+  reg     [    LVL_W-1:0] s1_level_q;
+  reg     [    LVL_W-1:0] g_level_q;
+  reg     [  TADDR_W-1:0] gpa_q;
+  reg     [     PA_W-1:0] addr_q;
+  reg     [ PTE_BITS-1:0] pte_q;
+  reg                     err_q;
+  reg                     s1_global_q;
+
+  // Walk-cache use
+  reg                     lk_sent_q;
+  reg                     redo_q;
+  reg                     used_s1_q;
+  reg                     used_g_q;
+
+  // Read batches: count_q reads are kept, and a batch re-reads them from
+  // position 0 when the walk is stale, else issues only the next read.
+  reg     [    POS_W-1:0] count_q;
+  reg     [    POS_W-1:0] issue_pos_q;
+  reg                     batch_open_q;
+  reg                     verify_only_q;
+  reg     [    OUT_W-1:0] out_q;
+  reg                     differ_q;
+  reg     [     PA_W-1:0] trail_addr_q                [0:TRAIL-1];
+  reg     [ PTE_BITS-1:0] trail_pte_q                 [0:TRAIL-1];
+
+  // Read slots
+  reg     [    SLOTS-1:0] slot_pend_q;
+  reg     [    SLOTS-1:0] slot_live_q;
+  reg     [    SLOTS-1:0] slot_got0_q;
+  reg     [    SLOTS-1:0] slot_got1_q;
+  reg     [    SLOTS-1:0] slot_err_q;
+  reg     [    POS_W-1:0] slot_pos_q                  [0:SLOTS-1];
 
   // Result
-  reg  [          5:0] s1_leaf_q;
-  reg  [          4:0] g_leaf_q;
-  reg  [    PPN_W-1:0] hpa_q;
-  reg  [    FLT_W-1:0] fault_q;
+  reg     [          5:0] s1_leaf_q;
+  reg     [   PERM_W-1:0] g_leaf_q;
+  reg     [    PPN_W-1:0] hpa_q;
+  reg     [    FLT_W-1:0] fault_q;
 
   // Set for a fault of an implicit PTE access. The L1 checks the stage-1 leaf
   // before it reports any other guest-page or access fault.
-  reg                  gpa_imp_q;
+  reg                     gpa_imp_q;
 
-  wire                 busy = (state_q != ST_IDLE);
+  // Pending walk-cache fill
+  reg                     fl_valid_q;
+  reg                     fl_gstage_q;
+  reg     [    VPN_W-1:0] fl_key_q;
+  reg     [    LVL_W-1:0] fl_level_q;
+  reg     [   GPPN_W-1:0] fl_ppn_q;
+  reg                     fl_global_q;
+  reg     [   PERM_W-1:0] fl_perm_q;
+
+  wire                    busy = (state_q != ST_IDLE);
 
   // Superpage helpers, on the low 27 PPN bits that a superpage can cover
   function [26:0] splice;
@@ -203,10 +356,12 @@ module skh_walk_engine #(
   wire pte_d = pte_q[PTE_D];
   wire [PTE_PPN_W-1:0] pte_ppn = pte_q[PTE_PPN_LSB+:PTE_PPN_W];
   wire pte_leaf = pte_r || pte_x;
+  wire [PERM_W-1:0] pte_perm = {pte_d, pte_a, pte_x, pte_w, pte_r};
 
   // Reserved bits, PBMT without Svpbmt and N without Svnapot all fault
-  wire pte_bad = !pte_v || (!pte_r && pte_w) || (|pte_q[63:PTE_RSVD_LSB]);
+  wire pte_bad = !pte_v || (!pte_r && pte_w) || (|pte_q[PTE_BITS-1:PTE_RSVD_LSB]);
   wire pte_ppn_wide = |pte_ppn[PTE_PPN_W-1:PPN_W];
+  wire pte_ppn_cacheable = !(|pte_ppn[PTE_PPN_W-1:GPPN_W]);
 
   // Stage-1 step
   wire [LVL_W-1:0] s1_top = s1_sv48_q ? 2'd3 : 2'd2;
@@ -219,6 +374,13 @@ module skh_walk_engine #(
   wire [TADDR_W-1:0] s1_next_table = {pte_ppn, table_index(vpn_q[35:0], s1_next_level), 3'b000};
   wire [PTE_PPN_W-1:0] s1_final_gppn = {
     pte_ppn[PTE_PPN_W-1:27], splice(pte_ppn[26:0], vpn_q[26:0], s1_level_q)
+  };
+
+  // Stage-1 walk-cache hit, at the level of the cached non-leaf PTE
+  wire [LVL_W-1:0] s1_hit_next = s1_rsp_level_i - 2'd1;
+  wire s1_hit_ok = s1_rsp_hit_i && (s1_rsp_level_i != 2'd0) && (s1_rsp_level_i <= s1_top);
+  wire [TADDR_W-1:0] s1_hit_table = {
+    {(PTE_PPN_W - GPPN_W) {1'b0}}, s1_rsp_ppn_i, table_index(vpn_q[35:0], s1_hit_next), 3'b000
   };
 
   // G-stage step
@@ -236,14 +398,22 @@ module skh_walk_engine #(
   wire [PPN_W-1:0] g_hpa = {pte_ppn[PPN_W-1:27], splice(pte_ppn[26:0], gpa_q[38:12], g_level_q)};
   wire [PA_W-1:0] g_next_table = {pte_ppn[PPN_W-1:0], table_index(gpa_vpn, g_next_level), 3'b000};
 
+  // G-stage walk-cache hit
+  wire [PPN_W-1:0] g_hit_hpa = {
+    g_rsp_ppn_i[PPN_W-1:27], splice(g_rsp_ppn_i[26:0], gpa_q[38:12], g_rsp_level_i)
+  };
+  wire g_hit_denied = !g_rsp_perm_i[0] || !g_rsp_perm_i[3];
+
   // Implicit reads of stage-1 tables need R and A in the G-stage leaf
   wire g_implicit_denied = !pte_r || !pte_a;
 
-  // Response capture
-  wire rsp_live = rsp_valid_i && (rsp_gen_i == gen_q) && (state_q == ST_WAIT);
-  wire rsp_last = rsp_valid_i && (rsp_gen_i ? (rsp_beat_i ? got0_q[1] : got1_q[1]) :
-                                              (rsp_beat_i ? got0_q[0] : got1_q[0]));
-  wire [63:0] rsp_word = rsp_data_i[addr_q[4:3]*64+:64];
+  // A final G-stage leaf beyond 48 bits gives a guest-page fault when its
+  // permission or A/D check fails for every access kind of the walk.
+  wire g_load_fail = !(pte_r || (mxr_q && pte_x)) || !pte_a;
+  wire g_store_fail = !pte_w || !pte_a || !pte_d;
+  wire g_fetch_fail = !pte_x || !pte_a;
+  wire g_all_fail = (|acc_q) && (!acc_q[ACC_LOAD] || g_load_fail) &&
+      (!acc_q[ACC_STORE] || g_store_fail) && (!acc_q[ACC_FETCH] || g_fetch_fail);
 
   // Shootdown match
   wire [SDT_W-1:0] inv_type = inv_cmd_i[SDC_TYPE_LSB+:SDT_W];
@@ -255,6 +425,8 @@ module skh_walk_engine #(
   wire inv_same_asid = (inv_asid == asid_q);
   wire inv_same_region = (inv_region == vpn_q[VPN_W-1:18]);
   reg inv_match;
+  reg inv_s1;
+  reg inv_g;
 
   always @(*) begin
     case (inv_type)
@@ -266,15 +438,27 @@ module skh_walk_engine #(
       SDT_GLOBAL: inv_match = 1'b1;
       default: inv_match = 1'b0;
     endcase
+    inv_s1 = (inv_type == SDT_ADDR_ASID) || (inv_type == SDT_ADDR) || (inv_type == SDT_ASID) ||
+        (inv_type == SDT_VMID) || (inv_type == SDT_GLOBAL);
+    inv_g = (inv_type == SDT_VMID) || (inv_type == SDT_GPA) || (inv_type == SDT_GLOBAL);
   end
 
   // A walk being loaded has read nothing yet, so it cannot go stale
   wire inv_hit = inv_valid_i && inv_match && busy && (state_q != ST_LOAD);
 
+  // Walk-cache entries used by the walk cannot be re-read, so a command that
+  // may have cleared one restarts the walk.
+  wire restart_now = inv_hit && ((used_s1_q && inv_s1) || (used_g_q && inv_g));
+  wire s1_rsp_take = (state_q == ST_S1LOOK) && lk_sent_q && s1_rsp_valid_i;
+  wire g_rsp_take = (state_q == ST_GLOOK) && lk_sent_q && g_rsp_valid_i;
+  wire s1_rsp_redo = redo_q || restart_now || (inv_hit && inv_s1);
+  wire g_rsp_redo = redo_q || restart_now || (inv_hit && inv_g);
+  wire looking = (state_q == ST_S1LOOK) || (state_q == ST_GLOOK);
+  wire reading = (state_q == ST_ISSUE) || (state_q == ST_WAIT) || (state_q == ST_CHECK);
+
   // Transaction aborts of the walk's core
-  integer c;
-  reg core_abort;
-  reg ld_core_abort;
+  reg  core_abort;
+  reg  ld_core_abort;
 
   always @(*) begin
     core_abort = 1'b0;
@@ -292,22 +476,54 @@ module skh_walk_engine #(
   wire abort_hit = busy && (state_q != ST_LOAD) && tx_q && core_abort;
   wire ld_abort = ld_tx_i && ld_core_abort;
 
-  // Stale or dead walks leave at once, except the result on the done port
+  // Stale or dead walks leave at once, except the result on the done port.
+  // A stale walk of a core or partition beyond its quota gives its walker up.
   wire dies = abort_hit && !dead_q;
-  wire requeue = inv_hit && !present_i && !dead_q && !dies;
+  wire requeue = inv_hit && over_i && !present_i && !dead_q && !dies;
+
+  // Stale walks that keep their walker, outside a walk-cache lookup
+  wire stale_restart = inv_hit && !present_i && !dead_q && !looking && restart_now;
+  wire stale_reread = inv_hit && !present_i && !dead_q && !looking && !restart_now &&
+      (reading || ((state_q == ST_DONE) && (count_q != {POS_W{1'b0}})));
+
+  // Batch in flight
+  wire [POS_W-1:0] last_pos = verify_only_q ? (count_q - 1'b1) : count_q;
+  wire slot_free_any = !(&slot_pend_q);
+  reg [SLOT_W-1:0] free_slot;
+
+  always @(*) begin
+    free_slot = {SLOT_W{1'b0}};
+    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
+      if (!slot_pend_q[s]) begin
+        free_slot = s[SLOT_W-1:0];
+      end
+    end
+  end
+
+  wire issuing = (state_q == ST_ISSUE) && batch_open_q;
+  wire issue_current = (issue_pos_q == count_q);
+  wire batch_done = (state_q == ST_WAIT) && (out_q == {OUT_W{1'b0}});
+
+  // Fill candidates at the check of a read
+  wire check_clean = (state_q == ST_CHECK) && !err_q && !stale_q && !inv_hit && !dead_q && !abort_hit;
+  wire s1_fill = check_clean && (phase_q == PHASE_S1) && !s1_fault && !pte_leaf && pte_ppn_cacheable;
+  wire g_fill = check_clean && (phase_q == PHASE_G) && !g_fault && pte_leaf && !pte_ppn_wide &&
+      (final_q || !g_implicit_denied);
 
   // Walk sequence
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
       mq_q <= {MQ_W{1'b0}};
-      gen_q <= 1'b0;
       tx_q <= 1'b0;
       core_q <= {CORE_W{1'b0}};
+      part_q <= {PART_W{1'b0}};
       dead_q <= 1'b0;
       stale_q <= 1'b0;
       vpn_q <= {VPN_W{1'b0}};
       virt_q <= 1'b0;
+      mxr_q <= 1'b0;
+      acc_q <= {ACCMASK_W{1'b0}};
       s1_on_q <= 1'b0;
       s1_sv48_q <= 1'b0;
       s1_root_q <= {PTE_PPN_W{1'b0}};
@@ -324,31 +540,59 @@ module skh_walk_engine #(
       addr_q <= {PA_W{1'b0}};
       s1_global_q <= 1'b0;
       s1_leaf_q <= 6'd0;
-      g_leaf_q <= 5'd0;
+      g_leaf_q <= {PERM_W{1'b0}};
       hpa_q <= {PPN_W{1'b0}};
       fault_q <= FLT_NONE;
       gpa_imp_q <= 1'b0;
+      lk_sent_q <= 1'b0;
+      redo_q <= 1'b0;
+      used_s1_q <= 1'b0;
+      used_g_q <= 1'b0;
+      count_q <= {POS_W{1'b0}};
+      issue_pos_q <= {POS_W{1'b0}};
+      batch_open_q <= 1'b0;
+      verify_only_q <= 1'b0;
     end else if (alloc_i) begin
       state_q <= ST_LOAD;
       mq_q <= alloc_mq_i;
-      gen_q <= !gen_q;
+      core_q <= alloc_core_i;
+      part_q <= alloc_part_i;
       dead_q <= 1'b0;
       stale_q <= 1'b0;
+      lk_sent_q <= 1'b0;
+      redo_q <= 1'b0;
     end else if (done_i || requeue) begin
       state_q <= ST_IDLE;
     end else if (dies) begin
       dead_q  <= 1'b1;
       state_q <= ST_DONE;
+    end else if (stale_restart) begin
+      state_q <= ST_START;
+    end else if (stale_reread) begin
+      // Start a new batch at once. Reads still in flight are left to finish
+      // in their own slots and their answers are dropped.
+      stale_q <= 1'b1;
+      batch_open_q <= 1'b0;
+      state_q <= ST_ISSUE;
+      if (state_q == ST_DONE) begin
+        verify_only_q <= 1'b1;
+      end
     end else begin
-      if (present_i && inv_hit) begin
+      if (inv_hit && ((state_q != ST_DONE) || present_i)) begin
         stale_q <= 1'b1;
+      end
+
+      // A lookup in flight is always answered, so a restart waits for it
+      if (looking && restart_now) begin
+        redo_q <= 1'b1;
       end
       case (state_q)
         ST_LOAD: begin
           vpn_q <= ld_vpn_i;
           virt_q <= ld_virt;
+          mxr_q <= ld_ctx_i[CTX_MXR];
+          acc_q <= ld_accmask_i;
           tx_q <= ld_tx_i;
-          core_q <= ld_core_i;
           dead_q <= ld_abort;
           s1_on_q <= ld_s1_on;
           s1_sv48_q <= (ld_s1mode == ATP_SV48);
@@ -359,21 +603,29 @@ module skh_walk_engine #(
           g_root_q <= ld_groot;
           vmid_q <= ld_virt ? ld_vmid : {VMID_W{1'b0}};
           fault_q <= FLT_NONE;
-          gpa_imp_q <= 1'b0;
-          s1_global_q <= 1'b0;
-          s1_leaf_q <= 6'b111111;
-          g_leaf_q <= 5'b11111;
-          s1_level_q <= {LVL_W{1'b0}};
-          g_level_q <= {LVL_W{1'b0}};
           state_q <= ld_abort ? ST_DONE : ST_START;
         end
 
+        // Also the restart point, so every walk register is set again here
         ST_START: begin
+          fault_q <= FLT_NONE;
+          gpa_imp_q <= 1'b0;
+          s1_global_q <= 1'b0;
+          s1_leaf_q <= 6'b111111;
+          g_leaf_q <= {PERM_W{1'b1}};
+          s1_level_q <= {LVL_W{1'b0}};
+          g_level_q <= {LVL_W{1'b0}};
+          lk_sent_q <= 1'b0;
+          redo_q <= 1'b0;
+          used_s1_q <= 1'b0;
+          used_g_q <= 1'b0;
+          count_q <= {POS_W{1'b0}};
+          batch_open_q <= 1'b0;
+          verify_only_q <= 1'b0;
+          stale_q <= inv_hit;
           if (s1_on_q) begin
-            s1_level_q <= s1_top;
-            gpa_q <= {s1_root_q, table_index(vpn_q[35:0], s1_top), 3'b000};
             final_q <= 1'b0;
-            state_q <= ST_XLATE;
+            state_q <= ST_S1LOOK;
           end else if (virt_q) begin
             s1_global_q <= 1'b1;
             gpa_q <= {{(TADDR_W - 12 - VPN_W) {1'b0}}, vpn_q, 12'h000};
@@ -382,6 +634,29 @@ module skh_walk_engine #(
           end else begin
             fault_q <= FLT_PAGE;
             state_q <= ST_DONE;
+          end
+        end
+
+        // Deepest stage-1 non-leaf entry, else the root
+        ST_S1LOOK: begin
+          if (lk_grant_i) begin
+            lk_sent_q <= 1'b1;
+          end
+          if (s1_rsp_take) begin
+            lk_sent_q <= 1'b0;
+            if (s1_rsp_redo) begin
+              state_q <= ST_START;
+            end else if (s1_hit_ok) begin
+              used_s1_q <= 1'b1;
+              s1_global_q <= s1_rsp_global_i;
+              s1_level_q <= s1_hit_next;
+              gpa_q <= s1_hit_table;
+              state_q <= ST_XLATE;
+            end else begin
+              s1_level_q <= s1_top;
+              gpa_q <= {s1_root_q, table_index(vpn_q[35:0], s1_top), 3'b000};
+              state_q <= ST_XLATE;
+            end
           end
         end
 
@@ -394,13 +669,10 @@ module skh_walk_engine #(
               state_q   <= ST_DONE;
             end else if (g_root_wide) begin
               fault_q   <= FLT_ACCESS;
-              gpa_imp_q <= 1'b1;
+              gpa_imp_q <= !final_q;
               state_q   <= ST_DONE;
             end else begin
-              g_level_q <= g_top;
-              addr_q <= g_root_addr;
-              phase_q <= PHASE_G;
-              state_q <= ST_ISSUE;
+              state_q <= ST_GLOOK;
             end
           end else if (|gpa_q[TADDR_W-1:PA_W]) begin
             fault_q   <= FLT_ACCESS;
@@ -416,22 +688,70 @@ module skh_walk_engine #(
           end
         end
 
+        // G-stage leaf from the cache, else a G-stage walk from the root
+        ST_GLOOK: begin
+          if (lk_grant_i) begin
+            lk_sent_q <= 1'b1;
+          end
+          if (g_rsp_take) begin
+            lk_sent_q <= 1'b0;
+            if (g_rsp_redo) begin
+              state_q <= ST_START;
+            end else if (g_rsp_hit_i) begin
+              used_g_q  <= 1'b1;
+              g_level_q <= g_rsp_level_i;
+              if (final_q) begin
+                g_leaf_q <= g_rsp_perm_i;
+                hpa_q <= g_hit_hpa;
+                state_q <= ST_DONE;
+              end else if (g_hit_denied) begin
+                fault_q   <= FLT_GUEST_PAGE;
+                gpa_imp_q <= 1'b1;
+                state_q   <= ST_DONE;
+              end else begin
+                addr_q  <= {g_hit_hpa, gpa_q[11:0]};
+                phase_q <= PHASE_S1;
+                state_q <= ST_ISSUE;
+              end
+            end else begin
+              g_level_q <= g_top;
+              addr_q <= g_root_addr;
+              phase_q <= PHASE_G;
+              state_q <= ST_ISSUE;
+            end
+          end
+        end
+
         ST_ISSUE: begin
-          if (req_grant_i) begin
-            state_q <= ST_WAIT;
+          if (!batch_open_q) begin
+            batch_open_q <= 1'b1;
+            issue_pos_q  <= stale_q ? {POS_W{1'b0}} : count_q;
+          end else if (req_grant_i) begin
+            issue_pos_q <= issue_pos_q + 1'b1;
+            if (issue_pos_q == last_pos) begin
+              state_q <= ST_WAIT;
+            end
           end
         end
 
         ST_WAIT: begin
-          if (rsp_live && rsp_last) begin
-            state_q <= ST_CHECK;
+          if (batch_done) begin
+            batch_open_q <= 1'b0;
+            if (differ_q) begin
+              state_q <= ST_START;
+            end else begin
+              stale_q <= 1'b0;
+              verify_only_q <= 1'b0;
+              state_q <= verify_only_q ? ST_DONE : ST_CHECK;
+            end
           end
         end
 
         ST_CHECK: begin
+          count_q <= count_q + 1'b1;
           if (err_q) begin
             fault_q   <= FLT_ACCESS;
-            gpa_imp_q <= 1'b1;
+            gpa_imp_q <= !((phase_q == PHASE_G) && final_q);
             state_q   <= ST_DONE;
           end else if (phase_q == PHASE_S1) begin
             if (s1_fault) begin
@@ -458,16 +778,21 @@ module skh_walk_engine #(
               fault_q   <= FLT_GUEST_PAGE;
               gpa_imp_q <= 1'b1;
               state_q   <= ST_DONE;
+            end else if (pte_ppn_wide && pte_leaf && final_q) begin
+              g_leaf_q  <= pte_perm;
+              fault_q   <= g_all_fail ? FLT_GUEST_PAGE : FLT_ACCESS;
+              gpa_imp_q <= 1'b0;
+              state_q   <= ST_DONE;
             end else if (pte_ppn_wide) begin
               fault_q   <= FLT_ACCESS;
-              gpa_imp_q <= !(pte_leaf && final_q);
+              gpa_imp_q <= !final_q;
               state_q   <= ST_DONE;
             end else if (!pte_leaf) begin
               g_level_q <= g_next_level;
               addr_q <= g_next_table;
               state_q <= ST_ISSUE;
             end else if (final_q) begin
-              g_leaf_q <= {pte_d, pte_a, pte_x, pte_w, pte_r};
+              g_leaf_q <= pte_perm;
               hpa_q <= g_hpa;
               state_q <= ST_DONE;
             end else begin
@@ -478,43 +803,149 @@ module skh_walk_engine #(
           end
         end
 
+        // A result that went stale on its way here is checked again
+        ST_DONE: begin
+          if (stale_q && !present_i && !dead_q) begin
+            if (count_q != {POS_W{1'b0}}) begin
+              verify_only_q <= 1'b1;
+              batch_open_q <= 1'b0;
+              state_q <= ST_ISSUE;
+            end else begin
+              stale_q <= 1'b0;
+            end
+          end
+        end
+
         default: begin
         end
       endcase
     end
   end
 
-  // Read bookkeeping per generation
+  // Walk-cache fill, held until granted and dropped when the walk goes stale
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_q <= 2'b00;
-      got0_q <= 2'b00;
-      got1_q <= 2'b00;
-      pte_q  <= 64'd0;
-      err_q  <= 1'b0;
-    end else begin
-      if (req_grant_i) begin
-        pend_q[gen_q] <= 1'b1;
+      fl_valid_q <= 1'b0;
+      fl_gstage_q <= 1'b0;
+      fl_key_q <= {VPN_W{1'b0}};
+      fl_level_q <= {LVL_W{1'b0}};
+      fl_ppn_q <= {GPPN_W{1'b0}};
+      fl_global_q <= 1'b0;
+      fl_perm_q <= {PERM_W{1'b0}};
+    end else if (alloc_i || inv_hit || dies || (state_q == ST_START)) begin
+      fl_valid_q <= 1'b0;
+    end else if (s1_fill) begin
+      fl_valid_q <= 1'b1;
+      fl_gstage_q <= 1'b0;
+      fl_key_q <= vpn_q;
+      fl_level_q <= s1_level_q;
+      fl_ppn_q <= pte_ppn[GPPN_W-1:0];
+      fl_global_q <= s1_global_q || pte_g;
+      fl_perm_q <= {PERM_W{1'b0}};
+    end else if (g_fill) begin
+      fl_valid_q <= 1'b1;
+      fl_gstage_q <= 1'b1;
+      fl_key_q <= gpa_q[GPA_W-1:12];
+      fl_level_q <= g_level_q;
+      fl_ppn_q <= {{(GPPN_W - PPN_W) {1'b0}}, pte_ppn[PPN_W-1:0]};
+      fl_global_q <= 1'b0;
+      fl_perm_q <= pte_perm;
+    end else if (fl_grant_i) begin
+      fl_valid_q <= 1'b0;
+    end
+  end
+
+  // Read slots and batch results
+  wire [POS_W-1:0] rsp_pos = slot_pos_q[rsp_slot_i];
+  wire [LINE_OFS_W-1:3] rsp_offset = trail_addr_q[rsp_pos][LINE_OFS_W-1:3];
+  wire [PTE_BITS-1:0] rsp_word = rsp_data_i[rsp_offset[4:3]*PTE_BITS+:PTE_BITS];
+  wire rsp_live = rsp_valid_i && slot_live_q[rsp_slot_i] && !inv_hit && !alloc_i;
+  wire rsp_last = rsp_valid_i && (rsp_beat_i ? slot_got0_q[rsp_slot_i] : slot_got1_q[rsp_slot_i]);
+  wire rsp_error = slot_err_q[rsp_slot_i] || rsp_err_i;
+  wire rsp_current = (rsp_pos == count_q);
+  wire rsp_word_beat = (rsp_beat_i == rsp_offset[5]);
+  wire grant_live = req_grant_i && !inv_hit && !alloc_i;
+  wire [OUT_W-1:0] out_add = grant_live ? {{(OUT_W - 1) {1'b0}}, 1'b1} : {OUT_W{1'b0}};
+  wire [OUT_W-1:0] out_sub = (rsp_live && rsp_last) ? {{(OUT_W - 1) {1'b0}}, 1'b1} : {OUT_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_pend_q <= {SLOTS{1'b0}};
+      slot_live_q <= {SLOTS{1'b0}};
+      slot_got0_q <= {SLOTS{1'b0}};
+      slot_got1_q <= {SLOTS{1'b0}};
+      slot_err_q <= {SLOTS{1'b0}};
+      out_q <= {OUT_W{1'b0}};
+      differ_q <= 1'b0;
+      err_q <= 1'b0;
+      pte_q <= {PTE_BITS{1'b0}};
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        slot_pos_q[s] <= {POS_W{1'b0}};
       end
+    end else begin
+      // Physical state of every slot, whoever owns the read
       if (rsp_valid_i) begin
         if (rsp_last) begin
-          pend_q[rsp_gen_i] <= 1'b0;
-          got0_q[rsp_gen_i] <= 1'b0;
-          got1_q[rsp_gen_i] <= 1'b0;
-        end else if (rsp_beat_i) begin
-          got1_q[rsp_gen_i] <= 1'b1;
+          slot_pend_q[rsp_slot_i] <= 1'b0;
+          slot_got0_q[rsp_slot_i] <= 1'b0;
+          slot_got1_q[rsp_slot_i] <= 1'b0;
+          slot_err_q[rsp_slot_i]  <= 1'b0;
+          slot_live_q[rsp_slot_i] <= 1'b0;
         end else begin
-          got0_q[rsp_gen_i] <= 1'b1;
+          if (rsp_beat_i) begin
+            slot_got1_q[rsp_slot_i] <= 1'b1;
+          end else begin
+            slot_got0_q[rsp_slot_i] <= 1'b1;
+          end
+          slot_err_q[rsp_slot_i] <= rsp_error;
         end
       end
-      if (rsp_live && (rsp_beat_i == addr_q[5])) begin
-        pte_q <= rsp_word;
-      end
       if (req_grant_i) begin
-        err_q <= 1'b0;
-      end else if (rsp_live && rsp_err_i) begin
-        err_q <= 1'b1;
+        slot_pend_q[free_slot] <= 1'b1;
+        slot_pos_q[free_slot]  <= issue_pos_q;
       end
+
+      // Reads of the current batch
+      if (alloc_i || inv_hit) begin
+        slot_live_q <= {SLOTS{1'b0}};
+        out_q <= {OUT_W{1'b0}};
+        differ_q <= 1'b0;
+      end else begin
+        if (grant_live) begin
+          slot_live_q[free_slot] <= 1'b1;
+        end
+        out_q <= out_q + out_add - out_sub;
+        if ((state_q == ST_ISSUE) && !batch_open_q) begin
+          differ_q <= 1'b0;
+          err_q <= 1'b0;
+        end else if (rsp_live) begin
+          if (rsp_current) begin
+            if (rsp_word_beat) begin
+              pte_q <= rsp_word;
+            end
+            if (rsp_last && rsp_error) begin
+              err_q <= 1'b1;
+            end
+          end else begin
+            if (rsp_word_beat && (rsp_word != trail_pte_q[rsp_pos])) begin
+              differ_q <= 1'b1;
+            end
+            if (rsp_last && rsp_error) begin
+              differ_q <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Kept addresses and values are read only below count_q
+  always @(posedge clk) begin
+    if (grant_live && issue_current) begin
+      trail_addr_q[count_q] <= addr_q;
+    end
+    if (rsp_live && rsp_current && rsp_word_beat) begin
+      trail_pte_q[count_q] <= rsp_word;
     end
   end
 
@@ -556,15 +987,32 @@ module skh_walk_engine #(
 
   // Outputs
   wire aborted = dead_q || abort_hit;
+  wire lk_gstage = (state_q == ST_GLOOK);
 
   assign busy_o = busy;
   assign cancel_ok_o = busy && (state_q != ST_LOAD) && (state_q != ST_DONE);
   assign mq_o = mq_q;
+  assign core_o = core_q;
   assign requeue_o = requeue;
-  assign req_valid_o = (state_q == ST_ISSUE) && !pend_q[gen_q];
-  assign req_addr_o = addr_q;
+  assign req_valid_o = issuing && slot_free_any && !inv_hit;
+  assign req_addr_o = issue_current ? addr_q : trail_addr_q[issue_pos_q];
   assign req_core_o = core_q;
-  assign req_gen_o = gen_q;
+  assign req_slot_o = free_slot;
+  assign lk_valid_o = looking && !lk_sent_q && !dead_q;
+  assign lk_gstage_o = lk_gstage;
+  assign lk_virt_o = virt_q;
+  assign lk_vmid_o = vmid_q;
+  assign lk_asid_o = lk_gstage ? {ASID_W{1'b0}} : asid_q;
+  assign lk_sv48_o = lk_gstage ? g_sv48_q : s1_sv48_q;
+  assign lk_key_o = lk_gstage ? gpa_q[GPA_W-1:12] : vpn_q;
+  assign fl_valid_o = fl_valid_q;
+  assign fl_gstage_o = fl_gstage_q;
+  assign fl_key_o = fl_key_q;
+  assign fl_level_o = fl_level_q;
+  assign fl_ppn_o = fl_ppn_q;
+  assign fl_global_o = fl_global_q;
+  assign fl_perm_o = fl_perm_q;
+  assign fl_part_o = part_q;
   assign done_valid_o = (state_q == ST_DONE);
   assign done_entry_o = entry;
   assign done_fault_o = fault_q;

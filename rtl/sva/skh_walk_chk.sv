@@ -1,53 +1,97 @@
 // Assertions for skh_walk
-module skh_walk_chk #(
-    parameter CORES   = 8,
-    parameter WALKERS = 6
-) (
-    input logic clk,
-    input logic rst_n,
-
-    input logic [15:0] mq_wait_i,
-    input logic [47:0] mq_core_i,
-    input logic [31:0] mq_part_i,
-    input logic walk_start_valid_o,
-    input logic [3:0] walk_start_mq_o,
-    input logic [15:0] walk_requeue_o,
-    input logic walk_done_valid_o,
-    input logic walk_done_ready_i,
-    input logic [3:0] walk_done_mq_o,
-    input logic [121:0] walk_done_entry_o,
-    input logic [1:0] walk_done_fault_o,
-    input logic [49:0] walk_done_gpa_o,
-    input logic walk_done_gpa_imp_o,
-    input logic walk_done_fill_o,
-    input logic walk_done_deferred_o,
-    input logic walk_done_aborted_o,
-    input logic mem_req_valid_o,
-    input logic mem_req_ready_i,
-    input logic [47:0] mem_req_addr_o,
-    input logic [2:0] mem_req_core_o,
-    input logic [7:0] mem_req_id_o,
-    input logic mem_rsp_valid_i,
-    input logic [7:0] mem_rsp_id_i,
-    input logic mem_rsp_beat_i,
-    input logic inv_valid_i,
-    input logic [2:0] inv_tag_i,
-    input logic inv_done_o,
-    input logic [2:0] inv_done_tag_o,
-    input logic [377:0] cfg_i,
-
-    input logic [  WALKERS-1:0] wk_busy,
-    input logic [WALKERS*4-1:0] wk_mq,
-    input logic [  WALKERS-1:0] wk_req_valid,
-    input logic [  WALKERS-1:0] wk_req_grant,
-    input logic [  WALKERS-1:0] wk_req_gen
+module skh_walk_chk (
+    clk,
+    rst_n,
+    mq_wait_i,
+    mq_core_i,
+    mq_part_i,
+    walk_start_valid_o,
+    walk_start_mq_o,
+    walk_requeue_o,
+    walk_done_valid_o,
+    walk_done_ready_i,
+    walk_done_mq_o,
+    walk_done_entry_o,
+    walk_done_fault_o,
+    walk_done_gpa_o,
+    walk_done_gpa_imp_o,
+    walk_done_fill_o,
+    walk_done_deferred_o,
+    walk_done_aborted_o,
+    walk_busy_o,
+    walk_core_o,
+    mem_req_valid_o,
+    mem_req_ready_i,
+    mem_req_addr_o,
+    mem_req_core_o,
+    mem_req_id_o,
+    mem_rsp_valid_i,
+    mem_rsp_id_i,
+    mem_rsp_beat_i,
+    inv_valid_i,
+    inv_tag_i,
+    inv_done_o,
+    inv_done_tag_o,
+    cfg_i,
+    wk_busy,
+    wk_mq,
+    wk_req_valid,
+    wk_req_grant,
+    wk_req_slot
 );
+
+  parameter CORES = 8;
+  parameter WALKERS = 6;
 
   `include "skh_defs.vh"
 
-  localparam int IDS = 16;
+  localparam int WALK_ID_W = 8;
+  localparam int IDS = 1 << WALK_ID_W;
   localparam int ID_WALKER_W = 3;
-  localparam int ID_GEN = 3;
+  localparam int SLOT_W = WALK_ID_W - ID_WALKER_W;
+
+  input logic clk;
+  input logic rst_n;
+
+  input logic [MQ_ENTRIES-1:0] mq_wait_i;
+  input logic [MQ_ENTRIES*CORE_W-1:0] mq_core_i;
+  input logic [MQ_ENTRIES*PART_W-1:0] mq_part_i;
+  input logic walk_start_valid_o;
+  input logic [MQ_W-1:0] walk_start_mq_o;
+  input logic [MQ_ENTRIES-1:0] walk_requeue_o;
+  input logic walk_done_valid_o;
+  input logic walk_done_ready_i;
+  input logic [MQ_W-1:0] walk_done_mq_o;
+  input logic [L1E_W-1:0] walk_done_entry_o;
+  input logic [FLT_W-1:0] walk_done_fault_o;
+  input logic [GPA_W-1:0] walk_done_gpa_o;
+  input logic walk_done_gpa_imp_o;
+  input logic walk_done_fill_o;
+  input logic walk_done_deferred_o;
+  input logic walk_done_aborted_o;
+  input logic [WALKERS-1:0] walk_busy_o;
+  input logic [WALKERS*CORE_W-1:0] walk_core_o;
+  input logic mem_req_valid_o;
+  input logic mem_req_ready_i;
+  input logic [PA_W-1:0] mem_req_addr_o;
+  input logic [CORE_W-1:0] mem_req_core_o;
+  input logic [WALK_ID_W-1:0] mem_req_id_o;
+  input logic mem_rsp_valid_i;
+  input logic [WALK_ID_W-1:0] mem_rsp_id_i;
+  input logic mem_rsp_beat_i;
+  input logic inv_valid_i;
+  input logic [SD_TAG_W-1:0] inv_tag_i;
+  input logic inv_done_o;
+  input logic [SD_TAG_W-1:0] inv_done_tag_o;
+  input logic [CFG_W-1:0] cfg_i;
+
+  input logic [WALKERS-1:0] wk_busy;
+  input logic [WALKERS*MQ_W-1:0] wk_mq;
+  input logic [WALKERS-1:0] wk_req_valid;
+  input logic [WALKERS-1:0] wk_req_grant;
+  input logic [WALKERS*SLOT_W-1:0] wk_req_slot;
+
+
 
   default clocking cb @(posedge clk);
   endclocking
@@ -221,22 +265,30 @@ module skh_walk_chk #(
 
   // Walker granted for the read in the request register
   logic [WALKERS-1:0] req_owner_q;
-  logic req_gen_q;
+  logic [ SLOT_W-1:0] req_slot_q;
+  logic [ SLOT_W-1:0] grant_slot;
+
+  always_comb begin
+    grant_slot = '0;
+    for (int w = 0; w < WALKERS; w++) begin
+      if (wk_req_grant[w]) grant_slot = wk_req_slot[w*SLOT_W+:SLOT_W];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_owner_q <= '0;
-      req_gen_q   <= 1'b0;
+      req_slot_q  <= '0;
     end else if (!mem_req_valid_o || mem_req_ready_i) begin
       req_owner_q <= wk_req_grant & wk_req_valid;
-      req_gen_q   <= |(wk_req_grant & wk_req_gen);
+      req_slot_q  <= grant_slot;
     end
   end
 
   a_req_granted :
   assert property (mem_req_valid_o |->
       req_owner_q == (WALKERS'(1) << mem_req_id_o[ID_WALKER_W-1:0]) &&
-      mem_req_id_o[ID_GEN] == req_gen_q)
+      mem_req_id_o[WALK_ID_W-1:ID_WALKER_W] == req_slot_q)
   else $error("PTE read presented that no waiting walker was granted");
 
   a_req_kept :
@@ -259,38 +311,37 @@ module skh_walk_chk #(
       beat1_seen  <= '0;
     end else begin
       if (mem_rsp_valid_i) begin
-        if (mem_rsp_beat_i ? beat0_seen[mem_rsp_id_i[3:0]] : beat1_seen[mem_rsp_id_i[3:0]]) begin
-          outstanding[mem_rsp_id_i[3:0]] <= 1'b0;
-          beat0_seen[mem_rsp_id_i[3:0]]  <= 1'b0;
-          beat1_seen[mem_rsp_id_i[3:0]]  <= 1'b0;
+        if (mem_rsp_beat_i ? beat0_seen[mem_rsp_id_i] : beat1_seen[mem_rsp_id_i]) begin
+          outstanding[mem_rsp_id_i] <= 1'b0;
+          beat0_seen[mem_rsp_id_i]  <= 1'b0;
+          beat1_seen[mem_rsp_id_i]  <= 1'b0;
         end else if (mem_rsp_beat_i) begin
-          beat1_seen[mem_rsp_id_i[3:0]] <= 1'b1;
+          beat1_seen[mem_rsp_id_i] <= 1'b1;
         end else begin
-          beat0_seen[mem_rsp_id_i[3:0]] <= 1'b1;
+          beat0_seen[mem_rsp_id_i] <= 1'b1;
         end
       end
       if (mem_req_valid_o && mem_req_ready_i) begin
-        outstanding[mem_req_id_o[3:0]] <= 1'b1;
+        outstanding[mem_req_id_o] <= 1'b1;
       end
     end
   end
 
   a_req_id_form :
-  assert property (mem_req_valid_o |-> mem_req_id_o[7:4] == 4'd0 &&
-      int'(mem_req_id_o[2:0]) < WALKERS)
+  assert property (mem_req_valid_o |-> int'(mem_req_id_o[ID_WALKER_W-1:0]) < WALKERS)
   else $error("PTE read id outside the walker range");
 
   a_req_id_free :
-  assert property (mem_req_valid_o && mem_req_ready_i |-> !outstanding[mem_req_id_o[3:0]])
+  assert property (mem_req_valid_o && mem_req_ready_i |-> !outstanding[mem_req_id_o])
   else $error("PTE read id reused while outstanding");
 
   a_rsp_id_known :
-  assert property (mem_rsp_valid_i |-> mem_rsp_id_i[7:4] == 4'd0 && outstanding[mem_rsp_id_i[3:0]])
+  assert property (mem_rsp_valid_i |-> outstanding[mem_rsp_id_i])
   else $error("response id matches no outstanding read");
 
   a_rsp_beat_once :
   assert property (mem_rsp_valid_i |->
-      !(mem_rsp_beat_i ? beat1_seen[mem_rsp_id_i[3:0]] : beat0_seen[mem_rsp_id_i[3:0]]))
+      !(mem_rsp_beat_i ? beat1_seen[mem_rsp_id_i] : beat0_seen[mem_rsp_id_i]))
   else $error("response beat repeated");
 
   // Done port
@@ -338,6 +389,19 @@ module skh_walk_chk #(
       walk_done_entry_o[L1E_SIZE_LSB+:PGSZ_W] == walk_done_entry_o[L1E_S1SIZE_LSB+:PGSZ_W])
   else $error("final-address fault without the stage-1 leaf in its entry");
 
+  // Walker occupancy
+  a_busy_matches :
+  assert property (walk_busy_o == wk_busy)
+  else $error("walker occupancy output differs from the walkers");
+
+  a_busy_core :
+  assert property (walk_start_valid_o |-> (walk_busy_o & ~$past(
+      walk_busy_o
+  )) == '0 || mq_core_q[walk_start_mq_o*CORE_W+:CORE_W] == walk_core_o[$clog2(
+      walk_busy_o&~$past(walk_busy_o)
+  )*CORE_W+:CORE_W])
+  else $error("walker started without the core of its miss");
+
   // Shootdown answer
   a_inv_done :
   assert property (inv_valid_i |=> inv_done_o && inv_done_tag_o == $past(inv_tag_i))
@@ -371,6 +435,8 @@ bind skh_walk skh_walk_chk #(
     .walk_done_fill_o(walk_done_fill_o),
     .walk_done_deferred_o(walk_done_deferred_o),
     .walk_done_aborted_o(walk_done_aborted_o),
+    .walk_busy_o(walk_busy_o),
+    .walk_core_o(walk_core_o),
     .mem_req_valid_o(mem_req_valid_o),
     .mem_req_ready_i(mem_req_ready_i),
     .mem_req_addr_o(mem_req_addr_o),
@@ -388,5 +454,5 @@ bind skh_walk skh_walk_chk #(
     .wk_mq(wk_mq),
     .wk_req_valid(wk_req_valid),
     .wk_req_grant(wk_req_grant),
-    .wk_req_gen(wk_req_gen)
+    .wk_req_slot(wk_req_slot)
 );
