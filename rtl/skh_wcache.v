@@ -1,5 +1,5 @@
 // Walk caches
-// A stage-1 non-leaf cache and a G-stage leaf cache, shared by every walker.
+// A stage-1 non-leaf cache and a G-stage cache, shared by every walker.
 // Each cache takes one lookup and one fill a cycle, granted round-robin over
 // the walkers, and answers a lookup three cycles after its grant. Fills pick
 // their victim inside the walk-cache groups of the walk's partition, and a
@@ -23,6 +23,7 @@ module skh_wcache (
     g_rsp_valid_o,
     g_rsp_hit_o,
     g_rsp_level_o,
+    g_rsp_leaf_o,
     g_rsp_ppn_o,
     g_rsp_perm_o,
     fl_valid_i,
@@ -33,6 +34,7 @@ module skh_wcache (
     fl_sv48_i,
     fl_key_i,
     fl_level_i,
+    fl_leaf_i,
     fl_ppn_i,
     fl_global_i,
     fl_perm_i,
@@ -80,6 +82,7 @@ module skh_wcache (
   output wire [WALKERS-1:0] g_rsp_valid_o;
   output wire g_rsp_hit_o;
   output wire [LVL_W-1:0] g_rsp_level_o;
+  output wire g_rsp_leaf_o;
   output wire [PPN_W-1:0] g_rsp_ppn_o;
   output wire [PERM_W-1:0] g_rsp_perm_o;
 
@@ -92,6 +95,7 @@ module skh_wcache (
   input wire [WALKERS-1:0] fl_sv48_i;
   input wire [WALKERS*VPN_W-1:0] fl_key_i;
   input wire [WALKERS*LVL_W-1:0] fl_level_i;
+  input wire [WALKERS-1:0] fl_leaf_i;
   input wire [WALKERS*GPPN_W-1:0] fl_ppn_i;
   input wire [WALKERS-1:0] fl_global_i;
   input wire [WALKERS*PERM_W-1:0] fl_perm_i;
@@ -187,6 +191,7 @@ module skh_wcache (
   reg [VPN_W-1:0] g_fl_key;
   reg [LVL_W-1:0] s1_fl_level;
   reg [LVL_W-1:0] g_fl_level;
+  reg g_fl_leaf;
   reg [S1_DATA_W-1:0] s1_fl_data;
   reg [G_DATA_W-1:0] g_fl_data;
   reg [PART_W-1:0] s1_fl_part;
@@ -213,6 +218,7 @@ module skh_wcache (
     g_fl_key = {VPN_W{1'b0}};
     s1_fl_level = {LVL_W{1'b0}};
     g_fl_level = {LVL_W{1'b0}};
+    g_fl_leaf = 1'b0;
     s1_fl_data = {S1_DATA_W{1'b0}};
     g_fl_data = {G_DATA_W{1'b0}};
     s1_fl_part = {PART_W{1'b0}};
@@ -247,6 +253,7 @@ module skh_wcache (
         g_fl_sv48  = fl_sv48_i[w];
         g_fl_key   = fl_key_i[w*VPN_W+:VPN_W];
         g_fl_level = fl_level_i[w*LVL_W+:LVL_W];
+        g_fl_leaf  = fl_leaf_i[w];
         g_fl_data  = {fl_perm_i[w*PERM_W+:PERM_W], fl_ppn_i[w*GPPN_W+:PPN_W]};
         g_fl_part  = fl_part_i[w*PART_W+:PART_W];
       end
@@ -281,6 +288,7 @@ module skh_wcache (
   reg [VPN_W-1:0] g_fl_key_q;
   reg [LVL_W-1:0] s1_fl_level_q;
   reg [LVL_W-1:0] g_fl_level_q;
+  reg g_fl_leaf_q;
   reg [S1_DATA_W-1:0] s1_fl_data_q;
   reg [G_DATA_W-1:0] g_fl_data_q;
   reg [GROUPS-1:0] s1_fl_groups_q;
@@ -315,6 +323,7 @@ module skh_wcache (
       g_fl_key_q <= {VPN_W{1'b0}};
       s1_fl_level_q <= {LVL_W{1'b0}};
       g_fl_level_q <= {LVL_W{1'b0}};
+      g_fl_leaf_q <= 1'b0;
       s1_fl_data_q <= {S1_DATA_W{1'b0}};
       g_fl_data_q <= {G_DATA_W{1'b0}};
       s1_fl_groups_q <= {GROUPS{1'b0}};
@@ -344,15 +353,18 @@ module skh_wcache (
       g_fl_key_q <= g_fl_key;
       s1_fl_level_q <= s1_fl_level;
       g_fl_level_q <= g_fl_level;
+      g_fl_leaf_q <= g_fl_leaf;
       s1_fl_data_q <= s1_fl_data;
       g_fl_data_q <= g_fl_data;
       s1_fl_groups_q <= s1_fl_groups;
       g_fl_groups_q <= g_fl_groups;
     end
-  end
-
-  // Stage-1 non-leaf cache
+  end  // Stage-1 non-leaf cache
   wire s1_rsp_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // Stage-1 fills are never leaves, so this is always clear.
+  wire s1_rsp_leaf;
+  // verilator lint_on UNUSEDSIGNAL
   wire [WALKER_W-1:0] s1_rsp_walker;
   wire [S1_DATA_W-1:0] s1_rsp_data;
 
@@ -374,6 +386,7 @@ module skh_wcache (
       .rsp_walker_o(s1_rsp_walker),
       .rsp_hit_o(s1_rsp_hit_o),
       .rsp_level_o(s1_rsp_level_o),
+      .rsp_leaf_o(s1_rsp_leaf),
       .rsp_data_o(s1_rsp_data),
       .fl_valid_i(s1_fl_valid_q),
       .fl_virt_i(s1_fl_virt_q),
@@ -382,6 +395,7 @@ module skh_wcache (
       .fl_sv48_i(s1_fl_sv48_q),
       .fl_key_i(s1_fl_key_q),
       .fl_level_i(s1_fl_level_q),
+      .fl_leaf_i(1'b0),
       .fl_data_i(s1_fl_data_q),
       .fl_groups_i(s1_fl_groups_q),
       .inv_valid_i(inv_valid_i),
@@ -389,9 +403,8 @@ module skh_wcache (
   );
 
   assign s1_rsp_ppn_o = s1_rsp_data[GPPN_W-1:0];
-  assign s1_rsp_global_o = s1_rsp_data[GPPN_W];
-
-  // G-stage leaf cache, where every entry is a guest one without an ASID
+  assign s1_rsp_global_o = s1_rsp_data[GPPN_W];  // G-stage cache of leaves and tables, where every entry is a guest one
+  // without an ASID
   wire g_rsp_valid;
   wire [WALKER_W-1:0] g_rsp_walker;
   wire [G_DATA_W-1:0] g_rsp_data;
@@ -414,6 +427,7 @@ module skh_wcache (
       .rsp_walker_o(g_rsp_walker),
       .rsp_hit_o(g_rsp_hit_o),
       .rsp_level_o(g_rsp_level_o),
+      .rsp_leaf_o(g_rsp_leaf_o),
       .rsp_data_o(g_rsp_data),
       .fl_valid_i(g_fl_valid_q),
       .fl_virt_i(1'b1),
@@ -422,6 +436,7 @@ module skh_wcache (
       .fl_sv48_i(g_fl_sv48_q),
       .fl_key_i(g_fl_key_q),
       .fl_level_i(g_fl_level_q),
+      .fl_leaf_i(g_fl_leaf_q),
       .fl_data_i(g_fl_data_q),
       .fl_groups_i(g_fl_groups_q),
       .inv_valid_i(inv_valid_i),

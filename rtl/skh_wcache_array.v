@@ -2,9 +2,10 @@
 // One fully associative array of eight groups of eight entries, keyed by a
 // page number masked at the entry's level and tagged by V, VMID, ASID and the
 // table mode. A lookup compares every entry in one cycle and picks the deepest
-// hit in the next. A fill checks for an entry with the same key in one cycle
-// and writes it, or a victim from the allowed groups, in the next. Shootdown
-// commands clear every matching entry in their apply cycle.
+// hit in the next, where a leaf counts deeper than any table entry. A fill
+// checks for an entry with the same key in one cycle and writes it, or a
+// victim from the allowed groups, in the next. Shootdown commands clear every
+// matching entry in their apply cycle.
 module skh_wcache_array (
     clk,
     rst_n,
@@ -19,6 +20,7 @@ module skh_wcache_array (
     rsp_walker_o,
     rsp_hit_o,
     rsp_level_o,
+    rsp_leaf_o,
     rsp_data_o,
     fl_valid_i,
     fl_virt_i,
@@ -27,6 +29,7 @@ module skh_wcache_array (
     fl_sv48_i,
     fl_key_i,
     fl_level_i,
+    fl_leaf_i,
     fl_data_i,
     fl_groups_i,
     inv_valid_i,
@@ -60,6 +63,7 @@ module skh_wcache_array (
   output wire [WALKER_W-1:0] rsp_walker_o;
   output wire rsp_hit_o;
   output wire [LVL_W-1:0] rsp_level_o;
+  output wire rsp_leaf_o;
   output wire [DATA_W-1:0] rsp_data_o;
 
   // Fill, one a cycle
@@ -70,6 +74,7 @@ module skh_wcache_array (
   input wire fl_sv48_i;
   input wire [VPN_W-1:0] fl_key_i;
   input wire [LVL_W-1:0] fl_level_i;
+  input wire fl_leaf_i;
   input wire [DATA_W-1:0] fl_data_i;
   input wire [GROUPS-1:0] fl_groups_i;
 
@@ -101,7 +106,17 @@ module skh_wcache_array (
   reg [ENTRIES-1:0] sv48_q;
   reg [VPN_W-1:0] key_q[0:ENTRIES-1];
   reg [LVL_W-1:0] level_q[0:ENTRIES-1];
+  reg [ENTRIES-1:0] leaf_q;
   reg [DATA_W-1:0] data_q[0:ENTRIES-1];
+
+  // Depth rank for the select, 0 for a leaf, else the table entry's level
+  reg [LVL_W-1:0] rank[0:ENTRIES-1];
+
+  always @(*) begin
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      rank[e] = leaf_q[e] ? {LVL_W{1'b0}} : level_q[e];
+    end
+  end
 
   // Entry written at the end of this cycle
   reg [ENTRIES-1:0] wr_target_q;
@@ -142,7 +157,9 @@ module skh_wcache_array (
 
   // Deepest hit
   reg [LEVELS-1:0] level_any;
+  reg [LVL_W-1:0] sel_rank;
   reg [LVL_W-1:0] sel_level;
+  reg sel_leaf;
   reg [ENTRIES-1:0] sel_deep;
   reg [DATA_W-1:0] sel_data;
   reg sel_hit;
@@ -151,24 +168,28 @@ module skh_wcache_array (
     level_any = {LEVELS{1'b0}};
     for (e = 0; e < ENTRIES; e = e + 1) begin
       for (l = 0; l < LEVELS; l = l + 1) begin
-        if (sel_match_q[e] && (level_q[e] == l[LVL_W-1:0])) begin
+        if (sel_match_q[e] && (rank[e] == l[LVL_W-1:0])) begin
           level_any[l] = 1'b1;
         end
       end
     end
-    sel_level = {LVL_W{1'b0}};
+    sel_rank = {LVL_W{1'b0}};
     for (l = LEVELS - 1; l >= 0; l = l - 1) begin
       if (level_any[l]) begin
-        sel_level = l[LVL_W-1:0];
+        sel_rank = l[LVL_W-1:0];
       end
     end
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      sel_deep[e] = sel_match_q[e] && (level_q[e] == sel_level);
+      sel_deep[e] = sel_match_q[e] && (rank[e] == sel_rank);
     end
-    sel_data = {DATA_W{1'b0}};
+    sel_data  = {DATA_W{1'b0}};
+    sel_level = {LVL_W{1'b0}};
+    sel_leaf  = 1'b0;
     for (e = ENTRIES - 1; e >= 0; e = e - 1) begin
       if (sel_deep[e]) begin
-        sel_data = data_q[e];
+        sel_data  = data_q[e];
+        sel_level = level_q[e];
+        sel_leaf  = leaf_q[e];
       end
     end
     sel_hit = (|sel_match_q) && !sel_kill_q && !inv_valid_i;
@@ -178,6 +199,7 @@ module skh_wcache_array (
   reg [WALKER_W-1:0] rsp_walker_q;
   reg rsp_hit_q;
   reg [LVL_W-1:0] rsp_level_q;
+  reg rsp_leaf_q;
   reg [DATA_W-1:0] rsp_data_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -186,12 +208,14 @@ module skh_wcache_array (
       rsp_walker_q <= {WALKER_W{1'b0}};
       rsp_hit_q <= 1'b0;
       rsp_level_q <= {LVL_W{1'b0}};
+      rsp_leaf_q <= 1'b0;
       rsp_data_q <= {DATA_W{1'b0}};
     end else begin
       rsp_valid_q <= sel_valid_q;
       rsp_walker_q <= sel_walker_q;
       rsp_hit_q <= sel_valid_q && sel_hit;
       rsp_level_q <= sel_level;
+      rsp_leaf_q <= sel_leaf;
       rsp_data_q <= sel_data;
     end
   end
@@ -200,6 +224,7 @@ module skh_wcache_array (
   assign rsp_walker_o = rsp_walker_q;
   assign rsp_hit_o = rsp_hit_q;
   assign rsp_level_o = rsp_level_q;
+  assign rsp_leaf_o = rsp_leaf_q;
   assign rsp_data_o = rsp_data_q;
 
   // Fill write stage
@@ -210,6 +235,7 @@ module skh_wcache_array (
   reg wr_sv48_q;
   reg [VPN_W-1:0] wr_key_q;
   reg [LVL_W-1:0] wr_level_q;
+  reg wr_leaf_q;
   reg [DATA_W-1:0] wr_data_q;
   reg [INDEX_W-1:0] next_victim_q;
 
@@ -222,14 +248,14 @@ module skh_wcache_array (
     for (e = 0; e < ENTRIES; e = e + 1) begin
       fl_same[e] = valid_q[e] && !wr_target_q[e] && (virt_q[e] == fl_virt_i) &&
           (vmid_q[e] == fl_vmid_i) && (asid_q[e] == fl_asid_i) && (sv48_q[e] == fl_sv48_i) &&
-          (level_q[e] == fl_level_i) && (key_q[e] == fl_key);
+          (level_q[e] == fl_level_i) && (leaf_q[e] == fl_leaf_i) && (key_q[e] == fl_key);
       allowed[e] = fl_groups_i[e/GROUP_SIZE] && !wr_target_q[e];
     end
   end
 
   wire fl_in_flight = wr_valid_q && (wr_virt_q == fl_virt_i) && (wr_vmid_q == fl_vmid_i) &&
       (wr_asid_q == fl_asid_i) && (wr_sv48_q == fl_sv48_i) && (wr_level_q == fl_level_i) &&
-      (wr_key_q == fl_key);
+      (wr_leaf_q == fl_leaf_i) && (wr_key_q == fl_key);
 
   // Victim: a free allowed entry, else the next allowed one from the pointer
   wire [ENTRIES-1:0] free = allowed & ~valid_q;
@@ -263,6 +289,7 @@ module skh_wcache_array (
       wr_sv48_q <= 1'b0;
       wr_key_q <= {VPN_W{1'b0}};
       wr_level_q <= {LVL_W{1'b0}};
+      wr_leaf_q <= 1'b0;
       wr_data_q <= {DATA_W{1'b0}};
       next_victim_q <= {INDEX_W{1'b0}};
     end else begin
@@ -275,6 +302,7 @@ module skh_wcache_array (
         wr_sv48_q  <= fl_sv48_i;
         wr_key_q   <= fl_key;
         wr_level_q <= fl_level_i;
+        wr_leaf_q  <= fl_leaf_i;
         wr_data_q  <= fl_data_i;
       end
       if (fl_take && !(|fl_same) && !(|free)) begin
@@ -346,6 +374,7 @@ module skh_wcache_array (
         sv48_q[e]  <= wr_sv48_q;
         key_q[e]   <= wr_key_q;
         level_q[e] <= wr_level_q;
+        leaf_q[e]  <= wr_leaf_q;
         data_q[e]  <= wr_data_q;
       end
     end
