@@ -169,6 +169,7 @@ module skh_walk (
   wire [WALKERS-1:0] wk_fl_gstage;
   wire [WALKERS*VPN_W-1:0] wk_fl_key;
   wire [WALKERS*LVL_W-1:0] wk_fl_level;
+  wire [WALKERS-1:0] wk_fl_leaf;
   wire [WALKERS*GPPN_W-1:0] wk_fl_ppn;
   wire [WALKERS-1:0] wk_fl_global;
   wire [WALKERS*PERM_W-1:0] wk_fl_perm;
@@ -183,6 +184,7 @@ module skh_walk (
   wire [WALKERS-1:0] g_rsp_valid;
   wire g_rsp_hit;
   wire [LVL_W-1:0] g_rsp_level;
+  wire g_rsp_leaf;
   wire [PPN_W-1:0] g_rsp_ppn;
   wire [PERM_W-1:0] g_rsp_perm;
 
@@ -279,12 +281,14 @@ module skh_walk (
           .g_rsp_valid_i(g_rsp_valid[walker]),
           .g_rsp_hit_i(g_rsp_hit),
           .g_rsp_level_i(g_rsp_level),
+          .g_rsp_leaf_i(g_rsp_leaf),
           .g_rsp_ppn_i(g_rsp_ppn),
           .g_rsp_perm_i(g_rsp_perm),
           .fl_valid_o(wk_fl_valid[walker]),
           .fl_gstage_o(wk_fl_gstage[walker]),
           .fl_key_o(wk_fl_key[walker*VPN_W+:VPN_W]),
           .fl_level_o(wk_fl_level[walker*LVL_W+:LVL_W]),
+          .fl_leaf_o(wk_fl_leaf[walker]),
           .fl_ppn_o(wk_fl_ppn[walker*GPPN_W+:GPPN_W]),
           .fl_global_o(wk_fl_global[walker]),
           .fl_perm_o(wk_fl_perm[walker*PERM_W+:PERM_W]),
@@ -332,6 +336,7 @@ module skh_walk (
       .g_rsp_valid_o(g_rsp_valid),
       .g_rsp_hit_o(g_rsp_hit),
       .g_rsp_level_o(g_rsp_level),
+      .g_rsp_leaf_o(g_rsp_leaf),
       .g_rsp_ppn_o(g_rsp_ppn),
       .g_rsp_perm_o(g_rsp_perm),
       .fl_valid_i(wk_fl_valid),
@@ -342,6 +347,7 @@ module skh_walk (
       .fl_sv48_i(wk_lk_sv48),
       .fl_key_i(wk_fl_key),
       .fl_level_i(wk_fl_level),
+      .fl_leaf_i(wk_fl_leaf),
       .fl_ppn_i(wk_fl_ppn),
       .fl_global_i(wk_fl_global),
       .fl_perm_i(wk_fl_perm),

@@ -2,10 +2,10 @@
 // A walker runs one walk at a time, stage 1 by satp or vsatp and, under V=1,
 // a G-stage walk by hgatp for every stage-1 table address and for the final
 // guest physical address. It starts from the deepest stage-1 walk-cache hit
-// and looks up the G-stage cache before each G-stage walk. Every PTE it reads
-// is kept, so a walk made stale re-reads them all with its next read and
-// restarts only when one changed or when it used a walk-cache entry that the
-// command may have cleared.
+// and starts each G-stage walk from the deepest G-stage walk-cache hit. Every PTE it reads
+// is kept, so a walk made stale re-reads them all with its next read, once
+// its reads in flight are back, and restarts only when one changed or when it
+// used a walk-cache entry of a kind that the command covers.
 module skh_walk_engine (
     clk,
     rst_n,
@@ -50,12 +50,14 @@ module skh_walk_engine (
     g_rsp_valid_i,
     g_rsp_hit_i,
     g_rsp_level_i,
+    g_rsp_leaf_i,
     g_rsp_ppn_i,
     g_rsp_perm_i,
     fl_valid_o,
     fl_gstage_o,
     fl_key_o,
     fl_level_o,
+    fl_leaf_o,
     fl_ppn_o,
     fl_global_o,
     fl_perm_o,
@@ -142,6 +144,7 @@ module skh_walk_engine (
   input wire g_rsp_valid_i;
   input wire g_rsp_hit_i;
   input wire [LVL_W-1:0] g_rsp_level_i;
+  input wire g_rsp_leaf_i;
   input wire [PPN_W-1:0] g_rsp_ppn_i;
   input wire [PERM_W-1:0] g_rsp_perm_i;
 
@@ -150,6 +153,7 @@ module skh_walk_engine (
   output wire fl_gstage_o;
   output wire [VPN_W-1:0] fl_key_o;
   output wire [LVL_W-1:0] fl_level_o;
+  output wire fl_leaf_o;
   output wire [GPPN_W-1:0] fl_ppn_o;
   output wire fl_global_o;
   output wire [PERM_W-1:0] fl_perm_o;
@@ -241,7 +245,9 @@ module skh_walk_engine (
   reg     [    POS_W-1:0] count_q;
   reg     [    POS_W-1:0] issue_pos_q;
   reg                     batch_open_q;
+  reg                     batch_dirty_q;
   reg                     verify_only_q;
+  reg                     s1_issued_q;
   reg     [    OUT_W-1:0] out_q;
   reg                     differ_q;
   reg     [     PA_W-1:0] trail_addr_q                [0:TRAIL-1];
@@ -270,6 +276,7 @@ module skh_walk_engine (
   reg                     fl_gstage_q;
   reg     [    VPN_W-1:0] fl_key_q;
   reg     [    LVL_W-1:0] fl_level_q;
+  reg                     fl_leaf_q;
   reg     [   GPPN_W-1:0] fl_ppn_q;
   reg                     fl_global_q;
   reg     [   PERM_W-1:0] fl_perm_q;
@@ -324,6 +331,18 @@ module skh_walk_engine (
         2'd1: table_index = vpn[17:9];
         2'd2: table_index = vpn[26:18];
         default: table_index = vpn[35:27];
+      endcase
+    end
+  endfunction
+
+  function [VPN_W-1:0] level_mask;
+    input [LVL_W-1:0] level;
+    begin
+      case (level)
+        2'd0: level_mask = {VPN_W{1'b1}};
+        2'd1: level_mask = {{(VPN_W - 9) {1'b1}}, 9'd0};
+        2'd2: level_mask = {{(VPN_W - 18) {1'b1}}, 18'd0};
+        default: level_mask = {{(VPN_W - 27) {1'b1}}, 27'd0};
       endcase
     end
   endfunction
@@ -403,6 +422,8 @@ module skh_walk_engine (
     g_rsp_ppn_i[PPN_W-1:27], splice(g_rsp_ppn_i[26:0], gpa_q[38:12], g_rsp_level_i)
   };
   wire g_hit_denied = !g_rsp_perm_i[0] || !g_rsp_perm_i[3];
+  wire [LVL_W-1:0] g_hit_next = g_rsp_level_i - 2'd1;
+  wire [PA_W-1:0] g_hit_table = {g_rsp_ppn_i, table_index(gpa_vpn, g_hit_next), 3'b000};
 
   // Implicit reads of stage-1 tables need R and A in the G-stage leaf
   wire g_implicit_denied = !pte_r || !pte_a;
@@ -424,30 +445,38 @@ module skh_walk_engine (
   wire inv_context = (inv_virt == virt_q) && (!virt_q || (inv_vmid == vmid_q));
   wire inv_same_asid = (inv_asid == asid_q);
   wire inv_same_region = (inv_region == vpn_q[VPN_W-1:18]);
+  wire [VPN_W-1:0] inv_page = inv_cmd_i[SDC_ADDR_LSB+12+:VPN_W];
+
+  // An address command orders only leaf PTEs, as in the privileged
+  // architecture, so it reaches a walk only while the deepest stage-1 PTE
+  // read or in flight could be the leaf that maps the address.
+  wire inv_may_map = s1_on_q && s1_issued_q && (((vpn_q ^ inv_page) & level_mask(
+      s1_level_q
+  )) == {VPN_W{1'b0}});
   reg inv_match;
   reg inv_s1;
   reg inv_g;
 
   always @(*) begin
     case (inv_type)
-      SDT_ADDR_ASID: inv_match = inv_context && inv_same_asid && inv_same_region;
-      SDT_ADDR: inv_match = inv_context && inv_same_region;
+      SDT_ADDR_ASID: inv_match = inv_context && inv_same_asid && inv_same_region && inv_may_map;
+      SDT_ADDR: inv_match = inv_context && inv_same_region && inv_may_map;
       SDT_ASID: inv_match = inv_context && inv_same_asid;
       SDT_VMID: inv_match = inv_context;
       SDT_GPA: inv_match = virt_q && (inv_vmid == vmid_q);
       SDT_GLOBAL: inv_match = 1'b1;
       default: inv_match = 1'b0;
     endcase
-    inv_s1 = (inv_type == SDT_ADDR_ASID) || (inv_type == SDT_ADDR) || (inv_type == SDT_ASID) ||
-        (inv_type == SDT_VMID) || (inv_type == SDT_GLOBAL);
-    inv_g = (inv_type == SDT_VMID) || (inv_type == SDT_GPA) || (inv_type == SDT_GLOBAL);
+    inv_s1 = (inv_type == SDT_ASID) || (inv_type == SDT_VMID) || (inv_type == SDT_GLOBAL);
+    inv_g  = (inv_type == SDT_VMID) || (inv_type == SDT_GPA) || (inv_type == SDT_GLOBAL);
   end
 
   // A walk being loaded has read nothing yet, so it cannot go stale
   wire inv_hit = inv_valid_i && inv_match && busy && (state_q != ST_LOAD);
 
   // Walk-cache entries used by the walk cannot be re-read, so a command that
-  // may have cleared one restarts the walk.
+  // covers their kind of entry restarts the walk. Address commands leave
+  // stage-1 non-leaf entries alone here, because they order leaf PTEs only.
   wire restart_now = inv_hit && ((used_s1_q && inv_s1) || (used_g_q && inv_g));
   wire s1_rsp_take = (state_q == ST_S1LOOK) && lk_sent_q && s1_rsp_valid_i;
   wire g_rsp_take = (state_q == ST_GLOOK) && lk_sent_q && g_rsp_valid_i;
@@ -485,6 +514,7 @@ module skh_walk_engine (
   wire stale_restart = inv_hit && !present_i && !dead_q && !looking && restart_now;
   wire stale_reread = inv_hit && !present_i && !dead_q && !looking && !restart_now &&
       (reading || ((state_q == ST_DONE) && (count_q != {POS_W{1'b0}})));
+  wire in_batch = (state_q == ST_ISSUE) || (state_q == ST_WAIT);
 
   // Batch in flight
   wire [POS_W-1:0] last_pos = verify_only_q ? (count_q - 1'b1) : count_q;
@@ -507,8 +537,8 @@ module skh_walk_engine (
   // Fill candidates at the check of a read
   wire check_clean = (state_q == ST_CHECK) && !err_q && !stale_q && !inv_hit && !dead_q && !abort_hit;
   wire s1_fill = check_clean && (phase_q == PHASE_S1) && !s1_fault && !pte_leaf && pte_ppn_cacheable;
-  wire g_fill = check_clean && (phase_q == PHASE_G) && !g_fault && pte_leaf && !pte_ppn_wide &&
-      (final_q || !g_implicit_denied);
+  wire g_fill = check_clean && (phase_q == PHASE_G) && !g_fault && !pte_ppn_wide &&
+      (!pte_leaf || final_q || !g_implicit_denied);
 
   // Walk sequence
   always @(posedge clk or negedge rst_n) begin
@@ -551,7 +581,9 @@ module skh_walk_engine (
       count_q <= {POS_W{1'b0}};
       issue_pos_q <= {POS_W{1'b0}};
       batch_open_q <= 1'b0;
+      batch_dirty_q <= 1'b0;
       verify_only_q <= 1'b0;
+      s1_issued_q <= 1'b0;
     end else if (alloc_i) begin
       state_q <= ST_LOAD;
       mq_q <= alloc_mq_i;
@@ -568,11 +600,18 @@ module skh_walk_engine (
       state_q <= ST_DONE;
     end else if (stale_restart) begin
       state_q <= ST_START;
+    end else if (stale_reread && in_batch) begin
+      // Reads in flight are let finish, so the home never holds two reads of
+      // one PTE for a walker, and the batch is then issued again.
+      stale_q <= 1'b1;
+      batch_dirty_q <= 1'b1;
+      if (state_q == ST_ISSUE) begin
+        state_q <= ST_WAIT;
+      end
     end else if (stale_reread) begin
-      // Start a new batch at once. Reads still in flight are left to finish
-      // in their own slots and their answers are dropped.
       stale_q <= 1'b1;
       batch_open_q <= 1'b0;
+      batch_dirty_q <= 1'b0;
       state_q <= ST_ISSUE;
       if (state_q == ST_DONE) begin
         verify_only_q <= 1'b1;
@@ -621,7 +660,9 @@ module skh_walk_engine (
           used_g_q <= 1'b0;
           count_q <= {POS_W{1'b0}};
           batch_open_q <= 1'b0;
+          batch_dirty_q <= 1'b0;
           verify_only_q <= 1'b0;
+          s1_issued_q <= 1'b0;
           stale_q <= inv_hit;
           if (s1_on_q) begin
             final_q <= 1'b0;
@@ -648,6 +689,7 @@ module skh_walk_engine (
               state_q <= ST_START;
             end else if (s1_hit_ok) begin
               used_s1_q <= 1'b1;
+              s1_issued_q <= 1'b0;
               s1_global_q <= s1_rsp_global_i;
               s1_level_q <= s1_hit_next;
               gpa_q <= s1_hit_table;
@@ -697,6 +739,12 @@ module skh_walk_engine (
             lk_sent_q <= 1'b0;
             if (g_rsp_redo) begin
               state_q <= ST_START;
+            end else if (g_rsp_hit_i && !g_rsp_leaf_i) begin
+              used_g_q <= 1'b1;
+              g_level_q <= g_hit_next;
+              addr_q <= g_hit_table;
+              phase_q <= PHASE_G;
+              state_q <= ST_ISSUE;
             end else if (g_rsp_hit_i) begin
               used_g_q  <= 1'b1;
               g_level_q <= g_rsp_level_i;
@@ -728,6 +776,9 @@ module skh_walk_engine (
             issue_pos_q  <= stale_q ? {POS_W{1'b0}} : count_q;
           end else if (req_grant_i) begin
             issue_pos_q <= issue_pos_q + 1'b1;
+            if (issue_current && (phase_q == PHASE_S1)) begin
+              s1_issued_q <= 1'b1;
+            end
             if (issue_pos_q == last_pos) begin
               state_q <= ST_WAIT;
             end
@@ -736,9 +787,12 @@ module skh_walk_engine (
 
         ST_WAIT: begin
           if (batch_done) begin
-            batch_open_q <= 1'b0;
+            batch_open_q  <= 1'b0;
+            batch_dirty_q <= 1'b0;
             if (differ_q) begin
               state_q <= ST_START;
+            end else if (batch_dirty_q) begin
+              state_q <= ST_ISSUE;
             end else begin
               stale_q <= 1'b0;
               verify_only_q <= 1'b0;
@@ -759,6 +813,7 @@ module skh_walk_engine (
               state_q <= ST_DONE;
             end else if (!pte_leaf) begin
               s1_global_q <= s1_global_q || pte_g;
+              s1_issued_q <= 1'b0;
               s1_level_q <= s1_next_level;
               gpa_q <= s1_next_table;
               state_q <= ST_XLATE;
@@ -829,6 +884,7 @@ module skh_walk_engine (
       fl_gstage_q <= 1'b0;
       fl_key_q <= {VPN_W{1'b0}};
       fl_level_q <= {LVL_W{1'b0}};
+      fl_leaf_q <= 1'b0;
       fl_ppn_q <= {GPPN_W{1'b0}};
       fl_global_q <= 1'b0;
       fl_perm_q <= {PERM_W{1'b0}};
@@ -839,6 +895,7 @@ module skh_walk_engine (
       fl_gstage_q <= 1'b0;
       fl_key_q <= vpn_q;
       fl_level_q <= s1_level_q;
+      fl_leaf_q <= 1'b0;
       fl_ppn_q <= pte_ppn[GPPN_W-1:0];
       fl_global_q <= s1_global_q || pte_g;
       fl_perm_q <= {PERM_W{1'b0}};
@@ -847,6 +904,7 @@ module skh_walk_engine (
       fl_gstage_q <= 1'b1;
       fl_key_q <= gpa_q[GPA_W-1:12];
       fl_level_q <= g_level_q;
+      fl_leaf_q <= pte_leaf;
       fl_ppn_q <= {{(GPPN_W - PPN_W) {1'b0}}, pte_ppn[PPN_W-1:0]};
       fl_global_q <= 1'b0;
       fl_perm_q <= pte_perm;
@@ -859,12 +917,13 @@ module skh_walk_engine (
   wire [POS_W-1:0] rsp_pos = slot_pos_q[rsp_slot_i];
   wire [LINE_OFS_W-1:3] rsp_offset = trail_addr_q[rsp_pos][LINE_OFS_W-1:3];
   wire [PTE_BITS-1:0] rsp_word = rsp_data_i[rsp_offset[4:3]*PTE_BITS+:PTE_BITS];
-  wire rsp_live = rsp_valid_i && slot_live_q[rsp_slot_i] && !inv_hit && !alloc_i;
+  wire abandon = alloc_i || stale_restart || (state_q == ST_START);
+  wire rsp_live = rsp_valid_i && slot_live_q[rsp_slot_i] && !abandon;
   wire rsp_last = rsp_valid_i && (rsp_beat_i ? slot_got0_q[rsp_slot_i] : slot_got1_q[rsp_slot_i]);
   wire rsp_error = slot_err_q[rsp_slot_i] || rsp_err_i;
   wire rsp_current = (rsp_pos == count_q);
   wire rsp_word_beat = (rsp_beat_i == rsp_offset[5]);
-  wire grant_live = req_grant_i && !inv_hit && !alloc_i;
+  wire grant_live = req_grant_i && !abandon;
   wire [OUT_W-1:0] out_add = grant_live ? {{(OUT_W - 1) {1'b0}}, 1'b1} : {OUT_W{1'b0}};
   wire [OUT_W-1:0] out_sub = (rsp_live && rsp_last) ? {{(OUT_W - 1) {1'b0}}, 1'b1} : {OUT_W{1'b0}};
 
@@ -906,7 +965,7 @@ module skh_walk_engine (
       end
 
       // Reads of the current batch
-      if (alloc_i || inv_hit) begin
+      if (abandon) begin
         slot_live_q <= {SLOTS{1'b0}};
         out_q <= {OUT_W{1'b0}};
         differ_q <= 1'b0;
@@ -1009,6 +1068,7 @@ module skh_walk_engine (
   assign fl_gstage_o = fl_gstage_q;
   assign fl_key_o = fl_key_q;
   assign fl_level_o = fl_level_q;
+  assign fl_leaf_o = fl_leaf_q;
   assign fl_ppn_o = fl_ppn_q;
   assign fl_global_o = fl_global_q;
   assign fl_perm_o = fl_perm_q;
