@@ -40,12 +40,14 @@ module tb_wcache;
   wire [WALKERS-1:0] g_rsp_valid;
   wire g_rsp_hit;
   wire [LVL_W-1:0] g_rsp_level;
+  wire g_rsp_leaf;
   wire [PPN_W-1:0] g_rsp_ppn;
   wire [PERM_W-1:0] g_rsp_perm;
   logic [WALKERS-1:0] fl_valid;
   logic [WALKERS-1:0] fl_gstage;
   logic [WALKERS*VPN_W-1:0] fl_key;
   logic [WALKERS*LVL_W-1:0] fl_level;
+  logic [WALKERS-1:0] fl_leaf;
   logic [WALKERS*GPPN_W-1:0] fl_ppn;
   logic [WALKERS-1:0] fl_global;
   logic [WALKERS*PERM_W-1:0] fl_perm;
@@ -79,6 +81,7 @@ module tb_wcache;
       .g_rsp_valid_o(g_rsp_valid),
       .g_rsp_hit_o(g_rsp_hit),
       .g_rsp_level_o(g_rsp_level),
+      .g_rsp_leaf_o(g_rsp_leaf),
       .g_rsp_ppn_o(g_rsp_ppn),
       .g_rsp_perm_o(g_rsp_perm),
       .fl_valid_i(fl_valid),
@@ -89,6 +92,7 @@ module tb_wcache;
       .fl_sv48_i(lk_sv48),
       .fl_key_i(fl_key),
       .fl_level_i(fl_level),
+      .fl_leaf_i(fl_leaf),
       .fl_ppn_i(fl_ppn),
       .fl_global_i(fl_global),
       .fl_perm_i(fl_perm),
@@ -125,6 +129,7 @@ module tb_wcache;
     bit sv48;
     bit [VPN_W-1:0] key;
     bit [LVL_W-1:0] level;
+    bit leaf;
     bit [GPPN_W-1:0] ppn;
     bit global_bit;
     bit [PERM_W-1:0] perm;
@@ -138,6 +143,7 @@ module tb_wcache;
     bit sv48;
     bit [VPN_W-1:0] key;
     bit [LVL_W-1:0] level;
+    bit leaf;
     bit [GPPN_W-1:0] ppn;
     bit global_bit;
     bit [PERM_W-1:0] perm;
@@ -147,6 +153,7 @@ module tb_wcache;
   typedef struct {
     bit hit;
     bit [LVL_W-1:0] level;
+    bit leaf;
     bit [GPPN_W-1:0] ppn;
     bit global_bit;
     bit [PERM_W-1:0] perm;
@@ -172,7 +179,8 @@ module tb_wcache;
     for (int e = 0; e < ENTRIES && target < 0; e++) begin
       if (model[c][e].valid && same_tags(
               model[c][e], r
-          ) && model[c][e].level == r.level && model[c][e].key == key) begin
+          ) && model[c][e].level == r.level && model[c][e].leaf == r.leaf &&
+              model[c][e].key == key) begin
         target = e;
       end
     end
@@ -197,9 +205,15 @@ module tb_wcache;
     model[c][target].sv48 = r.sv48;
     model[c][target].key = key;
     model[c][target].level = r.level;
+    model[c][target].leaf = r.leaf;
     model[c][target].ppn = r.ppn;
     model[c][target].global_bit = r.global_bit;
     model[c][target].perm = r.perm;
+  endfunction
+
+  // A leaf is the deepest hit, then table entries by level
+  function automatic int rank_of(entry_t m);
+    return m.leaf ? 0 : int'(m.level);
   endfunction
 
   function automatic answer_t model_lookup(req_t r);
@@ -211,11 +225,12 @@ module tb_wcache;
       if (!m.valid || m.virt != r.virt || m.asid != r.asid || m.sv48 != r.sv48) continue;
       if (r.virt && m.vmid != r.vmid) continue;
       if (((m.key ^ r.key) & level_mask(m.level)) != '0) continue;
-      if (best < 0 || m.level < model[c][best].level) best = e;
+      if (best < 0 || rank_of(m) < rank_of(model[c][best])) best = e;
     end
     if (best < 0) return a;
     a.hit = 1'b1;
     a.level = model[c][best].level;
+    a.leaf = model[c][best].leaf;
     a.ppn = model[c][best].ppn;
     a.global_bit = model[c][best].global_bit;
     a.perm = model[c][best].perm;
@@ -284,6 +299,7 @@ module tb_wcache;
     lk_sv48[w] = r.sv48;
     fl_key[w*VPN_W+:VPN_W] = r.key;
     fl_level[w*LVL_W+:LVL_W] = r.level;
+    fl_leaf[w] = r.leaf;
     fl_ppn[w*GPPN_W+:GPPN_W] = r.ppn;
     fl_global[w] = r.global_bit;
     fl_perm[w*PERM_W+:PERM_W] = r.perm;
@@ -295,6 +311,7 @@ module tb_wcache;
     if (gstage) begin
       a.hit   = g_rsp_hit;
       a.level = g_rsp_level;
+      a.leaf  = g_rsp_leaf;
       a.ppn   = {{(GPPN_W - PPN_W) {1'b0}}, g_rsp_ppn};
       a.perm  = g_rsp_perm;
     end else begin
@@ -307,14 +324,22 @@ module tb_wcache;
   endfunction
 
   function automatic string show(answer_t a);
-    return $sformatf("hit %0b level %0d ppn %h global %0b perm %b", a.hit, a.level, a.ppn,
-                     a.global_bit, a.perm);
+    return $sformatf(
+        "hit %0b level %0d leaf %0b ppn %h global %0b perm %b",
+        a.hit,
+        a.level,
+        a.leaf,
+        a.ppn,
+        a.global_bit,
+        a.perm
+    );
   endfunction
 
   function automatic bit same_answer(answer_t a, answer_t b);
     if (a.hit != b.hit) return 0;
     if (!a.hit) return 1;
-    return a.level == b.level && a.ppn == b.ppn && a.global_bit == b.global_bit && a.perm == b.perm;
+    return a.level == b.level && a.leaf == b.leaf && a.ppn == b.ppn &&
+        a.global_bit == b.global_bit && a.perm == b.perm;
   endfunction
 
   // Hold a request until its grant, then drop it after the clock edge
@@ -420,7 +445,8 @@ module tb_wcache;
     r.key[17:9] = 9'($urandom_range(0, 3));
     r.key[26:18] = 9'($urandom_range(0, 1));
     r.key[35:27] = 9'($urandom_range(0, 1));
-    r.level = gstage ? LVL_W'($urandom_range(0, 2)) : LVL_W'($urandom_range(1, 3));
+    r.leaf = gstage ? 1'($urandom_range(0, 1)) : 1'b0;
+    r.level = r.leaf ? LVL_W'($urandom_range(0, 2)) : LVL_W'($urandom_range(1, 3));
     r.ppn = {$urandom, $urandom};
     if (gstage) r.ppn[GPPN_W-1:PPN_W] = '0;
     r.global_bit = gstage ? 1'b0 : 1'($urandom_range(0, 1));
@@ -485,10 +511,10 @@ module tb_wcache;
     end
     q = r;
     q.asid = r.asid ^ 16'h0003;
-    lookup_check(2, q, "other ASID");
+    lookup_check(2 % WALKERS, q, "other ASID");
     q = r;
     q.sv48 = !r.sv48;
-    lookup_check(2, q, "other mode");
+    lookup_check(2 % WALKERS, q, "other mode");
     q = r;
     q.key[35:27] = q.key[35:27] ^ 9'h1;
     lookup_check(3 % WALKERS, q, "other root index");
@@ -551,7 +577,7 @@ module tb_wcache;
     end
     foreach (kept[i]) begin
       if (!model_lookup(kept[i]).hit) fail("model lost an entry of another partition");
-      lookup_check(2, kept[i], "entry of another partition group");
+      lookup_check(2 % WALKERS, kept[i], "entry of another partition group");
     end
     for (int c = 0; c < 2; c++) begin
       for (int e = 0; e < ENTRIES; e++) begin
@@ -710,6 +736,7 @@ module tb_wcache;
     fl_gstage = '0;
     fl_key = '0;
     fl_level = '0;
+    fl_leaf = '0;
     fl_ppn = '0;
     fl_global = '0;
     fl_perm = '0;
