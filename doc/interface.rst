@@ -426,11 +426,14 @@ bit of a non-leaf PTE makes every mapping below it global. Implicit reads of
 VS-stage PTEs are checked against the G-stage as loads, and MXR does not apply
 to them.
 
-A fault on the final address of a walk (a guest-page fault of the final guest
-physical address, or an access fault for a leaf beyond 48 bits) is reported
-only after the stage-1 permission and A/D checks of the access have passed, so
-a store to a read-only page gets its page fault first, as the privileged
-architecture orders them.
+A fault on the final address of a walk is reported only after the stage-1
+permission and A/D checks of the access have passed, so a store to a read-only
+page gets its page fault first, as the privileged architecture orders them.
+Faults on the final address are a guest-page fault of the final guest physical
+address, an access fault for a leaf beyond 48 bits, and a PTE read error or a
+table beyond 48 bits in the G-stage walk of the final guest physical address.
+A final G-stage leaf beyond 48 bits whose G-stage permission or A/D check fails
+for the access gives a guest-page fault, not an access fault.
 
 For a guest-page fault, ``*_rsp_gpa_o`` gives the guest physical address that
 faulted: the final guest physical address of the access (the page offset taken
@@ -459,6 +462,71 @@ PTE. The G-stage translation of that page must permit writes, or the walk
 ends with a guest-page fault for the PTE's address, and the G-stage PTE of that
 page gets its own D set (plain walk) or logged (transactional walk) in the
 same way as a data store.
+
+Walk caches
+~~~~~~~~~~~
+
+The walkers share two walk caches of 64 entries each, fully associative and
+split into eight groups of eight (entries 8g to 8g+7 form group g). The
+stage-1 cache holds non-leaf PTEs of a single stage or of the VS-stage. An
+entry maps the virtual page number bits above one level to the page number of
+the next table, which is a guest physical page under V=1 and a physical page
+otherwise. The G-stage cache holds G-stage PTEs of both kinds. A leaf entry
+maps a guest physical page of a VMID (4 KiB, 2 MiB or 1 GiB) to its host
+physical page with the leaf's R, W, X, A and D bits, and a table entry maps the
+guest page number bits above its level to the host page of the next G-stage
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cache
+     - tag
+     - data
+   * - stage-1
+     - V, VMID (under V=1), ASID, Sv39 or Sv48, the PTE's level (1 to 3) and the
+       virtual page number bits above it
+     - next-table page number (38 bits), global (G set in this PTE or above it)
+   * - G-stage
+     - VMID, Sv39x4 or Sv48x4, leaf or table, the PTE's level (0 to 2 for a
+       leaf, 1 to 3 for a table) and the guest page number bits above it
+     - host page number, and R, W, X, A and D for a leaf
+
+A walk looks up the stage-1 cache once at its start and goes on from the
+deepest hit, or from the root when nothing hits. Under V=1 every guest
+physical address that the walk needs (each stage-1 table address and the final
+address) is looked up in the G-stage cache first. A leaf hit takes the place of
+that G-stage walk, and a table hit starts it at the next table. A leaf hit wins
+over any table hit, and among table hits the lowest level wins. A hit is
+checked like the PTE it stands for, so an implicit access still needs R and A
+in the G-stage leaf. Each cache takes one lookup a
+cycle, granted round-robin over the walkers, and answers three cycles after
+the grant. Lookups search every entry. A nested walk that misses everywhere
+still makes at most 24 reads.
+
+For example, a walk for a new 4 KiB page next to pages already walked makes
+one read in Sv39 or Sv48, its leaf. Over Sv48x4 it makes two. The level-1
+stage-1 entry gives the guest page of the leaf table, a G-stage leaf entry
+translates that page, the stage-1 leaf is read, and the final guest physical
+address hits a level-1 G-stage table entry, so only its G-stage leaf is read.
+Without the caches the same walk makes 24 reads.
+
+A walk fills an entry only from a PTE it has read itself, at the check of
+that PTE, and only when the walk is not stale, dead or cancelled then. Stage-1
+entries come from valid non-leaf PTEs whose next-table page number fits in 38
+bits. G-stage entries come from valid PTEs within 48 bits that do not end the
+walk with a fault. Faults are never cached. A fill with the tag and level
+of an entry already present rewrites that entry. Otherwise it takes the lowest
+free entry of the walk-cache groups of the walk's partition (PART_MASK, with the
+partition taken from the partition table as in the L2), and when those are
+full, the first of their entries at or after a replacement pointer, which then
+moves past it. A fill whose partition has no group is dropped.
+
+Shootdowns clear entries as the walk-cache column of the shootdown table says,
+in the apply cycle. A lookup whose compare or select falls in an apply cycle
+answers a miss, and a fill granted or written in an apply cycle is dropped, so
+no walk that starts after the apply cycle can hit an old entry. Reset clears
+every entry.
 
 Timing
 ~~~~~~
@@ -757,6 +825,33 @@ cycle together with its next read, continues if all are unchanged, and
 restarts only if one differs. A stale walk of a core beyond its walker quota
 gives up its walker and returns its miss to waiting instead.
 
+We let the walk's reads in flight finish first, so the home never holds two
+reads of one PTE for a walker, and then issue every kept PTE and the next read
+back to back as one batch. If another matching command is applied before the
+batch is answered, the batch is issued again once it is. A walk that used a
+walk-cache entry cannot re-read it, so it restarts (through the walk caches)
+when the command clears that kind of entry: a stage-1 entry for ASID, VMID and
+GLOBAL, a G-stage entry for VMID, GPA and GLOBAL. An ADDR_ASID or ADDR command
+orders only leaf PTEs, as in the privileged architecture, where a changed
+non-leaf PTE needs a fence without an address. So of the walks in the table it
+makes stale only those whose deepest stage-1 PTE, read or in flight, could be
+the leaf that maps the address, that is, whose page at that PTE's level holds
+the address.
+
+A walk's result, and any walk-cache fill it makes, may be filled only when no
+matching command was applied after its last batch was issued. Every PTE it
+used was then read after the last matching apply cycle and found unchanged. A
+result offered on the done port in an apply cycle that matches it goes to the
+L2 with fill clear.
+
+With matching commands at least 100 cycles apart and a 60-cycle memory, each
+batch issued after a command is answered before the next one or the one after,
+so every read of a walk costs at most three batches. A stale walk is therefore
+never starved by commands into its region while its PTEs stay unchanged. In
+the case of an Sv48 space whose walks get ADDR_ASID commands every 100 cycles
+into their 1 GiB region, every miss must be answered within 2,000 cycles of
+its lookup.
+
 An ADDR_ASID or ADDR command completes within 48 cycles of acceptance, and an
 ASID or VMID command within 120 cycles, while every core translates at full
 rate against a 60-cycle memory.
@@ -951,11 +1046,15 @@ is the exact address of a faulting implicit PTE access, and clear means it is
 the guest physical base of the combined page, to which the L1 adds the page
 offset. On a guest-page or access fault, ``gpa_imp`` is set when an implicit
 PTE access faulted (a read error, a table or root PPN beyond 48 bits, or a
-G-stage fault on a VS-stage PTE address). When it is clear, the fault is on the
-final address and the entry still holds the stage-1 leaf (page number, sizes,
-stage-1 bits and context), and the L1 answers a page fault to each requester
-that fails its stage-1 permission or A/D check and the walk's fault to the
-others. The L1 checks every requester against the entry itself. An L1 hit
+G-stage fault, while reading a stage-1 PTE or translating its address). When
+it is clear, the fault is on the final address and the entry still holds the
+stage-1 leaf (page number, sizes, stage-1 bits and context), and the L1
+answers a page fault to each requester that fails its stage-1 permission or
+A/D check and the walk's fault to the others. For a final G-stage leaf beyond
+48 bits the entry also holds the leaf's G-stage bits. The walk's fault is then
+a guest-page fault when the G-stage check fails for every access kind of the
+walk's requesters, else an access fault, and the L1 answers a guest-page fault
+to each requester with an access fault whose G-stage check fails. The L1 checks every requester against the entry itself. An L1 hit
 whose permission or A/D check fails is treated as a miss, so every fault is
 reported from an answer of the L2.
 
@@ -974,6 +1073,8 @@ same cycle, and the entry stops waiting in the next. ``walk_requeue`` returns
 entries to waiting after a cancel or a stale walk. ``walk_done_*`` (valid and
 ready) ends a walk with its result and whether it may be filled into the L2.
 ``tx_abort`` of a core kills its transactional entries and walks.
+``walk_busy`` and ``walk_core`` show, for every walker, whether it holds a walk
+and the core whose miss it serves, for the register block's counters.
 
 Walker reads and the memory port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -987,7 +1088,8 @@ Shootdown broadcast
 
 ``inv_valid`` broadcasts a command with the issuer's core number as tag to
 every L1, the L2 and the walker pool, which answer ``inv_done`` with the tag
-once they have applied it, in command order.
+once they have applied it, in command order. The walker pool answers for both
+walk caches as well, one cycle after the apply cycle.
 
 L1 and the transaction controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
