@@ -50,7 +50,11 @@ These parts are built and run at the top level for every core, with
 * The walker pool: round-robin allocation over partitions and cores, core and
   partition quotas with cancellation, single-stage Sv39 and Sv48 walks and
   nested walks over Sv39x4 and Sv48x4, every fault, every PTE read a coherent
-  ReadOnce.
+  ReadOnce, and stale walks that re-read their PTEs instead of restarting.
+* The walk caches: a 64-entry stage-1 non-leaf cache and a 64-entry G-stage
+  cache shared by the walkers, with partition group masks and shootdown
+  clears. A repeated walk in one address space reads one PTE in Sv39 and Sv48
+  and two over Sv48x4.
 * Transactions: BEGIN, END, ABORT and TEST with nesting to depth seven, abort
   reasons, codes and retry hints, the commit sequence with its registered
   decision, the 128-line read set, the 32-line write set in two RAMs per core,
@@ -100,9 +104,8 @@ Features not built yet:
 
 * The shootdown unit (skh_shoot). The shootdown ports never accept, the
   invalidation ports of the TLBs and walkers are tied off, and the shootdown
-  latency targets are not measured. The stale-walk re-read rule of the
-  specification waits for it.
-* The walk caches (skh_wcache). Every walk reads every level from memory.
+  latency targets are not measured. The stale-walk re-read rule and the
+  walk-cache clears are built but not run at the top level until then.
 * A/D updating (skh_adupd). Walks never write a PTE, so the block behaves as
   Svade whatever ADUE says, the deferred A/D log and the A/D abort reasons
   never occur, and lines for deferred updates are not counted in the write
@@ -122,11 +125,10 @@ Known weaknesses of what is built:
 * The L2 TLB counts every lookup in its pipeline against a core's miss-queue
   cap, so at eight cores a core has at most two lookups in the L2 at once,
   hits included.
-* Two fault-order corners differ from the privileged architecture: a PTE read
-  error or an out-of-range table in the G-stage walk of the final address is
-  reported ahead of a failing stage-1 permission check, and a G-stage leaf
-  beyond 48 bits with a failing G-stage permission gives an access fault
-  instead of a guest-page fault.
+* A final G-stage leaf beyond 48 bits gives a guest-page fault only when its
+  G-stage check fails for every access kind of the walk's requesters. When
+  merged requesters differ, the ones that fail the check get an access fault,
+  because the L1 does not yet check the G-stage bits of an access-fault answer.
 * A store that merges into a walk started for loads only can get a
   translation with D clear. This matters once A/D updating exists.
 * The snoop-delay limit bounds each holder's transaction. A request retried by
