@@ -74,7 +74,10 @@ module skh_walk (
   output wire [MQ_W-1:0] walk_start_mq_o;
   input wire [VPN_W-1:0] mq_rd_vpn_i;
   input wire [CTX_W-1:0] mq_rd_ctx_i;
+  // verilator lint_off UNUSEDSIGNAL
+  // The access mask chooses A and D updates, which this build does not make.
   input wire [ACCMASK_W-1:0] mq_rd_accmask_i;
+  // verilator lint_on UNUSEDSIGNAL
   input wire mq_rd_tx_i;
   input wire [CORE_W-1:0] mq_rd_core_i;
   output wire [MQ_ENTRIES-1:0] walk_requeue_o;
@@ -248,7 +251,6 @@ module skh_walk (
           .ld_ctx_i(mq_rd_ctx_i),
           .ld_tx_i(mq_rd_tx_i),
           .ld_core_i(mq_rd_core_i),
-          .ld_accmask_i(mq_rd_accmask_i),
           .busy_o(wk_busy[walker]),
           .cancel_ok_o(wk_cancel_ok[walker]),
           .mq_o(wk_mq[walker*MQ_W+:MQ_W]),

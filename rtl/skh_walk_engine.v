@@ -17,7 +17,6 @@ module skh_walk_engine (
     ld_ctx_i,
     ld_tx_i,
     ld_core_i,
-    ld_accmask_i,
     busy_o,
     cancel_ok_o,
     mq_o,
@@ -88,7 +87,6 @@ module skh_walk_engine (
   localparam SLOTS = 32;
   localparam SLOT_W = 5;
   localparam OUT_W = 6;
-  localparam ACCMASK_W = ACC_FETCH + 1;
   localparam LVL_W = 2;
   localparam PERM_W = 5;
   localparam PTE_BITS = 64;
@@ -105,7 +103,6 @@ module skh_walk_engine (
   input wire [CTX_W-1:0] ld_ctx_i;
   input wire ld_tx_i;
   input wire [CORE_W-1:0] ld_core_i;
-  input wire [ACCMASK_W-1:0] ld_accmask_i;
 
   // State toward the pool
   output wire busy_o;
@@ -212,8 +209,6 @@ module skh_walk_engine (
   // Captured context
   reg     [    VPN_W-1:0] vpn_q;
   reg                     virt_q;
-  reg                     mxr_q;
-  reg     [ACCMASK_W-1:0] acc_q;
   reg                     s1_on_q;
   reg                     s1_sv48_q;
   reg     [PTE_PPN_W-1:0] s1_root_q;
@@ -428,14 +423,6 @@ module skh_walk_engine (
   // Implicit reads of stage-1 tables need R and A in the G-stage leaf
   wire g_implicit_denied = !pte_r || !pte_a;
 
-  // A final G-stage leaf beyond 48 bits gives a guest-page fault when its
-  // permission or A/D check fails for every access kind of the walk.
-  wire g_load_fail = !(pte_r || (mxr_q && pte_x)) || !pte_a;
-  wire g_store_fail = !pte_w || !pte_a || !pte_d;
-  wire g_fetch_fail = !pte_x || !pte_a;
-  wire g_all_fail = (|acc_q) && (!acc_q[ACC_LOAD] || g_load_fail) &&
-      (!acc_q[ACC_STORE] || g_store_fail) && (!acc_q[ACC_FETCH] || g_fetch_fail);
-
   // Shootdown match
   wire [SDT_W-1:0] inv_type = inv_cmd_i[SDC_TYPE_LSB+:SDT_W];
   wire inv_virt = inv_cmd_i[SDC_VIRT];
@@ -552,8 +539,6 @@ module skh_walk_engine (
       stale_q <= 1'b0;
       vpn_q <= {VPN_W{1'b0}};
       virt_q <= 1'b0;
-      mxr_q <= 1'b0;
-      acc_q <= {ACCMASK_W{1'b0}};
       s1_on_q <= 1'b0;
       s1_sv48_q <= 1'b0;
       s1_root_q <= {PTE_PPN_W{1'b0}};
@@ -629,8 +614,6 @@ module skh_walk_engine (
         ST_LOAD: begin
           vpn_q <= ld_vpn_i;
           virt_q <= ld_virt;
-          mxr_q <= ld_ctx_i[CTX_MXR];
-          acc_q <= ld_accmask_i;
           tx_q <= ld_tx_i;
           dead_q <= ld_abort;
           s1_on_q <= ld_s1_on;
@@ -834,8 +817,10 @@ module skh_walk_engine (
               gpa_imp_q <= 1'b1;
               state_q   <= ST_DONE;
             end else if (pte_ppn_wide && pte_leaf && final_q) begin
+              // The L1 checks each requester against these G-stage bits
+              // and answers a guest-page fault where they fail.
               g_leaf_q  <= pte_perm;
-              fault_q   <= g_all_fail ? FLT_GUEST_PAGE : FLT_ACCESS;
+              fault_q   <= FLT_ACCESS;
               gpa_imp_q <= 1'b0;
               state_q   <= ST_DONE;
             end else if (pte_ppn_wide) begin
