@@ -1,7 +1,7 @@
 // Walker allocation
 // At most one waiting miss is started a cycle, chosen round-robin over
-// partitions, then over the cores of the chosen partition, and then as the
-// lowest waiting entry of that core. A miss whose core or partition is at its
+// partitions, then over the cores of the chosen partition, and then over the
+// waiting entries of that core. A miss whose core or partition is at its
 // quota while another one waits is not eligible. With no free walker, the
 // youngest walk held beyond either quota gives its walker up.
 module skh_walk_alloc (
@@ -209,18 +209,35 @@ module skh_walk_alloc (
     end
   end
 
-  // Lowest waiting entry of the chosen core and partition
+  // Waiting entry of the chosen core and partition, round-robin over the
+  // entries so that a miss requeued again and again is not passed over
+  reg [MQ_ENTRIES-1:0] pick_req;
+  wire [MQ_ENTRIES-1:0] pick_gnt;
   reg [MQ_W-1:0] pick_mq;
-  reg pick_valid;
+  wire pick_valid = |pick_req;
+
+  always @(*) begin
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      pick_req[e] = eligible[e] && (|(entry_part[e*PARTS+:PARTS] & part_gnt)) &&
+          (|(entry_core[e*CORES+:CORES] & core_gnt));
+    end
+  end
+
+  skh_rr_arb #(
+      .N(MQ_ENTRIES)
+  ) u_entry_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_i(pick_req),
+      .advance_i(advance),
+      .gnt_o(pick_gnt)
+  );
 
   always @(*) begin
     pick_mq = {MQ_W{1'b0}};
-    pick_valid = 1'b0;
-    for (e = MQ_ENTRIES - 1; e >= 0; e = e - 1) begin
-      if (eligible[e] && (|(entry_part[e*PARTS+:PARTS] & part_gnt)) &&
-          (|(entry_core[e*CORES+:CORES] & core_gnt))) begin
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      if (pick_gnt[e]) begin
         pick_mq = e[MQ_W-1:0];
-        pick_valid = 1'b1;
       end
     end
   end
