@@ -1051,10 +1051,9 @@ it is clear, the fault is on the final address and the entry still holds the
 stage-1 leaf (page number, sizes, stage-1 bits and context), and the L1
 answers a page fault to each requester that fails its stage-1 permission or
 A/D check and the walk's fault to the others. For a final G-stage leaf beyond
-48 bits the entry also holds the leaf's G-stage bits. The walk's fault is then
-a guest-page fault when the G-stage check fails for every access kind of the
-walk's requesters, else an access fault, and the L1 answers a guest-page fault
-to each requester with an access fault whose G-stage check fails. The L1 checks every requester against the entry itself. An L1 hit
+48 bits the walk's fault is an access fault and the entry also holds the
+leaf's G-stage bits, so that the L1 can answer a guest-page fault to each
+requester that passes its stage-1 check and fails its G-stage check. The L1 checks every requester against the entry itself. An L1 hit
 whose permission or A/D check fails is treated as a miss, so every fault is
 reported from an answer of the L2.
 

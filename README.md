@@ -125,10 +125,10 @@ Known weaknesses of what is built:
 * The L2 TLB counts every lookup in its pipeline against a core's miss-queue
   cap, so at eight cores a core has at most two lookups in the L2 at once,
   hits included.
-* A final G-stage leaf beyond 48 bits gives a guest-page fault only when its
-  G-stage check fails for every access kind of the walk's requesters. When
-  merged requesters differ, the ones that fail the check get an access fault,
-  because the L1 does not yet check the G-stage bits of an access-fault answer.
+* A final G-stage leaf beyond 48 bits whose G-stage permission or A/D check
+  fails gives an access fault instead of a guest-page fault, because the L1
+  does not yet check the G-stage bits that the walker now returns with that
+  access fault.
 * A store that merges into a walk started for loads only can get a
   translation with D clear. This matters once A/D updating exists.
 * The snoop-delay limit bounds each holder's transaction. A request retried by
