@@ -499,10 +499,10 @@ address) is looked up in the G-stage cache first. A leaf hit takes the place of
 that G-stage walk, and a table hit starts it at the next table. A leaf hit wins
 over any table hit, and among table hits the lowest level wins. A hit is
 checked like the PTE it stands for, so an implicit access still needs R and A
-in the G-stage leaf. Each cache takes one lookup a
-cycle, granted round-robin over the walkers, and answers three cycles after
-the grant. Lookups search every entry. A nested walk that misses everywhere
-still makes at most 24 reads.
+in the G-stage leaf. Each cache takes one lookup a cycle, granted round-robin
+over the walkers, and answers three cycles after the grant. Lookups search
+every entry. A nested walk that misses everywhere still makes at most 24
+reads.
 
 For example, a walk for a new 4 KiB page next to pages already walked makes
 one read in Sv39 or Sv48, its leaf. Over Sv48x4 it makes two. The level-1
@@ -844,10 +844,11 @@ used was then read after the last matching apply cycle and found unchanged. A
 result offered on the done port in an apply cycle that matches it goes to the
 L2 with fill clear.
 
-With matching commands at least 100 cycles apart and a 60-cycle memory, each
-batch issued after a command is answered before the next one or the one after,
-so every read of a walk costs at most three batches. A stale walk is therefore
-never starved by commands into its region while its PTEs stay unchanged. In
+With matching commands at least 100 cycles apart, a 60-cycle memory and no
+other reads queued ahead of the batch on the same lines, each batch issued
+after a command is answered before the next command or the one after, so every
+read of a walk costs at most three batches. A stale walk is then never starved
+by commands into its region while its PTEs stay unchanged. In
 the case of an Sv48 space whose walks get ADDR_ASID commands every 100 cycles
 into their 1 GiB region, every miss must be answered within 2,000 cycles of
 its lookup.

@@ -447,7 +447,7 @@ module tb_wcache;
     r.key[35:27] = 9'($urandom_range(0, 1));
     r.leaf = gstage ? 1'($urandom_range(0, 1)) : 1'b0;
     r.level = r.leaf ? LVL_W'($urandom_range(0, 2)) : LVL_W'($urandom_range(1, 3));
-    r.ppn = {$urandom, $urandom};
+    r.ppn = GPPN_W'({$urandom, $urandom});
     if (gstage) r.ppn[GPPN_W-1:PPN_W] = '0;
     r.global_bit = gstage ? 1'b0 : 1'($urandom_range(0, 1));
     r.perm = gstage ? PERM_W'($urandom) : '0;
