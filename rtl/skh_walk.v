@@ -56,9 +56,8 @@ module skh_walk (
   `include "skh_defs.vh"
 
   // Read id, the slot above a three-bit walker index
-  localparam WALK_ID_W = 8;
   localparam ID_WK_W = 3;
-  localparam SLOT_W = WALK_ID_W - ID_WK_W;
+  localparam SLOT_W = PORT_ID_W - ID_WK_W;
   localparam ACCMASK_W = ACC_FETCH + 1;
   localparam LVL_W = 2;
   localparam PERM_W = 5;
@@ -101,9 +100,9 @@ module skh_walk (
   input wire mem_req_ready_i;
   output wire [PA_W-1:0] mem_req_addr_o;
   output wire [CORE_W-1:0] mem_req_core_o;
-  output wire [WALK_ID_W-1:0] mem_req_id_o;
+  output wire [PORT_ID_W-1:0] mem_req_id_o;
   input wire mem_rsp_valid_i;
-  input wire [WALK_ID_W-1:0] mem_rsp_id_i;
+  input wire [PORT_ID_W-1:0] mem_rsp_id_i;
   input wire [BEAT_W-1:0] mem_rsp_data_i;
   input wire mem_rsp_beat_i;
   input wire mem_rsp_err_i;
@@ -263,7 +262,7 @@ module skh_walk (
           .req_core_o(wk_req_core[walker*CORE_W+:CORE_W]),
           .req_slot_o(wk_req_slot[walker*SLOT_W+:SLOT_W]),
           .rsp_valid_i(wk_rsp_valid[walker]),
-          .rsp_slot_i(mem_rsp_id_i[WALK_ID_W-1:ID_WK_W]),
+          .rsp_slot_i(mem_rsp_id_i[PORT_ID_W-1:ID_WK_W]),
           .rsp_data_i(mem_rsp_data_i),
           .rsp_beat_i(mem_rsp_beat_i),
           .rsp_err_i(mem_rsp_err_i),
@@ -403,10 +402,10 @@ module skh_walk (
   reg req_valid_q;
   reg [PA_W-1:0] req_addr_q;
   reg [CORE_W-1:0] req_core_q;
-  reg [WALK_ID_W-1:0] req_id_q;
+  reg [PORT_ID_W-1:0] req_id_q;
   reg [PA_W-1:0] req_addr_next;
   reg [CORE_W-1:0] req_core_next;
-  reg [WALK_ID_W-1:0] req_id_next;
+  reg [PORT_ID_W-1:0] req_id_next;
 
   skh_rr_arb #(
       .N(WALKERS)
@@ -423,7 +422,7 @@ module skh_walk (
   always @(*) begin
     req_addr_next = {PA_W{1'b0}};
     req_core_next = {CORE_W{1'b0}};
-    req_id_next   = {WALK_ID_W{1'b0}};
+    req_id_next   = {PORT_ID_W{1'b0}};
     for (w = 0; w < WALKERS; w = w + 1) begin
       if (req_gnt[w]) begin
         req_addr_next = wk_req_addr[w*PA_W+:PA_W];
@@ -438,7 +437,7 @@ module skh_walk (
       req_valid_q <= 1'b0;
       req_addr_q <= {PA_W{1'b0}};
       req_core_q <= {CORE_W{1'b0}};
-      req_id_q <= {WALK_ID_W{1'b0}};
+      req_id_q <= {PORT_ID_W{1'b0}};
     end else if (req_slot_free) begin
       req_valid_q <= req_load;
       if (req_load) begin

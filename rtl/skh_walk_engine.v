@@ -89,7 +89,6 @@ module skh_walk_engine (
   localparam OUT_W = 6;
   localparam LVL_W = 2;
   localparam PERM_W = 5;
-  localparam PTE_BITS = 64;
 
   input wire clk;
   input wire rst_n;
@@ -194,89 +193,89 @@ module skh_walk_engine (
   localparam PHASE_S1 = 1'b0;
   localparam PHASE_G = 1'b1;
 
-  integer                 c;
-  integer                 s;
+  integer                   c;
+  integer                   s;
 
   // Current walk
-  reg     [     ST_W-1:0] state_q;
-  reg     [     MQ_W-1:0] mq_q;
-  reg                     tx_q;
-  reg     [   CORE_W-1:0] core_q;
-  reg     [   PART_W-1:0] part_q;
-  reg                     dead_q;
-  reg                     stale_q;
+  reg     [       ST_W-1:0] state_q;
+  reg     [       MQ_W-1:0] mq_q;
+  reg                       tx_q;
+  reg     [     CORE_W-1:0] core_q;
+  reg     [     PART_W-1:0] part_q;
+  reg                       dead_q;
+  reg                       stale_q;
 
   // Captured context
-  reg     [    VPN_W-1:0] vpn_q;
-  reg                     virt_q;
-  reg                     s1_on_q;
-  reg                     s1_sv48_q;
-  reg     [PTE_PPN_W-1:0] s1_root_q;
-  reg     [   ASID_W-1:0] asid_q;
-  reg                     g_on_q;
-  reg                     g_sv48_q;
-  reg     [PTE_PPN_W-1:2] g_root_q;
-  reg     [   VMID_W-1:0] vmid_q;
+  reg     [      VPN_W-1:0] vpn_q;
+  reg                       virt_q;
+  reg                       s1_on_q;
+  reg                       s1_sv48_q;
+  reg     [  PTE_PPN_W-1:0] s1_root_q;
+  reg     [     ASID_W-1:0] asid_q;
+  reg                       g_on_q;
+  reg                       g_sv48_q;
+  reg     [  PTE_PPN_W-1:2] g_root_q;
+  reg     [     VMID_W-1:0] vmid_q;
 
   // Walk progress
-  reg                     phase_q;
-  reg                     final_q;
-  reg     [    LVL_W-1:0] s1_level_q;
-  reg     [    LVL_W-1:0] g_level_q;
-  reg     [  TADDR_W-1:0] gpa_q;
-  reg     [     PA_W-1:0] addr_q;
-  reg     [ PTE_BITS-1:0] pte_q;
-  reg                     err_q;
-  reg                     s1_global_q;
+  reg                       phase_q;
+  reg                       final_q;
+  reg     [      LVL_W-1:0] s1_level_q;
+  reg     [      LVL_W-1:0] g_level_q;
+  reg     [    TADDR_W-1:0] gpa_q;
+  reg     [       PA_W-1:0] addr_q;
+  reg     [PTE_VALUE_W-1:0] pte_q;
+  reg                       err_q;
+  reg                       s1_global_q;
 
   // Walk-cache use
-  reg                     lk_sent_q;
-  reg                     redo_q;
-  reg                     used_s1_q;
-  reg                     used_g_q;
+  reg                       lk_sent_q;
+  reg                       redo_q;
+  reg                       used_s1_q;
+  reg                       used_g_q;
 
   // Read batches: count_q reads are kept, and a batch re-reads them from
   // position 0 when the walk is stale, else issues only the next read.
-  reg     [    POS_W-1:0] count_q;
-  reg     [    POS_W-1:0] issue_pos_q;
-  reg                     batch_open_q;
-  reg                     batch_dirty_q;
-  reg                     verify_only_q;
-  reg                     s1_issued_q;
-  reg     [    OUT_W-1:0] out_q;
-  reg                     differ_q;
-  reg     [     PA_W-1:0] trail_addr_q                [0:TRAIL-1];
-  reg     [ PTE_BITS-1:0] trail_pte_q                 [0:TRAIL-1];
+  reg     [      POS_W-1:0] count_q;
+  reg     [      POS_W-1:0] issue_pos_q;
+  reg                       batch_open_q;
+  reg                       batch_dirty_q;
+  reg                       verify_only_q;
+  reg                       s1_issued_q;
+  reg     [      OUT_W-1:0] out_q;
+  reg                       differ_q;
+  reg     [       PA_W-1:0] trail_addr_q                [0:TRAIL-1];
+  reg     [PTE_VALUE_W-1:0] trail_pte_q                 [0:TRAIL-1];
 
   // Read slots
-  reg     [    SLOTS-1:0] slot_pend_q;
-  reg     [    SLOTS-1:0] slot_live_q;
-  reg     [    SLOTS-1:0] slot_got0_q;
-  reg     [    SLOTS-1:0] slot_got1_q;
-  reg     [    SLOTS-1:0] slot_err_q;
-  reg     [    POS_W-1:0] slot_pos_q                  [0:SLOTS-1];
+  reg     [      SLOTS-1:0] slot_pend_q;
+  reg     [      SLOTS-1:0] slot_live_q;
+  reg     [      SLOTS-1:0] slot_got0_q;
+  reg     [      SLOTS-1:0] slot_got1_q;
+  reg     [      SLOTS-1:0] slot_err_q;
+  reg     [      POS_W-1:0] slot_pos_q                  [0:SLOTS-1];
 
   // Result
-  reg     [          5:0] s1_leaf_q;
-  reg     [   PERM_W-1:0] g_leaf_q;
-  reg     [    PPN_W-1:0] hpa_q;
-  reg     [    FLT_W-1:0] fault_q;
+  reg     [            5:0] s1_leaf_q;
+  reg     [     PERM_W-1:0] g_leaf_q;
+  reg     [      PPN_W-1:0] hpa_q;
+  reg     [      FLT_W-1:0] fault_q;
 
   // Set for a fault of an implicit PTE access. The L1 checks the stage-1 leaf
   // before it reports any other guest-page or access fault.
-  reg                     gpa_imp_q;
+  reg                       gpa_imp_q;
 
   // Pending walk-cache fill
-  reg                     fl_valid_q;
-  reg                     fl_gstage_q;
-  reg     [    VPN_W-1:0] fl_key_q;
-  reg     [    LVL_W-1:0] fl_level_q;
-  reg                     fl_leaf_q;
-  reg     [   GPPN_W-1:0] fl_ppn_q;
-  reg                     fl_global_q;
-  reg     [   PERM_W-1:0] fl_perm_q;
+  reg                       fl_valid_q;
+  reg                       fl_gstage_q;
+  reg     [      VPN_W-1:0] fl_key_q;
+  reg     [      LVL_W-1:0] fl_level_q;
+  reg                       fl_leaf_q;
+  reg     [     GPPN_W-1:0] fl_ppn_q;
+  reg                       fl_global_q;
+  reg     [     PERM_W-1:0] fl_perm_q;
 
-  wire                    busy = (state_q != ST_IDLE);
+  wire                      busy = (state_q != ST_IDLE);
 
   // Superpage helpers, on the low 27 PPN bits that a superpage can cover
   function [26:0] splice;
@@ -373,7 +372,7 @@ module skh_walk_engine (
   wire [PERM_W-1:0] pte_perm = {pte_d, pte_a, pte_x, pte_w, pte_r};
 
   // Reserved bits, PBMT without Svpbmt and N without Svnapot all fault
-  wire pte_bad = !pte_v || (!pte_r && pte_w) || (|pte_q[PTE_BITS-1:PTE_RSVD_LSB]);
+  wire pte_bad = !pte_v || (!pte_r && pte_w) || (|pte_q[PTE_VALUE_W-1:PTE_RSVD_LSB]);
   wire pte_ppn_wide = |pte_ppn[PTE_PPN_W-1:PPN_W];
   wire pte_ppn_cacheable = !(|pte_ppn[PTE_PPN_W-1:GPPN_W]);
 
@@ -901,7 +900,7 @@ module skh_walk_engine (
   // Read slots and batch results
   wire [POS_W-1:0] rsp_pos = slot_pos_q[rsp_slot_i];
   wire [LINE_OFS_W-1:3] rsp_offset = trail_addr_q[rsp_pos][LINE_OFS_W-1:3];
-  wire [PTE_BITS-1:0] rsp_word = rsp_data_i[rsp_offset[4:3]*PTE_BITS+:PTE_BITS];
+  wire [PTE_VALUE_W-1:0] rsp_word = rsp_data_i[rsp_offset[4:3]*PTE_VALUE_W+:PTE_VALUE_W];
   wire abandon = alloc_i || stale_restart || (state_q == ST_START);
   wire rsp_live = rsp_valid_i && slot_live_q[rsp_slot_i] && !abandon;
   wire rsp_last = rsp_valid_i && (rsp_beat_i ? slot_got0_q[rsp_slot_i] : slot_got1_q[rsp_slot_i]);
@@ -922,7 +921,7 @@ module skh_walk_engine (
       out_q <= {OUT_W{1'b0}};
       differ_q <= 1'b0;
       err_q <= 1'b0;
-      pte_q <= {PTE_BITS{1'b0}};
+      pte_q <= {PTE_VALUE_W{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) begin
         slot_pos_q[s] <= {POS_W{1'b0}};
       end

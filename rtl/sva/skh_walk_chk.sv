@@ -45,10 +45,9 @@ module skh_walk_chk (
 
   `include "skh_defs.vh"
 
-  localparam int WALK_ID_W = 8;
-  localparam int IDS = 1 << WALK_ID_W;
+  localparam int IDS = 1 << PORT_ID_W;
   localparam int ID_WALKER_W = 3;
-  localparam int SLOT_W = WALK_ID_W - ID_WALKER_W;
+  localparam int SLOT_W = PORT_ID_W - ID_WALKER_W;
 
   input logic clk;
   input logic rst_n;
@@ -75,9 +74,9 @@ module skh_walk_chk (
   input logic mem_req_ready_i;
   input logic [PA_W-1:0] mem_req_addr_o;
   input logic [CORE_W-1:0] mem_req_core_o;
-  input logic [WALK_ID_W-1:0] mem_req_id_o;
+  input logic [PORT_ID_W-1:0] mem_req_id_o;
   input logic mem_rsp_valid_i;
-  input logic [WALK_ID_W-1:0] mem_rsp_id_i;
+  input logic [PORT_ID_W-1:0] mem_rsp_id_i;
   input logic mem_rsp_beat_i;
   input logic inv_valid_i;
   input logic [SD_TAG_W-1:0] inv_tag_i;
@@ -288,7 +287,7 @@ module skh_walk_chk (
   a_req_granted :
   assert property (mem_req_valid_o |->
       req_owner_q == (WALKERS'(1) << mem_req_id_o[ID_WALKER_W-1:0]) &&
-      mem_req_id_o[WALK_ID_W-1:ID_WALKER_W] == req_slot_q)
+      mem_req_id_o[PORT_ID_W-1:ID_WALKER_W] == req_slot_q)
   else $error("PTE read presented that no waiting walker was granted");
 
   a_req_kept :
