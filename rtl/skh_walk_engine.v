@@ -435,10 +435,10 @@ module skh_walk_engine (
 
   // An address command orders only leaf PTEs, as in the privileged
   // architecture, so it reaches a walk only while the deepest stage-1 PTE
-  // read or in flight could be the leaf that maps the address.
-  wire inv_may_map = s1_on_q && s1_issued_q && (((vpn_q ^ inv_page) & level_mask(
-      s1_level_q
-  )) == {VPN_W{1'b0}});
+  // read or in flight could be the leaf that maps the address. A top-level
+  // Sv48 PTE never can, because 512 GiB leaves fault here.
+  wire inv_page_match = (((vpn_q ^ inv_page) & level_mask(s1_level_q)) == {VPN_W{1'b0}});
+  wire inv_may_map = s1_on_q && s1_issued_q && (s1_level_q != 2'd3) && inv_page_match;
   reg inv_match;
   reg inv_s1;
   reg inv_g;
