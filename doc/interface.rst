@@ -837,7 +837,8 @@ non-leaf PTE needs a fence without an address. So of the walks in the table it
 makes stale only those whose deepest stage-1 PTE, read or in flight, could be
 the leaf that maps the address, that is, whose page at that PTE's level holds
 the address. A top-level Sv48 PTE never counts, because a 512 GiB leaf ends the
-walk with a page fault anyway.
+walk with a page fault anyway. When that PTE is still in flight, the batch is
+issued again only if it turns out to be a leaf.
 
 A walk's result, and any walk-cache fill it makes, may be filled only when no
 matching command was applied after its last batch was issued. Every PTE it

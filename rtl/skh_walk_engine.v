@@ -240,6 +240,7 @@ module skh_walk_engine (
   reg     [      POS_W-1:0] issue_pos_q;
   reg                       batch_open_q;
   reg                       batch_dirty_q;
+  reg                       leaf_suspect_q;
   reg                       verify_only_q;
   reg                       s1_issued_q;
   reg     [      OUT_W-1:0] out_q;
@@ -501,6 +502,10 @@ module skh_walk_engine (
   wire stale_reread = inv_hit && !present_i && !dead_q && !looking && !restart_now &&
       (reading || ((state_q == ST_DONE) && (count_q != {POS_W{1'b0}})));
   wire in_batch = (state_q == ST_ISSUE) || (state_q == ST_WAIT);
+  wire inv_addr = (inv_type == SDT_ADDR_ASID) || (inv_type == SDT_ADDR);
+
+  // The deepest stage-1 PTE read is known to be a leaf
+  wire s1_leaf_known = final_q || ((phase_q == PHASE_S1) && pte_leaf);
 
   // Batch in flight
   wire [POS_W-1:0] last_pos = verify_only_q ? (count_q - 1'b1) : count_q;
@@ -566,6 +571,7 @@ module skh_walk_engine (
       issue_pos_q <= {POS_W{1'b0}};
       batch_open_q <= 1'b0;
       batch_dirty_q <= 1'b0;
+      leaf_suspect_q <= 1'b0;
       verify_only_q <= 1'b0;
       s1_issued_q <= 1'b0;
     end else if (alloc_i) begin
@@ -584,6 +590,11 @@ module skh_walk_engine (
       state_q <= ST_DONE;
     end else if (stale_restart) begin
       state_q <= ST_START;
+    end else if (stale_reread && in_batch && inv_addr) begin
+      // An address command matters only if the PTE in flight turns out to be
+      // a leaf, which the end of the batch decides.
+      stale_q <= 1'b1;
+      leaf_suspect_q <= 1'b1;
     end else if (stale_reread && in_batch) begin
       // Reads in flight are let finish, so the home never holds two reads of
       // one PTE for a walker, and the batch is then issued again.
@@ -592,6 +603,8 @@ module skh_walk_engine (
       if (state_q == ST_ISSUE) begin
         state_q <= ST_WAIT;
       end
+    end else if (stale_reread && (state_q == ST_CHECK) && inv_addr && !s1_leaf_known) begin
+      // A table PTE just read is untouched by an address command
     end else if (stale_reread) begin
       stale_q <= 1'b1;
       batch_open_q <= 1'b0;
@@ -643,6 +656,7 @@ module skh_walk_engine (
           count_q <= {POS_W{1'b0}};
           batch_open_q <= 1'b0;
           batch_dirty_q <= 1'b0;
+          leaf_suspect_q <= 1'b0;
           verify_only_q <= 1'b0;
           s1_issued_q <= 1'b0;
           stale_q <= inv_hit;
@@ -769,11 +783,12 @@ module skh_walk_engine (
 
         ST_WAIT: begin
           if (batch_done) begin
-            batch_open_q  <= 1'b0;
-            batch_dirty_q <= 1'b0;
+            batch_open_q   <= 1'b0;
+            batch_dirty_q  <= 1'b0;
+            leaf_suspect_q <= 1'b0;
             if (differ_q) begin
               state_q <= ST_START;
-            end else if (batch_dirty_q) begin
+            end else if (batch_dirty_q || (leaf_suspect_q && s1_leaf_known)) begin
               state_q <= ST_ISSUE;
             end else begin
               stale_q <= 1'b0;
