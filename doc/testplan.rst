@@ -46,6 +46,26 @@ The bench is made of these parts:
        ReadShared requests for a test.
    * - translation model
      - Predicts every translation and fault from the page tables in memory.
+       A test changes a PTE through the model, which keeps every value the
+       PTE has held. The change becomes the only visible value at the
+       acknowledge of the last shootdown that covers it, so a lookup accepted
+       before that acknowledge may get any value written by its answer, and
+       one accepted later must get the new one (invariant 3). Every lookup
+       of every test is checked this way.
+   * - shootdown drivers
+     - One per core, with one command outstanding. They check that ready
+       stays low until the acknowledge, that no acknowledge comes without a
+       command, that the error bit is set for the reserved types alone and
+       that a command presented in the first cycle after reset is taken. They
+       keep the latency of every type from acceptance to acknowledge.
+   * - mark tracker
+     - Keeps the translations each transactional attempt has marked. A
+       command in flight may abort any attempt holding a matching mark with
+       reason 2. At its acknowledge, an attempt that marked a matching
+       translation before the command was accepted, or that got the old
+       translation, must abort within 16 cycles and must never commit
+       (invariant 1). An attempt whose END was already taken may commit,
+       because its commit point can come before the apply cycle.
    * - transaction model
      - Keeps the architectural memory, updated by plain stores when the owning
        cache writes and by a transaction when its END is answered committed. It predicts every
@@ -176,6 +196,101 @@ Transaction tests
        equal the increments of the committed sections.
      -
 
+Shootdown and walk-cache tests
+------------------------------
+
+These run the shootdown port group of every core. Page-table changes are made
+by the test and followed by the commands that cover them in every context
+that uses the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - test
+     - what it checks
+     - review case
+   * - ``sd_types``
+     - Every type from ADDR_ASID to GLOBAL, for the host and for a guest, on
+       a 4 KiB page and a 2 MiB page. Every L1 holds the old page, the leaf is
+       remapped, and after the acknowledge every core gets the new page. A
+       remapped G-stage page is shot down by GPA. Runs at 8 and 2 cores.
+     -
+   * - ``sd_reserved``
+     - Types 6 and 7 are acknowledged with the error bit, and an L1 entry
+       whose PTE changed still hits with the old page after them. A covering
+       ADDR_ASID then gives the new page.
+     -
+   * - ``sd_latency``
+     - Every core translates at full rate against a 60-cycle memory while
+       each issues ADDR_ASID, ADDR, ASID and VMID commands. The maximum
+       latency of each type is printed and must stay within 48 cycles
+       (ADDR_ASID, ADDR) and 120 cycles (ASID, VMID).
+     - DR-8
+   * - ``sd_wcache_reads``
+     - Repeated walks in one Sv39, one Sv48 and one nested Sv48 over Sv48x4
+       address space, one at a time, with the ReadOnce requests of each walk
+       counted and printed. A nested walk must never need more than 24. A new
+       level-1 table shot down by ADDR_ASID and a G-stage page shot down by
+       GPA must not be served from the walk caches afterwards.
+     -
+   * - ``sd_stale_walk_progress``
+     - ADDR_ASID commands every 100 cycles into one 1 GiB region while
+       another core misses on 300 valid Sv48 pages there. Every miss must be
+       answered within 2,000 cycles (``+SD_BOUND``), because a stale walk
+       whose PTEs did not change carries on.
+     - 2R-3
+   * - ``sd_walk_after_ack``
+     - The home holds the answer of a walk's leaf read, taken before the leaf
+       was remapped, until the covering command has been acknowledged. The
+       walk's result must not be used by a later miss of another core, nor
+       filled, so every core then gets the new page.
+     -
+   * - ``sd_fill_race``
+     - As above, with the answer let go at once and the command presented 0
+       to 15 cycles later, so that the apply cycle meets the fill.
+     -
+   * - ``sd_tx_mark``
+     - ADDR_ASID of a marked page aborts with reason 2, while a transaction
+       that did not mark that page, or runs in another ASID, commits. GPA
+       aborts a transaction of its VM and not one of another VM or of the
+       host. An ASID command after a remap aborts the transaction that marked
+       the page, and the page is then new.
+     - DR-15
+   * - ``sd_commit_race``
+     - A command for a marked page swept from 12 cycles before END to 16
+       after it. Each transaction commits or aborts with reason 2, and the
+       sweep must see both.
+     - DR-12
+   * - ``sd_reset``
+     - Reset while commands are outstanding on every core, three times. A
+       lost command is never acknowledged, and the command presented in the
+       first cycle after reset is taken and acknowledged.
+     -
+   * - ``sd_all_cores``
+     - Every core presents a command in the same cycle, of mixed types with
+       page-table changes, under full translation load, twelve times.
+     -
+   * - ``sd_random``
+     - The random translation test with a page-table change or another
+       command every 150 cycles on average (``+SD_EVERY``). A change remaps a
+       leaf, flips V, W, X or U, or puts in a new level-1 table, and is
+       covered by ADDR_ASID, ADDR, ASID, VMID or GLOBAL in the host, in every
+       guest and in a guest with a Bare G-stage. The other commands are GPA,
+       reserved types and commands for an unused VM. Runs at every corner.
+     -
+   * - ``sd_tx_random``
+     - Every core runs transactions that make one to six transactional
+       lookups and up to four accesses to its own lines, while the tables of
+       those lookups change as in ``sd_random``. Some transaction must commit
+       and some must abort for a shootdown. Runs at every corner.
+     -
+   * - ``sd_token_holder``
+     - Cores 0 and 1 abort on conflicts until core 0 gets the token hint.
+       Core 0 marks a page and is shot down, aborts with reason 2 and gives
+       up the token, and core 1 then commits.
+     -
+
 Protocol cases
 --------------
 
@@ -297,20 +412,6 @@ These wait for units that are not built yet.
      - Eight cores on 16 shared lines over 200,000 cycles, every core
        completing at least 60% of its equal share of sections.
      -
-   * - ``tx_shootdown_mark``
-     - A shootdown of a marked translation aborts with reason 2, one of an
-       unmarked or other context's translation does not, and a commit before
-       the apply cycle is not affected.
-     - DR-15
-   * - ``tx_shootdown_holder``
-     - The token holder is shot down on its own marked entry.
-     -
-   * - ``sd_stale_walk_progress``
-     - ADDR_ASID shootdowns every 100 cycles into one 1 GiB region while
-       another thread of the address space misses on a valid Sv48 page there.
-       Every such miss is answered within a bound, because a stale walk
-       re-reads its PTEs and restarts only when one changed.
-     - 2R-3
    * - ``tx_deferred_ad``
      - Transactional walks log A/D updates, commit applies them through the
        write set, a changed PTE aborts with reason 3, a ninth update aborts

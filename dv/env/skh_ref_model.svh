@@ -1,13 +1,149 @@
 // Transaction-level reference model of translation
 
+// One value a changed PTE has held. The value is replaced by the next version
+// when that is written, and drops out of every answer once its shootdown is
+// acknowledged.
+class skh_pte_version;
+  bit [63:0] value;
+  longint unsigned written;
+  bit acked;
+  longint unsigned ack_cycle;
+endclass
+
 class skh_ref_model;
   skh_mem mem;
 
   // PTE reads from these lines (PA bits 47:6) answer with an error
   bit error_lines[bit [41:0]];
 
+  // Page-table changes by PTE (PA bits 47:3), oldest value first, and each
+  // change by id as its PTE and version
+  skh_pte_version history[bit [44:0]][$];
+  bit [44:0] change_word[$];
+  int change_version[$];
+  int unsigned changes_acked;
+
+  // Walks over several page-table versions, as an odometer over the reads
+  // that had more than one value to choose from
+  bit enumerating;
+  longint unsigned window_accept;
+  longint unsigned window_answer;
+  int choice_digit[$];
+  int choice_radix[$];
+  int choice_pos;
+  int max_choices = 256;
+
   function new(skh_mem memory);
     mem = memory;
+  endfunction
+
+  // A test's page-table write. It becomes the only visible value once the
+  // shootdown that covers it is acknowledged.
+  function int change_pte(bit [47:0] pa, bit [63:0] value, longint unsigned now);
+    skh_pte_version version;
+    bit [44:0] word;
+    word = pa[47:3];
+    if (!history.exists(word)) begin
+      version = new();
+      version.value = mem.read64(pa);
+      version.written = 0;
+      history[word].push_back(version);
+    end
+    version = new();
+    version.value = value;
+    version.written = now;
+    history[word].push_back(version);
+    mem.write64(pa, value);
+    change_word.push_back(word);
+    change_version.push_back(history[word].size() - 1);
+    return change_word.size() - 1;
+  endfunction
+
+  function void ack_change(int id, longint unsigned now);
+    skh_pte_version version;
+    version = history[change_word[id]][change_version[id]];
+    if (version.acked) return;
+    version.acked = 1'b1;
+    version.ack_cycle = now;
+    changes_acked++;
+  endfunction
+
+  function bit change_acked(int id);
+    return history[change_word[id]][change_version[id]].acked;
+  endfunction
+
+  // Reset empties every TLB and walk cache, so nothing older survives it
+  function void settle_all(longint unsigned now);
+    foreach (change_word[id]) ack_change(id, now);
+  endfunction
+
+  function int pending_changes();
+    return change_word.size() - int'(changes_acked);
+  endfunction
+
+  // Values a read may return for a lookup accepted at window_accept and
+  // answered at window_answer. A value written by then counts unless a later
+  // version was acknowledged before the lookup was accepted.
+  function void visible_values(bit [44:0] word, ref bit [63:0] values[$]);
+    int count;
+    count = history[word].size();
+    values.delete();
+    for (int i = count - 1; i >= 0; i--) begin
+      skh_pte_version version;
+      bit known;
+      version = history[word][i];
+      if (version.written > window_answer) continue;
+      known = 1'b0;
+      foreach (values[v]) if (values[v] == version.value) known = 1'b1;
+      if (!known) values.push_back(version.value);
+      if (version.acked && version.ack_cycle < window_accept) break;
+    end
+  endfunction
+
+  function bit next_choice();
+    while (choice_digit.size() > 0) begin
+      int last;
+      last = choice_digit.size() - 1;
+      if (choice_digit[last] + 1 < choice_radix[last]) begin
+        choice_digit[last]++;
+        return 1'b1;
+      end
+      void'(choice_digit.pop_back());
+      void'(choice_radix.pop_back());
+    end
+    return 1'b0;
+  endfunction
+
+  // Every answer the block may give for a lookup accepted at accept and
+  // answered at answer, while page-table changes are in flight
+  function void translate_window(skh_ctx_t ctx, bit [63:0] va, skh_acc_e acc,
+                                 longint unsigned accept, longint unsigned answer,
+                                 ref skh_xlate_t results[$]);
+    int runs;
+    results.delete();
+    if (history.num() == 0) begin
+      results.push_back(translate(ctx, va, acc));
+      return;
+    end
+    enumerating   = 1'b1;
+    window_accept = accept;
+    window_answer = answer;
+    choice_digit.delete();
+    choice_radix.delete();
+    runs = 0;
+    do begin
+      choice_pos = 0;
+      results.push_back(translate(ctx, va, acc));
+      runs++;
+    end while (next_choice() && runs < max_choices);
+    enumerating = 1'b0;
+  endfunction
+
+  static function bit same_answer(skh_xlate_t a, skh_xlate_t b);
+    if (a.fault != b.fault) return 1'b0;
+    if (a.fault == FLT_NONE) return a.pa == b.pa;
+    if (a.fault == FLT_GUEST_PAGE) return a.gpa == b.gpa;
+    return 1'b1;
   endfunction
 
   function void set_error_line(bit [47:0] pa, bit error);
@@ -18,6 +154,21 @@ class skh_ref_model;
   // Every PTE read of a walk goes through here. Returns 0 on a response error.
   virtual function bit read_pte(bit [47:0] pa, output bit [63:0] pte);
     pte = mem.read64({pa[47:3], 3'b000});
+    if (enumerating && history.exists(pa[47:3])) begin
+      bit [63:0] values[$];
+      visible_values(pa[47:3], values);
+      if (values.size() == 1) begin
+        pte = values[0];
+      end else if (values.size() > 1) begin
+        if (choice_pos == choice_digit.size()) begin
+          choice_digit.push_back(0);
+          choice_radix.push_back(values.size());
+        end
+        if (choice_digit[choice_pos] >= values.size()) choice_digit[choice_pos] = values.size() - 1;
+        pte = values[choice_digit[choice_pos]];
+        choice_pos++;
+      end
+    end
     return !error_lines.exists(pa[47:6]);
   endfunction
 

@@ -5,12 +5,13 @@ class skh_core_model;
   virtual skh_core_if vif;
   skh_scoreboard scoreboard;
   skh_tx_model tx_model;
+  skh_sd_driver sd;
+  skh_sd_marks marks;
 
   // Knobs
   int gap_percent = 30;
   bit hold;
   int answer_bound = 50000;
-  bit idle_groups = 1;
   bit reuse_tags;
   bit poke_idle_groups;
 
@@ -36,11 +37,13 @@ class skh_core_model;
   int unsigned answered;
   int unsigned dropped;
   int unsigned tx_refused;
+  bit last_token_hint;
 
   function new(int index, virtual skh_core_if port, skh_scoreboard board);
     core = index;
     vif = port;
     scoreboard = board;
+    sd = new(index, port, board.ref_model);
     itlb_next_tag = $urandom_range(63);
     dtlb_next_tag = $urandom_range(63);
   endfunction
@@ -66,7 +69,7 @@ class skh_core_model;
       count += lane_queue[lane].size();
       if (presenting[lane] != null) count++;
     end
-    return count;
+    return count + sd.pending();
   endfunction
 
   task run();
@@ -90,12 +93,7 @@ class skh_core_model;
     vif.dtlb_req_tx <= '0;
     vif.dtlb_req_tag <= '0;
     vif.ctx <= '0;
-    vif.sd_req_valid <= 1'b0;
-    vif.sd_req_type <= '0;
-    vif.sd_req_virt <= 1'b0;
-    vif.sd_req_vmid <= '0;
-    vif.sd_req_asid <= '0;
-    vif.sd_req_addr <= '0;
+    sd.drive_idle();
   endfunction
 
   function void step();
@@ -108,9 +106,11 @@ class skh_core_model;
       reset_end_cycle = cycle;
       first_after_reset = null;
     end
-    check_idle_groups();
+    if (!poke_idle_groups) sd.stop_poke();
+    if (vif.txab_valid === 1'b1) last_token_hint = vif.txab_token === 1'b1;
     sample_answers();
     sample_accepts();
+    sd.step();
     check_bounds();
     present();
   endfunction
@@ -156,18 +156,7 @@ class skh_core_model;
     itlb_out.delete();
     dtlb_out.delete();
     drive_idle_all();
-  endfunction
-
-  // The shootdown port group is not built yet
-  function void check_idle_groups();
-    if (!idle_groups) return;
-    if (vif.sd_req_ready !== 1'b0) begin
-      fail($sformatf("core %0d: shootdown ready %b on the idle port group", core, vif.sd_req_ready
-           ));
-    end
-    if (vif.sd_ack_valid !== 1'b0) begin
-      fail($sformatf("core %0d: shootdown ack %b on the idle port group", core, vif.sd_ack_valid));
-    end
+    sd.reset_step();
   endfunction
 
   function void sample_answers();
@@ -221,6 +210,7 @@ class skh_core_model;
     answered++;
     if (item.tx && !tx_answer(item)) return;
     scoreboard.check(item);
+    if (item.tx && item.fault == FLT_NONE && marks != null) marks.mark(item);
   endfunction
 
   // A transactional lookup is refused once its transaction is gone, and one
@@ -370,23 +360,17 @@ class skh_core_model;
         vif.dtlb_req_tag[l] <= item.tag;
       end
     end
-
-    // Requests on the shootdown port group, which is not built yet
-    vif.sd_req_valid <= poke_idle_groups;
   endfunction
 
-  // Fixed request data for the idle port group, held while valid is high
+  // A command held on a shootdown port group that must stay idle
   function void start_poke();
     poke_idle_groups = 1'b1;
-    vif.sd_req_type <= 3'($urandom_range(5));
-    vif.sd_req_virt <= 1'b0;
-    vif.sd_req_vmid <= '0;
-    vif.sd_req_asid <= 16'($urandom);
-    vif.sd_req_addr <= {$urandom, $urandom};
+    sd.poke();
   endfunction
 
   function void report();
     $display("core %0d: %0d lookups accepted, %0d answered, %0d lost at reset", core, issued,
              answered, dropped);
+    sd.report();
   endfunction
 endclass

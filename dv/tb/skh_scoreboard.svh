@@ -65,9 +65,46 @@ class skh_scoreboard;
     ref_model = model;
   endfunction
 
+  // Answers that page-table changes in flight allowed, and those that
+  // matched only a value a change had replaced
+  int unsigned windowed;
+  int unsigned old_answers;
+
+  static function bit answer_is(skh_lookup item, skh_xlate_t model);
+    if (item.fault != model.fault) return 1'b0;
+    if (item.fault == FLT_NONE) return item.paddr == model.pa;
+    if (item.fault == FLT_GUEST_PAGE) return item.gpa == model.gpa;
+    return 1'b1;
+  endfunction
+
+  // Whether the answer is still right with every change acknowledged by
+  // then applied, that is, it used no translation shot down before then
+  function bit settled(skh_lookup item, longint unsigned at);
+    skh_xlate_t choices[$];
+    ref_model.translate_window(item.ctx, item.va, item.acc, at, at, choices);
+    foreach (choices[i]) if (answer_is(item, choices[i])) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function void check(skh_lookup item);
     skh_xlate_t model;
-    model = ref_model.translate(item.ctx, item.va, item.acc);
+    skh_xlate_t choices[$];
+
+    // The newest translation comes first. A lookup accepted before the
+    // acknowledge of a change may still get any older one.
+    ref_model.translate_window(item.ctx, item.va, item.acc, item.accept_cycle,
+                               item.accept_cycle + longint'(item.latency), choices);
+    model = choices[0];
+    if (choices.size() > 1) begin
+      windowed++;
+      foreach (choices[i]) begin
+        if (answer_is(item, choices[i])) begin
+          if (!answer_is(item, choices[0])) old_answers++;
+          model = choices[i];
+          break;
+        end
+      end
+    end
     checked++;
     faults[item.fault]++;
     answered_by_lane[item.lane]++;
@@ -75,11 +112,11 @@ class skh_scoreboard;
     by_latency[item.latency<=2?0 : item.latency<=8?1 : item.latency<=40?2 : 3]++;
 
     // The test's own intent, so a wrong model does not pass quietly
-    if (item.want_fault >= 0 && int'(model.fault) != item.want_fault) begin
+    if (item.want_fault >= 0 && int'(choices[0].fault) != item.want_fault) begin
       fail($sformatf(
            "reference model gives %s fault where the test wants %s: %s",
            skh_fault_name(
-               model.fault
+               choices[0].fault
            ),
            skh_fault_name(
                2'(item.want_fault)
@@ -87,10 +124,10 @@ class skh_scoreboard;
            item.describe()
            ));
     end
-    if (item.want_pa_set && model.fault == FLT_NONE && model.pa != item.want_pa) begin
+    if (item.want_pa_set && choices[0].fault == FLT_NONE && choices[0].pa != item.want_pa) begin
       fail($sformatf(
            "reference model gives pa %h where the test wants %h: %s",
-           model.pa,
+           choices[0].pa,
            item.want_pa,
            item.describe()
            ));
@@ -132,6 +169,10 @@ class skh_scoreboard;
   endfunction
 
   function void report();
+    if (windowed != 0) begin
+      $display("scoreboard: %0d answers while page-table changes were in flight, %0d of them old",
+               windowed, old_answers);
+    end
     $display(
         "scoreboard: %0d answers checked (ITLB %0d, DTLB %0d + %0d), faults none %0d page %0d guest %0d access %0d",
         checked, answered_by_lane[0], answered_by_lane[1], answered_by_lane[2], faults[0],

@@ -25,6 +25,7 @@ package skh_top_env_pkg;
   `include "skh_snooper.svh"
   `include "skh_dcache.svh"
   `include "skh_scoreboard.svh"
+  `include "skh_shootdown.svh"
   `include "skh_core_model.svh"
   `include "skh_tx_core.svh"
 endpackage

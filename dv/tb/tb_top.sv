@@ -302,6 +302,7 @@ module tb_top;
   skh_tx_model tx_model;
   skh_dcache dcaches[CORES];
   skh_tx_core tx_cores[CORES];
+  skh_sd_marks sd_marks;
   int unsigned next_asid = 1;
   int unsigned min_checks = 1;
 
@@ -419,6 +420,7 @@ module tb_top;
 
   `include "skh_tests.svh"
   `include "skh_tx_tests.svh"
+  `include "skh_sd_tests.svh"
 
   initial begin
     string test;
@@ -450,18 +452,26 @@ module tb_top;
       tx_cores[c] = new(c, core_vif[c], dcaches[c], tx_model);
       tx_cores[c].run();
     end
+    sd_marks = new(core_vif[0], tx_model, scoreboard, CORES);
+    sd_marks.run();
+    for (int c = 0; c < CORES; c++) begin
+      cores[c].marks = sd_marks;
+      cores[c].sd.marks = sd_marks;
+    end
     $display("test %s: CORES=%0d L2TLB_ENTRIES=%0d WALKERS=%0d", test, CORES, L2TLB_ENTRIES,
              WALKERS);
     repeat (6) @(posedge clk);
     #3 rst_n = 1'b1;
 
-    run_test(test);
+    if (test.substr(0, 2) == "sd_") run_sd_test(test);
+    else run_test(test);
 
     wait_all_idle();
     wait_cycles(200);
     home.report();
     scoreboard.report();
     for (int c = 0; c < CORES; c++) cores[c].report();
+    sd_marks.report();
     if (tx_model.touched.num() != 0 || tx_model.operations != 0) begin
       tx_model.report();
       for (int c = 0; c < CORES; c++) begin
