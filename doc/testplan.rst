@@ -258,8 +258,8 @@ that uses the table.
        the page, and the page is then new.
      - DR-15
    * - ``sd_commit_race``
-     - A command for a marked page swept from 12 cycles before END to 16
-       after it. Each transaction commits or aborts with reason 2, and the
+     - A command for a marked page swept from 12 cycles before END to 24
+       after it, with the written line already owned. Each transaction commits or aborts with reason 2, and the
        sweep must see both.
      - DR-12
    * - ``sd_reset``

@@ -202,6 +202,7 @@ class skh_core_model;
           ));
     end
     item.answered = 1'b1;
+    if (item.tx && marks != null) marks.lookup_answered(item);
     item.latency = int'(cycle - item.accept_cycle);
     item.paddr = paddr;
     item.fault = fault;
@@ -249,6 +250,7 @@ class skh_core_model;
       if (item.tx) begin
         item.tx_alive = tx_model.lookup(core, lane == LANE_ITLB, item.va, cycle) ||
             tx_model.abort_pending(core);
+        if (marks != null) marks.lookup_accepted(item);
       end
       if (lane == LANE_ITLB) itlb_out[int'(item.tag)] = item;
       else dtlb_out[int'(item.tag)] = item;

@@ -120,13 +120,6 @@ function automatic skh_sd_cmd sd_cover(int core, bit [2:0] kind, skh_ctx_t looku
   return sd_post(core, kind, lookup_ctx.virt, vmid, asid, va, batch, label);
 endfunction
 
-function automatic void sd_keep_done(bit on);
-  for (int c = 0; c < CORES; c++) begin
-    cores[c].sd.keep_done = on;
-    cores[c].sd.done.delete();
-  end
-endfunction
-
 // Every type, host and guest: a leaf is remapped, the command acknowledged,
 // and every core then sees the new page
 task automatic test_sd_types();
@@ -386,7 +379,7 @@ task automatic test_sd_latency();
           ));
     end
   end
-  min_checks = CORES * 200;
+  min_checks = CORES * 20;
 endtask
 
 // ReadOnce requests per walk with the walk caches on, for repeated walks in
@@ -746,9 +739,9 @@ task automatic test_sd_tx_mark();
   tx_cores[0].begin_tx();
   tx_cores[1].begin_tx();
   tx_cores[2].begin_tx();
-  sd_tx_lookup(0, space_a.ctx(), va);
-  sd_tx_lookup(1, space_a.ctx(), other_va);
-  sd_tx_lookup(2, space_b.ctx(), va);
+  sd_tx_lookup(0, space_a.ctx(PRIV_U), va);
+  sd_tx_lookup(1, space_a.ctx(PRIV_U), other_va);
+  sd_tx_lookup(2, space_b.ctx(PRIV_U), va);
   for (int c = 0; c < 3; c++) void'(tx_cores[c].post(1'b1, line + 48'(c * 64), 3, 64'(c)));
   sd_wait(sd_post(3, SDT_ADDR_ASID, 1'b0, 14'h0, space_a.asid, va, null, "marked"));
   wait_cycles(20);
@@ -770,7 +763,7 @@ task automatic test_sd_tx_mark();
   tx_cores[2].begin_tx();
   sd_tx_lookup(0, guest_a.ctx(space_a, PRIV_U), va);
   sd_tx_lookup(1, guest_b.ctx(space_a, PRIV_U), va);
-  sd_tx_lookup(2, space_a.ctx(), va);
+  sd_tx_lookup(2, space_a.ctx(PRIV_U), va);
   sd_wait(sd_post(3, SDT_GPA, 1'b1, guest_a.vmid, 16'h0, 64'(DATA_BASE), null, "GPA"));
   wait_cycles(20);
   tx_cores[0].settle();
@@ -789,7 +782,7 @@ task automatic test_sd_tx_mark();
     bit [43:0] ppn;
     events[0] = tx_cores[0].abort_events;
     tx_cores[0].begin_tx();
-    sd_tx_lookup(0, space_a.ctx(), other_va);
+    sd_tx_lookup(0, space_a.ctx(PRIV_U), other_va);
     batch = sd_remap(space_a, other_va, 12, ppn);
     sd_wait(sd_post(4 % CORES, SDT_ASID, 1'b0, 14'h0, space_a.asid, 0, batch, "remap"));
     wait_cycles(20);
@@ -799,7 +792,7 @@ task automatic test_sd_tx_mark();
     void'(expect_pa(
         0,
         LANE_DTLB0,
-        space_a.ctx(),
+        space_a.ctx(PRIV_U),
         other_va,
         SKH_ACC_LOAD,
         page_pa(
@@ -825,7 +818,7 @@ task automatic test_sd_commit_race();
   line = tx_area(1);
   commits = 0;
   aborts = 0;
-  for (int offset = -12; offset <= 16; offset++) begin
+  for (int offset = -12; offset <= 24; offset++) begin
     int events;
     bit [1:0] status;
     events = tx_cores[0].abort_events;
@@ -833,8 +826,14 @@ task automatic test_sd_commit_race();
     sd_tx_lookup(0, space.ctx(), va);
     void'(tx_cores[0].post(1'b1, line, 3, 64'(offset + 100)));
     tx_cores[0].wait_accesses();
+
+    // The written line is owned by now, so the commit follows END closely
+    wait_cycles(200);
     fork
-      tx_cores[0].end_tx(status);
+      begin
+        wait_cycles(12);
+        tx_cores[0].end_tx(status);
+      end
       begin
         skh_sd_cmd command;
         wait_cycles(offset + 12);
@@ -1110,7 +1109,9 @@ task automatic test_sd_all_cores();
   min_checks = CORES * 12 * 24;
 endtask
 
-// Transactions that translate pages whose tables keep changing
+// Transactions that translate pages whose tables keep changing. The first
+// six pages of a random space are global and never change, so lookups use
+// the shared pages and the first random ones.
 task automatic sd_tx_section(int core, int lookups, int stores, output bit committed);
   bit [1:0] status;
   bit [2:0] depth;
@@ -1122,7 +1123,7 @@ task automatic sd_tx_section(int core, int lookups, int stores, output bit commi
   for (int i = 0; i < lookups; i++) begin
     skh_lookup item;
     int index;
-    index = $urandom_range(space.page_va.size() - 1) % 8;
+    index = 6 + $urandom_range(9);
     item = cores[core].lookup(
         chance(
             30

@@ -85,6 +85,7 @@ class skh_sd_marks;
   int cores;
 
   skh_sd_mark marks[MAX_CORES][$];
+  skh_lookup waiting[MAX_CORES][$];
   skh_sd_cmd in_flight[$];
   skh_sd_doom doomed[$];
   int abort_grace = 16;
@@ -130,6 +131,26 @@ class skh_sd_marks;
 
   function bit rec_open(skh_tx_rec rec);
     return rec != null && !rec.committed && !rec.observed;
+  endfunction
+
+  // A transactional lookup that hits in the apply cycle marks the old entry,
+  // so commands in flight may abort its transaction before the answer
+  function void lookup_accepted(skh_lookup item);
+    waiting[item.core].push_back(item);
+    foreach (in_flight[i]) begin
+      if (skh_ref_model::entry_matches(in_flight[i].cmd, entry_of(item))) begin
+        tx_model.allow_abort(item.core, ABR_SHOOTDOWN);
+      end
+    end
+  endfunction
+
+  function void lookup_answered(skh_lookup item);
+    for (int i = 0; i < waiting[item.core].size(); i++) begin
+      if (waiting[item.core][i] == item) begin
+        waiting[item.core].delete(i);
+        break;
+      end
+    end
   endfunction
 
   // Transactional lookup answered with a translation
@@ -184,6 +205,11 @@ class skh_sd_marks;
         if (marks[c][i].rec == rec && skh_ref_model::entry_matches(
                 command.cmd, marks[c][i].entry
             )) begin
+          tx_model.allow_abort(c, ABR_SHOOTDOWN);
+        end
+      end
+      for (int i = 0; i < waiting[c].size(); i++) begin
+        if (skh_ref_model::entry_matches(command.cmd, entry_of(waiting[c][i]))) begin
           tx_model.allow_abort(c, ABR_SHOOTDOWN);
         end
       end
@@ -268,7 +294,10 @@ class skh_sd_marks;
 
   // Reset empties every TLB, so every change is settled
   function void reset();
-    for (int c = 0; c < MAX_CORES; c++) marks[c].delete();
+    for (int c = 0; c < MAX_CORES; c++) begin
+      marks[c].delete();
+      waiting[c].delete();
+    end
     in_flight.delete();
     doomed.delete();
     ref_model.settle_all(cycle);
@@ -296,8 +325,6 @@ class skh_sd_driver;
   skh_sd_cmd queue[$];
   skh_sd_cmd presenting;
   skh_sd_cmd outstanding;
-  skh_sd_cmd done[$];
-  bit keep_done;
 
   longint unsigned reset_end_cycle;
   bit in_reset;
@@ -447,7 +474,6 @@ class skh_sd_driver;
       end
     end
     if (marks != null) marks.acked(command);
-    if (keep_done) done.push_back(command);
   endfunction
 
   function void sample_accept();
