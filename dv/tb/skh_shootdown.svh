@@ -94,6 +94,7 @@ class skh_sd_marks;
   int unsigned dooms;
   int unsigned doomed_aborts;
   int unsigned ending_spared;
+  int unsigned aborted_in_time;
 
   function new(virtual skh_core_if port, skh_tx_model model, skh_scoreboard board, int core_count);
     vif = port;
@@ -227,6 +228,10 @@ class skh_sd_marks;
     for (int c = 0; c < cores; c++) begin
       skh_tx_rec rec;
       rec = tx_model.current[c];
+      if (rec != null && rec.observed && rec.reason == ABR_SHOOTDOWN &&
+          rec.abort_cycle >= command.accept_cycle) begin
+        aborted_in_time++;
+      end
       if (!rec_open(rec)) continue;
       for (int i = 0; i < marks[c].size(); i++) begin
         skh_sd_mark entry_mark;
@@ -306,8 +311,8 @@ class skh_sd_marks;
   function void report();
     if (marks_seen == 0 && dooms == 0) return;
     $display(
-        "marks: %0d transactional translations marked, %0d attempts had to abort, %0d did, %0d spared by their commit",
-        marks_seen, dooms, doomed_aborts, ending_spared);
+        "marks: %0d transactional translations marked, %0d shootdown aborts before the ack, %0d attempts still open at the ack, %0d of them aborted, %0d spared by their commit",
+        marks_seen, aborted_in_time, dooms, doomed_aborts, ending_spared);
   endfunction
 endclass
 
