@@ -276,8 +276,10 @@ that uses the table.
        command every 150 cycles on average (``+SD_EVERY``). A change remaps a
        leaf, flips V, W, X or U, or puts in a new level-1 table, and is
        covered by ADDR_ASID, ADDR, ASID, VMID or GLOBAL in the host, in every
-       guest and in a guest with a Bare G-stage. The other commands are GPA,
-       reserved types and commands for an unused VM. Runs at every corner.
+       guest and in a guest with a Bare G-stage. With guests, some changes
+       remap a G-stage leaf of the data region and are covered by GPA. The
+       other commands are GPA, reserved types and commands for an unused VM.
+       Runs at every corner.
      -
    * - ``sd_tx_random``
      - Every core runs transactions that make one to six transactional

@@ -792,7 +792,9 @@ task automatic test_sd_tx_mark();
     void'(expect_pa(
         0,
         LANE_DTLB0,
-        space_a.ctx(PRIV_U),
+        space_a.ctx(
+            PRIV_U
+        ),
         other_va,
         SKH_ACC_LOAD,
         page_pa(
@@ -928,6 +930,36 @@ function automatic void sd_churn_step(bit guests);
   skh_sd_batch batch;
   int pick;
   skh_ctx_t contexts[$];
+  // A G-stage leaf of the data region, covered by GPA alone
+  if (guests && chance(15)) begin
+    skh_guest guest;
+    bit [63:0] gpa;
+    int g_level;
+    guest = random_guests[$urandom_range(random_guests.size()-1)];
+    gpa = 64'(DATA_BASE) + (64'($urandom) << 12) % 64'(next_data_pa - DATA_BASE);
+    g_level = sd_leaf_level(guest.root, guest.levels, 1'b1, gpa);
+    if (g_level < 0) return;
+    addr = pt.pte_addr(guest.root, guest.levels, 1'b1, gpa, g_level);
+    pte = mem.read64(addr);
+    pte[PTE_PPN_LSB+:PTE_PPN_W] = data_ppn(12 + 9 * g_level);
+    batch = sd_change(addr, pte);
+    void'(sd_post(
+        $urandom_range(
+            CORES - 1
+        ),
+        SDT_GPA,
+        1'b1,
+        guest.vmid,
+        16'h0,
+        gpa | 64'($urandom_range(
+            4095
+        )),
+        batch,
+        "churn G-stage"
+    ));
+    return;
+  end
+
   space = random_spaces[$urandom_range(random_spaces.size()-1)];
   index = $urandom_range(space.page_va.size() - 1);
   va = space.page_va[index];
