@@ -218,8 +218,10 @@ that uses the table.
      -
    * - ``sd_reserved``
      - Types 6 and 7 are acknowledged with the error bit, and an L1 entry
-       whose PTE changed still hits with the old page after them. A covering
-       ADDR_ASID then gives the new page.
+       whose PTE changed still hits with the old page after them. So it does
+       after ADDR_ASID and ASID of another ASID, and after ADDR_ASID, ADDR,
+       ASID, VMID and GPA of a guest. A covering ADDR_ASID then gives the new
+       page.
      -
    * - ``sd_latency``
      - Every core translates at full rate against a 60-cycle memory while

@@ -237,8 +237,28 @@ task automatic test_sd_types();
   min_checks = (CORES - 1) * 42;
 endtask
 
-// Reserved types are acknowledged with the error bit and invalidate nothing,
-// so an L1 entry whose PTE changed keeps giving the old page
+// The L1 entry of core 1 must still hit with the old page
+task automatic sd_expect_kept(skh_space space, bit [63:0] va, bit [47:0] old_pa,
+                              skh_sd_cmd command);
+  skh_lookup item;
+  item = cores[1].lookup(LANE_DTLB0, space.ctx(), va, SKH_ACC_LOAD);
+  sd_wait_lookup(item);
+  if (item.paddr != old_pa) begin
+    fail($sformatf(
+         "%s invalidated an entry it does not cover: pa %h after it, old %h",
+         command.describe(),
+         item.paddr,
+         old_pa
+         ));
+  end else if (item.latency > 2) begin
+    fail($sformatf(
+         "%s: the L1 missed (%0d cycles) on an entry it must keep", command.describe(), item.latency
+         ));
+  end
+endtask
+
+// Reserved types and commands for other contexts invalidate nothing of the
+// host's, so an L1 entry whose PTE changed keeps giving the old page
 task automatic test_sd_reserved();
   skh_space space;
   skh_sd_batch batch;
@@ -258,22 +278,25 @@ task automatic test_sd_reserved();
   batch   = sd_change(space.pte_addr(va, 0), sd_leaf(new_ppn, PF_RWXAD));
   for (int kind = 6; kind < 8; kind++) begin
     skh_sd_cmd command;
-    skh_lookup item;
     command = sd_post(0, 3'(kind), 1'b0, 14'h0, space.asid, va, null, "reserved");
     sd_wait(command);
     if (!command.err) fail($sformatf("reserved type %0d acknowledged without the error bit", kind));
-    item = cores[1].lookup(LANE_DTLB0, space.ctx(), va + 64'h8, SKH_ACC_LOAD);
-    sd_wait_lookup(item);
-    if (item.paddr != page_pa(old_ppn, 12, va + 64'h8)) begin
-      fail($sformatf("reserved type %0d invalidated the L1 entry: pa %h after it", kind, item.paddr
-           ));
-    end
-    if (item.latency > 2) begin
-      fail($sformatf(
-           "reserved type %0d: the L1 missed (%0d cycles) on an entry it must keep",
-           kind,
-           item.latency
-           ));
+    sd_expect_kept(space, va + 64'h8, page_pa(old_ppn, 12, va + 64'h8), command);
+  end
+
+  // Commands for other contexts leave the entry alone too
+  begin
+    skh_sd_cmd others[$];
+    others.push_back(sd_post(0, SDT_ADDR_ASID, 1'b0, 14'h0, space.asid + 16'h1, va));
+    others.push_back(sd_post(0, SDT_ASID, 1'b0, 14'h0, space.asid + 16'h1, 0));
+    others.push_back(sd_post(0, SDT_ADDR_ASID, 1'b1, 14'h77, space.asid, va));
+    others.push_back(sd_post(0, SDT_ADDR, 1'b1, 14'h77, 16'h0, va));
+    others.push_back(sd_post(0, SDT_ASID, 1'b1, 14'h77, space.asid, 0));
+    others.push_back(sd_post(0, SDT_VMID, 1'b1, 14'h77, 16'h0, 0));
+    others.push_back(sd_post(0, SDT_GPA, 1'b1, 14'h77, 16'h0, {8'h0, old_ppn, 12'h0}));
+    foreach (others[i]) begin
+      sd_wait(others[i]);
+      sd_expect_kept(space, va + 64'h10, page_pa(old_ppn, 12, va + 64'h10), others[i]);
     end
   end
 
@@ -298,7 +321,7 @@ task automatic test_sd_reserved();
   ));
   wait_all_idle();
   for (int c = 0; c < CORES; c++) cores[c].gap_percent = 30;
-  min_checks = 4;
+  min_checks = 11;
 endtask
 
 // Latency at the issuer with every core translating at full rate against a
