@@ -1280,11 +1280,9 @@ task automatic test_sd_token_holder();
       tx_cores[2].plain_store(line, 64'(attempt));
       wait_cycles(40);
       tx_cores[c].end_tx(status);
-      if (tx_cores[c].abort_events > events && tx_cores[c].last_reason == ABR_CONFLICT &&
-          token_hinted(
-              c
-          )) begin
-        holder_found = c == 0;
+      if (c == 0 && tx_cores[c].abort_events > events && tx_cores[c].last_reason == ABR_CONFLICT &&
+          cores[c].last_token_hint) begin
+        holder_found = 1'b1;
       end
     end
   end
@@ -1311,7 +1309,3 @@ task automatic test_sd_token_holder();
   expect_status(1, status, TXST_OK, "END of the next requester");
   drain_and_compare();
 endtask
-
-function automatic bit token_hinted(int core);
-  return cores[core].last_token_hint;
-endfunction
