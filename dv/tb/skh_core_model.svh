@@ -106,11 +106,11 @@ class skh_core_model;
       reset_end_cycle = cycle;
       first_after_reset = null;
     end
-    if (!poke_idle_groups) sd.stop_poke();
     if (vif.txab_valid === 1'b1) last_token_hint = vif.txab_token === 1'b1;
     sample_answers();
     sample_accepts();
     sd.step();
+    if (!poke_idle_groups) sd.stop_poke();
     check_bounds();
     present();
   endfunction

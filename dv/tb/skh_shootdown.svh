@@ -397,6 +397,7 @@ class skh_sd_driver;
     poking = 1'b0;
     expect_idle = 1'b0;
     presenting = null;
+    drive();
   endfunction
 
   function void reset_step();
