@@ -421,6 +421,7 @@ module tb_top;
   `include "skh_tests.svh"
   `include "skh_tx_tests.svh"
   `include "skh_sd_tests.svh"
+  `include "skh_fix_tests.svh"
 
   initial begin
     string test;
@@ -464,6 +465,7 @@ module tb_top;
     #3 rst_n = 1'b1;
 
     if (test.substr(0, 2) == "sd_") run_sd_test(test);
+    else if (is_fix_test(test)) run_fix_test(test);
     else run_test(test);
 
     wait_all_idle();
