@@ -339,7 +339,8 @@ that uses the table.
      -
    * - ``sd_random``
      - The random translation test with a page-table change or another
-       command every 150 cycles on average (``+SD_EVERY``). A change remaps a
+       command every 300 cycles on average (``+SD_EVERY``), never closer than
+       150 cycles, so that walks can finish between matching commands. A change remaps a
        leaf, flips V, W, X or U, or puts in a new level-1 table, and is
        covered by ADDR_ASID, ADDR, ASID, VMID or GLOBAL in the host, in every
        guest and in a guest with a Bare G-stage. With guests, some changes
@@ -350,7 +351,7 @@ that uses the table.
    * - ``sd_tx_random``
      - Every core runs transactions that make one to six transactional
        lookups and up to four accesses to its own lines, while the tables of
-       those lookups change as in ``sd_random``. Some transaction must commit
+       those lookups change as in ``sd_random``, every 150 cycles on average. Some transaction must commit
        and some must abort for a shootdown. Runs at every corner.
      -
    * - ``sd_token_holder``

@@ -1117,7 +1117,7 @@ endtask
 
 task automatic sd_churn_start();
   int every;
-  if (!$value$plusargs("SD_EVERY=%d", every)) every = 150;
+  if (!$value$plusargs("SD_EVERY=%d", every)) every = 300;
   sd_churn_on = 1'b1;
   fork
     sd_churn(every);
