@@ -33,7 +33,7 @@ task automatic run_sd_test(string name);
   endcase
 endtask
 
-// Helpers
+// Commands, changes and waits
 
 function automatic skh_sd_cmd sd_post(int core, bit [2:0] kind, bit virt, bit [13:0] vmid,
                                       bit [15:0] asid, bit [63:0] addr, skh_sd_batch batch = null,
