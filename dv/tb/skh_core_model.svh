@@ -39,6 +39,11 @@ class skh_core_model;
   int unsigned tx_refused;
   bit last_token_hint;
 
+  // Shootdown figures of the poke
+  int sd_accepted;
+  int sd_acked;
+  int sd_latency_max;
+
   function new(int index, virtual skh_core_if port, skh_scoreboard board);
     core = index;
     vif = port;
@@ -111,6 +116,9 @@ class skh_core_model;
     sample_accepts();
     sd.step();
     if (!poke_idle_groups) sd.stop_poke();
+    sd_accepted = int'(sd.issued);
+    sd_acked = int'(sd.acked);
+    sd_latency_max = sd.worst_latency();
     check_bounds();
     present();
   endfunction
@@ -364,7 +372,7 @@ class skh_core_model;
     end
   endfunction
 
-  // A command held on a shootdown port group that must stay idle
+  // Shootdown commands presented one after another beside the lookups
   function void start_poke();
     poke_idle_groups = 1'b1;
     sd.poke();

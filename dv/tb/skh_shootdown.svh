@@ -324,8 +324,8 @@ class skh_sd_driver;
   skh_sd_marks marks;
 
   int ack_bound = 5000;
-  bit expect_idle;
   bit poking;
+  skh_sdcmd_t poke_cmd;
 
   skh_sd_cmd queue[$];
   skh_sd_cmd presenting;
@@ -378,26 +378,30 @@ class skh_sd_driver;
     vif.sd_req_addr  <= '0;
   endfunction
 
-  // Held on the port group while it must stay idle
+  // One fixed command, presented again after every ack. It names a guest,
+  // so the host lookups beside it keep their entries.
   function void poke();
-    skh_sd_cmd command;
     poking = 1'b1;
-    expect_idle = 1'b1;
-    command = new();
-    command.core = core;
-    command.cmd.kind = 3'($urandom_range(5));
-    command.cmd.asid = 16'($urandom);
-    command.cmd.addr = {$urandom, $urandom};
-    command.label = "poke";
-    presenting = command;
+    poke_cmd = '0;
+    poke_cmd.kind = 3'($urandom_range(4));
+    poke_cmd.virt = 1'b1;
+    poke_cmd.vmid = 14'($urandom);
+    poke_cmd.asid = 16'($urandom);
+    poke_cmd.addr = {$urandom, $urandom};
   endfunction
 
   function void stop_poke();
     if (!poking) return;
     poking = 1'b0;
-    expect_idle = 1'b0;
-    presenting = null;
+    if (presenting != null && presenting.label == "poke") presenting = null;
     drive();
+  endfunction
+
+  function int worst_latency();
+    int worst;
+    worst = 0;
+    foreach (max_latency[kind]) if (max_latency[kind] > worst) worst = max_latency[kind];
+    return worst;
   endfunction
 
   function void reset_step();
@@ -419,18 +423,6 @@ class skh_sd_driver;
       in_reset = 1'b0;
       reset_end_cycle = cycle;
       first_after_reset = null;
-    end
-    if (expect_idle) begin
-      if (vif.sd_req_ready !== 1'b0) begin
-        fail($sformatf("core %0d: shootdown ready %b on the idle port group", core, vif.sd_req_ready
-             ));
-      end
-      if (vif.sd_ack_valid !== 1'b0) begin
-        fail($sformatf("core %0d: shootdown ack %b on the idle port group", core, vif.sd_ack_valid
-             ));
-      end
-      drive();
-      return;
     end
     sample_ack();
     sample_accept();
@@ -504,6 +496,10 @@ class skh_sd_driver;
   endfunction
 
   function void present();
+    if (poking && presenting == null && outstanding == null) begin
+      void'(post(poke_cmd.kind, poke_cmd.virt, poke_cmd.vmid, poke_cmd.asid, poke_cmd.addr, null,
+                 "poke"));
+    end
     if (presenting == null && outstanding == null && queue.size() > 0 &&
         cycle >= queue[0].not_before) begin
       presenting = queue.pop_front();
