@@ -302,9 +302,11 @@ that uses the table.
      -
    * - ``sd_stale_walk_progress``
      - ADDR_ASID commands every 100 cycles into one 1 GiB region while
-       another core misses on 300 valid Sv48 pages there. Every miss must be
-       answered within 2,000 cycles (``+SD_BOUND``), because a stale walk
-       whose PTEs did not change carries on.
+       another core misses on 300 valid Sv48 pages there, one at a time.
+       Every miss must be answered within the 2,000 cycles that the interface
+       specification gives (``+SD_BOUND``), because a stale walk whose PTEs
+       did not change carries on. The ``_4`` line keeps four misses in flight,
+       whose walks read the same PTE lines, which the home serializes.
      - 2R-3
    * - ``sd_walk_after_ack``
      - The home holds the answer of a walk's leaf read, taken before the leaf
