@@ -5,21 +5,15 @@ class skh_core_model;
   virtual skh_core_if vif;
   skh_scoreboard scoreboard;
   skh_tx_model tx_model;
+  skh_sd_driver sd;
+  skh_sd_marks marks;
 
   // Knobs
   int gap_percent = 30;
   bit hold;
   int answer_bound = 50000;
-  bit idle_groups = 1;
   bit reuse_tags;
   bit poke_idle_groups;
-
-  // Shootdown commands sent by the poke, and their acks
-  bit sd_waiting;
-  int sd_accepted;
-  int sd_acked;
-  longint unsigned sd_accept_cycle;
-  int sd_latency_max;
 
   // Lookups waiting to be presented, per lane, and the one presented now
   skh_lookup lane_queue[3][$];
@@ -43,11 +37,18 @@ class skh_core_model;
   int unsigned answered;
   int unsigned dropped;
   int unsigned tx_refused;
+  bit last_token_hint;
+
+  // Shootdown figures of the poke
+  int sd_accepted;
+  int sd_acked;
+  int sd_latency_max;
 
   function new(int index, virtual skh_core_if port, skh_scoreboard board);
     core = index;
     vif = port;
     scoreboard = board;
+    sd = new(index, port, board.ref_model);
     itlb_next_tag = $urandom_range(63);
     dtlb_next_tag = $urandom_range(63);
   endfunction
@@ -73,7 +74,7 @@ class skh_core_model;
       count += lane_queue[lane].size();
       if (presenting[lane] != null) count++;
     end
-    return count;
+    return count + sd.pending();
   endfunction
 
   task run();
@@ -97,12 +98,7 @@ class skh_core_model;
     vif.dtlb_req_tx <= '0;
     vif.dtlb_req_tag <= '0;
     vif.ctx <= '0;
-    vif.sd_req_valid <= 1'b0;
-    vif.sd_req_type <= '0;
-    vif.sd_req_virt <= 1'b0;
-    vif.sd_req_vmid <= '0;
-    vif.sd_req_asid <= '0;
-    vif.sd_req_addr <= '0;
+    sd.drive_idle();
   endfunction
 
   function void step();
@@ -115,16 +111,20 @@ class skh_core_model;
       reset_end_cycle = cycle;
       first_after_reset = null;
     end
-    check_idle_groups();
+    if (vif.txab_valid === 1'b1) last_token_hint = vif.txab_token === 1'b1;
     sample_answers();
     sample_accepts();
+    sd.step();
+    if (!poke_idle_groups) sd.stop_poke();
+    sd_accepted = int'(sd.issued);
+    sd_acked = int'(sd.acked);
+    sd_latency_max = sd.worst_latency();
     check_bounds();
     present();
   endfunction
 
   // Reset: nothing is accepted or answered, and what was outstanding is lost
   function void reset_step();
-    sd_waiting = 1'b0;
     if (cycle == 0) begin
       in_reset = 1'b1;
       drive_idle_all();
@@ -164,31 +164,7 @@ class skh_core_model;
     itlb_out.delete();
     dtlb_out.delete();
     drive_idle_all();
-  endfunction
-
-  // Shootdown port group: one command outstanding, and an ack only for a
-  // command that was taken
-  function void check_idle_groups();
-    if (!idle_groups) return;
-    if (sd_waiting && vif.sd_req_ready !== 1'b0) begin
-      fail($sformatf("core %0d: shootdown ready %b while a command waits", core, vif.sd_req_ready));
-    end
-    if (vif.sd_ack_valid === 1'b1) begin
-      if (!sd_waiting) fail($sformatf("core %0d: shootdown ack without a command", core));
-      else if (vif.sd_ack_err !== 1'b0) fail($sformatf("core %0d: shootdown ack with error", core));
-      sd_waiting = 1'b0;
-      sd_acked++;
-      if (int'(cycle - sd_accept_cycle) > sd_latency_max) begin
-        sd_latency_max = int'(cycle - sd_accept_cycle);
-      end
-    end else if (vif.sd_ack_valid !== 1'b0) begin
-      fail($sformatf("core %0d: shootdown ack %b", core, vif.sd_ack_valid));
-    end
-    if (vif.sd_req_valid === 1'b1 && vif.sd_req_ready === 1'b1) begin
-      sd_waiting = 1'b1;
-      sd_accepted++;
-      sd_accept_cycle = cycle;
-    end
+    sd.reset_step();
   endfunction
 
   function void sample_answers();
@@ -234,6 +210,7 @@ class skh_core_model;
           ));
     end
     item.answered = 1'b1;
+    if (item.tx && marks != null) marks.lookup_answered(item);
     item.latency = int'(cycle - item.accept_cycle);
     item.paddr = paddr;
     item.fault = fault;
@@ -242,6 +219,7 @@ class skh_core_model;
     answered++;
     if (item.tx && !tx_answer(item)) return;
     scoreboard.check(item);
+    if (item.tx && item.fault == FLT_NONE && marks != null) marks.mark(item);
   endfunction
 
   // A transactional lookup is refused once its transaction is gone, and one
@@ -280,6 +258,7 @@ class skh_core_model;
       if (item.tx) begin
         item.tx_alive = tx_model.lookup(core, lane == LANE_ITLB, item.va, cycle) ||
             tx_model.abort_pending(core);
+        if (marks != null) marks.lookup_accepted(item);
       end
       if (lane == LANE_ITLB) itlb_out[int'(item.tag)] = item;
       else dtlb_out[int'(item.tag)] = item;
@@ -391,24 +370,17 @@ class skh_core_model;
         vif.dtlb_req_tag[l] <= item.tag;
       end
     end
-
-    // Shootdown commands of the poke, one after another
-    vif.sd_req_valid <= poke_idle_groups;
   endfunction
 
-  // Fixed command data for the poke, held while valid is high. Every command
-  // names a guest, so the host lookups beside it keep their entries.
+  // Shootdown commands presented one after another beside the lookups
   function void start_poke();
     poke_idle_groups = 1'b1;
-    vif.sd_req_type <= 3'($urandom_range(4));
-    vif.sd_req_virt <= 1'b1;
-    vif.sd_req_vmid <= 14'($urandom);
-    vif.sd_req_asid <= 16'($urandom);
-    vif.sd_req_addr <= {$urandom, $urandom};
+    sd.poke();
   endfunction
 
   function void report();
     $display("core %0d: %0d lookups accepted, %0d answered, %0d lost at reset", core, issued,
              answered, dropped);
+    sd.report();
   endfunction
 endclass
