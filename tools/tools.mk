@@ -13,3 +13,13 @@ syn_lint = gatesyn lint --rules chip --no-latches --empty-blackboxes $(addprefix
 
 # Commands that CI needs on PATH and cannot install
 CI_TOOLS = poppy gatesyn
+
+# Simulator for a testbench with no design under test, as the reference-model
+# side of the instruction-set cross-check
+SIM_MODEL = poppy sim -f {files} --top {top} --seed {seed}
+
+# Synthesis and pre-placement timing, called as $(call syn_run,output folder,
+# top,file list,parameters,constraint files,Liberty files,cells not to use,
+# memory limit in bits,threads), and the summary of its reports
+syn_run = gatesyn tools/syn.tcl $(1) $(2) $(3) '$(4)' '$(5)' '$(6)' '$(7)' $(8) $(9)
+SYN_REPORT = tools/syn_report.sh
