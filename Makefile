@@ -12,8 +12,8 @@ model_cc = cc -O2 -mcx16 -o $(2) $(1) -lpthread
 MODEL_TIMEOUT = 300
 MODEL_PASS_TEXT = No error found
 
-# Open tools that CI needs on PATH as well
-CI_TOOLS += verilator slang
+# Open tools that CI needs on PATH as well, the last three for the mutant proofs
+CI_TOOLS += verilator slang yosys sby yices
 
 SHELL := /bin/bash
 .SHELLFLAGS := -euo pipefail -c
@@ -44,10 +44,10 @@ MODELS = $(wildcard $(MODEL_DIR)/*.m)
 
 export SIM_CHECK SIM_RUN
 
-.PHONY: ci lint test elab model mutants tools-check clean
+.PHONY: ci lint test elab synth model mutants tools-check clean
 
-# The mutant check is left out of ci while six of its rows survive (see the
-# README's known issues); run it alone with make mutants.
+# The mutant check is left out of ci while rows survive (see the README's
+# known issues); run it alone with make mutants.
 ci: lint test elab
 
 # Lint
@@ -80,6 +80,34 @@ elab:
 	if $(call syn_lint,$(ELAB_LIST),$(ELAB_TOP),$(ELAB_PARAMS),$(MACRO_VIEWS)) >$$log 2>&1; \
 	then echo "elab $(ELAB_TOP): clean"; \
 	else cat $$log; echo "elab $(ELAB_TOP): FAILED"; exit 1; fi
+
+# Full-size synthesis and timing at the slow corner, outside CI
+SYN_DIR = $(BUILD)/synth
+SYN_TOP := $(TOP)
+SYN_LIST := $(RTL_LIST)
+SYN_PARAMS := CORES=8 L2TLB_ENTRIES=2048 WALKERS=6
+SYN_SDC := syn/skh_top.sdc syn/skh_top_synth.sdc
+SYN_LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
+SYN_CELL_LIBS = $(addprefix $(SYN_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYN_MACRO_LIBS = $(SYN_LIB_DIR)/fakeram7_64x256.lib
+SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_THREADS ?= 4
+
+# The read-set tags of a core are 4,864 bits of flops, over the flow's 4,096,
+# because they need three read ports and the PDK macros have one.
+SYN_MEMORY_BITS := 8192
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@for lib in $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS); do test -f $$lib || { echo "synth: missing library $$lib"; exit 1; }; done
+	@rm -rf $(SYN_DIR); mkdir -p $(SYN_DIR)
+	@log=$(SYN_DIR)/synth.log; \
+	if $(call syn_run,$(SYN_DIR),$(SYN_TOP),$(SYN_LIST),$(SYN_PARAMS),$(SYN_SDC),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_DONT_USE),$(SYN_MEMORY_BITS),$(SYN_THREADS)) >$$log 2>&1; \
+	then echo "synth $(SYN_TOP): netlist written"; \
+	else tail -n 20 $$log; echo "synth $(SYN_TOP): FAILED, see $$log"; exit 1; fi
+	@$(SYN_REPORT) $(SYN_DIR)
 
 # Protocol models, outside CI. The message model runs a second time at two
 # cores with its walker and progress checks on, which three cores cannot fit.
