@@ -44,7 +44,7 @@ MODELS = $(wildcard $(MODEL_DIR)/*.m)
 
 export SIM_CHECK SIM_RUN
 
-.PHONY: ci lint test elab synth model mutants tools-check clean
+.PHONY: ci lint test isa elab synth model mutants tools-check clean
 
 # The mutant check is left out of ci while rows survive (see the README's
 # known issues); run it alone with make mutants.
@@ -67,9 +67,14 @@ lint-slang.%:
 	then echo "lint slang $*: clean"; \
 	else cat $$log; echo "lint slang $*: FAILED"; exit 1; fi
 
-# Simulation
+# Simulation. The full list also runs the instruction-set cross-check.
 test:
 	@T='$(T)' TEST_OUT=$(BUILD)/test dv/run_tests.sh
+	@if [ -z '$(T)' ]; then $(MAKE) --no-print-directory isa; fi
+
+# Single-stage translation of the reference model against Spike
+isa:
+	@SIM_MODEL='$(SIM_MODEL)' ISA_OUT=$(BUILD)/isa dv/isa/run.sh
 
 # Synthesis lint of the whole design
 elab:

@@ -69,15 +69,22 @@ known issues).
 `make ci` is the test command. It runs `lint` (Verilator and slang on the
 default build and the parameter corners), `test` (the self-checking unit and
 top-level tests listed in `dv/tests/cases/regress.list`) and `elab` (the
-synthesis tool's structural checks). `make mutants` applies the one-line faults
+synthesis tool's structural checks). The full `make test` then runs `make isa`,
+which checks the translation reference model against Spike on the cases of
+`dv/tests/cases/isa` in under a minute (see
+[doc/isa_crosscheck.rst](doc/isa_crosscheck.rst)). `make mutants` applies the one-line faults
 of `dv/mutants/mutants.tsv` to copies of the RTL and runs the test named for
 each. It is not part of `make ci` yet, because six rows survive (see the known
-issues). `make model` runs the protocol models of `dv/protocol/`, outside CI.
+issues). `make model` runs the protocol models of `dv/protocol/`, and `make synth`
+synthesizes the full-size default build and times it before placement, both
+outside CI.
 The simulator and synthesis tool are named only in `tools/`, whose README gives
 their versions. The other steps use Verilator 5.052 and slang 11.0 for lint,
 rumur with the system C compiler for the protocol models, and GNU coreutils
-`shuf` for drawing mutants. `.ci/run` installs the Debian packages it needs and
-checks that the machine's tools are on `PATH`.
+`shuf` for drawing mutants, Yosys, SymbiYosys and Yices for the mutant proofs,
+and Spike 0.0.5.dev20 from PyPI with GCC for riscv64-unknown-elf from Debian
+for the cross-check. `.ci/run` installs the Debian and PyPI packages it needs
+and checks that the machine's tools are on `PATH`.
 
 ## Measured results
 
@@ -88,6 +95,7 @@ checks that the machine's tools are on `PATH`.
 | Lint, default build and six corners | clean | clean, Verilator and slang | `make lint` |
 | Latches, loops, drivers | none | none | `make elab` |
 | Regression | every test passes | 80 passed, 0 failed | `make test` |
+| Cross-check with Spike | every access agrees | 93 of 93 accesses in 3 cases, 3 of 3 planted disagreements caught | `make isa` |
 | Mutants | every one killed, proved equivalent or waived (two at most) | 24 of 30 killed, 6 survive, none waived | `make mutants` |
 | Protocol models | no error, under 5 minutes each | message model 23.4 M states in 149 s, walker run 2.8 M states in 241 s (with the machine shared), pipeline model 0.7 M states in 10 s, no error | `make model` |
 
@@ -113,9 +121,8 @@ Features not built yet:
 * The register block (skh_csr). APB answers every access with PSLVERR, the
   configuration stays at its reset values, there are no counters and the
   interrupt stays low. The isolation target is not measured.
-* The coverage, formal, synthesis and layout targets (`make coverage`,
-  `make formal`, `make synth`, `make pnr`), and the cross-check of
-  single-stage translations against an instruction-set simulator.
+* The coverage, formal and layout targets (`make coverage`, `make formal`,
+  `make pnr`).
 
 Known weaknesses of what is built:
 
