@@ -10,7 +10,7 @@ set io_max_delay [expr {$clock_period * $io_max_fraction}]
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # Port delays
-set data_inputs [get_ports {*_i rst_n}]
+set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock clk -min $io_min_delay $data_inputs
 set_input_delay -clock clk -max $io_max_delay $data_inputs
 set_output_delay -clock clk -min $io_min_delay [all_outputs]
