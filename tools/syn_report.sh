@@ -42,6 +42,7 @@ awk -v dir="$dir" '
     else if ($0 ~ /^worst slack (-?[0-9.]+|none)$/) worst = $3
     else if ($0 ~ /^total negative slack -?[0-9.]+$/) total = $4
     else if ($0 ~ /^(cpu|peak memory) /) ;
+    else if ($0 ~ /^slacks are by ideal clocks and wires by fan-out alone/) ;
     else bad(FILENAME, $0)
     next
   }
