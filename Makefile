@@ -101,7 +101,8 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_THREADS ?= 4
 
 # The read-set tags of a core are 4,864 bits of flops, over the flow's 4,096,
-# because they need three read ports and the PDK macros have one.
+# because both lookup lanes and the snoop check read them in one cycle and the
+# PDK macros have one port.
 SYN_MEMORY_BITS := 8192
 
 synth:

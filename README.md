@@ -96,6 +96,7 @@ and checks that the machine's tools are on `PATH`.
 | Latches, loops, drivers | none | none | `make elab` |
 | Regression | every test passes | 80 passed, 0 failed | `make test` |
 | Cross-check with Spike | every access agrees | 93 of 93 accesses in 3 cases, 3 of 3 planted disagreements caught | `make isa` |
+| Setup slack, full size, 533 MHz at the slow corner | no negative slack | worst -442 ps, 74,657 failing endpoints (1,304,608 cells, 245,839 registers, 234,344 um2), before placement | `make synth` |
 | Mutants | every one killed, proved equivalent or waived (two at most) | 24 of 30 killed, 6 survive, none waived | `make mutants` |
 | Protocol models | no error, under 5 minutes each | message model 23.4 M states in 149 s, walker run 2.8 M states in 241 s (with the machine shared), pipeline model 0.7 M states in 10 s, no error | `make model` |
 
@@ -138,9 +139,18 @@ Known weaknesses of what is built:
   translation with D clear. This matters once A/D updating exists.
 * The snoop-delay limit bounds each holder's transaction. A request retried by
   successive holders can wait longer in total (see the protocol document).
-* In a synthesis of the L1 TLB alone, the cycle-0 CAM compare met 1.875 ns
-  with 60 ps to spare when the lookup ports were given 60% of the cycle as
-  input delay. No make target measures timing yet.
+* The full-size build misses 1.875 ns at the slow corner before placement.
+  The worst paths run from a walker's state into the L2 miss-queue entries
+  (-421 ps), from `ctx_i` into the L1 CAM compare (-417 ps), from the head of
+  the transaction set's request queue into the write-set and read-set updates
+  (-413 ps, most of the failing endpoints), inside the walker engine
+  (-229 ps), from the L2 response register into the L1 refill (-160 ps) and
+  from `txop_valid_i` into the nesting depth (-138 ps). The APB placeholder
+  drives `pslverr_o` straight from `penable_i` (-442 ps).
+* The read-set tags of a core are 4,864 bits of flops, over the 4,096-bit
+  memory limit of the layout flow. `make synth` raises its limit to 8,192 bits
+  for them, because both lookup lanes and the snoop check read them in one
+  cycle and the PDK macros have one port.
 * Six of the 30 mutant rows survive their tests, so `make mutants` fails and is
   left out of `make ci`. M007 (reset value of the L1's applied-shootdown tag),
   M017 (reset value of a walker register loaded at every walk start), M011
