@@ -132,8 +132,8 @@ GCC 14.2 for riscv64-unknown-elf.
      - Faulting
      - Result
    * - sv39_basic
-     - 37
-     - 17
+     - 40
+     - 20
      - Spike agrees on every access
    * - sv48_levels
      - 23

@@ -95,7 +95,7 @@ and checks that the machine's tools are on `PATH`.
 | Lint, default build and six corners | clean | clean, Verilator and slang | `make lint` |
 | Latches, loops, drivers | none | none | `make elab` |
 | Regression | every test passes | 80 passed, 0 failed | `make test` |
-| Cross-check with Spike | every access agrees | 93 of 93 accesses in 3 cases, 3 of 3 planted disagreements caught | `make isa` |
+| Cross-check with Spike | every access agrees | 96 of 96 accesses in 3 cases, 3 of 3 planted disagreements caught | `make isa` |
 | Setup slack, full size, 533 MHz at the slow corner | no negative slack | worst -442 ps, 74,657 failing endpoints (1,304,608 cells, 245,839 registers, 234,344 um2), before placement | `make synth` |
 | Mutants | every one killed, proved equivalent or waived (two at most) | 24 of 30 killed, 6 survive, none waived | `make mutants` |
 | Protocol models | no error, under 5 minutes each | message model 23.4 M states in 149 s, walker run 2.8 M states in 241 s (with the machine shared), pipeline model 0.7 M states in 10 s, no error | `make model` |
