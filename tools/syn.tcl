@@ -32,7 +32,7 @@ foreach sdc $sdc_files {
   read_sdc $sdc
 }
 
-synthesize -stages $out_dir/stages
+synthesize
 
 # Reports at the period of the constraints
 report_results > $out_dir/results.rpt
