@@ -474,6 +474,14 @@ The DTLB accepts two lookups a cycle and the ITLB one. A lookup that misses
 waits in a miss buffer (four in the DTLB, two in the ITLB). When every miss
 buffer is busy, ready drops until one frees.
 
+The L2 TLB takes one miss request of each core a cycle, and a request that
+hits needs no miss-queue entry. So when all six miss buffers of a core miss
+the L1 and hit the L2, each is answered six cycles after the L1 sent it, even
+while the core holds its whole share of the miss queue. Only a miss that needs
+a walk is bounded by that share. A miss that finds no room is parked and
+replayed later (see Miss queue and walker pool). While a core has a replay
+ready, the replay takes the core's request slot and the L1's request waits.
+
 Transactional-use marks
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -744,12 +752,68 @@ A GPA command over-invalidates, as the privileged architecture permits, and
 so aborts every transaction of the VM that holds a marked guest translation.
 A reserved type is acknowledged with ``sd_ack_err_o`` and invalidates nothing.
 
+Service and acknowledge
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each core has one command outstanding. ``sd_req_ready_o`` is low from the
+cycle after a command is taken until the cycle after its ack, so the next
+command of that core can be taken one cycle after the ack pulse. Commands of
+different cores wait in the shootdown unit and are broadcast round-robin over
+the cores, one a cycle, with the issuer's core number as tag. The cycle in
+which a command is on the broadcast is its apply cycle. Every L1, the L2 and
+the walker pool take a new command every cycle, so the broadcast is never
+paced. The issuer is acknowledged in the cycle after the last target has
+answered.
+
+A command taken in cycle 0 while no other command waits goes through these
+cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - event
+   * - 0
+     - the command is taken
+   * - 2
+     - the apply cycle, in which the L2 retires context numbers and marks its pipeline stages stale and the walker pool marks walks stale
+   * - 3
+     - the L1s invalidate matching entries and compare them with the marks, the walker pool answers
+   * - 4
+     - an L1 that hit a marked entry raises the shootdown abort, which its transaction controller takes at the end of the cycle
+   * - 5
+     - the L1s and the L2 answer
+   * - 6
+     - ``sd_ack_valid_o`` pulses
+
+The answer delays of the targets do not depend on traffic, so a command that
+waits behind the commands of other cores is acknowledged at most ``CORES + 5``
+cycles after it was taken (13 cycles with eight cores). Because every target
+answers in command order, acks leave in broadcast order, and several can leave
+in one cycle. Cores must not rely on that order, which the interface leaves
+free.
+
+A reserved type is acknowledged with ``sd_ack_err_o`` in the cycle after it is
+taken, and is never broadcast.
+
 The acknowledge means that no TLB, walk cache or in-flight walk can return the
 old translation from then on, and that every transaction whose marked entry
-matched has aborted. A transaction whose commit point came before the
-shootdown's apply cycle is not affected. A lookup accepted before the
-acknowledge can still return the old translation. Shootdowns of one context
-never touch another context's entries, walks or transactions.
+matched has aborted. A lookup accepted before the acknowledge can still return
+the old translation. Shootdowns of one context never touch another context's
+entries, walks or transactions.
+
+The commit decision of a transaction is taken from registered state, so the
+L1's abort (cycle 4 above) is seen only by a transaction that has not taken its
+decision by cycle 3. A transaction that took its commit decision in cycle 3 or
+earlier commits although its marked entry matched. Its commit point is then no
+later than cycle 4, before the acknowledge, so no committed transaction used a
+translation whose shootdown was acknowledged before its commit. Every other
+transaction whose marked entry matched aborts with the shootdown reason before
+the acknowledge. A lookup that marks an entry in cycle 3 counts as marked.
+
+A command outstanding when the block enters reset is never acknowledged. No
+command is taken in reset, and ``sd_req_ready_o`` rises with the other ready
+outputs after reset.
 
 A walk made stale is not restarted from the root at once. It keeps the
 addresses and values of the PTEs it has read, re-reads them after the apply
@@ -967,6 +1031,33 @@ G-stage R, W, X, A and D bits. Bits of a stage that is not active are all set.
 Miss queue and walker pool
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The miss queue has 16 entries shared by the cores, and a core holds at most
+16/CORES of them, rounded down (two at eight cores). An entry counts for the core whose miss
+allocated it, and a miss that merges into an entry takes no room. An L2 miss
+that can neither merge nor take an entry is parked in its core's replay queue,
+which has one place for each miss buffer, and later goes back into its bank
+lane as a fresh lookup. We send a core's oldest parked miss only while the
+entries the core holds plus its replays still in the lanes are fewer than its
+share, and a new miss of a core waits behind the core's parked misses. So a
+replay that misses again always gets an entry, and a core's parked misses get
+entries in the order they parked. For example, at eight cores a core that sends
+six misses to pages that are not in the L2 takes two entries and parks four.
+When one of its walks has answered, its oldest parked miss is replayed, and it
+hits if another walk has filled its page meanwhile, merges with a matching
+entry, or takes the freed entry.
+
+Replay guarantees the following:
+
+* Every request that the L2 accepted is answered exactly once, and a parked
+  miss holds no entry and no walker.
+* A replay searches the context table, its bank and the superpage array again,
+  so it never returns a translation that a shootdown applied after its first
+  attempt has invalidated. In the lanes it is marked stale like any lookup.
+* A parked miss takes at most one entry, and it is counted once against its
+  core's share.
+* A parked transactional miss whose transaction aborts is replayed dead,
+  answered with ``aborted`` set and never walked.
+
 ``mq_wait_o`` flags the miss-queue entries waiting for a walker, with their
 core and partition. The walker pool takes one entry a cycle with
 ``walk_start_valid``; the L2 drives that entry's fields on ``mq_rd_*`` in the
@@ -985,9 +1076,38 @@ with the id and the error flag.
 Shootdown broadcast
 ~~~~~~~~~~~~~~~~~~~
 
-``inv_valid`` broadcasts a command with the issuer's core number as tag to
-every L1, the L2 and the walker pool, which answer ``inv_done`` with the tag
-once they have applied it, in command order.
+``inv_valid`` broadcasts a command (``inv_cmd`` in the ``SDC_*`` layout of
+``skh_defs.vh``) with the issuer's core number as tag (``inv_tag``) to every
+L1, the L2 and the walker pool in the same cycle, at most one command a cycle.
+Each target answers every command exactly once with ``inv_done`` and the tag,
+in command order. Counted from the broadcast cycle, the targets answer with
+fixed delays:
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - applies
+     - answers
+     - meaning of the answer
+   * - L1 of each core
+     - 1 cycle later
+     - 3 cycles later
+     - entries are invalidated, and any shootdown abort was taken by the core's transaction controller a cycle earlier
+   * - L2
+     - same cycle
+     - 3 cycles later
+     - context numbers are retired and the address probe of the bank has cleared its ways
+   * - walker pool
+     - same cycle
+     - 1 cycle later
+     - matching walks are stale and the walk caches have applied the command
+
+The L2 retires context numbers in the apply cycle and reads and compares one
+bank row for an address command in the two cycles after it, one row per
+command. Back-to-back commands therefore each get their own probe, and none is
+dropped. The shootdown unit relies on the tag alone, which is unique because a
+core has one command in flight.
 
 L1 and the transaction controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
