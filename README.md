@@ -81,15 +81,22 @@ These parts are built and run at the top level for every core, with
 `make ci` is the test command. It runs `lint` (Verilator and slang on the
 default build and the parameter corners), `test` (the self-checking unit and
 top-level tests listed in `dv/tests/cases/regress.list`) and `elab` (the
-synthesis tool's structural checks). `make mutants` applies the one-line faults
+synthesis tool's structural checks). The full `make test` then runs `make isa`,
+which checks the translation reference model against Spike on the cases of
+`dv/tests/cases/isa` in under a minute (see
+[doc/isa_crosscheck.rst](doc/isa_crosscheck.rst)). `make mutants` applies the one-line faults
 of `dv/mutants/mutants.tsv` to copies of the RTL and runs the test named for
 each. It is not part of `make ci` yet, because six rows survive (see the known
-issues). `make model` runs the protocol models of `dv/protocol/`, outside CI.
+issues). `make model` runs the protocol models of `dv/protocol/`, and `make synth`
+synthesizes the full-size default build and times it before placement, both
+outside CI.
 The simulator and synthesis tool are named only in `tools/`, whose README gives
 their versions. The other steps use Verilator 5.052 and slang 11.0 for lint,
 rumur with the system C compiler for the protocol models, and GNU coreutils
-`shuf` for drawing mutants. `.ci/run` installs the Debian packages it needs and
-checks that the machine's tools are on `PATH`.
+`shuf` for drawing mutants, Yosys, SymbiYosys and Yices for the mutant proofs,
+and Spike 0.0.5.dev20 from PyPI with GCC for riscv64-unknown-elf from Debian
+for the cross-check. `.ci/run` installs the Debian and PyPI packages it needs
+and checks that the machine's tools are on `PATH`.
 
 ## Measured results
 
@@ -100,7 +107,9 @@ checks that the machine's tools are on `PATH`.
 | Lint, default build and six corners | clean | clean, Verilator and slang | `make lint` |
 | Latches, loops, drivers | none | none | `make elab` |
 | Regression | every test passes | 80 passed, 0 failed | `make test` |
-| Mutants | every one killed, proved equivalent or waived (two at most) | 24 of 30 killed, 6 survive, none waived | `make mutants` |
+| Cross-check with Spike | every access agrees | 96 of 96 accesses in 3 cases, 3 of 3 planted disagreements caught | `make isa` |
+| Setup slack, full size, 533 MHz at the slow corner | no negative slack | worst -442 ps, 74,657 failing endpoints (1,304,608 cells, 245,839 registers, 234,344 um2), before placement | `make synth` |
+| Mutants | every one killed, proved equivalent or waived (two at most) | 24 of 30 killed in the last full run; the other six run one at a time: M007, M011 and M017 proved equivalent (311 s, 193 s and 44 s for the test and proof of each), M012 waived, M026 survives, M030 killed by `top_tx_lane_same_line` | `make mutants` |
 | Protocol models | no error, under 5 minutes each | message model 23.4 M states in 149 s, walker run 2.8 M states in 241 s (with the machine shared), pipeline model 0.7 M states in 10 s, no error | `make model` |
 
 The shootdown, fairness and isolation targets are not measured yet.
@@ -119,6 +128,12 @@ Features not built yet:
 * The coverage, formal, synthesis and layout targets (`make coverage`,
   `make formal`, `make synth`, `make pnr`), and the cross-check of
   single-stage translations against an instruction-set simulator.
+
+* The register block (skh_csr). APB answers every access with PSLVERR, the
+  configuration stays at its reset values, there are no counters and the
+  interrupt stays low. The isolation target is not measured.
+* The coverage, formal and layout targets (`make coverage`, `make formal`,
+  `make pnr`).
 
 Known weaknesses of what is built:
 
@@ -144,3 +159,25 @@ Known weaknesses of what is built:
   (release of the pin that keeps a write-set entry during a snoop data job)
   and M030 (the same-line test between the two access lanes) need new
   directed tests.
+
+* The snoop-delay limit bounds each holder's transaction. A request retried by
+  successive holders can wait longer in total (see the protocol document).
+* The full-size build misses 1.875 ns at the slow corner before placement.
+  The worst paths run from a walker's state into the L2 miss-queue entries
+  (-421 ps), from `ctx_i` into the L1 CAM compare (-417 ps), from the head of
+  the transaction set's request queue into the write-set and read-set updates
+  (-413 ps, most of the failing endpoints), inside the walker engine
+  (-229 ps), from the L2 response register into the L1 refill (-160 ps) and
+  from `txop_valid_i` into the nesting depth (-138 ps). The APB placeholder
+  drives `pslverr_o` straight from `penable_i` (-442 ps).
+* The read-set tags of a core are 4,864 bits of flops, over the 4,096-bit
+  memory limit of the layout flow. `make synth` raises its limit to 8,192 bits
+  for them, because both lookup lanes and the snoop check read them in one
+  cycle and the PDK macros have one port.
+* One of the 30 mutant rows, M026 (release of the pin that keeps a write-set
+  entry during a snoop data job), survives its test, so `make mutants` fails
+  and is left out of `make ci`. Its directed test (`top_tx_snoop_data_pin`)
+  fails on the clean design for now, so the row still names
+  `top_tx_commit_window`. M007, M011 and M017 are proved equivalent by their
+  proofs on the mutated copy, and M012 is waived with its reason in
+  `dv/mutants/waivers.tsv`.
