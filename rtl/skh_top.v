@@ -1,8 +1,8 @@
 // Skomer-HTM top level
 // Wires the per-core L1 TLBs and transaction units to the shared L2 TLB, the
-// walker pool and the memory port. Units that are not built yet have their
-// port groups held idle here: their ready outputs stay low and their event
-// outputs stay quiet.
+// walker pool, the shootdown and token units, the register block and the
+// memory port. The memory port's A/D group is tied off until A/D updating is
+// built.
 module skh_top #(
     parameter CORES = 8,
     parameter L2TLB_ENTRIES = 2048,
@@ -256,10 +256,6 @@ module skh_top #(
   wire [ERRK_W-1:0] mp_err_kind;
   wire [CORE_W-1:0] mp_err_core;
   wire [PA_W-1:0] mp_err_addr;
-
-  // Held idle until the walker pool drives them, so walk cycles count nothing
-  wire [WALKERS-1:0] walk_busy = {WALKERS{1'b0}};
-  wire [WALKERS*CORE_W-1:0] walk_core = {WALKERS * CORE_W{1'b0}};
 
   // L1 to L2
   wire [CORES-1:0] l1_req_valid;
