@@ -79,13 +79,21 @@ module skh_wcache_chk (
   assert property ((|(lk_valid_i & lk_gstage_i)) |-> (|g_lk_grant))
   else $error("G-stage lookups waiting and none granted");
 
+  // Cycles out of reset, so a lookup cut short by a reset is not looked for
+  logic [RSP_DELAY-1:0] run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) run_q <= '0;
+    else run_q <= {run_q[RSP_DELAY-2:0], 1'b1};
+  end
+
   // Every granted lookup is answered to its walker, and only those
   a_s1_answer :
-  assert property (s1_rsp_valid_o == $past(s1_lk_grant, RSP_DELAY))
+  assert property (run_q[RSP_DELAY-1] |-> s1_rsp_valid_o == $past(s1_lk_grant, RSP_DELAY))
   else $error("stage-1 answer does not match the lookup granted three cycles before");
 
   a_g_answer :
-  assert property (g_rsp_valid_o == $past(g_lk_grant, RSP_DELAY))
+  assert property (run_q[RSP_DELAY-1] |-> g_rsp_valid_o == $past(g_lk_grant, RSP_DELAY))
   else $error("G-stage answer does not match the lookup granted three cycles before");
 
   // Shootdown answer
