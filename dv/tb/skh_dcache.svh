@@ -20,6 +20,13 @@ class skh_dcache extends skh_agent;
   bit [511:0] wb_copy[bit [41:0]];
   bit wb_copy_dirty[bit [41:0]];
 
+  // Last fill of each line. A waiting load takes its word from the fill, because
+  // the home can start a retried ReadUnique and take the line back in the very
+  // next cycle, before the load has looked.
+  bit [511:0] fill_data[bit [41:0]];
+  int unsigned fill_serial[bit [41:0]];
+  int unsigned fills;
+
   int unsigned loads;
   int unsigned stores;
   int unsigned misses;
@@ -82,10 +89,12 @@ class skh_dcache extends skh_agent;
     case (txn.op)
       REQ_READ_SHARED: begin
         if (!owned.exists(line)) data[line] = txn.data;
+        note_fill(line);
       end
       REQ_READ_UNIQUE: begin
         data[line]  = txn.data;
         owned[line] = 1'b1;
+        note_fill(line);
       end
       REQ_WRITE_BACK: begin
         if (wb_copy.exists(line)) wb_copy.delete(line);
@@ -93,6 +102,12 @@ class skh_dcache extends skh_agent;
       end
       default: ;
     endcase
+  endfunction
+
+  function void note_fill(bit [41:0] line);
+    fills++;
+    fill_serial[line] = fills;
+    fill_data[line] = data[line];
   endfunction
 
   // A line whose WriteBack is still queued answers from the copy kept for it,
@@ -121,14 +136,20 @@ class skh_dcache extends skh_agent;
   // Plain load of the aligned 8-byte word that holds pa
   task load_word(bit [47:0] pa, output bit [63:0] word);
     bit [41:0] line;
+    int unsigned fills_seen;
     line = pa[47:6];
     loads++;
     if (!data.exists(line)) misses++;
+    fills_seen = fills;
     while (!data.exists(
         line
     )) begin
       if (!busy.exists(line)) request(line, REQ_READ_SHARED, '0);
       @(posedge home.vif.clk);
+      if (!data.exists(line) && fill_serial.exists(line) && fill_serial[line] > fills_seen) begin
+        word = fill_data[line][pa[5:3]*64+:64];
+        return;
+      end
     end
     word = data[line][pa[5:3]*64+:64];
   endtask

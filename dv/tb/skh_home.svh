@@ -155,6 +155,7 @@ class skh_home;
   int unsigned ignored_writebacks;
   int unsigned link_ups;
   int unsigned max_block_outstanding;
+  longint unsigned wait_max[int];  // bench agent requests, arrival to grant
 
   function new(virtual skh_cluster_if cluster, skh_mem memory, skh_ref_model model, int core_count);
     vif = cluster;
@@ -506,6 +507,7 @@ class skh_home;
         empty_lines.push_back(line);
         continue;
       end
+      yield_retried(line);
       txn = line_queue[line][0];
       case (txn.state)
         HOME_QUEUED: begin
@@ -527,6 +529,20 @@ class skh_home;
       if (cycle - snoop_out[id].snoop_cycle == longint'(snoop_bound)) begin
         fail($sformatf("snoop %0d unanswered after %0d cycles", id, snoop_bound));
       end
+    end
+  endfunction
+
+  // A retried request waits at the head only while nothing fresh is queued
+  // behind it. Requests that arrived after its RETRY, the holder's own reads
+  // among them, are served first, so the holder can finish inside its RETRY
+  // window. Retried requests never yield to each other, to avoid a livelock.
+  function void yield_retried(bit [41:0] line);
+    int fresh;
+    fresh = 0;
+    for (int i = 0; i < line_queue[line].size(); i++) if (line_queue[line][i].retries == 0) fresh++;
+    while (fresh > 0 && line_queue[line][0].state == HOME_QUEUED &&
+           line_queue[line][0].retries > 0) begin
+      line_queue[line].push_back(line_queue[line].pop_front());
     end
   endfunction
 
@@ -651,6 +667,10 @@ class skh_home;
     end
 
     txn.next_beat = 0;
+    if (!txn.from_block) begin
+      if (!wait_max.exists(int'(txn.src)) || cycle - txn.arrive_cycle > wait_max[int'(txn.src)])
+        wait_max[int'(txn.src)] = cycle - txn.arrive_cycle;
+    end
     if (txn.from_block) begin
       txn.state = HOME_RESPOND;
       rsp_ready.push_back(txn);

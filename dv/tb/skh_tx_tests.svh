@@ -919,6 +919,17 @@ task automatic test_tx_cache_race();
   join
   if (tx_cores[0].commits < 5)
     fail($sformatf("only %0d reader transactions committed", tx_cores[0].commits));
+
+  // The reader's own cache reads go ahead of a retried store, so none may wait
+  // out the holder's whole RETRY window
+  if (home.wait_max.exists(AGENT_DCACHE_BASE) &&
+      home.wait_max[AGENT_DCACHE_BASE] >= longint'(DEF_SNP_LIM)) begin
+    fail($sformatf("a read of data cache 0 waited %0d cycles for the home, the snoop limit is %0d",
+                   home.wait_max[AGENT_DCACHE_BASE], DEF_SNP_LIM));
+  end
+  $display("tx_cache_race: %0d commits, %0d RETRY answers, longest data cache 0 wait %0d cycles",
+           tx_cores[0].commits, home.srsp_retries,
+           home.wait_max.exists(AGENT_DCACHE_BASE) ? home.wait_max[AGENT_DCACHE_BASE] : 0);
   drain_and_compare();
 endtask
 
