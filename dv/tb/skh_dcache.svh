@@ -107,7 +107,7 @@ class skh_dcache extends skh_agent;
   function void note_fill(bit [41:0] line);
     fills++;
     fill_serial[line] = fills;
-    fill_data[line] = data[line];
+    fill_data[line]   = data[line];
   endfunction
 
   // A line whose WriteBack is still queued answers from the copy kept for it,

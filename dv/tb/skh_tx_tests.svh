@@ -898,6 +898,7 @@ endtask
 task automatic test_tx_cache_race();
   bit [47:0] base;
   int stores;
+  longint unsigned longest;
   base = tx_area(4);
   fork
     for (int i = 0; i < 120; i++) begin
@@ -922,14 +923,16 @@ task automatic test_tx_cache_race();
 
   // The reader's own cache reads go ahead of a retried store, so none may wait
   // out the holder's whole RETRY window
-  if (home.wait_max.exists(AGENT_DCACHE_BASE) &&
-      home.wait_max[AGENT_DCACHE_BASE] >= longint'(DEF_SNP_LIM)) begin
-    fail($sformatf("a read of data cache 0 waited %0d cycles for the home, the snoop limit is %0d",
-                   home.wait_max[AGENT_DCACHE_BASE], DEF_SNP_LIM));
+  longest = home.wait_max.exists(AGENT_DCACHE_BASE) ? home.wait_max[AGENT_DCACHE_BASE] : 0;
+  if (longest >= longint'(DEF_SNP_LIM)) begin
+    fail($sformatf(
+         "a read of data cache 0 waited %0d cycles for the home, the snoop limit is %0d",
+         longest,
+         DEF_SNP_LIM
+         ));
   end
   $display("tx_cache_race: %0d commits, %0d RETRY answers, longest data cache 0 wait %0d cycles",
-           tx_cores[0].commits, home.srsp_retries,
-           home.wait_max.exists(AGENT_DCACHE_BASE) ? home.wait_max[AGENT_DCACHE_BASE] : 0);
+           tx_cores[0].commits, home.srsp_retries, longest);
   drain_and_compare();
 endtask
 
