@@ -679,6 +679,15 @@ A few more rules order the snoop path:
 * A merged result frees a committed entry only if the entry still holds that
   committed line. An entry freed by its WriteBack completion and taken again
   is left alone.
+* A line counts as draining once the memory port has accepted its WriteBack.
+  A committed line whose WriteBack still waits in the transaction set (for
+  example for WDAT credits) is freed by the merged result, and the waiting
+  WriteBack is withdrawn, so it never reaches the home.
+* A SnpShared or SnpUnique that hits a draining line is answered ACK_DATA, but
+  the entry stays allocated until WriteBack done, because the entry number is
+  the WriteBack's transaction id. Stores to the line wait for that
+  completion. A WriteBack that reaches the home after the snoop is ignored
+  there, because the block no longer owns the line.
 * Each core acts on the merged result of a snoop before it checks the next
   snoop for the same line, and the home sends no new snoop for a line until
   every core has taken the previous merged result.
@@ -1252,6 +1261,10 @@ verdict from each core, in order: none, conflict, retry, or data for a
 committed line. It then pulses the merged result to every core (retry if any
 core said retry) and sends the SRSP, with the data of the core that has the
 committed line unless the result is retry.
+
+A transaction set holds every request to the memory port until it is
+accepted, except a WriteBack whose line a merged result has just freed, which
+it withdraws in the cycle of that result.
 
 Token and the snoop check
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -246,10 +246,22 @@ module skh_txset_wset (
   reg [LINE_W-1:0] req_line_q;
   reg [ENT_W-1:0] req_entry_q;
 
-  wire req_load = ~req_valid_q | mp_req_ready_i;
-  wire [WSET_LINES-1:0] ru_cand = ru_need_q & is_spec;
-  wire [WSET_LINES-1:0] wb_cand = is_commit & ~gone_q;
+  reg [WSET_LINES-1:0] take_now;
+
+  always @(*) begin
+    take_now = {WSET_LINES{1'b0}};
+    take_now[take_entry_i] = take_i;
+  end
+
+  // A WriteBack still waiting here has not reached the home, so a snoop that
+  // takes its line withdraws it. The request slot is then free for the
+  // ReadUnique of a store that waits for the line, which cannot wait behind
+  // a WriteBack held up for WDAT credits.
   wire wb_busy = req_valid_q & (req_op_q == REQ_WRITE_BACK);
+  wire wb_drop = wb_busy & ~mp_req_ready_i & take_now[req_entry_q];
+  wire req_load = ~req_valid_q | mp_req_ready_i | wb_drop;
+  wire [WSET_LINES-1:0] ru_cand = ru_need_q & is_spec;
+  wire [WSET_LINES-1:0] wb_cand = is_commit & ~gone_q & ~take_now;
   wire ru_go = req_load & ~abort_i & ~stop_i & (|ru_cand);
   wire wb_go = req_load & ~(|ru_cand) & wd_idle_i & ~wb_busy & (|wb_cand);
   reg [ENT_W-1:0] ru_pick;
@@ -373,7 +385,7 @@ module skh_txset_wset (
             end
             if (gone_q[k] && !pin_i[k]) begin
               st_q[k] <= ST_FREE;
-            end else if (wb_go && wb_pick == k[ENT_W-1:0]) begin
+            end else if (wb_start_o && req_entry_q == k[ENT_W-1:0]) begin
               st_q[k] <= ST_DRAIN;
             end
           end

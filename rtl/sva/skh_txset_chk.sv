@@ -118,6 +118,7 @@ module skh_txset_chk #(
 
   localparam logic [2:0] ST_FREE = 3'd0;
   localparam logic [2:0] ST_SPEC = 3'd1;
+  localparam logic [2:0] ST_COMMIT = 3'd2;
   localparam logic [2:0] ST_ORPHAN = 3'd4;
 
   default clocking cb @(posedge clk);
@@ -194,12 +195,20 @@ module skh_txset_chk #(
   assert property (rsp_data |-> fill_we)
   else $error("core %0d: fill beat dropped", CORE_ID);
 
-  // Handshakes hold
+  // Handshakes hold, but a WriteBack whose line a snoop has taken can leave
   a_req_stable :
   assert property (mp_req_valid_o && !mp_req_ready_i |=> mp_req_valid_o && $stable(
       {mp_req_op_o, mp_req_line_o, mp_req_id_o}
-  ))
+  ) || $past(
+      mp_req_op_o
+  ) == REQ_WRITE_BACK && ws_gone[$past(
+      req_entry
+  )])
   else $error("core %0d: request changed while waiting", CORE_ID);
+
+  a_wb_waits_committed :
+  assert property (mp_req_valid_o && !mp_req_ready_i && mp_req_op_o == REQ_WRITE_BACK |-> ws_state[req_entry] == ST_COMMIT && !ws_gone[req_entry])
+  else $error("core %0d: WriteBack of entry %0d waits without its line", CORE_ID, req_entry);
 
   a_wdat_stable :
   assert property (mp_wdat_valid_o && !mp_wdat_ready_i |=> mp_wdat_valid_o && $stable(
