@@ -377,8 +377,9 @@ module skh_mport_chk #(
 
   generate
     for (genvar c = 0; c < CORES; c++) begin : g_tx
+      // A transaction set withdraws a waiting WriteBack whose line a snoop took
       a_tx_stable :
-      assert property (tx_req_valid_i[c] && !tx_req_ready_o[c] |=> tx_req_valid_i[c] && $stable(
+      assert property (tx_req_valid_i[c] && !tx_req_ready_o[c] && tx_req_op_i[c*3+:3] != REQ_WRITE_BACK |=> tx_req_valid_i[c] && $stable(
           tx_req_op_i[c*3+:3]
       ) && $stable(
           tx_req_line_i[c*42+:42]
