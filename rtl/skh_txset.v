@@ -1,10 +1,11 @@
 // Per-core transactional read set and write set
-// Accesses of both lanes enter as pairs and are handled in order. A load goes
-// into the read set and is answered CACHE at once unless a speculative line of
-// the write set holds it, and a store takes or allocates its write-set line.
-// Stores and forwarded loads then go through a short queue to the data path,
-// one at a time. Snoops are judged apart from the accesses and act only on
-// the merged result.
+// Accesses of both lanes enter as pairs and are handled in order. A pair is
+// compared against the read-set and write-set tags in the cycle before the
+// access stage, where a load goes into the read set and is answered CACHE at
+// once unless a speculative line holds it, and a store takes or allocates its
+// write-set line. Stores and forwarded loads then go one at a time through a
+// short queue to the data path. Snoops are judged apart from the accesses and
+// act only on the merged result.
 module skh_txset #(
     parameter CORE_ID = 0
 ) (
@@ -187,8 +188,9 @@ module skh_txset #(
 
   // Pair intake
   wire pair_in_ready;
-  wire pair_valid;
-  wire [PAIR_W-1:0] pair;
+  wire next_valid;
+  wire [PAIR_W-1:0] next_pair;
+  wire next_load;
   wire pair_pop;
   reg [PAIR_W-1:0] pair_in;
 
@@ -227,13 +229,45 @@ module skh_txset #(
       .in_valid_i(intake_open_q && (|txa_req_valid_i)),
       .in_ready_o(pair_in_ready),
       .in_data_i(pair_in),
-      .out_valid_o(pair_valid),
-      .out_ready_i(pair_pop),
-      .out_data_o(pair),
+      .out_valid_o(next_valid),
+      .out_ready_i(next_load),
+      .out_data_o(next_pair),
       .count_o(pair_count)
   );
 
   assign txa_req_ready_o = {2{pair_in_ready && intake_open_q}};
+
+  // Access stage
+  // The queue head is compared against both tables here and enters the
+  // access stage with the registered match bits, so one cycle compares and
+  // the next decides and updates.
+  reg pair_valid_q;
+  reg [PAIR_W-1:0] pair_q;
+  reg [2*LINE_W-1:0] next_line;
+
+  assign next_load = next_valid & (~pair_valid_q | pair_pop);
+
+  always @(*) begin
+    for (h = 0; h < 2; h = h + 1) begin
+      next_line[h*LINE_W+:LINE_W] = next_pair[h*LN_W+LN_ADDR+LINE_OFS_W+:LINE_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_valid_q <= 1'b0;
+    end else if (next_load) begin
+      pair_valid_q <= 1'b1;
+    end else if (pair_pop) begin
+      pair_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (next_load) begin
+      pair_q <= next_pair;
+    end
+  end
 
   // Head pair, lane by lane
   reg [1:0] done_q;
@@ -247,19 +281,19 @@ module skh_txset #(
 
   always @(*) begin
     for (h = 0; h < 2; h = h + 1) begin
-      ln_valid[h] = pair_valid & pair[h*LN_W+LN_VALID] & ~done_q[h];
-      ln_store[h] = pair[h*LN_W+LN_STORE];
-      ln_addr[h*PA_W+:PA_W] = pair[h*LN_W+LN_ADDR+:PA_W];
-      ln_line[h*LINE_W+:LINE_W] = pair[h*LN_W+LN_ADDR+LINE_OFS_W+:LINE_W];
-      ln_tag[h*TXA_TAG_W+:TXA_TAG_W] = pair[h*LN_W+LN_TAG+:TXA_TAG_W];
-      ln_data[h*WORD_W+:WORD_W] = pair[h*LN_W+LN_DATA+:WORD_W];
-      if (pair[h*LN_W+LN_STORE]) begin
-        ln_bytes[h*WORD_BYTES+:WORD_BYTES] = pair[h*LN_W+LN_MASK+:WORD_BYTES];
+      ln_valid[h] = pair_valid_q & pair_q[h*LN_W+LN_VALID] & ~done_q[h];
+      ln_store[h] = pair_q[h*LN_W+LN_STORE];
+      ln_addr[h*PA_W+:PA_W] = pair_q[h*LN_W+LN_ADDR+:PA_W];
+      ln_line[h*LINE_W+:LINE_W] = pair_q[h*LN_W+LN_ADDR+LINE_OFS_W+:LINE_W];
+      ln_tag[h*TXA_TAG_W+:TXA_TAG_W] = pair_q[h*LN_W+LN_TAG+:TXA_TAG_W];
+      ln_data[h*WORD_W+:WORD_W] = pair_q[h*LN_W+LN_DATA+:WORD_W];
+      if (pair_q[h*LN_W+LN_STORE]) begin
+        ln_bytes[h*WORD_BYTES+:WORD_BYTES] = pair_q[h*LN_W+LN_MASK+:WORD_BYTES];
       end else begin
-        case (pair[h*LN_W+LN_SIZE+:TXA_SIZE_W])
-          2'd0: ln_bytes[h*WORD_BYTES+:WORD_BYTES] = 8'h01 << pair[h*LN_W+LN_ADDR+:3];
-          2'd1: ln_bytes[h*WORD_BYTES+:WORD_BYTES] = 8'h03 << pair[h*LN_W+LN_ADDR+:3];
-          2'd2: ln_bytes[h*WORD_BYTES+:WORD_BYTES] = 8'h0f << pair[h*LN_W+LN_ADDR+:3];
+        case (pair_q[h*LN_W+LN_SIZE+:TXA_SIZE_W])
+          2'd0: ln_bytes[h*WORD_BYTES+:WORD_BYTES] = 8'h01 << pair_q[h*LN_W+LN_ADDR+:3];
+          2'd1: ln_bytes[h*WORD_BYTES+:WORD_BYTES] = 8'h03 << pair_q[h*LN_W+LN_ADDR+:3];
+          2'd2: ln_bytes[h*WORD_BYTES+:WORD_BYTES] = 8'h0f << pair_q[h*LN_W+LN_ADDR+:3];
           default: ln_bytes[h*WORD_BYTES+:WORD_BYTES] = 8'hff;
         endcase
       end
@@ -272,7 +306,7 @@ module skh_txset #(
   reg abort_pend_q;
   wire snp_conflict;
   wire ctl_gone = ~ctl_active_i | ctl_abort_i | abort_pend_q | snp_conflict;
-  wire pair_stale = ~pair[PAIR_ACTIVE] | (pair[PAIR_GEN+:GEN_W] != gen_q);
+  wire pair_stale = ~pair_q[PAIR_ACTIVE] | (pair_q[PAIR_GEN+:GEN_W] != gen_q);
   wire [1:0] ln_killed = {2{ctl_gone | pair_stale}};
 
   // Read set
@@ -289,6 +323,8 @@ module skh_txset #(
   skh_txset_rset u_rset (
       .clk(clk),
       .rst_n(rst_n),
+      .next_load_i(next_load),
+      .next_line_i(next_line),
       .look_valid_i(rs_look),
       .look_line_i(ln_line),
       .look_ok_o(rs_ok),
@@ -377,22 +413,26 @@ module skh_txset #(
 
   assign rs_ins = lane_go & rs_look;
 
-  wire [1:0] lane_done = done_q | lane_go | ~{pair[LN_W+LN_VALID], pair[LN_VALID]};
+  wire [1:0] lane_done = done_q | lane_go | ~{pair_q[LN_W+LN_VALID], pair_q[LN_VALID]};
 
-  assign pair_pop = pair_valid & (&lane_done);
+  assign pair_pop = pair_valid_q & (&lane_done);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_q <= 2'b00;
     end else if (pair_pop) begin
       done_q <= 2'b00;
-    end else if (pair_valid) begin
+    end else if (pair_valid_q) begin
       done_q <= done_q | lane_go;
     end
   end
 
   assign ws_alloc = |lane_alloc;
-  assign ws_alloc_line = lane_alloc[0] ? ln_line[0+:LINE_W] : ln_line[LINE_W+:LINE_W];
+  // Only a store on lane 0 can allocate while lane 0 is pending, so the line
+  // can be chosen without waiting for the lane decisions.
+  wire alloc_lane = ~(ln_valid[0] & ln_store[0]);
+
+  assign ws_alloc_line = alloc_lane ? ln_line[LINE_W+:LINE_W] : ln_line[0+:LINE_W];
 
   // Execution queue
   wire ex_push = |(lane_go & need_ex);
@@ -525,11 +565,14 @@ module skh_txset #(
   skh_txset_wset u_wset (
       .clk(clk),
       .rst_n(rst_n),
+      .next_load_i(next_load),
+      .next_line_i(next_line),
       .acc_line_i(ln_line),
       .acc_spec_o(ws_spec),
       .acc_busy_o(ws_busy),
       .acc_entry_o(ws_entry),
       .alloc_i(ws_alloc),
+      .alloc_lane_i(alloc_lane),
       .alloc_line_i(ws_alloc_line),
       .alloc_entry_o(ws_alloc_entry),
       .free_avail_o(ws_free_avail),
@@ -690,7 +733,7 @@ module skh_txset #(
   assign ctl_abort_reason_o = abort_reason_q;
 
   // Controller status
-  assign ctl_owned_o = ws_owned & ~pair_valid & ~ex_valid;
+  assign ctl_owned_o = ws_owned & ~next_valid & ~pair_valid_q & ~ex_valid;
   assign ctl_clear_done_o = rs_empty & ~ws_spec_any;
 
 endmodule

@@ -1,11 +1,13 @@
 // Transactional read set
 // Sixteen sets of eight line tags in flops, indexed by the low line bits. Two
 // loads a cycle look up and insert, the second one seeing the way taken by
-// the first. A commit or abort drops the set from the snoop check at once and
-// clears the valid bits one cycle later.
+// the first, with the tags compared a cycle ahead. A commit or abort drops the
+// set from the snoop check at once and clears the valid bits one cycle later.
 module skh_txset_rset (
     clk,
     rst_n,
+    next_load_i,
+    next_line_i,
     look_valid_i,
     look_line_i,
     look_ok_o,
@@ -26,6 +28,10 @@ module skh_txset_rset (
 
   input wire clk;
   input wire rst_n;
+
+  // Pair entering the access stage next cycle
+  input wire next_load_i;
+  input wire [2*LINE_W-1:0] next_line_i;
 
   // Loads of both lanes
   input wire [1:0] look_valid_i;
@@ -60,7 +66,12 @@ module skh_txset_rset (
   wire [SET_W-1:0] set1 = line1[SET_W-1:0];
   wire [RTAG_W-1:0] rtag0 = line0[LINE_W-1:SET_W];
   wire [RTAG_W-1:0] rtag1 = line1[LINE_W-1:SET_W];
-  wire same_line = look_valid_i[0] & (line0 == line1);
+  wire lines_equal = line0 == line1;
+  wire same_line = look_valid_i[0] & lines_equal;
+
+  // Tag compare of the next pair, registered
+  reg [2*RSET_WAYS-1:0] tag_match_q;
+  reg [2*RSET_WAYS-1:0] tag_match_next;
 
   // Way compare
   reg [RSET_WAYS-1:0] match0;
@@ -70,8 +81,8 @@ module skh_txset_rset (
 
   always @(*) begin
     for (w = 0; w < RSET_WAYS; w = w + 1) begin
-      match0[w] = valid_q[set0*RSET_WAYS+w] & (tag_q[set0*RSET_WAYS+w] == rtag0);
-      match1[w] = valid_q[set1*RSET_WAYS+w] & (tag_q[set1*RSET_WAYS+w] == rtag1);
+      match0[w] = valid_q[set0*RSET_WAYS+w] & tag_match_q[w];
+      match1[w] = valid_q[set1*RSET_WAYS+w] & tag_match_q[RSET_WAYS+w];
       free0[w]  = ~valid_q[set0*RSET_WAYS+w];
       free1[w]  = ~valid_q[set1*RSET_WAYS+w];
     end
@@ -88,6 +99,50 @@ module skh_txset_rset (
 
   assign look_ok_o[0] = hit0 | (|free0);
   assign look_ok_o[1] = same_line ? look_ok_o[0] : (hit1 | (|free1_left));
+
+  // Tag compare, one cycle ahead
+  // Only the inserts of the access stage change tags, so they are bypassed
+  // into the compare of the next pair in the loading cycle and into the
+  // access stage's own match bits otherwise.
+  wire put0 = ins_go_i[0] & take0;
+  wire put1 = ins_go_i[1] & take1;
+  reg [LINE_W-1:0] next_line;
+  reg [SET_W-1:0] next_set;
+  reg [RTAG_W-1:0] next_rtag;
+  integer n;
+
+  always @(*) begin
+    for (n = 0; n < 2; n = n + 1) begin
+      next_line = next_line_i[n*LINE_W+:LINE_W];
+      next_set  = next_line[SET_W-1:0];
+      next_rtag = next_line[LINE_W-1:SET_W];
+      for (w = 0; w < RSET_WAYS; w = w + 1) begin
+        if (next_load_i) begin
+          if (put0 && pick0[w] && set0 == next_set) begin
+            tag_match_next[n*RSET_WAYS+w] = rtag0 == next_rtag;
+          end else if (put1 && pick1[w] && set1 == next_set) begin
+            tag_match_next[n*RSET_WAYS+w] = rtag1 == next_rtag;
+          end else begin
+            tag_match_next[n*RSET_WAYS+w] = tag_q[next_set*RSET_WAYS+w] == next_rtag;
+          end
+        end else if (put0 && pick0[w] && (n == 0 || set0 == set1)) begin
+          tag_match_next[n*RSET_WAYS+w] = (n == 0) | lines_equal;
+        end else if (put1 && pick1[w] && (n == 1 || set0 == set1)) begin
+          tag_match_next[n*RSET_WAYS+w] = (n == 1) | lines_equal;
+        end else begin
+          tag_match_next[n*RSET_WAYS+w] = tag_match_q[n*RSET_WAYS+w];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_match_q <= {2 * RSET_WAYS{1'b0}};
+    end else begin
+      tag_match_q <= tag_match_next;
+    end
+  end
 
   // Table update
   always @(posedge clk or negedge rst_n) begin

@@ -9,11 +9,14 @@
 module skh_txset_wset (
     clk,
     rst_n,
+    next_load_i,
+    next_line_i,
     acc_line_i,
     acc_spec_o,
     acc_busy_o,
     acc_entry_o,
     alloc_i,
+    alloc_lane_i,
     alloc_line_i,
     alloc_entry_o,
     free_avail_o,
@@ -74,6 +77,10 @@ module skh_txset_wset (
   input wire clk;
   input wire rst_n;
 
+  // Pair entering the access stage next cycle
+  input wire next_load_i;
+  input wire [2*LINE_W-1:0] next_line_i;
+
   // Access lookups, both lanes
   input wire [2*LINE_W-1:0] acc_line_i;
   output reg [1:0] acc_spec_o;
@@ -82,6 +89,7 @@ module skh_txset_wset (
 
   // Allocation
   input wire alloc_i;
+  input wire alloc_lane_i;
   input wire [LINE_W-1:0] alloc_line_i;
   output reg [ENT_W-1:0] alloc_entry_o;
   output wire free_avail_o;
@@ -143,6 +151,7 @@ module skh_txset_wset (
   integer e;
   integer l;
   integer k;
+  integer b;
 
   reg [ST_W-1:0] st_q[0:WSET_LINES-1];
   reg [LINE_W-1:0] tag_q[0:WSET_LINES-1];
@@ -176,6 +185,50 @@ module skh_txset_wset (
   assign spec_any_o = |is_spec;
   assign owned_o = ~(|spec_waiting);
 
+  // Tag compare, one cycle ahead of the access stage
+  // The pair in the access stage is the only one that allocates, so its own
+  // allocation is the only tag change we bypass: into the compare of the next
+  // pair in the loading cycle, and into its own match bits otherwise.
+  reg [2*WSET_LINES-1:0] look_match_q;
+  reg [2*WSET_LINES-1:0] look_match_next;
+  reg [3:0] next_same;
+  wire acc_same = acc_line_i[0+:LINE_W] == acc_line_i[LINE_W+:LINE_W];
+
+  // Both access lines against both next lines, ahead of the allocation choice
+  always @(*) begin
+    for (l = 0; l < 2; l = l + 1) begin
+      for (b = 0; b < 2; b = b + 1) begin
+        next_same[2*l+b] = acc_line_i[b*LINE_W+:LINE_W] == next_line_i[l*LINE_W+:LINE_W];
+      end
+    end
+  end
+
+  always @(*) begin
+    for (l = 0; l < 2; l = l + 1) begin
+      for (e = 0; e < WSET_LINES; e = e + 1) begin
+        if (next_load_i) begin
+          if (alloc_i && alloc_entry_o == e[ENT_W-1:0]) begin
+            look_match_next[l*WSET_LINES+e] = next_same[2*l+alloc_lane_i];
+          end else begin
+            look_match_next[l*WSET_LINES+e] = tag_q[e] == next_line_i[l*LINE_W+:LINE_W];
+          end
+        end else if (alloc_i && alloc_entry_o == e[ENT_W-1:0]) begin
+          look_match_next[l*WSET_LINES+e] = (alloc_lane_i == l[0]) | acc_same;
+        end else begin
+          look_match_next[l*WSET_LINES+e] = look_match_q[l*WSET_LINES+e];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_match_q <= {2 * WSET_LINES{1'b0}};
+    end else begin
+      look_match_q <= look_match_next;
+    end
+  end
+
   // Access lookups
   reg [WSET_LINES-1:0] acc_match;
 
@@ -185,7 +238,7 @@ module skh_txset_wset (
     acc_entry_o = {2 * ENT_W{1'b0}};
     for (l = 0; l < 2; l = l + 1) begin
       for (e = 0; e < WSET_LINES; e = e + 1) begin
-        acc_match[e] = ~is_free[e] & (tag_q[e] == acc_line_i[l*LINE_W+:LINE_W]);
+        acc_match[e] = ~is_free[e] & look_match_q[l*WSET_LINES+e];
       end
       acc_spec_o[l] = |(acc_match & is_spec);
       acc_busy_o[l] = |(acc_match & ~is_spec);
@@ -261,11 +314,13 @@ module skh_txset_wset (
   wire wb_drop = wb_busy & ~mp_req_ready_i & take_now[req_entry_q];
   wire req_load = ~req_valid_q | mp_req_ready_i | wb_drop;
   wire [WSET_LINES-1:0] ru_cand = ru_need_q & is_spec;
-  wire [WSET_LINES-1:0] wb_cand = is_commit & ~gone_q & ~take_now;
+  wire [WSET_LINES-1:0] wb_cand = is_commit & ~gone_q;
   wire ru_go = req_load & ~abort_i & ~stop_i & (|ru_cand);
-  wire wb_go = req_load & ~(|ru_cand) & wd_idle_i & ~wb_busy & (|wb_cand);
   reg [ENT_W-1:0] ru_pick;
   reg [ENT_W-1:0] wb_pick;
+
+  // A line being taken now is not loaded, so no WriteBack waits for a freed entry
+  wire wb_go = req_load & ~(|ru_cand) & wd_idle_i & ~wb_busy & (|wb_cand) & ~take_now[wb_pick];
 
   always @(*) begin
     ru_pick = {ENT_W{1'b0}};
@@ -415,9 +470,12 @@ module skh_txset_wset (
   end
 
   // Tags and byte-valid masks
+  // The entry that the next allocation would take is written in every cycle,
+  // whether or not the allocation happens. A free entry is never read, and
+  // this keeps the allocation decision off some 3,000 flop enables.
   always @(posedge clk) begin
     for (k = 0; k < WSET_LINES; k = k + 1) begin
-      if (alloc_i && is_free[k] && alloc_entry_o == k[ENT_W-1:0]) begin
+      if (is_free[k] && alloc_entry_o == k[ENT_W-1:0]) begin
         tag_q[k]  <= alloc_line_i;
         mask_q[k] <= {LINE_BYTES{1'b0}};
       end else if (mset_i && mset_entry_i == k[ENT_W-1:0]) begin

@@ -49,7 +49,11 @@ module skh_txset_chk #(
     ws_state,
     ws_tag,
     ws_gone,
-    fill_we
+    fill_we,
+    head_valid,
+    head_line,
+    ws_look_match,
+    rs_tag_match
 );
 
   `include "skh_defs.vh"
@@ -115,6 +119,10 @@ module skh_txset_chk #(
   input logic [LINE_W-1:0] ws_tag[WSET_LINES];
   input logic [WSET_LINES-1:0] ws_gone;
   input logic fill_we;
+  input logic head_valid;
+  input logic [LANES*LINE_W-1:0] head_line;
+  input logic [LANES*WSET_LINES-1:0] ws_look_match;
+  input logic [LANES*RSET_WAYS-1:0] rs_tag_match;
 
   localparam logic [2:0] ST_FREE = 3'd0;
   localparam logic [2:0] ST_SPEC = 3'd1;
@@ -366,6 +374,37 @@ module skh_txset_chk #(
   assert property (ws_mset |-> ws_state[ehd_entry] == ST_SPEC)
   else $error("core %0d: store bytes written to a committed or draining line", CORE_ID);
 
+  // Match bits registered ahead of the access stage agree with the tables
+  logic ws_look_ok;
+  logic rs_look_ok;
+
+  always_comb begin
+    ws_look_ok = 1'b1;
+    rs_look_ok = 1'b1;
+    for (int l = 0; l < LANES; l++) begin
+      for (int i = 0; i < WSET_LINES; i++) begin
+        if (ws_state[i] != ST_FREE && ws_look_match[l*WSET_LINES+i]
+            != (ws_tag[i] == head_line[l*LINE_W+:LINE_W])) begin
+          ws_look_ok = 1'b0;
+        end
+      end
+      for (int w = 0; w < RSET_WAYS; w++) begin
+        if (rs_valid[ln_set[l*SET_W+:SET_W]*RSET_WAYS+w] && rs_tag_match[l*RSET_WAYS+w]
+            != (rs_tag[ln_set[l*SET_W+:SET_W]*RSET_WAYS+w] == head_line[l*LINE_W+SET_W+:RTAG_W])) begin
+          rs_look_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_ws_look :
+  assert property (head_valid |-> ws_look_ok)
+  else $error("core %0d: write-set match bits of the access stage are stale", CORE_ID);
+
+  a_rs_look :
+  assert property (head_valid |-> rs_look_ok)
+  else $error("core %0d: read-set match bits of the access stage are stale", CORE_ID);
+
   // Accesses answered only while some are outstanding
   int txa_out;
 
@@ -435,5 +474,9 @@ bind skh_txset skh_txset_chk #(
     .ws_state(u_wset.st_q),
     .ws_tag(u_wset.tag_q),
     .ws_gone(u_wset.gone_q),
-    .fill_we(u_data.fill_we)
+    .fill_we(u_data.fill_we),
+    .head_valid(pair_valid_q),
+    .head_line(ln_line),
+    .ws_look_match(u_wset.look_match_q),
+    .rs_tag_match(u_rset.tag_match_q)
 );
