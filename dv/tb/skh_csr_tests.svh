@@ -20,6 +20,11 @@ import "DPI-C" function int skh_regs_count_walks();
 import "DPI-C" function int skh_regs_count_walk_reads();
 import "DPI-C" function int skh_regs_count_shootdowns();
 import "DPI-C" function int skh_regs_abort_reason(int row);
+import "DPI-C" function int skh_regs_count_walk_cycles();
+import "DPI-C" function int unsigned skh_regs_err_bit(int what);
+import "DPI-C" function int skh_regs_err_kind(int unsigned info);
+import "DPI-C" function int skh_regs_err_core(int unsigned info);
+import "DPI-C" function int skh_regs_snoop_limit_max();
 
 // A write to a counter clears the bytes whose strobe is set
 typedef enum int {
@@ -224,9 +229,19 @@ task automatic test_reg_map();
   end
   if (skh_regs_count_commits() != COUNT_COMMITS || skh_regs_count_walks() != COUNT_WALKS ||
       skh_regs_count_walk_reads() != COUNT_WALK_READS ||
-      skh_regs_count_shootdowns() != COUNT_SHOOTDOWNS) begin
+      skh_regs_count_shootdowns() != COUNT_SHOOTDOWNS ||
+      skh_regs_count_walk_cycles() != COUNT_WALK_CYCLES) begin
     fail("the header's counter indices differ from the register map");
   end
+  for (int bit_index = 0; bit_index < 5; bit_index++) begin
+    if (skh_regs_err_bit(bit_index) != 32'd1 << bit_index) begin
+      fail($sformatf("the header's ERR_STATUS bit %0d is %h", bit_index, skh_regs_err_bit(bit_index)));
+    end
+  end
+  if (skh_regs_err_kind(32'h0000_0052) != ERR_KIND_READ_UNIQUE || skh_regs_err_core(32'h0000_0052) != 5) begin
+    fail("the header's ERR_INFO fields differ from the register map");
+  end
+  if (skh_regs_snoop_limit_max() != int'(DEF_SNP_LIM)) fail("the header's SNOOP_LIMIT maximum is not 512");
   if (skh_regs_part_map(32'h2a5, 3) != (32'h1 | 32'h2a5 << 1 | 32'h3 << 15)) begin
     fail($sformatf("the header's PART_MAP fields give %h", skh_regs_part_map(32'h2a5, 3)));
   end

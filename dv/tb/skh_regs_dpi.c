@@ -5,11 +5,21 @@
 extern "C" {
 #endif
 
+#define MAX_REGS 256
+
+/* A header without the array sizes or newer fields still compiles, and the
+   register map test then reports what it lacks */
+#ifdef SKH_MAX_CORES
+#define CORE_SLOTS ((int)SKH_MAX_CORES)
+#define PART_MAP_SLOTS ((int)SKH_PART_MAP_ENTRIES)
+#define PARTITION_SLOTS ((int)SKH_PARTS)
+#define COUNTER_SLOTS ((int)SKH_COUNTERS)
+#else
 #define CORE_SLOTS 8
 #define PART_MAP_SLOTS 8
 #define PARTITION_SLOTS 4
 #define COUNTER_SLOTS 16
-#define MAX_REGS 256
+#endif
 
 struct skh_reg_offset {
   const char *name;
@@ -43,6 +53,9 @@ static void fill(void) {
   add("ERR_ADDR_LO", -1, SKH_ERR_ADDR_LO);
   add("ERR_ADDR_HI", -1, SKH_ERR_ADDR_HI);
   add("IRQ_ENABLE", -1, SKH_IRQ_ENABLE);
+#ifdef SKH_ERR_INFO
+  add("ERR_INFO", -1, SKH_ERR_INFO);
+#endif
   for (i = 0; i < CORE_SLOTS; i++) add("CORE_QUOTA", i, SKH_CORE_QUOTA(i));
   for (i = 0; i < CORE_SLOTS; i++) add("CORE_WEIGHT", i, SKH_CORE_WEIGHT(i));
   for (i = 0; i < PART_MAP_SLOTS; i++) add("PART_MAP", i, SKH_PART_MAP(i));
@@ -92,6 +105,33 @@ int skh_regs_count_aborts(int reason) { return (int)SKH_COUNT_ABORTS(reason); }
 int skh_regs_count_walks(void) { return (int)SKH_COUNT_WALKS; }
 int skh_regs_count_walk_reads(void) { return (int)SKH_COUNT_WALK_READS; }
 int skh_regs_count_shootdowns(void) { return (int)SKH_COUNT_SHOOTDOWNS; }
+#ifdef SKH_COUNT_WALK_CYCLES
+int skh_regs_count_walk_cycles(void) { return (int)SKH_COUNT_WALK_CYCLES; }
+#else
+int skh_regs_count_walk_cycles(void) { return -1; }
+#endif
+
+/* Error bits and log fields */
+#ifdef SKH_ERR_READ_UNIQUE
+unsigned skh_regs_err_bit(int what) {
+  switch (what) {
+    case 0: return SKH_ERR_WRITEBACK;
+    case 1: return SKH_ERR_OVERFLOW;
+    case 2: return SKH_ERR_PTE_READ;
+    case 3: return SKH_ERR_CAS;
+    case 4: return SKH_ERR_READ_UNIQUE;
+    default: return 0;
+  }
+}
+int skh_regs_err_kind(unsigned info) { return (int)SKH_ERR_INFO_KIND(info); }
+int skh_regs_err_core(unsigned info) { return (int)SKH_ERR_INFO_CORE(info); }
+int skh_regs_snoop_limit_max(void) { return (int)SKH_SNOOP_LIMIT_MAX; }
+#else
+unsigned skh_regs_err_bit(int what) { (void)what; return 0u; }
+int skh_regs_err_kind(unsigned info) { (void)info; return -1; }
+int skh_regs_err_core(unsigned info) { (void)info; return -1; }
+int skh_regs_snoop_limit_max(void) { return -1; }
+#endif
 
 /* Abort reason codes in the order of the abort reason table */
 int skh_regs_abort_reason(int row) {
