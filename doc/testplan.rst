@@ -455,11 +455,17 @@ pending and no read out for 12 cycles holds no walker and is waiting.
        fills evict every page.
      -
    * - ``iso_target``
-     - VM A runs on four cores, walks at full rate and issues a shootdown
-       every 100 cycles, while VM B runs translations and transactions on the
-       other four. VM B's 99th-percentile translation latency may rise by at
-       most 25% over the run in which VM A is idle, and no VM B transaction
-       may abort because of VM A.
+     - VM A (cores 0 to 3) and VM B (cores 4 to 7) are Sv39 guests over
+       Sv48x4 in partitions 1 and 2, with split way and group masks and
+       partition quotas of two and four walkers, all written over APB. VM B
+       replays the same list of lookups in both phases (85% on 24 hot pages,
+       one outstanding a core) and runs small transactions with one
+       transactional lookup each. In the second phase VM A keeps six lookups
+       a core outstanding on fresh pages and shoots down one of its pages
+       every 100 cycles. VM B's 99th-percentile latency may rise by at most
+       25% over the first phase, and no VM B transaction may abort. The test
+       needs the shootdown driver of the core models and fails at once
+       without it.
      -
 
 Planned tests
