@@ -335,8 +335,10 @@ of the specification.
 
 The walker tests count the ReadOnce requests that the home holds for each
 core. The home gets 63 REQ credits there, so a walker that a core holds always
-has a read out except for a few cycles between two reads. A core with lookups
-pending and no read out for 12 cycles holds no walker and is waiting.
+has a read out except for a few cycles between two reads. A core with more
+lookups out than reads out for 16 cycles has a miss waiting for a walker. A
+quota test fails if the other side never waited below its quota, because the
+quota was then never put to work.
 
 .. list-table::
    :header-rows: 1

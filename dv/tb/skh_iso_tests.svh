@@ -1,8 +1,9 @@
 // Walker quota, partition and isolation tests, included in tb_top
 
-// A core with lookups pending and no walker read out for this many cycles
-// holds no walker, since the home has credits for every walker
-localparam int WALKER_IDLE_EVIDENCE = 12;
+// A core with more lookups out than walker reads out for this many cycles
+// has a miss waiting for a walker, since the home has credits for every
+// walker and a walker is between two reads for only a few cycles
+localparam int WALKER_IDLE_EVIDENCE = 16;
 
 // Walker reads outstanding at the home by core
 int walk_reads_out[MAX_CORES];
@@ -34,8 +35,11 @@ task automatic walker_monitor();
         end
       end
       for (int c = 0; c < CORES; c++) begin
-        if (walk_reads_out[c] == 0 && cores[c].pending() > 0) walker_idle_run[c]++;
-        else walker_idle_run[c] = 0;
+        if (cores[c].itlb_out.num() + cores[c].dtlb_out.num() > walk_reads_out[c]) begin
+          walker_idle_run[c]++;
+        end else begin
+          walker_idle_run[c] = 0;
+        end
       end
     end
   join_none
@@ -71,16 +75,18 @@ function automatic void flood(int core, skh_ctx_t lookup_ctx, bit [63:0] vas[$])
 endfunction
 
 // More walkers than the quota for longer than one read takes, while a core
-// of the other group holds none and waits and that group is below the same
+// of the other group has a miss waiting and that group is below the same
 // quota. A group at its own quota can take no freed walker anyway.
 task automatic watch_quota(int group[$], int others[$], int quota, longint unsigned stop_cycle,
                            string what, output int over_max, output int violations);
   int over_run;
   int grace;
+  int waited;
   grace = home.latency + 40;
   over_run = 0;
   over_max = 0;
   violations = 0;
+  waited = 0;
   while (cycle < stop_cycle) begin
     int held;
     int other_held;
@@ -96,6 +102,7 @@ task automatic watch_quota(int group[$], int others[$], int quota, longint unsig
     end
     if (other_held >= quota) other_waits = 1'b0;
     if (held > over_max) over_max = held;
+    if (other_waits) waited++;
     if (held > quota && other_waits) over_run++;
     else over_run = 0;
     if (over_run == grace) begin
@@ -105,6 +112,8 @@ task automatic watch_quota(int group[$], int others[$], int quota, longint unsig
     end
     if (cores_idle(group) && cores_idle(others)) break;
   end
+  $display("%s: the other side waited below its quota in %0d cycles", what, waited);
+  if (waited == 0) fail($sformatf("%s: the other side never waited, so the quota was not exercised", what));
 endtask
 
 function automatic bit cores_idle(int group[$]);
