@@ -457,8 +457,10 @@ of the specification.
 
 The walker tests count the ReadOnce requests that the home holds for each
 core. The home gets 63 REQ credits there, so a walker that a core holds always
-has a read out except for a few cycles between two reads. A core with lookups
-pending and no read out for 12 cycles holds no walker and is waiting.
+has a read out except for a few cycles between two reads. A core with more
+lookups out than reads out for 16 cycles has a miss waiting for a walker. A
+quota test fails if the other side never waited below its quota, because the
+quota was then never put to work.
 
 .. list-table::
    :header-rows: 1
@@ -577,11 +579,17 @@ pending and no read out for 12 cycles holds no walker and is waiting.
        fills evict every page.
      -
    * - ``iso_target``
-     - VM A runs on four cores, walks at full rate and issues a shootdown
-       every 100 cycles, while VM B runs translations and transactions on the
-       other four. VM B's 99th-percentile translation latency may rise by at
-       most 25% over the run in which VM A is idle, and no VM B transaction
-       may abort because of VM A.
+     - VM A (cores 0 to 3) and VM B (cores 4 to 7) are Sv39 guests over
+       Sv48x4 in partitions 1 and 2, with split way and group masks and
+       partition quotas of two and four walkers, all written over APB. VM B
+       replays the same list of lookups in both phases (85% on 24 hot pages,
+       one outstanding a core) and runs small transactions with one
+       transactional lookup each. In the second phase VM A keeps six lookups
+       a core outstanding on fresh pages and shoots down one of its pages
+       every 100 cycles. VM B's 99th-percentile latency may rise by at most
+       25% over the first phase, and no VM B transaction may abort. The test
+       needs the shootdown driver of the core models and fails at once
+       without it.
      -
 
 Planned tests
