@@ -2,44 +2,72 @@
 // A fully associative array of combined entries held in flops, with one
 // compare port per lookup lane. Cycle 0 compares every entry against the
 // lane's key and registers the hits; cycle 1 reads the first hit entry out and
-// may set its transactional-use mark. One refill a cycle is written over an
-// entry of the same page and context when there is one, else into a free entry,
-// else into a round-robin victim among the unmarked entries. Shootdown
-// commands and transaction commit or abort clear entries and flags in place.
+// may set its transactional-use mark. One refill a cycle is written into a free
+// entry, else into a round-robin victim among the unmarked entries, and an
+// entry of the same page and context is dropped at the same edge and hands its
+// mark to the new one. Shootdown commands and transaction commit or abort
+// clear entries and flags in place.
 module skh_l1tlb_cam #(
     parameter ENTRIES = 48,
     parameter LANES   = 2
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire [   LANES-1:0] look_valid_i,
-    input wire [LANES*38-1:0] look_vpn_i,
-    input wire [   LANES-1:0] look_virt_i,
-    input wire [LANES*14-1:0] look_vmid_i,
-    input wire [LANES*16-1:0] look_asid_i,
-    input wire [   LANES-1:0] look_s1en_i,
-
-    output wire [    LANES-1:0] sel_hit_o,
-    output wire [LANES*122-1:0] sel_entry_o,
-    input  wire [    LANES-1:0] sel_hold_i,
-    input  wire [    LANES-1:0] mark_set_i,
-
-    input  wire         fill_valid_i,
-    input  wire [121:0] fill_entry_i,
-    input  wire         fill_mark_i,
-    input  wire         fill_deferred_i,
-    output wire         fill_full_o,
-
-    input  wire        inv_valid_i,
-    input  wire [97:0] inv_cmd_i,
-    output wire        inv_marked_o,
-
-    input wire tx_commit_i,
-    input wire tx_abort_i
+    clk,
+    rst_n,
+    look_valid_i,
+    look_vpn_i,
+    look_virt_i,
+    look_vmid_i,
+    look_asid_i,
+    look_s1en_i,
+    sel_hit_o,
+    sel_entry_o,
+    sel_hold_i,
+    mark_set_i,
+    fill_valid_i,
+    fill_entry_i,
+    fill_mark_i,
+    fill_deferred_i,
+    fill_full_o,
+    inv_valid_i,
+    inv_cmd_i,
+    inv_marked_o,
+    tx_commit_i,
+    tx_abort_i
 );
 
   `include "skh_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Cycle 0 keys
+  input wire [LANES-1:0] look_valid_i;
+  input wire [LANES*VPN_W-1:0] look_vpn_i;
+  input wire [LANES-1:0] look_virt_i;
+  input wire [LANES*VMID_W-1:0] look_vmid_i;
+  input wire [LANES*ASID_W-1:0] look_asid_i;
+  input wire [LANES-1:0] look_s1en_i;
+
+  // Cycle 1 read-out and marks
+  output wire [LANES-1:0] sel_hit_o;
+  output wire [LANES*L1E_W-1:0] sel_entry_o;
+  input wire [LANES-1:0] sel_hold_i;
+  input wire [LANES-1:0] mark_set_i;
+
+  // Refill
+  input wire fill_valid_i;
+  input wire [L1E_W-1:0] fill_entry_i;
+  input wire fill_mark_i;
+  input wire fill_deferred_i;
+  output wire fill_full_o;
+
+  // Shootdown
+  input wire inv_valid_i;
+  input wire [SDC_W-1:0] inv_cmd_i;
+  output wire inv_marked_o;
+
+  input wire tx_commit_i;
+  input wire tx_abort_i;
 
   function [ENTRIES-1:0] first_one;
     input [ENTRIES-1:0] vector;
@@ -54,6 +82,20 @@ module skh_l1tlb_cam #(
         seen = seen || vector[bit_index];
       end
       first_one = found;
+    end
+  endfunction
+
+  // Bit i is set when any bit below i is set
+  function [ENTRIES-1:0] any_below;
+    input [ENTRIES-1:0] vector;
+    reg [ENTRIES-1:0] seen;
+    integer span;
+    begin
+      seen = vector << 1;
+      for (span = 1; span < ENTRIES; span = span * 2) begin
+        seen = seen | (seen << span);
+      end
+      any_below = seen;
     end
   endfunction
 
@@ -77,27 +119,27 @@ module skh_l1tlb_cam #(
     end
   endfunction
 
-  reg  [      L1E_W-1:0] entry_q      [0:ENTRIES-1];
+  reg  [      L1E_W-1:0] entry_q       [0:ENTRIES-1];
   reg  [    ENTRIES-1:0] valid_q;
   reg  [    ENTRIES-1:0] mark_q;
   reg  [    ENTRIES-1:0] deferred_q;
-  reg  [    ENTRIES-1:0] hit_s1_q     [  0:LANES-1];
+  reg  [    ENTRIES-1:0] hit_s1_q      [  0:LANES-1];
 
-  wire [    ENTRIES-1:0] look_match   [  0:LANES-1];
-  wire [    ENTRIES-1:0] hit_sel      [  0:LANES-1];
+  wire [    ENTRIES-1:0] look_match    [  0:LANES-1];
+  wire [    ENTRIES-1:0] hit_sel       [  0:LANES-1];
   wire [    ENTRIES-1:0] inv_hit;
   wire [    ENTRIES-1:0] fill_over;
   reg  [    ENTRIES-1:0] hold;
   reg  [    ENTRIES-1:0] mark_now;
   reg  [LANES*L1E_W-1:0] sel_entry;
 
-  wire [    ENTRIES-1:0] over_first;
   wire [    ENTRIES-1:0] free_first;
   wire [    ENTRIES-1:0] victim_req;
+  wire [    ENTRIES-1:0] victim_masked;
   wire [    ENTRIES-1:0] victim_gnt;
+  reg  [    ENTRIES-1:0] victim_prio_q;
   wire [    ENTRIES-1:0] fill_target;
   wire [    ENTRIES-1:0] fill_changed;
-  wire                   any_over;
   wire                   any_free;
   wire                   fill_write;
   wire                   fill_inherit;
@@ -233,31 +275,39 @@ module skh_l1tlb_cam #(
 
   assign inv_marked_o = |(inv_hit & (mark_q | mark_now));
 
-  // Refill placement
-  assign any_over = |fill_over;
+  // Refill placement. The target comes from registered state alone, so the
+  // refill's own compare reaches only the few flops of the entries it
+  // replaces and never the write enables of the whole array.
   assign any_free = |(~valid_q);
-  assign over_first = first_one(fill_over);
   assign free_first = first_one(~valid_q);
 
   // An entry hit by a transactional lookup in cycle 1 may be marked at this
   // edge, so it is kept out of the victims too.
   assign victim_req = valid_q & ~mark_q & ~hold;
 
-  skh_rr_arb #(
-      .N(ENTRIES)
-  ) u_victim (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req_i(victim_req),
-      .advance_i(fill_write && !any_over && !any_free),
-      .gnt_o(victim_gnt)
-  );
+  // Round-robin victim, in the order of skh_rr_arb. We build it from
+  // log-depth prefix ORs here, because the arbiter's carry chains over 48
+  // entries made a 35-level path into the priority mask.
+  assign victim_masked = victim_req & victim_prio_q;
+  assign victim_gnt = (|victim_masked) ? (victim_masked & ~any_below(
+      victim_masked
+  )) : (victim_req & ~any_below(
+      victim_req
+  ));
 
-  assign fill_target  = any_over ? over_first : (any_free ? free_first : victim_gnt);
-  assign fill_full_o  = !any_over && !any_free && !(|victim_req);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim_prio_q <= {ENTRIES{1'b1}};
+    end else if (fill_write && !any_free && (|victim_req)) begin
+      victim_prio_q <= any_below(victim_gnt);
+    end
+  end
+
+  assign fill_target  = any_free ? free_first : victim_gnt;
+  assign fill_full_o  = !any_free && !(|victim_req);
   assign fill_write   = fill_valid_i && !fill_full_o;
   assign fill_inherit = |(fill_over & (mark_q | mark_now));
-  assign fill_changed = fill_write ? (fill_target | fill_over) : {ENTRIES{1'b0}};
+  assign fill_changed = fill_write ? fill_target : {ENTRIES{1'b0}};
 
   // Cycle 0 hits, dropped when the entry is rewritten at the same edge.
   // The lookup address arrives late in cycle 0, so the pick among several

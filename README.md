@@ -63,10 +63,13 @@ These parts are built and run at the top level for every core, with
 * The memory port: credited REQ and WDAT, SNP credits returned by the block,
   the link-active output and the link reset rule, weighted round-robin over
   cores, response routing, and the snoop fan-out with the verdict merge.
+* Shootdowns: one command outstanding a core, round-robin service of one new
+  command a cycle onto the invalidation broadcast, answers from every L1, the
+  L2 and the walker pool, shootdown aborts of marked transactions taken before
+  the ack, and error acks for reserved types.
 
-The shootdown port group is held idle (ready low), and APB answers every
-access with PSLVERR, because the units behind them are not built yet (see the
-known issues).
+APB answers every access with PSLVERR, because the register block is not built
+yet (see the known issues).
 
 ## Building and testing
 
@@ -95,17 +98,14 @@ checks that the machine's tools are on `PATH`.
 | Mutants | every one killed, proved equivalent or waived (two at most) | 24 of 30 killed, 6 survive, none waived | `make mutants` |
 | Protocol models | no error, under 5 minutes each | message model 23.4 M states in 149 s, walker run 2.8 M states in 241 s (with the machine shared), pipeline model 0.7 M states in 10 s, no error | `make model` |
 
-The shootdown, fairness and isolation targets are not measured yet, because
-the shootdown, fairness and register units do not exist.
+The shootdown targets are not measured yet. The fairness and isolation
+targets are not measured either, because the fairness and register units do
+not exist.
 
 ## Known issues
 
 Features not built yet:
 
-* The shootdown unit (skh_shoot). The shootdown ports never accept, the
-  invalidation ports of the TLBs and walkers are tied off, and the shootdown
-  latency targets are not measured. The stale-walk re-read rule and the
-  walk-cache clears are built but not run at the top level until then.
 * A/D updating (skh_adupd). Walks never write a PTE, so the block behaves as
   Svade whatever ADUE says, the deferred A/D log and the A/D abort reasons
   never occur, and lines for deferred updates are not counted in the write
@@ -122,13 +122,14 @@ Features not built yet:
 
 Known weaknesses of what is built:
 
-* The L2 TLB counts every lookup in its pipeline against a core's miss-queue
-  cap, so at eight cores a core has at most two lookups in the L2 at once,
-  hits included.
 * A final G-stage leaf beyond 48 bits whose G-stage permission or A/D check
   fails gives an access fault instead of a guest-page fault, because the L1
   does not yet check the G-stage bits that the walker now returns with that
   access fault.
+* Address shootdowns that keep coming into a region can keep its misses from
+  being answered. The L1 drops the refill of a miss that a matching command
+  reached while it waited, and a walk there can take longer than the interval
+  between commands, even though the walker itself finishes it.
 * A store that merges into a walk started for loads only can get a
   translation with D clear. This matters once A/D updating exists.
 * The snoop-delay limit bounds each holder's transaction. A request retried by
