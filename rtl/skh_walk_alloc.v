@@ -1,34 +1,53 @@
 // Walker allocation
 // At most one waiting miss is started a cycle, chosen round-robin over
-// partitions, then over the cores of the chosen partition, and then as the
-// lowest waiting entry of that core. A miss whose core or partition is at its
+// partitions, then over the cores of the chosen partition, and then over the
+// waiting entries of that core. A miss whose core or partition is at its
 // quota while another one waits is not eligible. With no free walker, the
 // youngest walk held beyond either quota gives its walker up.
-module skh_walk_alloc #(
-    parameter CORES   = 8,
-    parameter WALKERS = 6
-) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire [15:0] mq_wait_i,
-    input wire [47:0] mq_core_i,
-    input wire [31:0] mq_part_i,
-
-    input wire [  WALKERS-1:0] wk_busy_i,
-    input wire [  WALKERS-1:0] wk_cancel_ok_i,
-    input wire [WALKERS*4-1:0] wk_mq_i,
-
-    input wire [CORES*4-1:0] core_quota_i,
-    input wire [15:0] part_quota_i,
-
-    output wire               alloc_valid_o,
-    output wire [WALKERS-1:0] alloc_walker_o,
-    output wire [        3:0] alloc_mq_o,
-    output wire               alloc_cancel_o
+module skh_walk_alloc (
+    clk,
+    rst_n,
+    mq_wait_i,
+    mq_core_i,
+    mq_part_i,
+    wk_busy_i,
+    wk_cancel_ok_i,
+    wk_mq_i,
+    core_quota_i,
+    part_quota_i,
+    alloc_valid_o,
+    alloc_walker_o,
+    alloc_mq_o,
+    alloc_cancel_o,
+    wk_over_o
 );
 
+  parameter CORES = 8;
+  parameter WALKERS = 6;
+
   `include "skh_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [MQ_ENTRIES-1:0] mq_wait_i;
+  input wire [MQ_ENTRIES*CORE_W-1:0] mq_core_i;
+  input wire [MQ_ENTRIES*PART_W-1:0] mq_part_i;
+
+  input wire [WALKERS-1:0] wk_busy_i;
+  input wire [WALKERS-1:0] wk_cancel_ok_i;
+  input wire [WALKERS*MQ_W-1:0] wk_mq_i;
+
+  input wire [CORES*QUOTA_W-1:0] core_quota_i;
+  input wire [PARTS*QUOTA_W-1:0] part_quota_i;
+
+  output wire alloc_valid_o;
+  output wire [WALKERS-1:0] alloc_walker_o;
+  output wire [MQ_W-1:0] alloc_mq_o;
+  output wire alloc_cancel_o;
+
+  // Walks held beyond a quota while another core or partition waits
+  output wire [WALKERS-1:0] wk_over_o;
 
   localparam COUNT_W = 4;
 
@@ -190,24 +209,42 @@ module skh_walk_alloc #(
     end
   end
 
-  // Lowest waiting entry of the chosen core and partition
+  // Waiting entry of the chosen core and partition, round-robin over the
+  // entries so that a miss requeued again and again is not passed over
+  reg [MQ_ENTRIES-1:0] pick_req;
+  wire [MQ_ENTRIES-1:0] pick_gnt;
   reg [MQ_W-1:0] pick_mq;
-  reg pick_valid;
+  wire pick_valid = |pick_req;
+
+  always @(*) begin
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      pick_req[e] = eligible[e] && (|(entry_part[e*PARTS+:PARTS] & part_gnt)) &&
+          (|(entry_core[e*CORES+:CORES] & core_gnt));
+    end
+  end
+
+  skh_rr_arb #(
+      .N(MQ_ENTRIES)
+  ) u_entry_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_i(pick_req),
+      .advance_i(advance),
+      .gnt_o(pick_gnt)
+  );
 
   always @(*) begin
     pick_mq = {MQ_W{1'b0}};
-    pick_valid = 1'b0;
-    for (e = MQ_ENTRIES - 1; e >= 0; e = e - 1) begin
-      if (eligible[e] && (|(entry_part[e*PARTS+:PARTS] & part_gnt)) &&
-          (|(entry_core[e*CORES+:CORES] & core_gnt))) begin
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      if (pick_gnt[e]) begin
         pick_mq = e[MQ_W-1:0];
-        pick_valid = 1'b1;
       end
     end
   end
 
   // Free walker, else the youngest walk beyond a quota
   reg [WALKERS-1:0] free_pick;
+  reg [WALKERS-1:0] over;
   reg [WALKERS-1:0] victims;
   reg [WALKERS-1:0] victim_pick;
 
@@ -220,17 +257,18 @@ module skh_walk_alloc #(
       end
     end
     for (w = 0; w < WALKERS; w = w + 1) begin
-      victims[w] = 1'b0;
+      over[w] = 1'b0;
       for (c = 0; c < CORES; c = c + 1) begin
         if (core_over[c] && (acct_core_q[w] == c[CORE_W-1:0])) begin
-          victims[w] = wk_busy_i[w] && wk_cancel_ok_i[w];
+          over[w] = wk_busy_i[w];
         end
       end
       for (p = 0; p < PARTS; p = p + 1) begin
         if (part_over[p] && (acct_part_q[w] == p[PART_W-1:0])) begin
-          victims[w] = wk_busy_i[w] && wk_cancel_ok_i[w];
+          over[w] = wk_busy_i[w];
         end
       end
+      victims[w] = over[w] && wk_cancel_ok_i[w];
     end
     for (w = 0; w < WALKERS; w = w + 1) begin
       victim_pick[w] = victims[w] && ((older_q[w] & victims) == {WALKERS{1'b0}});
@@ -272,5 +310,6 @@ module skh_walk_alloc #(
   assign alloc_walker_o = walker;
   assign alloc_mq_o = pick_mq;
   assign alloc_cancel_o = !any_free;
+  assign wk_over_o = over;
 
 endmodule

@@ -50,7 +50,11 @@ These parts are built and run at the top level for every core, with
 * The walker pool: round-robin allocation over partitions and cores, core and
   partition quotas with cancellation, single-stage Sv39 and Sv48 walks and
   nested walks over Sv39x4 and Sv48x4, every fault, every PTE read a coherent
-  ReadOnce.
+  ReadOnce, and stale walks that re-read their PTEs instead of restarting.
+* The walk caches: a 64-entry stage-1 non-leaf cache and a 64-entry G-stage
+  cache shared by the walkers, with partition group masks and shootdown
+  clears. A repeated walk in one address space reads one PTE in Sv39 and Sv48
+  and two over Sv48x4.
 * Transactions: BEGIN, END, ABORT and TEST with nesting to depth seven, abort
   reasons, codes and retry hints, the commit sequence with its registered
   decision, the 128-line read set, the 32-line write set in two RAMs per core,
@@ -102,10 +106,6 @@ not exist.
 
 Features not built yet:
 
-* The stale-walk re-read rule of the specification. A walk made stale by a
-  shootdown returns its miss to waiting, so address shootdowns that keep
-  coming can hold a walk back.
-* The walk caches (skh_wcache). Every walk reads every level from memory.
 * A/D updating (skh_adupd). Walks never write a PTE, so the block behaves as
   Svade whatever ADUE says, the deferred A/D log and the A/D abort reasons
   never occur, and lines for deferred updates are not counted in the write
@@ -122,11 +122,14 @@ Features not built yet:
 
 Known weaknesses of what is built:
 
-* Two fault-order corners differ from the privileged architecture: a PTE read
-  error or an out-of-range table in the G-stage walk of the final address is
-  reported ahead of a failing stage-1 permission check, and a G-stage leaf
-  beyond 48 bits with a failing G-stage permission gives an access fault
-  instead of a guest-page fault.
+* A final G-stage leaf beyond 48 bits whose G-stage permission or A/D check
+  fails gives an access fault instead of a guest-page fault, because the L1
+  does not yet check the G-stage bits that the walker now returns with that
+  access fault.
+* Address shootdowns that keep coming into a region can keep its misses from
+  being answered. The L1 drops the refill of a miss that a matching command
+  reached while it waited, and a walk there can take longer than the interval
+  between commands, even though the walker itself finishes it.
 * A store that merges into a walk started for loads only can get a
   translation with D clear. This matters once A/D updating exists.
 * The snoop-delay limit bounds each holder's transaction. A request retried by
