@@ -141,6 +141,10 @@ Known weaknesses of what is built:
   fails gives an access fault instead of a guest-page fault, because the L1
   does not yet check the G-stage bits that the walker now returns with that
   access fault.
+* Address shootdowns that keep coming into a region can keep its misses from
+  being answered. The L1 drops the refill of a miss that a matching command
+  reached while it waited, and a walk there can take longer than the interval
+  between commands, even though the walker itself finishes it.
 * A store that merges into a walk started for loads only can get a
   translation with D clear. This matters once A/D updating exists.
 * The token holder can retry requests for eight distinct line and agent pairs
