@@ -100,7 +100,7 @@ and checks that the machine's tools are on `PATH`.
 | Regression | every test passes | 80 passed, 0 failed | `make test` |
 | Cross-check with Spike | every access agrees | 96 of 96 accesses in 3 cases, 3 of 3 planted disagreements caught | `make isa` |
 | Setup slack, full size, 533 MHz at the slow corner | no negative slack | worst -442 ps, 74,657 failing endpoints (1,304,608 cells, 245,839 registers, 234,344 um2), before placement | `make synth` |
-| Mutants | every one killed, proved equivalent or waived (two at most) | 24 of 30 killed in the last full run; the other six run one at a time: M007, M011 and M017 proved equivalent (311 s, 193 s and 44 s for the test and proof of each), M012 waived, M026 survives, M030 killed by `top_tx_lane_same_line` | `make mutants` |
+| Mutants | every one killed, proved equivalent or waived (two at most) | 24 of 30 killed in the last full run; the other six run one at a time: M007, M011 and M017 proved equivalent (311 s, 193 s and 44 s for the test and proof of each), M012 waived, M026 survives, M030 killed by `top_tx_lane_same_line`; the four rows of the shootdown unit (M031 to M034) killed by `shoot` | `make mutants` |
 | Protocol models | no error, under 5 minutes each | message model 23.4 M states in 149 s, walker run 2.8 M states in 241 s (with the machine shared), pipeline model 0.7 M states in 10 s, no error | `make model` |
 
 The shootdown targets are not measured yet. The fairness and isolation
@@ -151,7 +151,7 @@ Known weaknesses of what is built:
   memory limit of the layout flow. `make synth` raises its limit to 8,192 bits
   for them, because both lookup lanes and the snoop check read them in one
   cycle and the PDK macros have one port.
-* One of the 30 mutant rows, M026 (release of the pin that keeps a write-set
+* One of the 34 mutant rows, M026 (release of the pin that keeps a write-set
   entry during a snoop data job), survives its test, so `make mutants` fails
   and is left out of `make ci`. Its directed test (`top_tx_snoop_data_pin`)
   fails on the clean design for now, so the row still names
