@@ -289,7 +289,9 @@ module skh_l1tlb_miss #(
 
   // A walk fault on the final address ranks behind each requester's stage-1
   // check, as the privileged architecture orders them. The walker leaves the
-  // stage-1 leaf in the refill entry for this.
+  // stage-1 leaf in the refill entry for this. For a G-stage leaf beyond 48
+  // bits it also leaves the leaf's G-stage bits, and these rank ahead of the
+  // access fault.
   assign refill_final = !refill_gpa_imp_i
       && ((refill_fault_i == FLT_GUEST_PAGE) || (refill_fault_i == FLT_ACCESS));
 
@@ -411,7 +413,8 @@ module skh_l1tlb_miss #(
 
       assign new_aborted[b] = !named[b] || kill_now[b] || refill_aborted_i || refill_cap[b];
 
-      assign walk_first = (refill_fault_i != FLT_NONE) && (!refill_final || s1_ok);
+      assign walk_first = (refill_fault_i != FLT_NONE)
+          && (!refill_final || (s1_ok && ((refill_fault_i != FLT_ACCESS) || g_ok)));
 
       assign new_fault[b] = new_aborted[b] ? FLT_NONE
           : walk_first ? refill_fault_i
