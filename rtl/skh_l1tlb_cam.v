@@ -1,12 +1,13 @@
 // L1 TLB entry array
 // A fully associative array of combined entries held in flops, with one
-// compare port per lookup lane. Cycle 0 compares every entry against the
-// lane's key and registers the hits; cycle 1 reads the first hit entry out and
-// may set its transactional-use mark. One refill a cycle is written into a free
-// entry, else into a round-robin victim among the unmarked entries, and an
-// entry of the same page and context is dropped at the same edge and hands its
-// mark to the new one. Shootdown commands and transaction commit or abort
-// clear entries and flags in place.
+// compare port per lookup lane. Cycle 0 compares every entry's page number
+// against the lane's address and registers the hits with the lane's context;
+// cycle 1 completes each hit with the context compare, reads the first hit
+// entry out and may set its transactional-use mark. One refill a cycle is
+// written into a free entry, else into a round-robin victim among the unmarked
+// entries, and an entry of the same page and context is dropped at the same
+// edge and hands its mark to the new one. Shootdown commands and transaction
+// commit or abort clear entries and flags in place.
 module skh_l1tlb_cam #(
     parameter ENTRIES = 48,
     parameter LANES   = 2
@@ -119,39 +120,45 @@ module skh_l1tlb_cam #(
     end
   endfunction
 
-  reg  [      L1E_W-1:0] entry_q       [0:ENTRIES-1];
-  reg  [    ENTRIES-1:0] valid_q;
-  reg  [    ENTRIES-1:0] mark_q;
-  reg  [    ENTRIES-1:0] deferred_q;
-  reg  [    ENTRIES-1:0] hit_s1_q      [  0:LANES-1];
+  reg  [       L1E_W-1:0] entry_q       [0:ENTRIES-1];
+  reg  [     ENTRIES-1:0] valid_q;
+  reg  [     ENTRIES-1:0] mark_q;
+  reg  [     ENTRIES-1:0] deferred_q;
+  reg  [     ENTRIES-1:0] hit_s1_q      [  0:LANES-1];
+  reg  [       LANES-1:0] key_virt_q;
+  reg  [LANES*VMID_W-1:0] key_vmid_q;
+  reg  [LANES*ASID_W-1:0] key_asid_q;
+  reg  [       LANES-1:0] key_s1en_q;
 
-  wire [    ENTRIES-1:0] look_match    [  0:LANES-1];
-  wire [    ENTRIES-1:0] hit_sel       [  0:LANES-1];
-  wire [    ENTRIES-1:0] inv_hit;
-  wire [    ENTRIES-1:0] fill_over;
-  reg  [    ENTRIES-1:0] hold;
-  reg  [    ENTRIES-1:0] mark_now;
-  reg  [LANES*L1E_W-1:0] sel_entry;
+  wire [     ENTRIES-1:0] look_match    [  0:LANES-1];
+  wire [     ENTRIES-1:0] ctx_match     [  0:LANES-1];
+  wire [     ENTRIES-1:0] hit_now       [  0:LANES-1];
+  wire [     ENTRIES-1:0] hit_sel       [  0:LANES-1];
+  wire [     ENTRIES-1:0] inv_hit;
+  wire [     ENTRIES-1:0] fill_over;
+  reg  [     ENTRIES-1:0] hold;
+  reg  [     ENTRIES-1:0] mark_now;
+  reg  [ LANES*L1E_W-1:0] sel_entry;
 
-  wire [    ENTRIES-1:0] free_first;
-  wire [    ENTRIES-1:0] victim_req;
-  wire [    ENTRIES-1:0] victim_masked;
-  wire [    ENTRIES-1:0] victim_gnt;
-  reg  [    ENTRIES-1:0] victim_prio_q;
-  wire [    ENTRIES-1:0] fill_target;
-  wire [    ENTRIES-1:0] fill_changed;
-  wire                   any_free;
-  wire                   fill_write;
-  wire                   fill_inherit;
+  wire [     ENTRIES-1:0] free_first;
+  wire [     ENTRIES-1:0] victim_req;
+  wire [     ENTRIES-1:0] victim_masked;
+  wire [     ENTRIES-1:0] victim_gnt;
+  reg  [     ENTRIES-1:0] victim_prio_q;
+  wire [     ENTRIES-1:0] fill_target;
+  wire [     ENTRIES-1:0] fill_changed;
+  wire                    any_free;
+  wire                    fill_write;
+  wire                    fill_inherit;
 
-  wire [      SDT_W-1:0] inv_type;
-  wire                   inv_virt;
-  wire [     VMID_W-1:0] inv_vmid;
-  wire [     ASID_W-1:0] inv_asid;
-  wire [      VPN_W-1:0] inv_vpn;
+  wire [       SDT_W-1:0] inv_type;
+  wire                    inv_virt;
+  wire [      VMID_W-1:0] inv_vmid;
+  wire [      ASID_W-1:0] inv_asid;
+  wire [       VPN_W-1:0] inv_vpn;
 
-  wire [      VPN_W-1:0] fill_vpn;
-  wire [     PGSZ_W-1:0] fill_size;
+  wire [       VPN_W-1:0] fill_vpn;
+  wire [      PGSZ_W-1:0] fill_size;
 
   genvar k;
   genvar lane;
@@ -183,16 +190,18 @@ module skh_l1tlb_cam #(
       wire              inv_addr_hit;
       reg               inv_match;
 
-      // Lookup keys
+      // Lookup keys. The context comes from the core's CSRs late in cycle 0,
+      // so only the page number is compared there and the context is compared
+      // in cycle 1 against the registered key.
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-        assign look_match[lane][k] = valid_q[k] && look_valid_i[lane]
-            && (virt == look_virt_i[lane])
-            && (!virt || (vmid == look_vmid_i[lane*VMID_W+:VMID_W]))
-            && (is_global || (asid == look_asid_i[lane*ASID_W+:ASID_W]))
-            && (s1en == look_s1en_i[lane])
-            && page_match(
+        assign look_match[lane][k] = valid_q[k] && look_valid_i[lane] && page_match(
             vpn, look_vpn_i[lane*VPN_W+:VPN_W], size
         );
+
+        assign ctx_match[lane][k] = (virt == key_virt_q[lane])
+            && (!virt || (vmid == key_vmid_q[lane*VMID_W+:VMID_W]))
+            && (is_global || (asid == key_asid_q[lane*ASID_W+:ASID_W]))
+            && (s1en == key_s1en_q[lane]);
       end
 
       // Shootdown scope
@@ -265,7 +274,7 @@ module skh_l1tlb_cam #(
     mark_now = {ENTRIES{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
       if (sel_hold_i[l]) begin
-        hold = hold | hit_s1_q[l];
+        hold = hold | hit_now[l];
       end
       if (mark_set_i[l]) begin
         mark_now = mark_now | hit_sel[l];
@@ -309,7 +318,7 @@ module skh_l1tlb_cam #(
   assign fill_inherit = |(fill_over & (mark_q | mark_now));
   assign fill_changed = fill_write ? fill_target : {ENTRIES{1'b0}};
 
-  // Cycle 0 hits, dropped when the entry is rewritten at the same edge.
+  // Cycle 0 page hits, dropped when the entry is rewritten at the same edge.
   // The lookup address arrives late in cycle 0, so the pick among several
   // hits waits for cycle 1.
   generate
@@ -322,8 +331,17 @@ module skh_l1tlb_cam #(
         end
       end
 
-      assign hit_sel[lane]   = first_one(hit_s1_q[lane] & valid_q);
-      assign sel_hit_o[lane] = |(hit_s1_q[lane] & valid_q);
+      always @(posedge clk) begin
+        key_virt_q[lane] <= look_virt_i[lane];
+        key_vmid_q[lane*VMID_W+:VMID_W] <= look_vmid_i[lane*VMID_W+:VMID_W];
+        key_asid_q[lane*ASID_W+:ASID_W] <= look_asid_i[lane*ASID_W+:ASID_W];
+        key_s1en_q[lane] <= look_s1en_i[lane];
+      end
+
+      // Cycle 1 hits
+      assign hit_now[lane]   = hit_s1_q[lane] & ctx_match[lane] & valid_q;
+      assign hit_sel[lane]   = first_one(hit_now[lane]);
+      assign sel_hit_o[lane] = |hit_now[lane];
     end
   endgenerate
 
