@@ -169,7 +169,13 @@ Known weaknesses of what is built:
   (-413 ps, most of the failing endpoints), inside the walker engine
   (-229 ps), from the L2 response register into the L1 refill (-160 ps) and
   from `txop_valid_i` into the nesting depth (-138 ps). The APB placeholder
-  drives `pslverr_o` straight from `penable_i` (-442 ps).
+  drives `pslverr_o` straight from `penable_i` (-442 ps). These figures
+  predate the L1 change that compares the context in cycle 1. Timed alone
+  with the same constraints, the L1 no longer has a failing path from
+  `ctx_i`, but it still fails from the transaction inputs (`tx_hold_i` into
+  the lookup ready, -457 ps). Inside the full design these inputs come from
+  the transaction controller rather than from ports, so only the full-size
+  run can tell how late they arrive, and that run has not been repeated.
 * The read-set tags of a core are 4,864 bits of flops, over the 4,096-bit
   memory limit of the layout flow. `make synth` raises its limit to 8,192 bits
   for them, because both lookup lanes and the snoop check read them in one
