@@ -373,6 +373,195 @@ task automatic test_mask_change();
   min_checks = 2 * (2 * 4 + 64);
 endtask
 
+// Isolation target: VM B's translation latency with VM A idle, then with VM A
+// walking at full rate and shooting down its own entries every 100 cycles
+typedef struct {
+  int core;
+  skh_lane_e lane;
+  bit [63:0] va;
+  bit tx;
+} skh_iso_lookup_t;
+
+skh_guest iso_guests[2];
+bit iso_stop;
+int iso_shootdowns;
+skh_space iso_spaces[2];
+int iso_cores[2][$];
+bit [47:0] iso_lines[MAX_CORES];
+
+task automatic iso_program();
+  for (int vm = 0; vm < 2; vm++) begin
+    program_partition(vm, iso_guests[vm].vmid, vm + 1);
+    reg_write(reg_offset("PART_MASK", vm + 1),
+              vm == 0 ? skh_regs_part_mask(32'h0F, 32'h0F, 32'h0F, 32'h0F) :
+                        skh_regs_part_mask(32'hF0, 32'hF0, 32'hF0, 32'hF0), "partition masks");
+    reg_write(reg_offset("PART_QUOTA", vm + 1),
+              32'(vm == 0 ? WALKERS - iso_cores[1].size() : iso_cores[1].size()), "partition quota");
+  end
+endtask
+
+// VM B's lookups and transactions, the same in both phases. Each VM B core
+// has one lookup out at a time, and VM B's partition quota covers one walker
+// for each of its cores.
+task automatic iso_vm_b(skh_iso_lookup_t stream[$], ref int latencies[$], ref int aborts);
+  int finished;
+  int events[MAX_CORES];
+  skh_lookup measured[$];
+  finished = 0;
+  foreach (iso_cores[1][i]) events[iso_cores[1][i]] = int'(tx_cores[iso_cores[1][i]].abort_events);
+  for (int i = 0; i < iso_cores[1].size(); i++) begin
+    fork
+      automatic int core = iso_cores[1][i];
+      begin
+        skh_lookup items[$];
+        foreach (stream[s]) begin
+          if (stream[s].core != core) continue;
+          if (items.size() >= 1) begin
+            while (!items[0].answered) @(posedge clk);
+            void'(items.pop_front());
+          end
+          items.push_back(cores[core].lookup(stream[s].lane, iso_guests[1].ctx(iso_spaces[1]),
+                                             stream[s].va,
+                                             stream[s].lane == LANE_ITLB ? SKH_ACC_FETCH : SKH_ACC_LOAD));
+          measured.push_back(items[$]);
+        end
+        finished++;
+      end
+      begin
+        for (int n = 0; n < 12; n++) begin
+          bit [1:0] status;
+          skh_lookup item;
+          tx_cores[core].begin_tx();
+          item = cores[core].lookup(LANE_DTLB0, iso_guests[1].ctx(iso_spaces[1]),
+                                    stream[n].va, SKH_ACC_LOAD);
+          item.tx = 1'b1;
+          while (!item.answered) @(posedge clk);
+          void'(tx_cores[core].post(1'b0, iso_lines[core] + 48'(n % 4) * 64, 3));
+          void'(tx_cores[core].post(1'b1, iso_lines[core] + 48'(n % 4) * 64 + 8, 3, 64'(n)));
+          tx_cores[core].end_tx(status);
+          wait_cycles(60);
+        end
+        finished++;
+      end
+    join_none
+  end
+  while (finished < 2 * iso_cores[1].size()) @(posedge clk);
+  foreach (measured[i]) latencies.push_back(measured[i].latency);
+  foreach (iso_cores[1][i]) begin
+    aborts += int'(tx_cores[iso_cores[1][i]].abort_events) - events[iso_cores[1][i]];
+  end
+endtask
+
+// VM A: full-rate walks on fresh pages, and a shootdown of one of its pages every 100 cycles
+task automatic iso_vm_a();
+  for (int i = 0; i < iso_cores[0].size(); i++) begin
+    fork
+      automatic int core = iso_cores[0][i];
+      automatic int slot = i;
+      begin
+        int page;
+        page = 0;
+        cores[core].gap_percent = 0;
+        while (!iso_stop) begin
+          bit [63:0] va;
+          va = 64'h0000_0030_0000_0000 + 64'(slot) * 64'h1_0000_0000 + 64'(page % 512) * 64'h1000;
+          if (cores[core].pending() < 6) begin
+            void'(cores[core].lookup(page % 3 == 0 ? LANE_ITLB : page % 3 == 1 ? LANE_DTLB0 : LANE_DTLB1,
+                                     iso_guests[0].ctx(iso_spaces[0]), va,
+                                     page % 3 == 0 ? SKH_ACC_FETCH : SKH_ACC_LOAD));
+            page++;
+          end
+          @(posedge clk);
+        end
+      end
+    join_none
+  end
+  fork
+    begin
+      int turn;
+      turn = 0;
+      while (!iso_stop) begin
+        int core;
+        core = iso_cores[0][turn % iso_cores[0].size()];
+        void'(cores[core].sd.post(SDT_ADDR, 1'b1, iso_guests[0].vmid, '0,
+                                  64'h0000_0030_0000_0000 + 64'(turn % iso_cores[0].size()) * 64'h1_0000_0000 +
+                                  64'($urandom_range(511)) * 64'h1000));
+        iso_shootdowns++;
+        turn++;
+        wait_cycles(100);
+      end
+    end
+  join_none
+endtask
+
+function automatic int percentile_99(int values[$]);
+  int index;
+  values.sort();
+  if (values.size() == 0) return 0;
+  index = (values.size() * 99 + 99) / 100 - 1;
+  return values[index];
+endfunction
+
 task automatic test_iso_target();
-  fail("the isolation target needs the shootdown driver of the core models");
+  skh_iso_lookup_t stream[$];
+  bit [63:0] b_pages[$];
+  int latencies[2][$];
+  int aborts[2];
+  int p99[2];
+  int rise_permille;
+  int lookups;
+  if (!$value$plusargs("ISO_LOOKUPS=%d", lookups)) lookups = 300;
+  for (int c = 0; c < CORES; c++) begin
+    iso_cores[c < CORES / 2 ? 0 : 1].push_back(c);
+    iso_lines[c] = tx_area(4);
+  end
+  for (int vm = 0; vm < 2; vm++) begin
+    iso_guests[vm] = new_guest(ATP_SV48, 14'(vm == 0 ? 'h0a1 : 'h0b2));
+    iso_spaces[vm] = new_space(ATP_SV39);
+  end
+  for (int slot = 0; slot < iso_cores[0].size(); slot++) begin
+    void'(fresh_pages(iso_spaces[0], 64'h0000_0030_0000_0000 + 64'(slot) * 64'h1_0000_0000, 512));
+  end
+  b_pages = fresh_pages(iso_spaces[1], 64'h0000_0010_0000_0000, 96);
+  for (int vm = 0; vm < 2; vm++) iso_guests[vm].identity(DATA_BASE, next_data_pa - DATA_BASE);
+
+  // VM B's stream, drawn once: hot pages often, the rest now and then
+  foreach (iso_cores[1][i]) begin
+    for (int n = 0; n < lookups; n++) begin
+      skh_iso_lookup_t item;
+      int pick;
+      pick = chance(85) ? $urandom_range(23) : $urandom_range(b_pages.size() - 1);
+      item.core = iso_cores[1][i];
+      item.lane = n % 3 == 0 ? LANE_ITLB : n % 3 == 1 ? LANE_DTLB0 : LANE_DTLB1;
+      item.va = b_pages[pick] + 64'($urandom_range(511) * 8);
+      item.tx = 1'b0;
+      stream.push_back(item);
+    end
+  end
+
+  for (int phase = 0; phase < 2; phase++) begin
+    pulse_reset(3);
+    wait_cycles(10);
+    iso_program();
+    iso_stop = 1'b0;
+    if (phase == 1) begin
+      iso_vm_a();
+      wait_cycles(300);
+    end
+    iso_vm_b(stream, latencies[phase], aborts[phase]);
+    iso_stop = 1'b1;
+    wait_all_idle();
+    p99[phase] = percentile_99(latencies[phase]);
+  end
+
+  rise_permille = p99[0] == 0 ? 0 : (p99[1] - p99[0]) * 1000 / p99[0];
+  $display("isolation: VM B p99 %0d cycles with VM A idle, %0d cycles with VM A active, rise %0d.%0d%% (target 25%%)",
+           p99[0], p99[1], rise_permille / 10, (rise_permille < 0 ? -rise_permille : rise_permille) % 10);
+  $display("isolation: %0d VM B lookups a phase, %0d VM A shootdowns, VM B aborts %0d then %0d",
+           latencies[0].size(), iso_shootdowns, aborts[0], aborts[1]);
+  if (iso_shootdowns == 0) fail("VM A issued no shootdown");
+  if (rise_permille > 250) fail($sformatf("VM B's p99 rose by %0d.%0d%%, above 25%%", rise_permille / 10, rise_permille % 10));
+  if (aborts[1] != 0) fail($sformatf("%0d VM B transactions aborted while VM A ran", aborts[1]));
+  if (aborts[0] != 0) fail($sformatf("%0d VM B transactions aborted with VM A idle", aborts[0]));
+  min_checks = latencies[0].size() + latencies[1].size();
 endtask
