@@ -23,7 +23,7 @@ First review
      - A VMID shootdown cleared L2 valid flops one context number a cycle, so a core that missed its L1 just after the apply cycle refilled the old translation from a not yet cleared entry, and the issuer was acknowledged anyway.
      - high
      - ASID, VMID and GPA commands retire every matching context-table entry in one cycle at the apply cycle. Stages carrying a retired number are stale, and a background scrubber clears valid flops before a number is reused.
-     - skh_l2tlb unit bench, context retirement for every command type, a parked miss replayed around an address shootdown, and bursts of one command a cycle (``l2tlb`` lines). The 120-cycle figure waits for the shootdown unit.
+     - skh_l2tlb unit bench, context retirement for every command type, a parked miss replayed around an address shootdown, and bursts of one command a cycle (``l2tlb`` lines); ``top_sd_latency`` (ASID and VMID commands acknowledged within 7 and 6 cycles under translation load); ``top_sd_types`` and ``top_sd_random`` with the scoreboard's check that no lookup accepted after an acknowledge returns the old translation
    * - DR-2
      - A transactional store miss merged with another core's plain miss to the same page. Either the plain walk set D for a transaction that then aborted, or the plain requester got a translation whose D bit memory lacked.
      - high
@@ -48,17 +48,17 @@ First review
      - The token holder answered RETRY to a SnpUnique while another core held the line committed and answered with data in the same cycle. No single response was safe.
      - high
      - The memory port merges every core's verdict before any core acts. RETRY wins, no committed line gives data or is freed, and only conflicts of other cores abort.
-     - message protocol model (merge rule). No simulation test yet, because a RETRY needs a token holder and the fairness unit is not built.
+     - message protocol model (merge rule); ``top_token_*`` and ``top_fair_target`` reach RETRY in simulation, but no directed test yet puts a committed line on another core in the same snoop (``pc_retry_with_committed_data`` in the test plan)
    * - DR-7
      - The holder's own ReadUnique queued at the home behind a request that the holder had retried, so the holder waited out its delay limit in the commonest lock pattern.
      - medium
      - On RETRY the home puts the retried request behind every other request queued for the line.
-     - message protocol model (retry reordering). The home model reorders retried requests, but no test reaches a RETRY yet.
+     - message protocol model (retry reordering); ``top_tx_cache_race`` and ``top_token_successive`` with the home model putting a retried request behind every request queued for its line
    * - DR-8
      - Two VMID shootdowns, each flushing 60 context numbers one a cycle on one flush engine, made the second take about 140 cycles and a later address shootdown wait past 48 cycles.
      - high
      - Retirement in one cycle (DR-1) and one command in flight a core.
-     - skh_l2tlb unit bench, one-cycle retirement. The latency figures wait for the shootdown unit.
+     - skh_l2tlb unit bench, one-cycle retirement; ``top_sd_latency`` and ``top_sd_all_cores`` (every core's command in one cycle)
    * - DR-9
      - One single-port write-set RAM a core served stores, fills, drains and snoop data. Fill beats arrived at RSP rate while the RAM merged one beat every two cycles, and RSP cannot be held back.
      - high
@@ -68,12 +68,12 @@ First review
      - The flooding VM's four cores each held two walkers within quota, all six, and its stale walks restarted in place, so the other VM's walks waited.
      - high
      - Allocation round-robin over partitions first, a partition walker quota, immediate cancellation beyond either quota with the read discarded by a generation bit, and stale walks return their miss to waiting.
-     - ``top_walker_quota`` (core quota and cancellation). The partition quota has no top-level test yet.
+     - ``top_walker_quota`` (core quota and cancellation), ``top_quota_cores`` and ``top_quota_parts`` (partition quota programmed over APB)
    * - DR-11
      - Way masks partitioned only the L2 RAM. The flooding VM turned over the shared superpage array, and its ASIDs pushed the other VM's contexts out of the context table.
      - high
      - The superpage array, the context table and the walk caches are grouped, with a group mask of each kind for every partition.
-     - skh_l2tlb unit bench, partition way and group masks
+     - skh_l2tlb unit bench, partition way and group masks; ``top_mask_change``; walk-cache group masks in the ``wcache`` unit bench. ``top_iso_target`` measures the isolation figure (see the README)
    * - DR-12
      - The one-cycle commit depended on that cycle's snoop compare and fanned out to about 330 flops, and registering only the mark clear lost a mark set in the next cycle.
      - medium
@@ -83,7 +83,7 @@ First review
      - A grant timeout released the token but left the core's request set, so its next BEGIN waited for a grant that never came.
      - medium
      - A timed-out grant clears the core's request too.
-     - message protocol model (grant timeout). No simulation test until the fairness unit exists.
+     - message protocol model (grant timeout); ``fair_c8`` and ``fair_c2`` unit benches; ``top_token_grant_timeout``
    * - DR-14
      - Lines taken for deferred A/D updates count toward the 32-line write set, so 32 data lines plus one update abort for write capacity.
      - low
@@ -93,7 +93,7 @@ First review
      - A GPA shootdown invalidates every combined entry of the VM and so aborts every transaction of that VM with a marked guest entry.
      - low
      - None. Combined entries are not indexed by guest physical address, the privileged architecture permits over-invalidation, and no other VM is touched.
-     - no test yet, the shootdown unit is not built
+     - ``top_sd_tx_mark`` (a GPA command aborts a transaction of its VM and not one of another VM or the host)
    * - case
      - failing case
      - severity
@@ -113,7 +113,7 @@ First review
      - Address shootdowns every 100 cycles marked a four-read Sv48 walk in the same region stale before it could finish, and it restarted from the root each time, so the thread never got its translation.
      - high
      - A stale walk re-reads the PTEs it used after the apply cycle and restarts only if one changed.
-     - no test yet, the shootdown unit is not built. The rule is in the interface specification and the case in the test plan.
+     - ``top_sd_stale_walk_progress`` passes with one miss at a time. ``top_sd_stale_walk_progress_4``, with four misses in flight, fails and is a known issue: the L1 drops a refill that a matching command reached while its miss waited.
    * - 2R-4
      - A walk outlived its aborted transaction, logged its D update into the next transaction's log and set D in memory at that transaction's commit.
      - high

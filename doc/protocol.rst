@@ -303,8 +303,11 @@ Delay limit across holders (found while writing the bound)
    A holder retries a ReadUnique up to the limit and then commits. The next
    holder has the line in its read set and retries the same request for
    another limit. The delay limit bounds each holder transaction, not the
-   total delay of one request. The models check the bound for each holder;
-   the total over successive holders is not bounded by the specification.
+   total delay of one request. The models check the bound for each holder.
+   The token unit now keeps a retry table, so a request is retried by one
+   holder only, and the interface specification bounds its total wait by
+   L + S + P cycles (Serialization token). The models were not rerun with the
+   table.
 
 ReadOnce during a commit (found while writing the data check)
    A walker's ReadOnce X reaches a core whose entry for X is speculative,
@@ -361,10 +364,10 @@ specification.
    at the same edge, which is answered with the aborted flag.
 #. A ReadOnce is ordered at the snoop checks, and may return the value from
    before a commit that completes while its snoop is in flight.
-#. The snoop-delay limit applies to each holder transaction. A request
-   retried by one holder can be retried by the next holder, so no request is
-   delayed by one holder beyond the limit plus two home round trips, and a
-   request's total delay grows with the number of successive holders that
-   conflict with it.
+#. The snoop-delay limit applies to each holder transaction, and a request
+   is retried by one holder only. The retry table of the token unit makes a
+   later holder abort rather than retry a request that an earlier holder
+   retried, so a request's total wait after its first RETRY is bounded by the
+   limit plus one home re-snoop interval and one snoop latency.
 #. A grant that sees no BEGIN within the grant timeout is released together
    with the core's token request.
