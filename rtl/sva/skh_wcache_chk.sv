@@ -79,7 +79,8 @@ module skh_wcache_chk (
   assert property ((|(lk_valid_i & lk_gstage_i)) |-> (|g_lk_grant))
   else $error("G-stage lookups waiting and none granted");
 
-  // Cycles out of reset, so a lookup cut short by a reset is not looked for
+  // Cycles out of reset. A lookup granted before a reset is never answered,
+  // and nothing is answered in the first cycles after it.
   logic [RSP_DELAY-1:0] run_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -89,11 +90,11 @@ module skh_wcache_chk (
 
   // Every granted lookup is answered to its walker, and only those
   a_s1_answer :
-  assert property (run_q[RSP_DELAY-1] |-> s1_rsp_valid_o == $past(s1_lk_grant, RSP_DELAY))
+  assert property (s1_rsp_valid_o == ({WALKERS{run_q[RSP_DELAY-1]}} & $past(s1_lk_grant, RSP_DELAY)))
   else $error("stage-1 answer does not match the lookup granted three cycles before");
 
   a_g_answer :
-  assert property (run_q[RSP_DELAY-1] |-> g_rsp_valid_o == $past(g_lk_grant, RSP_DELAY))
+  assert property (g_rsp_valid_o == ({WALKERS{run_q[RSP_DELAY-1]}} & $past(g_lk_grant, RSP_DELAY)))
   else $error("G-stage answer does not match the lookup granted three cycles before");
 
   // Shootdown answer
