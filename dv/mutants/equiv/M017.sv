@@ -1,14 +1,14 @@
 // Walker state seen through the pool, with the reset in the first cycle
 module equiv_m017 (
-    input logic [  2:0] state_q,
+    input logic [  3:0] state_q,
     input logic         s1_on_q,
     input logic         done_valid_o,
     input logic [121:0] done_entry_o,
     input logic [ 49:0] done_gpa_o
 );
 
-  localparam logic [2:0] ST_IDLE = 3'd0;
-  localparam logic [2:0] ST_LOAD = 3'd1;
+  localparam logic [3:0] ST_IDLE = 4'd0;
+  localparam logic [3:0] ST_LOAD = 4'd1;
 
   logic         s1_on_live;
   logic [121:0] done_entry_live;
