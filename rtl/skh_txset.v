@@ -1,72 +1,137 @@
 // Per-core transactional read set and write set
-// Accesses of both lanes enter as pairs and are handled in order. A load goes
-// into the read set and is answered CACHE at once unless a speculative line of
-// the write set holds it, and a store takes or allocates its write-set line.
-// Stores and forwarded loads then go through a short queue to the data path,
-// one at a time. Snoops are judged apart from the accesses and act only on
-// the merged result.
+// Accesses of both lanes enter as pairs and are handled in order. A pair is
+// compared against the read-set and write-set tags in the cycle before the
+// access stage, where a load goes into the read set and is answered CACHE at
+// once unless a speculative line holds it, and a store takes or allocates its
+// write-set line. Stores and forwarded loads then go one at a time through a
+// short queue to the data path. Snoops are judged apart from the accesses and
+// act only on the merged result.
 module skh_txset #(
     parameter CORE_ID = 0
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire [  1:0] txa_req_valid_i,
-    output wire [  1:0] txa_req_ready_o,
-    input  wire [  1:0] txa_req_store_i,
-    input  wire [ 95:0] txa_req_addr_i,
-    input  wire [  3:0] txa_req_size_i,
-    input  wire [127:0] txa_req_wdata_i,
-    input  wire [ 15:0] txa_req_mask_i,
-    input  wire [  7:0] txa_req_tag_i,
-    output wire [  1:0] txa_rsp_valid_o,
-    output wire [  7:0] txa_rsp_tag_o,
-    output wire [  3:0] txa_rsp_status_o,
-    output wire [127:0] txa_rsp_rdata_o,
-
-    input  wire       ctl_active_i,
-    input  wire       ctl_abort_i,
-    input  wire       ctl_hold_i,
-    input  wire       ctl_commit_i,
-    input  wire       ctl_holder_i,
-    output wire       ctl_owned_o,
-    output wire       ctl_vrd_pending_o,
-    output wire       ctl_abort_req_o,
-    output wire [3:0] ctl_abort_reason_o,
-    output wire       ctl_clear_done_o,
-
-    output wire         mp_req_valid_o,
-    input  wire         mp_req_ready_i,
-    output wire [  2:0] mp_req_op_o,
-    output wire [ 41:0] mp_req_line_o,
-    output wire [  7:0] mp_req_id_o,
-    output wire         mp_wdat_valid_o,
-    input  wire         mp_wdat_ready_i,
-    output wire [255:0] mp_wdat_data_o,
-    input  wire         mp_rsp_valid_i,
-    input  wire [  1:0] mp_rsp_op_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // The memory port routes responses by core, so only the entry bits count
-    input  wire [  7:0] mp_rsp_id_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input  wire [255:0] mp_rsp_data_i,
-    input  wire         mp_rsp_beat_i,
-    input  wire         mp_rsp_err_i,
-
-    input  wire         snp_valid_i,
-    output wire         snp_ready_o,
-    input  wire [  1:0] snp_op_i,
-    input  wire [ 41:0] snp_line_i,
-    input  wire [  4:0] snp_src_i,
-    output wire         snp_vrd_valid_o,
-    output wire [  1:0] snp_vrd_o,
-    input  wire         snp_res_valid_i,
-    input  wire         snp_res_retry_i,
-    output wire         snp_data_valid_o,
-    output wire [255:0] snp_data_o
+    clk,
+    rst_n,
+    txa_req_valid_i,
+    txa_req_ready_o,
+    txa_req_store_i,
+    txa_req_addr_i,
+    txa_req_size_i,
+    txa_req_wdata_i,
+    txa_req_mask_i,
+    txa_req_tag_i,
+    txa_rsp_valid_o,
+    txa_rsp_tag_o,
+    txa_rsp_status_o,
+    txa_rsp_rdata_o,
+    ctl_active_i,
+    ctl_abort_i,
+    ctl_hold_i,
+    ctl_commit_i,
+    ctl_holder_i,
+    ctl_retry_ok_i,
+    ctl_owned_o,
+    ctl_vrd_pending_o,
+    ctl_abort_req_o,
+    ctl_abort_reason_o,
+    ctl_clear_done_o,
+    mp_req_valid_o,
+    mp_req_ready_i,
+    mp_req_op_o,
+    mp_req_line_o,
+    mp_req_id_o,
+    mp_wdat_valid_o,
+    mp_wdat_ready_i,
+    mp_wdat_data_o,
+    mp_rsp_valid_i,
+    mp_rsp_op_i,
+    mp_rsp_id_i,
+    mp_rsp_data_i,
+    mp_rsp_beat_i,
+    mp_rsp_err_i,
+    snp_valid_i,
+    snp_ready_o,
+    snp_op_i,
+    snp_line_i,
+    snp_src_i,
+    snp_vrd_valid_o,
+    snp_vrd_o,
+    snp_res_valid_i,
+    snp_res_retry_i,
+    snp_chk_line_o,
+    snp_chk_src_o,
+    snp_retry_take_o,
+    snp_data_valid_o,
+    snp_data_o
 );
 
   `include "skh_defs.vh"
+
+  localparam LANES = 2;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Transactional accesses, two lanes
+  input wire [LANES-1:0] txa_req_valid_i;
+  output wire [LANES-1:0] txa_req_ready_o;
+  input wire [LANES-1:0] txa_req_store_i;
+  input wire [LANES*PA_W-1:0] txa_req_addr_i;
+  input wire [LANES*TXA_SIZE_W-1:0] txa_req_size_i;
+  input wire [LANES*TXA_DATA_W-1:0] txa_req_wdata_i;
+  input wire [LANES*TXA_MASK_W-1:0] txa_req_mask_i;
+  input wire [LANES*TXA_TAG_W-1:0] txa_req_tag_i;
+  output wire [LANES-1:0] txa_rsp_valid_o;
+  output wire [LANES*TXA_TAG_W-1:0] txa_rsp_tag_o;
+  output wire [LANES*TXR_W-1:0] txa_rsp_status_o;
+  output wire [LANES*TXA_DATA_W-1:0] txa_rsp_rdata_o;
+
+  // Transaction controller
+  input wire ctl_active_i;
+  input wire ctl_abort_i;
+  input wire ctl_hold_i;
+  input wire ctl_commit_i;
+  input wire ctl_holder_i;
+  input wire ctl_retry_ok_i;
+  output wire ctl_owned_o;
+  output wire ctl_vrd_pending_o;
+  output wire ctl_abort_req_o;
+  output wire [ABR_W-1:0] ctl_abort_reason_o;
+  output wire ctl_clear_done_o;
+
+  // Memory port
+  output wire mp_req_valid_o;
+  input wire mp_req_ready_i;
+  output wire [REQOP_W-1:0] mp_req_op_o;
+  output wire [LINE_W-1:0] mp_req_line_o;
+  output wire [PORT_ID_W-1:0] mp_req_id_o;
+  output wire mp_wdat_valid_o;
+  input wire mp_wdat_ready_i;
+  output wire [BEAT_W-1:0] mp_wdat_data_o;
+  input wire mp_rsp_valid_i;
+  input wire [RSPOP_W-1:0] mp_rsp_op_i;
+  // verilator lint_off UNUSEDSIGNAL
+  // The memory port routes responses by core, so only the entry bits count
+  input wire [PORT_ID_W-1:0] mp_rsp_id_i;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire [BEAT_W-1:0] mp_rsp_data_i;
+  input wire mp_rsp_beat_i;
+  input wire mp_rsp_err_i;
+
+  // Snoops
+  input wire snp_valid_i;
+  output wire snp_ready_o;
+  input wire [SNPOP_W-1:0] snp_op_i;
+  input wire [LINE_W-1:0] snp_line_i;
+  input wire [AGENT_W-1:0] snp_src_i;
+  output wire snp_vrd_valid_o;
+  output wire [VRD_W-1:0] snp_vrd_o;
+  input wire snp_res_valid_i;
+  input wire snp_res_retry_i;
+  output wire [LINE_W-1:0] snp_chk_line_o;
+  output wire [AGENT_W-1:0] snp_chk_src_o;
+  output wire snp_retry_take_o;
+  output wire snp_data_valid_o;
+  output wire [BEAT_W-1:0] snp_data_o;
 
   localparam ENT_W = 5;
   localparam GEN_W = 2;
@@ -123,8 +188,9 @@ module skh_txset #(
 
   // Pair intake
   wire pair_in_ready;
-  wire pair_valid;
-  wire [PAIR_W-1:0] pair;
+  wire next_valid;
+  wire [PAIR_W-1:0] next_pair;
+  wire next_load;
   wire pair_pop;
   reg [PAIR_W-1:0] pair_in;
 
@@ -163,13 +229,45 @@ module skh_txset #(
       .in_valid_i(intake_open_q && (|txa_req_valid_i)),
       .in_ready_o(pair_in_ready),
       .in_data_i(pair_in),
-      .out_valid_o(pair_valid),
-      .out_ready_i(pair_pop),
-      .out_data_o(pair),
+      .out_valid_o(next_valid),
+      .out_ready_i(next_load),
+      .out_data_o(next_pair),
       .count_o(pair_count)
   );
 
   assign txa_req_ready_o = {2{pair_in_ready && intake_open_q}};
+
+  // Access stage
+  // The queue head is compared against both tables here and enters the
+  // access stage with the registered match bits, so one cycle compares and
+  // the next decides and updates.
+  reg pair_valid_q;
+  reg [PAIR_W-1:0] pair_q;
+  reg [2*LINE_W-1:0] next_line;
+
+  assign next_load = next_valid & (~pair_valid_q | pair_pop);
+
+  always @(*) begin
+    for (h = 0; h < 2; h = h + 1) begin
+      next_line[h*LINE_W+:LINE_W] = next_pair[h*LN_W+LN_ADDR+LINE_OFS_W+:LINE_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_valid_q <= 1'b0;
+    end else if (next_load) begin
+      pair_valid_q <= 1'b1;
+    end else if (pair_pop) begin
+      pair_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (next_load) begin
+      pair_q <= next_pair;
+    end
+  end
 
   // Head pair, lane by lane
   reg [1:0] done_q;
@@ -183,19 +281,19 @@ module skh_txset #(
 
   always @(*) begin
     for (h = 0; h < 2; h = h + 1) begin
-      ln_valid[h] = pair_valid & pair[h*LN_W+LN_VALID] & ~done_q[h];
-      ln_store[h] = pair[h*LN_W+LN_STORE];
-      ln_addr[h*PA_W+:PA_W] = pair[h*LN_W+LN_ADDR+:PA_W];
-      ln_line[h*LINE_W+:LINE_W] = pair[h*LN_W+LN_ADDR+LINE_OFS_W+:LINE_W];
-      ln_tag[h*TXA_TAG_W+:TXA_TAG_W] = pair[h*LN_W+LN_TAG+:TXA_TAG_W];
-      ln_data[h*WORD_W+:WORD_W] = pair[h*LN_W+LN_DATA+:WORD_W];
-      if (pair[h*LN_W+LN_STORE]) begin
-        ln_bytes[h*WORD_BYTES+:WORD_BYTES] = pair[h*LN_W+LN_MASK+:WORD_BYTES];
+      ln_valid[h] = pair_valid_q & pair_q[h*LN_W+LN_VALID] & ~done_q[h];
+      ln_store[h] = pair_q[h*LN_W+LN_STORE];
+      ln_addr[h*PA_W+:PA_W] = pair_q[h*LN_W+LN_ADDR+:PA_W];
+      ln_line[h*LINE_W+:LINE_W] = pair_q[h*LN_W+LN_ADDR+LINE_OFS_W+:LINE_W];
+      ln_tag[h*TXA_TAG_W+:TXA_TAG_W] = pair_q[h*LN_W+LN_TAG+:TXA_TAG_W];
+      ln_data[h*WORD_W+:WORD_W] = pair_q[h*LN_W+LN_DATA+:WORD_W];
+      if (pair_q[h*LN_W+LN_STORE]) begin
+        ln_bytes[h*WORD_BYTES+:WORD_BYTES] = pair_q[h*LN_W+LN_MASK+:WORD_BYTES];
       end else begin
-        case (pair[h*LN_W+LN_SIZE+:TXA_SIZE_W])
-          2'd0: ln_bytes[h*WORD_BYTES+:WORD_BYTES] = 8'h01 << pair[h*LN_W+LN_ADDR+:3];
-          2'd1: ln_bytes[h*WORD_BYTES+:WORD_BYTES] = 8'h03 << pair[h*LN_W+LN_ADDR+:3];
-          2'd2: ln_bytes[h*WORD_BYTES+:WORD_BYTES] = 8'h0f << pair[h*LN_W+LN_ADDR+:3];
+        case (pair_q[h*LN_W+LN_SIZE+:TXA_SIZE_W])
+          2'd0: ln_bytes[h*WORD_BYTES+:WORD_BYTES] = 8'h01 << pair_q[h*LN_W+LN_ADDR+:3];
+          2'd1: ln_bytes[h*WORD_BYTES+:WORD_BYTES] = 8'h03 << pair_q[h*LN_W+LN_ADDR+:3];
+          2'd2: ln_bytes[h*WORD_BYTES+:WORD_BYTES] = 8'h0f << pair_q[h*LN_W+LN_ADDR+:3];
           default: ln_bytes[h*WORD_BYTES+:WORD_BYTES] = 8'hff;
         endcase
       end
@@ -208,7 +306,7 @@ module skh_txset #(
   reg abort_pend_q;
   wire snp_conflict;
   wire ctl_gone = ~ctl_active_i | ctl_abort_i | abort_pend_q | snp_conflict;
-  wire pair_stale = ~pair[PAIR_ACTIVE] | (pair[PAIR_GEN+:GEN_W] != gen_q);
+  wire pair_stale = ~pair_q[PAIR_ACTIVE] | (pair_q[PAIR_GEN+:GEN_W] != gen_q);
   wire [1:0] ln_killed = {2{ctl_gone | pair_stale}};
 
   // Read set
@@ -220,9 +318,13 @@ module skh_txset #(
   wire rs_clearing;
   wire [LINE_W-1:0] chk_line;
 
+  assign snp_chk_line_o = chk_line;
+
   skh_txset_rset u_rset (
       .clk(clk),
       .rst_n(rst_n),
+      .next_load_i(next_load),
+      .next_line_i(next_line),
       .look_valid_i(rs_look),
       .look_line_i(ln_line),
       .look_ok_o(rs_ok),
@@ -311,22 +413,26 @@ module skh_txset #(
 
   assign rs_ins = lane_go & rs_look;
 
-  wire [1:0] lane_done = done_q | lane_go | ~{pair[LN_W+LN_VALID], pair[LN_VALID]};
+  wire [1:0] lane_done = done_q | lane_go | ~{pair_q[LN_W+LN_VALID], pair_q[LN_VALID]};
 
-  assign pair_pop = pair_valid & (&lane_done);
+  assign pair_pop = pair_valid_q & (&lane_done);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_q <= 2'b00;
     end else if (pair_pop) begin
       done_q <= 2'b00;
-    end else if (pair_valid) begin
+    end else if (pair_valid_q) begin
       done_q <= done_q | lane_go;
     end
   end
 
   assign ws_alloc = |lane_alloc;
-  assign ws_alloc_line = lane_alloc[0] ? ln_line[0+:LINE_W] : ln_line[LINE_W+:LINE_W];
+  // Only a store on lane 0 can allocate while lane 0 is pending, so the line
+  // can be chosen without waiting for the lane decisions.
+  wire alloc_lane = ~(ln_valid[0] & ln_store[0]);
+
+  assign ws_alloc_line = alloc_lane ? ln_line[LINE_W+:LINE_W] : ln_line[0+:LINE_W];
 
   // Execution queue
   wire ex_push = |(lane_go & need_ex);
@@ -459,11 +565,14 @@ module skh_txset #(
   skh_txset_wset u_wset (
       .clk(clk),
       .rst_n(rst_n),
+      .next_load_i(next_load),
+      .next_line_i(next_line),
       .acc_line_i(ln_line),
       .acc_spec_o(ws_spec),
       .acc_busy_o(ws_busy),
       .acc_entry_o(ws_entry),
       .alloc_i(ws_alloc),
+      .alloc_lane_i(alloc_lane),
       .alloc_line_i(ws_alloc_line),
       .alloc_entry_o(ws_alloc_entry),
       .free_avail_o(ws_free_avail),
@@ -564,6 +673,7 @@ module skh_txset #(
       .snp_res_valid_i(snp_res_valid_i),
       .snp_res_retry_i(snp_res_retry_i),
       .chk_line_o(chk_line),
+      .chk_src_o(snp_chk_src_o),
       .rs_hit_i(rs_snp_hit),
       .ws_spec_i(ws_snp_spec),
       .ws_commit_i(ws_snp_commit),
@@ -571,8 +681,10 @@ module skh_txset #(
       .ws_entry_i(ws_snp_entry),
       .ctl_hold_i(ctl_hold_i),
       .ctl_holder_i(ctl_holder_i),
+      .ctl_retry_ok_i(ctl_retry_ok_i),
       .ctl_abort_i(ctl_abort_i),
       .vrd_pending_o(ctl_vrd_pending_o),
+      .retry_take_o(snp_retry_take_o),
       .conflict_o(snp_conflict),
       .take_o(snp_take),
       .take_entry_o(snp_take_entry),
@@ -621,7 +733,7 @@ module skh_txset #(
   assign ctl_abort_reason_o = abort_reason_q;
 
   // Controller status
-  assign ctl_owned_o = ws_owned & ~pair_valid & ~ex_valid;
+  assign ctl_owned_o = ws_owned & ~next_valid & ~pair_valid_q & ~ex_valid;
   assign ctl_clear_done_o = rs_empty & ~ws_spec_any;
 
 endmodule
