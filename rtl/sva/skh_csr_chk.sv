@@ -2,23 +2,37 @@
 module skh_csr_chk #(
     parameter CORES = 8
 ) (
-    input logic clk,
-    input logic rst_n,
-
-    input logic psel_i,
-    input logic penable_i,
-    input logic pwrite_i,
-    input logic pready_o,
-    input logic pslverr_o,
-    input logic [31:0] prdata_o,
-    input logic irq_o,
-    input logic [377:0] cfg_o,
-
-    input logic [4:0] err_status_q,
-    input logic [4:0] irq_en_q
+    clk,
+    rst_n,
+    psel_i,
+    penable_i,
+    pwrite_i,
+    pready_o,
+    pslverr_o,
+    prdata_o,
+    irq_o,
+    cfg_o,
+    err_status_q,
+    irq_en_q
 );
 
   `include "skh_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+
+  input logic psel_i;
+  input logic penable_i;
+  input logic pwrite_i;
+  input logic pready_o;
+  input logic pslverr_o;
+  input logic [APB_DATA_W-1:0] prdata_o;
+  input logic irq_o;
+  input logic [CFG_W-1:0] cfg_o;
+
+  input logic [4:0] err_status_q;
+  input logic [4:0] irq_en_q;
+
 
   // Reset
   // The property reads the reset as data, sampled on the falling edge, to

@@ -2,22 +2,38 @@
 module skh_fair_chk #(
     parameter CORES = 8
 ) (
-    input logic clk,
-    input logic rst_n,
-
-    input logic [CORES-1:0] tok_req_i,
-    input logic [CORES-1:0] tok_release_i,
-    input logic [CORES-1:0] tok_holder_i,
-    input logic [CORES-1:0] tok_grant_o,
-    input logic [CORES-1:0] snp_retry_take_i,
-    input logic [CORES-1:0] snp_retry_ok_o,
-    input logic [9:0] cfg_snp_lim_i,
-    input logic tok_held_o,
-
-    input logic grant_q,
-    input logic delay_run_q,
-    input logic [9:0] delay_q
+    clk,
+    rst_n,
+    tok_req_i,
+    tok_release_i,
+    tok_holder_i,
+    tok_grant_o,
+    snp_retry_take_i,
+    snp_retry_ok_o,
+    cfg_snp_lim_i,
+    tok_held_o,
+    grant_q,
+    delay_run_q,
+    delay_q
 );
+
+  `include "skh_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+
+  input logic [CORES-1:0] tok_req_i;
+  input logic [CORES-1:0] tok_release_i;
+  input logic [CORES-1:0] tok_holder_i;
+  input logic [CORES-1:0] tok_grant_o;
+  input logic [CORES-1:0] snp_retry_take_i;
+  input logic [CORES-1:0] snp_retry_ok_o;
+  input logic [CFG_SNP_LIM_W-1:0] cfg_snp_lim_i;
+  input logic tok_held_o;
+
+  input logic grant_q;
+  input logic delay_run_q;
+  input logic [CFG_SNP_LIM_W-1:0] delay_q;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -41,8 +57,11 @@ module skh_fair_chk #(
 
   // The same rule as one clocked expression, for the formal proof
   f_exclusive :
-  assert property (@(posedge clk) !rst_n || ($onehot0(tok_grant_o) && $onehot0(tok_holder_i)
-      && (tok_holder_i & ~tok_grant_o) == '0));
+  assert property (@(posedge clk) !rst_n || ($onehot0(
+      tok_grant_o
+  ) && $onehot0(
+      tok_holder_i
+  ) && (tok_holder_i & ~tok_grant_o) == '0));
 
   // Grants and releases
   a_grant_requested :

@@ -2,68 +2,125 @@
 module skh_mport_chk #(
     parameter CORES = 8
 ) (
-    input logic clk,
-    input logic rst_n,
-
-    input logic req_valid_o,
-    input logic req_credit_i,
-    input logic [2:0] req_op_o,
-    input logic [47:0] req_addr_o,
-    input logic [9:0] req_txid_o,
-    input logic wdat_valid_o,
-    input logic wdat_credit_i,
-    input logic [255:0] wdat_data_o,
-    input logic [31:0] wdat_be_o,
-    input logic wdat_last_o,
-    input logic rsp_valid_i,
-    input logic rsp_err_i,
-    input logic err_valid_o,
-    input logic snp_valid_i,
-    input logic snp_credit_o,
-    input logic [5:0] snp_id_i,
-    input logic srsp_valid_o,
-    input logic [5:0] srsp_id_o,
-    input logic [1:0] srsp_resp_o,
-    input logic srsp_beat_o,
-    input logic link_active_o,
-
-    input logic wk_req_valid_i,
-    input logic wk_req_ready_o,
-    input logic [47:0] wk_req_addr_i,
-    input logic [2:0] wk_req_core_i,
-    input logic [7:0] wk_req_id_i,
-    input logic wk_rsp_valid_o,
-    input logic ad_req_valid_i,
-    input logic ad_req_ready_o,
-    input logic [47:0] ad_req_addr_i,
-    input logic [2:0] ad_req_core_i,
-    input logic [7:0] ad_req_id_i,
-    input logic [63:0] ad_req_cmp_i,
-    input logic [63:0] ad_req_new_i,
-    input logic ad_rsp_valid_o,
-    input logic [CORES-1:0] tx_req_valid_i,
-    input logic [CORES-1:0] tx_req_ready_o,
-    input logic [CORES*3-1:0] tx_req_op_i,
-    input logic [CORES*42-1:0] tx_req_line_i,
-    input logic [CORES*8-1:0] tx_req_id_i,
-    input logic [CORES-1:0] tx_wdat_valid_i,
-    input logic [CORES-1:0] tx_wdat_ready_o,
-    input logic [CORES*256-1:0] tx_wdat_data_i,
-    input logic [CORES-1:0] tx_rsp_valid_o,
-
-    input logic snp_fan_valid_o,
-    input logic [CORES-1:0] snp_fan_ready_i,
-    input logic [CORES-1:0] snp_vrd_valid_i,
-    input logic snp_res_valid_o,
-    input logic [CORES-1:0] snp_data_valid_i,
-
-    input logic [5:0] req_credits_q,
-    input logic [5:0] wdat_credits_q,
-    input logic grant,
-    input logic [5:0] wdat_taken
+    clk,
+    rst_n,
+    req_valid_o,
+    req_credit_i,
+    req_op_o,
+    req_addr_o,
+    req_txid_o,
+    wdat_valid_o,
+    wdat_credit_i,
+    wdat_data_o,
+    wdat_be_o,
+    wdat_last_o,
+    rsp_valid_i,
+    rsp_err_i,
+    err_valid_o,
+    snp_valid_i,
+    snp_credit_o,
+    snp_id_i,
+    srsp_valid_o,
+    srsp_id_o,
+    srsp_resp_o,
+    srsp_beat_o,
+    link_active_o,
+    wk_req_valid_i,
+    wk_req_ready_o,
+    wk_req_addr_i,
+    wk_req_core_i,
+    wk_req_id_i,
+    wk_rsp_valid_o,
+    ad_req_valid_i,
+    ad_req_ready_o,
+    ad_req_addr_i,
+    ad_req_core_i,
+    ad_req_id_i,
+    ad_req_cmp_i,
+    ad_req_new_i,
+    ad_rsp_valid_o,
+    tx_req_valid_i,
+    tx_req_ready_o,
+    tx_req_op_i,
+    tx_req_line_i,
+    tx_req_id_i,
+    tx_wdat_valid_i,
+    tx_wdat_ready_o,
+    tx_wdat_data_i,
+    tx_rsp_valid_o,
+    snp_fan_valid_o,
+    snp_fan_ready_i,
+    snp_vrd_valid_i,
+    snp_res_valid_o,
+    snp_data_valid_i,
+    req_credits_q,
+    wdat_credits_q,
+    grant,
+    wdat_taken
 );
 
   `include "skh_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+
+  input logic req_valid_o;
+  input logic req_credit_i;
+  input logic [2:0] req_op_o;
+  input logic [PA_W-1:0] req_addr_o;
+  input logic [9:0] req_txid_o;
+  input logic wdat_valid_o;
+  input logic wdat_credit_i;
+  input logic [BEAT_W-1:0] wdat_data_o;
+  input logic [BE_W-1:0] wdat_be_o;
+  input logic wdat_last_o;
+  input logic rsp_valid_i;
+  input logic rsp_err_i;
+  input logic err_valid_o;
+  input logic snp_valid_i;
+  input logic snp_credit_o;
+  input logic [5:0] snp_id_i;
+  input logic srsp_valid_o;
+  input logic [5:0] srsp_id_o;
+  input logic [1:0] srsp_resp_o;
+  input logic srsp_beat_o;
+  input logic link_active_o;
+
+  input logic wk_req_valid_i;
+  input logic wk_req_ready_o;
+  input logic [PA_W-1:0] wk_req_addr_i;
+  input logic [2:0] wk_req_core_i;
+  input logic [7:0] wk_req_id_i;
+  input logic wk_rsp_valid_o;
+  input logic ad_req_valid_i;
+  input logic ad_req_ready_o;
+  input logic [PA_W-1:0] ad_req_addr_i;
+  input logic [2:0] ad_req_core_i;
+  input logic [7:0] ad_req_id_i;
+  input logic [PTE_VALUE_W-1:0] ad_req_cmp_i;
+  input logic [PTE_VALUE_W-1:0] ad_req_new_i;
+  input logic ad_rsp_valid_o;
+  input logic [CORES-1:0] tx_req_valid_i;
+  input logic [CORES-1:0] tx_req_ready_o;
+  input logic [CORES*3-1:0] tx_req_op_i;
+  input logic [CORES*LINE_W-1:0] tx_req_line_i;
+  input logic [CORES*8-1:0] tx_req_id_i;
+  input logic [CORES-1:0] tx_wdat_valid_i;
+  input logic [CORES-1:0] tx_wdat_ready_o;
+  input logic [CORES*BEAT_W-1:0] tx_wdat_data_i;
+  input logic [CORES-1:0] tx_rsp_valid_o;
+
+  input logic snp_fan_valid_o;
+  input logic [CORES-1:0] snp_fan_ready_i;
+  input logic [CORES-1:0] snp_vrd_valid_i;
+  input logic snp_res_valid_o;
+  input logic [CORES-1:0] snp_data_valid_i;
+
+  input logic [5:0] req_credits_q;
+  input logic [5:0] wdat_credits_q;
+  input logic grant;
+  input logic [5:0] wdat_taken;
+
 
   localparam int CREDIT_MAX = (1 << CREDIT_W) - 1;
   localparam int WQ_DEPTH = 16;
