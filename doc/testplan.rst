@@ -595,7 +595,7 @@ quota was then never put to work.
 Planned tests
 -------------
 
-These wait for units that are not built yet.
+These are not written yet. The last one waits for A/D updating.
 
 .. list-table::
    :header-rows: 1
@@ -620,25 +620,6 @@ These wait for units that are not built yet.
        set is not sent while the ReadUnique is outstanding, then aborts the
        transaction with reason 1, and memory never holds both the CAS result
        and the store.
-     -
-   * - ``tx_shootdown_mark``
-     - A shootdown of a marked translation aborts with reason 2, one of an
-       unmarked or other context's translation does not, and a commit before
-       the apply cycle is not affected.
-     - DR-15
-   * - ``tx_shootdown_holder``
-     - The token holder is shot down on its own marked entry.
-     -
-   * - ``sd_stale_walk_progress``
-     - ADDR_ASID shootdowns every 100 cycles into one 1 GiB region while
-       another thread of the address space misses on a valid Sv48 page there.
-       Every such miss is answered within a bound, because a stale walk
-       re-reads its PTEs and restarts only when one changed.
-     - 2R-3
-
-   * - ``tx_fairness``
-     - Eight cores on 16 shared lines over 200,000 cycles, every core
-       completing at least 60% of its equal share of sections.
      -
    * - ``tx_deferred_ad``
      - Transactional walks log A/D updates, commit applies them through the
