@@ -46,9 +46,7 @@ export SIM_CHECK SIM_RUN
 
 .PHONY: ci lint test isa elab synth model mutants tools-check clean
 
-# The mutant check is left out of ci while rows survive (see the README's
-# known issues); run it alone with make mutants.
-ci: lint test elab
+ci: lint test elab mutants
 
 # Lint
 lint: $(foreach run,$(LINT_RUNS),lint-verilator.$(run) lint-slang.$(run))

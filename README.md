@@ -123,7 +123,7 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Lint, default build and six corners | clean | clean, Verilator and slang | `make lint` |
 | Latches, loops, drivers | none | none | `make elab` |
 | Regression | every test passes | 155 passed, 0 failed, 2 known failures (listed below) | `make test` |
-| Mutants | every one killed, proved equivalent or waived (two at most) | MUTANTS | `make mutants` |
+| Mutants | every one killed, proved equivalent or waived (two at most) | 46 rows: 41 killed, 3 proved equivalent (M007, M011, M017), 2 waived (M012, M038), none survive, in 6.6 minutes | `make mutants` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -478.8 ps, 100,000 or more failing endpoints; 1,687,200 cells, 305,698 registers, 286,715 um2 | `make synth` |
 | Protocol models | no error, under 5 minutes each | message model 23.4 M states in 149 s, walker run 2.8 M states in 241 s, pipeline model 0.7 M states in 10 s, no error (not rerun with the token unit's retry table) | `make model` |
 
