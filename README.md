@@ -95,7 +95,8 @@ mutated copy, and `dv/mutants/waivers.tsv` gives the reason for each waived
 row. `make model` runs the protocol models of `dv/protocol/`, and `make synth`
 synthesizes the full-size default build and times it before placement, both
 outside CI. Tests listed in `dv/tests/cases/known_fail.list` are reported as
-known failures and do not fail `make test`.
+known failures and do not fail `make test`. `.ci/run` on a clean clone with an empty HOME, installs included,
+took 13 minutes on an eight-core machine, against an aim of ten.
 
 The simulator and synthesis tool are named only in `tools/`, whose README gives
 their versions and which tool runs each step. The other steps use Verilator
