@@ -463,6 +463,40 @@ ends with a guest-page fault for the PTE's address, and the G-stage PTE of that
 page gets its own D set (plain walk) or logged (transactional walk) in the
 same way as a data store.
 
+A walk serves every requester merged into its miss-queue entry. It sets A
+when the leaf permits the access of at least one requester, and D when it
+permits a store of at least one requester. A store miss never merges into an
+entry whose walk has already started for loads or fetches only, because that
+walk may have passed its leaf. It takes its own entry, and the two walks of the
+page run side by side. With ADUE set, an L2 hit whose entry has A clear, or
+has D clear for a store, is treated as a miss, in the same way as in the L1.
+The walk caches never supply a G-stage leaf whose A, or D for a store, must be
+set, so that PTE is read and updated.
+
+For a VS-stage PTE the G-stage PTE of the page holding it is updated first,
+then the VS-stage PTE. For a final G-stage leaf the order is stage-1 leaf,
+then G-stage leaf. A compare-and-set that fails (another agent changed the
+PTE) sends the walk back to the root, and its earlier successful updates stay
+in memory, which the architecture allows because they were made for a real
+access. A compare-and-set answered with the error flag ends the walk with an
+access fault, and the error log records it with kind CAS.
+
+An update is logged for a transactional walk with the value read and the value
+wanted. A second update of a PTE already in the log sets more bits in the wanted
+value when the value read is the same, and aborts the transaction with the
+A/D-conflict reason when it differs. A walk that logged anything answers with
+``deferred`` set and is filled into neither the L2 TLB nor the walk caches.
+
+A transaction's walk that logs D for a clean page and another core's plain
+store to the same page race as follows. If the plain walk's compare-and-set
+reaches memory first, the transaction's compare at END finds D set where it
+expected it clear and aborts with the A/D-conflict reason. If the transaction
+has already taken the PTE's line into its write set at END, the plain walk's
+compare-and-set snoops that line and the transaction aborts with the conflict
+reason (or the snoop gets RETRY while it holds the token). If the transaction
+commits first, the plain compare-and-set fails, its walk starts again and finds
+D set. Memory ends with D set once and never from an aborted transaction.
+
 Walk caches
 ~~~~~~~~~~~
 
@@ -1311,6 +1345,57 @@ Walker reads and the memory port
 The walker pool asks for the PTE at an address with the core it serves and an
 8-bit id. The memory port sends a ReadOnce for the line and returns both beats
 with the id and the error flag.
+
+A/D updates
+~~~~~~~~~~~
+
+The walker pool sends every A/D update to ``skh_adupd`` on one valid and ready
+port (``ad_req_*`` of ``skh_walk``, ``wk_req_*`` of ``skh_adupd``). A request
+carries the walker index, the core, the 8-byte aligned PTE address, the value
+read, the value wanted and ``log``, which is clear for a compare-and-set now
+(plain walk) and set for a deferred update (transactional walk). A walker has
+at most one request outstanding and gets exactly one answer (``ad_rsp_*``, a
+pulse with the walker index and an ``ADS_*`` status).
+
+.. list-table::
+   :header-rows: 1
+
+   * - status
+     - compare-and-set
+     - deferred update
+   * - ``ADS_OK``
+     - the PTE held the value read and now holds the value wanted
+     - logged or merged
+   * - ``ADS_CHANGED``
+     - the PTE differed, nothing written, the walk starts again from the root
+     - not used
+   * - ``ADS_ERROR``
+     - the response had the error flag, the walk ends with an access fault
+     - not used
+   * - ``ADS_ABORTED``
+     - not used
+     - the update aborted the transaction (a ninth entry, a merge with another value read, or a log already handed over at END), the walk answers ``aborted``
+
+A walker with a compare-and-set outstanding is neither cancelled nor given a
+new walk until the answer arrives. ``skh_adupd`` sends the compare-and-set on
+the memory port's A/D group with the walker index as id, one request a cycle,
+and the port counts it for the core.
+
+Each core's transaction controller pulses ``ad_apply`` when END at depth 1 is
+taken, and waits for ``ad_applied`` before it waits for ownership.
+``skh_adupd`` hands every entry of that core's log to the core's transaction
+set (``ad_*`` of ``skh_txset``: valid, ready, address, compare value, new
+value), one entry per transfer, and pulses ``ad_applied`` in the cycle after
+the last transfer, or in the cycle after ``ad_apply`` when the log is empty.
+The set takes the PTE's line into the write set like a store that writes no
+byte, so a 33rd line aborts with the write-capacity reason. Once the line is
+owned it compares the eight bytes, seen through the transaction's own stores,
+with the compare value, and writes the new value when they match.
+``ctl_owned`` stays low from the cycle after a transfer until that compare
+and write are done. A mismatch raises the abort request with the A/D-conflict
+reason. ``skh_adupd`` raises its own abort request (``ad_abort_req`` with a
+reason) for a ninth entry and for a merge with a different value read. The log
+is cleared at every abort of the core and once handed over.
 
 Shootdown broadcast
 ~~~~~~~~~~~~~~~~~~~

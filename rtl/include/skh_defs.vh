@@ -175,6 +175,15 @@ localparam RSET_SETS = 16;
 localparam RSET_WAYS = 8;
 localparam WSET_LINES = 32;
 localparam ADLOG_ENTRIES = 8;
+localparam ADLOG_W = 3;
+
+// A/D update answers to a walker
+localparam WK_W = 3;
+localparam ADS_W = 2;
+localparam [ADS_W-1:0] ADS_OK = 2'd0;
+localparam [ADS_W-1:0] ADS_CHANGED = 2'd1;
+localparam [ADS_W-1:0] ADS_ERROR = 2'd2;
+localparam [ADS_W-1:0] ADS_ABORTED = 2'd3;
 
 // Shootdown commands
 localparam SDT_W = 3;
