@@ -995,6 +995,16 @@ used was then read after the last matching apply cycle and found unchanged. A
 result offered on the done port in an apply cycle that matches it goes to the
 L2 with fill clear.
 
+From the first cycle a result is offered, the L2 watches it instead. A command
+applied from then until the L2 answers the result, and matching the miss-queue
+entry by the rule of the L2 pipeline (the context, and the 1 GiB region for an
+address command), sends the entry back to waiting for a new walk, and the old
+result answers nobody. This holds for faults as well. So the L2 never answers a
+translation that a command applied up to its answer cycle could have reached,
+whether from a hit or from a walk. The L1 applies a command one cycle after the
+L2, which is also the delay of the L2's answer register, so it keeps every
+refill, including one that a matching command reached while its miss waited.
+
 With matching commands at least 100 cycles apart, a 60-cycle memory and no
 other reads queued ahead of the batch on the same lines, each batch issued
 after a command is answered before the next command or the one after, so every
@@ -1241,6 +1251,10 @@ Requests that meet
      - the lookup may return the old translation and counts as a use of it (a transactional lookup marks it, and the transaction aborts)
    * - misses of several cores to one page and context
      - plain misses share one walk, and a transactional miss shares a walk only with misses of the same core and transaction
+   * - a store miss and a walk of its page started for loads or fetches only
+     - the store takes its own miss-queue entry and walk
+   * - a walk result and a matching shootdown applied between the result's first offer and its answer
+     - the entry waits for a new walk, which answers its requesters
    * - shootdowns from several cores
      - served round-robin, one new command a cycle; the order of their acks is free
    * - a snoop and the commit point of a core
@@ -1335,6 +1349,8 @@ core and partition. The walker pool takes one entry a cycle with
 same cycle, and the entry stops waiting in the next. ``walk_requeue`` returns
 entries to waiting after a cancel or a stale walk. ``walk_done_*`` (valid and
 ready) ends a walk with its result and whether it may be filled into the L2.
+While a result waits for ready, fill may fall and aborted may rise, and every
+other field holds.
 ``tx_abort`` of a core kills its transactional entries and walks.
 ``walk_busy`` and ``walk_core`` show, for every walker, whether it holds a walk
 and the core whose miss it serves, for the register block's counters.

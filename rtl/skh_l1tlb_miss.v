@@ -48,8 +48,6 @@ module skh_l1tlb_miss #(
     fill_mark_o,
     fill_deferred_o,
     fill_full_i,
-    inv_valid_i,
-    inv_cmd_i,
     tx_active_i,
     tx_abort_i,
     abort_cap_o,
@@ -108,10 +106,6 @@ module skh_l1tlb_miss #(
   output wire fill_deferred_o;
   input wire fill_full_i;
 
-  // Applied shootdown
-  input wire inv_valid_i;
-  input wire [SDC_W-1:0] inv_cmd_i;
-
   input wire tx_active_i;
   input wire tx_abort_i;
 
@@ -134,18 +128,10 @@ module skh_l1tlb_miss #(
     end
   endfunction
 
-  function stage_on;
-    input [ATP_MODE_W-1:0] mode;
-    begin
-      stage_on = (mode == ATP_SV39) || (mode == ATP_SV48);
-    end
-  endfunction
-
   // Buffer state
   reg  [       BUFS-1:0] busy_q;
   reg  [       BUFS-1:0] need_q;
   reg  [       BUFS-1:0] sent_q;
-  reg  [       BUFS-1:0] stale_q;
   reg  [       BUFS-1:0] dead_q;
   reg  [       BUFS-1:0] pending_q;
   reg  [      LANES-1:0] lane_q           [ 0:BUFS-1];
@@ -180,12 +166,10 @@ module skh_l1tlb_miss #(
   // Refill and answers
   wire [       BUFS-1:0] named;
   wire [       BUFS-1:0] kill_now;
-  wire [       BUFS-1:0] stale_now;
   wire [       BUFS-1:0] new_answer;
   wire [       BUFS-1:0] take;
   wire [       BUFS-1:0] refill_cap;
   wire [       BUFS-1:0] refill_fault;
-  wire                   refill_stale;
   wire                   refill_final;
   wire [       PA_W-1:0] new_paddr        [ 0:BUFS-1];
   wire [      FLT_W-1:0] new_fault        [ 0:BUFS-1];
@@ -198,24 +182,10 @@ module skh_l1tlb_miss #(
   reg  [LANES*GPA_W-1:0] answer_gpa;
   reg  [      LANES-1:0] answer_aborted;
 
-  localparam REGION_LSB = 18;
-
-  wire [           SDT_W-1:0] inv_type;
-  wire                        inv_virt;
-  wire [          VMID_W-1:0] inv_vmid;
-  wire [          ASID_W-1:0] inv_asid;
-  wire [VPN_W-REGION_LSB-1:0] inv_region_vpn;
-
   genvar b;
   genvar lane;
   integer i;
   integer l;
-
-  assign inv_type = inv_cmd_i[SDC_TYPE_LSB+:SDT_W];
-  assign inv_virt = inv_cmd_i[SDC_VIRT];
-  assign inv_vmid = inv_cmd_i[SDC_VMID_LSB+:VMID_W];
-  assign inv_asid = inv_cmd_i[SDC_ASID_LSB+:ASID_W];
-  assign inv_region_vpn = inv_cmd_i[SDC_ADDR_LSB+12+REGION_LSB+:VPN_W-REGION_LSB];
 
   // Allocation, lower lane first
   always @(*) begin
@@ -285,7 +255,6 @@ module skh_l1tlb_miss #(
   // Refill
   assign named = {BUFS{refill_valid_i}} & refill_ids_i & busy_q & need_q & sent_q;
   assign kill_now = tx_q & {BUFS{tx_abort_i || !tx_active_i}};
-  assign refill_stale = |(named & stale_now);
 
   // A walk fault on the final address ranks behind each requester's stage-1
   // check, as the privileged architecture orders them. The walker leaves the
@@ -295,8 +264,12 @@ module skh_l1tlb_miss #(
   assign refill_final = !refill_gpa_imp_i
       && ((refill_fault_i == FLT_GUEST_PAGE) || (refill_fault_i == FLT_ACCESS));
 
+  // Every refill is kept, also one that a shootdown reached while its miss
+  // waited. The L2 answers no translation that a command applied up to its
+  // answer cycle has reached, and we apply a command one cycle after the L2,
+  // which matches the register on its answer.
   assign fill_valid_o = refill_valid_i && (refill_fault_i == FLT_NONE) && !refill_aborted_i
-      && !refill_stale && (|(named & ~dead_q & ~kill_now));
+      && (|(named & ~dead_q & ~kill_now));
   assign fill_entry_o = refill_entry_i;
   assign fill_mark_o = |(named & ~dead_q & ~kill_now & tx_q);
   assign fill_deferred_o = refill_deferred_i;
@@ -305,11 +278,6 @@ module skh_l1tlb_miss #(
     for (b = 0; b < BUFS; b = b + 1) begin : g_buf
       wire [ CTX_W-1:0] ctx = ctx_q[b];
       wire              virt = ctx[CTX_VIRT];
-      wire [VMID_W-1:0] vmid;
-      wire [ASID_W-1:0] asid;
-      wire              inv_ctx;
-      wire              inv_region;
-      reg               inv_match;
       wire              s1_ok;
       wire              g_ok;
       wire              walk_first;
@@ -350,31 +318,6 @@ module skh_l1tlb_miss #(
         end
       end
 
-      assign vmid = virt ? ctx[CTX_HGATP_LSB+ATP_VMID_LSB+:VMID_W] : {VMID_W{1'b0}};
-      assign asid = !virt ? ctx[CTX_SATP_LSB+ATP_ASID_LSB+:ASID_W] : (stage_on(
-          ctx[CTX_VSATP_LSB+ATP_MODE_LSB+:ATP_MODE_W]
-      ) ? ctx[CTX_VSATP_LSB+ATP_ASID_LSB+:ASID_W] : {ASID_W{1'b0}});
-
-      // The entry is not known yet, so an address command is matched over
-      // the whole 1 GiB region and an ASID command ignores the global bit.
-      assign inv_ctx = (virt == inv_virt) && (!inv_virt || (vmid == inv_vmid));
-      assign inv_region = (vaddr_q[b][12+REGION_LSB+:VPN_W-REGION_LSB] == inv_region_vpn);
-
-      always @(*) begin
-        case (inv_type)
-          SDT_ADDR_ASID: inv_match = inv_ctx && (asid == inv_asid) && inv_region;
-          SDT_ADDR: inv_match = inv_ctx && inv_region;
-          SDT_ASID: inv_match = inv_ctx && (asid == inv_asid);
-          SDT_VMID: inv_match = inv_ctx;
-          SDT_GPA: inv_match = virt && (vmid == inv_vmid);
-          SDT_GLOBAL: inv_match = 1'b1;
-          default: inv_match = 1'b0;
-        endcase
-      end
-
-      assign stale_now[b] = stale_q[b]
-          || (inv_valid_i && inv_match && need_q[b] && (sent_q[b] || shown));
-
       skh_l1tlb_perm u_perm (
           .entry_i(refill_entry_i),
           .offset_i(vaddr_q[b][29:0]),
@@ -404,12 +347,10 @@ module skh_l1tlb_miss #(
       end
 
       // New answer of this cycle
-      assign refill_cap[b] = named[b] && !dead_q[b] && !kill_now[b] && !stale_now[b] && tx_q[b]
-          && (refill_fault_i == FLT_NONE) && !refill_aborted_i && !refill_stale && fill_full_i;
+      assign refill_cap[b] = named[b] && !dead_q[b] && !kill_now[b] && tx_q[b]
+          && (refill_fault_i == FLT_NONE) && !refill_aborted_i && fill_full_i;
 
-      assign new_answer[b] = !dead_q[b] && (
-          (named[b] && (kill_now[b] || !stale_now[b]))
-          || (!named[b] && need_q[b] && tx_q[b] && tx_abort_i));
+      assign new_answer[b] = !dead_q[b] && (named[b] || (need_q[b] && tx_q[b] && tx_abort_i));
 
       assign new_aborted[b] = !named[b] || kill_now[b] || refill_aborted_i || refill_cap[b];
 
@@ -430,7 +371,7 @@ module skh_l1tlb_miss #(
       always @(*) begin
         need_next = need_q[b];
         if (named[b]) begin
-          need_next = stale_now[b] && !dead_q[b] && !kill_now[b];
+          need_next = 1'b0;
         end else if (need_q[b] && tx_q[b] && tx_abort_i && !sent_q[b] && !shown) begin
           // A request not yet shown is dropped with its transaction
           need_next = 1'b0;
@@ -443,14 +384,12 @@ module skh_l1tlb_miss #(
           busy_q[b] <= 1'b0;
           need_q[b] <= 1'b0;
           sent_q[b] <= 1'b0;
-          stale_q[b] <= 1'b0;
           dead_q[b] <= 1'b0;
           pending_q[b] <= 1'b0;
         end else if (start) begin
           busy_q[b] <= 1'b1;
           need_q[b] <= 1'b1;
           sent_q[b] <= 1'b0;
-          stale_q[b] <= 1'b0;
           dead_q[b] <= 1'b0;
           pending_q[b] <= 1'b0;
         end else if (busy_q[b]) begin
@@ -458,15 +397,9 @@ module skh_l1tlb_miss #(
           need_q[b] <= need_next;
           pending_q[b] <= pending_next;
           if (named[b]) begin
-            sent_q[b]  <= 1'b0;
-            stale_q[b] <= 1'b0;
-          end else begin
-            if (send_take && send_pick[b]) begin
-              sent_q[b] <= 1'b1;
-            end
-            if (stale_now[b]) begin
-              stale_q[b] <= 1'b1;
-            end
+            sent_q[b] <= 1'b0;
+          end else if (send_take && send_pick[b]) begin
+            sent_q[b] <= 1'b1;
           end
           if (tx_q[b] && tx_abort_i) begin
             dead_q[b] <= 1'b1;

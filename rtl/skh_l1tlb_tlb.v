@@ -490,8 +490,6 @@ module skh_l1tlb_tlb #(
       .fill_mark_o(fill_mark),
       .fill_deferred_o(fill_deferred),
       .fill_full_i(fill_full),
-      .inv_valid_i(inv_valid_i),
-      .inv_cmd_i(inv_cmd_i),
       .tx_active_i(tx_active_i),
       .tx_abort_i(tx_abort_i),
       .abort_cap_o(abort_cap_o),

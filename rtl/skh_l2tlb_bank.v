@@ -459,6 +459,15 @@ module skh_l2tlb_bank #(
     end
   end
 
+  // With the matching ADUE set, an entry that still needs A, or D for a store,
+  // must go through a walk that sets it, so the hit is turned into a miss.
+  // VS-stage bits follow HADUE, single-stage and G-stage bits ADUE.
+  wire s3_store = (s3_acc_q == ACC_STORE);
+  wire s3_s1_adue = s3_ctx_q[CTX_VIRT] ? s3_ctx_q[CTX_HADUE] : s3_ctx_q[CTX_ADUE];
+  wire s3_s1_update = !s3_entry[L1E_S1A] || (s3_store && !s3_entry[L1E_S1D]);
+  wire s3_g_update = !s3_entry[L1E_GA] || (s3_store && !s3_entry[L1E_GD]);
+  wire s3_ad_walk = (s3_s1_adue && s3_s1_update) || (s3_ctx_q[CTX_ADUE] && s3_g_update);
+
   // Control of the stages
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -546,7 +555,7 @@ module skh_l2tlb_bank #(
     s4_stale_q <= s3_stale;
     s4_dead_q <= s3_dead;
     s4_replay_o <= s3_replay_q;
-    s4_hit_q <= s3_bank_hit_q || s3_sp_hit_q;
+    s4_hit_q <= (s3_bank_hit_q || s3_sp_hit_q) && !s3_ad_walk;
     s4_entry_o <= s3_entry;
     s4_gpa_o <= s3_gpa;
   end

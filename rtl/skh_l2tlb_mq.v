@@ -3,7 +3,9 @@
 // and stays allocated until its walk has answered. A lane miss joins an entry
 // of the same context and page (plain with plain, transactional only with the
 // same core's transactional entry) or takes a free one while its core is under
-// its cap. A miss that cannot take an entry is parked for replay instead.
+// its cap. A store joins a walk that has started only if a store is already
+// among its requesters. A miss that cannot take an entry is parked for replay
+// instead.
 module skh_l2tlb_mq #(
     parameter CORES = 8
 ) (
@@ -33,9 +35,12 @@ module skh_l2tlb_mq #(
     mq_rd_tx_o,
     mq_rd_core_o,
     walk_requeue_i,
+    offer_valid_i,
+    offer_mq_i,
     dn_valid_i,
     dn_mq_i,
     dn_fill_i,
+    dn_deferred_i,
     dn_aborted_i,
     dn_cores_o,
     dn_answer_o,
@@ -97,10 +102,15 @@ module skh_l2tlb_mq #(
   output wire [CORE_W-1:0] mq_rd_core_o;
   input wire [MQ_ENTRIES-1:0] walk_requeue_i;
 
+  // Walk result offered on the done port
+  input wire offer_valid_i;
+  input wire [MQ_W-1:0] offer_mq_i;
+
   // Walk result, accepted this cycle
   input wire dn_valid_i;
   input wire [MQ_W-1:0] dn_mq_i;
   input wire dn_fill_i;
+  input wire dn_deferred_i;
   input wire dn_aborted_i;
   output reg [CORES-1:0] dn_cores_o;
   output wire dn_answer_o;
@@ -172,6 +182,7 @@ module skh_l2tlb_mq #(
   // Entries
   reg [ST_W-1:0] state_q[0:MQ_ENTRIES-1];
   reg [MQ_ENTRIES-1:0] stale_q;
+  reg [MQ_ENTRIES-1:0] watch_q;
   reg [MQ_ENTRIES-1:0] dead_q;
   reg [MQ_ENTRIES-1:0] tx_q;
   reg [CORE_W-1:0] core_q[0:MQ_ENTRIES-1];
@@ -216,8 +227,37 @@ module skh_l2tlb_mq #(
   endgenerate
 
 
+  // Results on the done port and commands, one cycle late. The offer is
+  // taken from a register so that the walkers' result choice does not reach
+  // the entries in the same cycle.
+  reg offer_valid_q;
+  reg [MQ_W-1:0] offer_mq_q;
+  reg [MQ_ENTRIES-1:0] inv_hit_q;
+  reg [MQ_ENTRIES-1:0] offered_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid_q <= 1'b0;
+      offer_mq_q <= {MQ_W{1'b0}};
+      inv_hit_q <= {MQ_ENTRIES{1'b0}};
+    end else begin
+      offer_valid_q <= offer_valid_i;
+      offer_mq_q <= offer_mq_i;
+      inv_hit_q <= {MQ_ENTRIES{inv_valid_i}} & inv_match;
+    end
+  end
+
+  always @(*) begin
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      offered_q[e] = offer_valid_q && (offer_mq_q == e[MQ_W-1:0]);
+    end
+  end
+
+  // A result offered in a cycle with a matching command
+  wire [MQ_ENTRIES-1:0] offer_hit = offered_q & inv_hit_q;
+
   // Aborts by core number
-  reg [MAX_CORES-1:0] abort_any;
+  reg  [ MAX_CORES-1:0] abort_any;
 
   always @(*) begin
     abort_any = {MAX_CORES{1'b0}};
@@ -227,14 +267,15 @@ module skh_l2tlb_mq #(
   // Walk result
   wire [CORE_W-1:0] dn_core = core_q[dn_mq_i];
   wire dn_dead_now = dead_q[dn_mq_i] || (tx_q[dn_mq_i] && abort_any[dn_core]);
-  wire dn_stale = stale_q[dn_mq_i] || (inv_valid_i && inv_match[dn_mq_i]);
+  wire dn_stale = stale_q[dn_mq_i] || offer_hit[dn_mq_i] || (inv_valid_i && inv_match[dn_mq_i]);
 
   // A stale result sends its entry back to wait for a new walk, except for an
-  // aborted transaction, which we answer at once.
+  // aborted transaction, which we answer at once. A deferred result belongs to
+  // one transaction and never enters the L2.
   assign dn_answer_o = dn_valid_i && (!dn_stale || dn_dead_now);
   assign dn_req_o = req_q[dn_mq_i];
   assign dn_dead_o = dn_dead_now;
-  assign dn_fillable_o = dn_fill_i && !dn_stale && !dn_dead_now && !dn_aborted_i;
+  assign dn_fillable_o = dn_fill_i && !dn_deferred_i && !dn_stale && !dn_dead_now && !dn_aborted_i;
   assign dn_fill_o = dn_valid_i && dn_fillable_o;
   assign dn_part_o = part_q[dn_mq_i];
 
@@ -277,6 +318,8 @@ module skh_l2tlb_mq #(
   reg [MQ_ENTRIES-1:0] alloc_into[0:LANES-1];
   reg [KEY_W-1:0] lane_key;
   reg [CORE_W-1:0] lane_core;
+  reg lane_store;
+  reg [MQ_ENTRIES-1:0] walk_begun;
   reg [MAX_CORES-1:0] under_cap;
   reg [MAX_CORES-1:0] order_hold;
   reg room;
@@ -290,16 +333,19 @@ module skh_l2tlb_mq #(
     end
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       starting[e] = walk_start_valid_i && (walk_start_mq_i == e[MQ_W-1:0]);
-      freeing[e]  = dn_answer_o && (dn_mq_i == e[MQ_W-1:0]);
+      freeing[e] = dn_answer_o && (dn_mq_i == e[MQ_W-1:0]);
+      walk_begun[e] = (state_q[e] == ST_WALK) || starting[e];
     end
     taken = {MQ_ENTRIES{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
-      lane_key  = walk_key(al_ctx_i[l*CTX_W+:CTX_W]);
-      lane_core = al_core_i[l*CORE_W+:CORE_W];
+      lane_key   = walk_key(al_ctx_i[l*CTX_W+:CTX_W]);
+      lane_core  = al_core_i[l*CORE_W+:CORE_W];
+      lane_store = (al_acc_i[l*ACC_W+:ACC_W] == ACC_STORE);
       for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
         cand[e] = al_valid_i[l] && (state_q[e] != ST_FREE) && !freeing[e] && !dead_q[e] &&
             (key_q[e] == lane_key) && (vpn_q[e] == al_vpn_i[l*VPN_W+:VPN_W]) &&
-            (al_tx_i[l] ? (tx_q[e] && (core_q[e] == lane_core)) : !tx_q[e]);
+            (al_tx_i[l] ? (tx_q[e] && (core_q[e] == lane_core)) : !tx_q[e]) &&
+            !(lane_store && walk_begun[e] && !acc_q[e][ACC_STORE]);
       end
       merge_into[l] = cand & (~cand + {{(MQ_ENTRIES - 1) {1'b0}}, 1'b1});
       merged[l] = |cand;
@@ -329,6 +375,7 @@ module skh_l2tlb_mq #(
         acc_q[e]   <= {ACC_KINDS{1'b0}};
       end
       stale_q <= {MQ_ENTRIES{1'b0}};
+      watch_q <= {MQ_ENTRIES{1'b0}};
       dead_q  <= {MQ_ENTRIES{1'b0}};
       tx_q    <= {MQ_ENTRIES{1'b0}};
     end else begin
@@ -338,17 +385,21 @@ module skh_l2tlb_mq #(
           dead_q[e] <= 1'b1;
         end
 
-        // Shootdown hits a walk that is running or starting
-        if (inv_valid_i && inv_match[e] && ((state_q[e] == ST_WALK) || starting[e])) begin
+        // The walker re-reads a walk that a command reaches before its result
+        // is offered. From the first offer until the answer the result is
+        // ours to watch, so a command then sends the entry back to waiting.
+        if (offer_hit[e] || (inv_valid_i && inv_match[e] && (watch_q[e] || offered_q[e]))) begin
           stale_q[e] <= 1'b1;
+        end
+        if (offered_q[e]) begin
+          watch_q[e] <= 1'b1;
         end
 
         // Walker
         if (starting[e] && (state_q[e] == ST_WAIT)) begin
           state_q[e] <= ST_WALK;
-          if (!(inv_valid_i && inv_match[e])) begin
-            stale_q[e] <= 1'b0;
-          end
+          stale_q[e] <= 1'b0;
+          watch_q[e] <= 1'b0;
         end
         if (walk_requeue_i[e] && (state_q[e] == ST_WALK)) begin
           state_q[e] <= ST_WAIT;
@@ -357,6 +408,7 @@ module skh_l2tlb_mq #(
 
         // Walk result
         if (dn_valid_i && (dn_mq_i == e[MQ_W-1:0])) begin
+          watch_q[e] <= 1'b0;
           if (dn_answer_o) begin
             state_q[e] <= ST_FREE;
             req_q[e]   <= {REQ_W{1'b0}};

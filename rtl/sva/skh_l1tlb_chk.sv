@@ -139,7 +139,7 @@ module skh_l1tlb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) lane_replay_full == '0)
   else $error("replay queue overflow on lanes %b", lane_replay_full);
 
-  // A refill that is not dropped as stale frees its buffer within the bound
+  // A refill frees its buffer within the bound
   generate
     genvar b;
     for (b = 0; b < MISS_IDS; b = b + 1) begin : g_buf
@@ -265,9 +265,7 @@ bind skh_l1tlb skh_l1tlb_chk #(
       u_itlb.u_miss.busy_q & u_itlb.u_miss.need_q & u_itlb.u_miss.sent_q,
       u_dtlb.u_miss.busy_q & u_dtlb.u_miss.need_q & u_dtlb.u_miss.sent_q
     }),
-    .buf_refilled({
-      u_itlb.u_miss.named & ~u_itlb.u_miss.stale_now, u_dtlb.u_miss.named & ~u_dtlb.u_miss.stale_now
-    }),
+    .buf_refilled({u_itlb.u_miss.named, u_dtlb.u_miss.named}),
     .lane_hit_answer({u_itlb.s1_answer, u_dtlb.s1_answer}),
     .lane_miss_answer({u_itlb.answer_valid, u_dtlb.answer_valid}),
     .lane_replay_full({

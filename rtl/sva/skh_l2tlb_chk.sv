@@ -41,7 +41,12 @@ module skh_l2tlb_chk #(
     fl_num,
     sp_fill_write,
     sp_valid,
-    sp_num
+    sp_num,
+    dn_answer,
+    dn_deferred,
+    dn_cores,
+    dn_tx,
+    dn_fill
 );
 
   `include "skh_defs.vh"
@@ -51,7 +56,7 @@ module skh_l2tlb_chk #(
   localparam NUMS = 1 << CTXN_W;
   localparam CAP = MQ_ENTRIES / CORES;
   localparam REQ_W = VPN_W + MISS_ID_W + ACC_W + 1 + CTX_W;
-  localparam DONE_W = MQ_W + L1E_W + FLT_W + 1 + 1;
+  localparam DONE_W = MQ_W + L1E_W + FLT_W;
 
   input logic clk;
   input logic rst_n;
@@ -100,6 +105,13 @@ module skh_l2tlb_chk #(
   input logic sp_fill_write;
   input logic [L2_SP_ENTRIES-1:0] sp_valid;
   input logic [L2_SP_ENTRIES*CTXN_W-1:0] sp_num;
+
+  // Walk results leaving the done queue
+  input logic dn_answer;
+  input logic dn_deferred;
+  input logic [CORES-1:0] dn_cores;
+  input logic dn_tx;
+  input logic dn_fill;
 
   // Miss-queue occupancy
   logic [CNT_W:0] held_total;
@@ -219,6 +231,8 @@ module skh_l2tlb_chk #(
   logic [CORES*REQ_W-1:0] req_payload_q;
   logic done_stalled_q;
   logic [DONE_W-1:0] done_payload_q;
+  logic done_fill_q;
+  logic done_aborted_q;
   logic [CORES*REQ_W-1:0] req_payload;
   logic [DONE_W-1:0] done_payload;
 
@@ -232,9 +246,7 @@ module skh_l2tlb_chk #(
         l1_req_ctx_i[c*CTX_W+:CTX_W]
       };
     end
-    done_payload = {
-      walk_done_mq_i, walk_done_entry_i, walk_done_fault_i, walk_done_fill_i, walk_done_aborted_i
-    };
+    done_payload = {walk_done_mq_i, walk_done_entry_i, walk_done_fault_i};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -249,9 +261,11 @@ module skh_l2tlb_chk #(
           else $error("core %0d request changed before it was taken", c);
         end
       end
+      // A waiting result may lose its fill flag or become aborted, nothing else
       if (done_stalled_q) begin
         a_done_stable :
-        assert (walk_done_valid_i && (done_payload == done_payload_q))
+        assert (walk_done_valid_i && (done_payload == done_payload_q) &&
+                (!walk_done_fill_i || done_fill_q) && (walk_done_aborted_i || !done_aborted_q))
         else $error("walk result changed before it was taken");
       end
       req_stalled_q  <= l1_req_valid_i & ~l1_req_ready_o;
@@ -262,6 +276,8 @@ module skh_l2tlb_chk #(
   always_ff @(posedge clk) begin
     req_payload_q  <= req_payload;
     done_payload_q <= done_payload;
+    done_fill_q    <= walk_done_fill_i;
+    done_aborted_q <= walk_done_aborted_i;
   end
 
   a_start_waiting :
@@ -285,6 +301,13 @@ module skh_l2tlb_chk #(
         sp_valid[e] |-> ct_live[sp_num[e*CTXN_W+:CTXN_W]] || ct_retired[sp_num[e*CTXN_W+:CTXN_W]])
     else $error("superpage entry %0d valid under free number %0d", e, sp_num[e*CTXN_W+:CTXN_W]);
   end
+
+  // A deferred result answers one transactional entry of one core and
+  // never fills the L2
+  a_deferred_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dn_answer && dn_deferred |-> dn_tx && $onehot0(dn_cores) && !dn_fill)
+  else $error("deferred walk result answered to cores %b or filled", dn_cores);
 
   // Shootdowns complete in order
   logic [SD_TAG_W-1:0] tags_q[$];
@@ -354,5 +377,10 @@ bind skh_l2tlb skh_l2tlb_chk #(
     .fl_num(fl_num),
     .sp_fill_write(u_sparray.fill_write),
     .sp_valid(u_sparray.valid_q),
-    .sp_num(u_sparray.num_q)
+    .sp_num(u_sparray.num_q),
+    .dn_answer(dn_answer),
+    .dn_deferred(dq_deferred),
+    .dn_cores(dn_cores),
+    .dn_tx(u_mq.tx_q[dq_mq]),
+    .dn_fill(fl_start)
 );

@@ -216,6 +216,7 @@ module tb_l2tlb;
   longint fault_done_at[string];
   skh_entry_t deferred_sent[string];
   int walk_count[string];
+  bit [2:0] walk_masks[string][$];
   int total_walks;
   int total_responses;
   int total_aborted;
@@ -250,6 +251,7 @@ module tb_l2tlb;
   int burst_sent;
   bit [CORES-1:0] start_cores;
   int stale_taken;
+  int port_mq;
   bit debug;
 
   // Stimulus knobs
@@ -1060,6 +1062,7 @@ module tb_l2tlb;
       total_walks++;
       if (!walk_count.exists(walk_key(ctx, walk.vpn))) walk_count[walk_key(ctx, walk.vpn)] = 0;
       walk_count[walk_key(ctx, walk.vpn)]++;
+      walk_masks[walk_key(ctx, walk.vpn)].push_back(walk.accmask);
       check_walk_fields(walk);
       if (debug) begin
         $display("[%0d] walk start mq %0d core %0d vpn %h tx %0d accmask %b", cycle, mq, walk.core,
@@ -1078,12 +1081,14 @@ module tb_l2tlb;
     end
 
     // Walk results taken by the L2
+    port_mq = walk_done_valid ? int'(walk_done_mq) : -1;
     if (walk_done_valid && walk_done_ready) begin
       int mq;
       tb_walk walk;
       mq = done_queue.pop_front();
       walk = walking[mq];
       taken = walk;
+      if (debug) $display("[%0d] walk done taken mq %0d vpn %h", cycle, mq, walk.vpn);
       walking[mq] = null;
       walkers_busy--;
       if (walk.result.fault != FLT_NONE && !walk.dead) begin
@@ -1152,6 +1157,10 @@ module tb_l2tlb;
     // Apply cycle: tables change with the command
     applied_valid = inv_valid;
     applied = inv_cmd;
+    if (applied_valid && debug) begin
+      $display("[%0d] apply kind %0d virt %0d vmid %h asid %h addr %h change %0d", cycle, applied.kind,
+               applied.virt, applied.vmid, applied.asid, applied.addr, pending_change);
+    end
     if (applied_valid) begin
       total_shootdowns++;
       if (pending_change) begin
@@ -1162,9 +1171,13 @@ module tb_l2tlb;
       for (int mq = 0; mq < MQ_ENTRIES; mq++) begin
         tb_walk walk;
         walk = walking[mq];
-        if (walk == null || walk.presented) continue;
-        if (skh_ref_model::walk_matches(applied, walk.ctx, walk.vpn) && $urandom_range(0, 1)) begin
-          walk.finish_at = -1;
+        if (walk == null || !skh_ref_model::walk_matches(applied, walk.ctx, walk.vpn)) continue;
+        if (!walk.presented) begin
+          if ($urandom_range(0, 1)) walk.finish_at = -1;
+        end else if (mq != port_mq && !walk.dead) begin
+          // A result still queued behind the port is read again, as the
+          // walker re-reads a finished walk that has not been offered yet
+          read_result(walk);
         end
       end
     end
@@ -1274,6 +1287,12 @@ module tb_l2tlb;
     end
   endfunction
 
+  function automatic void read_result(tb_walk walk);
+    walk.result = expected_walk(walk.ctx, walk.vpn);
+    walk.deferred = walk.tx && walk.result.fault == FLT_NONE &&
+        needs_update(walk.result.entry, walk.accmask);
+  endfunction
+
   // Next cycle's stimulus
   task automatic drive_next();
     int candidates[$];
@@ -1353,9 +1372,7 @@ module tb_l2tlb;
       if (walk == null || walk.presented || walk_requeue[mq] || hold_done) continue;
       if (walk.finish_at >= 0 && cycle >= walk.finish_at) begin
         walk.presented = 1'b1;
-        walk.result = expected_walk(walk.ctx, walk.vpn);
-        walk.deferred = walk.tx && walk.result.fault == FLT_NONE &&
-            needs_update(walk.result.entry, walk.accmask);
+        read_result(walk);
         done_queue.push_back(mq);
       end
     end
@@ -1585,7 +1602,7 @@ module tb_l2tlb;
     requests.push_back(issue(0, 0, 5, 1'b0, 0));
     while (mq_wait == '0 && walkers_busy == 0) @(negedge clk);
     for (int core = 1; core < CORES && core < 4; core++) begin
-      requests.push_back(issue(core, 0, 5, 1'b0, core % 2));
+      requests.push_back(issue(core, 0, 5, 1'b0, (core % 2) * 2));
       settle(2);
     end
     settle(20);
@@ -1666,6 +1683,189 @@ module tb_l2tlb;
            ) - walks_before
            ));
     end
+  endtask
+
+  // Access kinds of the walks of a page since a count of its walks
+  function automatic string masks_since(int k, int p, int first);
+    string key;
+    string text;
+    key = walk_key(contexts[k], page_va(k, p) >> 12);
+    text = "";
+    if (!walk_masks.exists(key)) return text;
+    for (int i = first; i < walk_masks[key].size(); i++) begin
+      text = {text, $sformatf(" %b", walk_masks[key][i])};
+    end
+    return text;
+  endfunction
+
+  function automatic bit [2:0] mask_of_walk(int k, int p, int index);
+    string key;
+    key = walk_key(contexts[k], page_va(k, p) >> 12);
+    if (!walk_masks.exists(key) || index >= walk_masks[key].size()) return '0;
+    return walk_masks[key][index];
+  endfunction
+
+  task automatic wait_walks(int k, int p, int count, string phase);
+    int waited;
+    waited = 0;
+    while (walks_of(k, p) < count && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (walks_of(k, p) < count) fail($sformatf("%s: walk %0d of the page never started", phase, count));
+  endtask
+
+  // A store never joins a walk started for loads or fetches only. It takes an
+  // entry of its own, and a later load may join either walk.
+  task automatic test_store_merge();
+    tb_request requests[$];
+    int first;
+    int page;
+    quiet_knobs();
+
+    // Store after a load's walk has started: two walks
+    page = COLD_FIRST + 400;
+    hold_done = 1'b1;
+    first = walks_of(0, page);
+    requests.push_back(issue(0, 0, page, 1'b0, 0));
+    wait_walks(0, page, first + 1, "store after load walk");
+    settle(2);
+    requests.push_back(issue(1, 0, page, 1'b0, 1));
+    settle(20);
+    requests.push_back(issue(2 % CORES, 0, page, 1'b0, 0));
+    settle(20);
+    hold_done = 1'b0;
+    foreach (requests[i]) wait_answer(requests[i], "store after load walk");
+    wait_idle("store after load walk");
+    if (walks_of(0, page) - first != 2) begin
+      fail($sformatf(
+           "store after a started load walk: %0d walks, expected 2 (access kinds%s)",
+           walks_of(0, page) - first, masks_since(0, page, first)));
+    end else if (mask_of_walk(0, page, first)[ACC_STORE] ||
+                 !mask_of_walk(0, page, first + 1)[ACC_STORE]) begin
+      fail($sformatf("store after a started load walk: access kinds%s, expected the store in the second only",
+                     masks_since(0, page, first)));
+    end
+
+    // Fetch walk, then a store: two walks again
+    requests.delete();
+    page = COLD_FIRST + 401;
+    hold_done = 1'b1;
+    first = walks_of(1, page);
+    requests.push_back(issue(0, 1, page, 1'b0, 2));
+    wait_walks(1, page, first + 1, "store after fetch walk");
+    requests.push_back(issue(3 % CORES, 1, page, 1'b0, 1));
+    settle(20);
+    hold_done = 1'b0;
+    foreach (requests[i]) wait_answer(requests[i], "store after fetch walk");
+    wait_idle("store after fetch walk");
+    if (walks_of(1, page) - first != 2) begin
+      fail($sformatf("store after a started fetch walk: %0d walks, expected 2 (access kinds%s)",
+                     walks_of(1, page) - first, masks_since(1, page, first)));
+    end
+
+    // Store before the walk starts: it joins, and the walk is for both
+    requests.delete();
+    page = COLD_FIRST + 402;
+    p_start = 0;
+    first = walks_of(0, page);
+    requests.push_back(issue(0, 0, page, 1'b0, 0));
+    settle(15);
+    requests.push_back(issue(1, 0, page, 1'b0, 1));
+    settle(15);
+    p_start = 100;
+    foreach (requests[i]) wait_answer(requests[i], "store before walk");
+    wait_idle("store before walk");
+    if (walks_of(0, page) - first != 1) begin
+      fail($sformatf("store joining a waiting load entry: %0d walks, expected 1 (access kinds%s)",
+                     walks_of(0, page) - first, masks_since(0, page, first)));
+    end else if (mask_of_walk(0, page, first) != 3'b011) begin
+      fail($sformatf("store joining a waiting load entry: access kinds%s, expected 011",
+                     masks_since(0, page, first)));
+    end
+
+    // Store walk started: a later store and a later load join it
+    requests.delete();
+    page = COLD_FIRST + 403;
+    hold_done = 1'b1;
+    first = walks_of(2, page);
+    requests.push_back(issue(0, 2, page, 1'b0, 1));
+    wait_walks(2, page, first + 1, "store walk");
+    requests.push_back(issue(1, 2, page, 1'b0, 1));
+    settle(3);
+    requests.push_back(issue(2 % CORES, 2, page, 1'b0, 0));
+    settle(20);
+    hold_done = 1'b0;
+    foreach (requests[i]) wait_answer(requests[i], "store walk");
+    wait_idle("store walk");
+    if (walks_of(2, page) - first != 1) begin
+      fail($sformatf("store and load joining a started store walk: %0d walks, expected 1",
+                     walks_of(2, page) - first));
+    end
+  endtask
+
+  // With ADUE set, an L2 entry that still needs A, or D for a store, is
+  // walked again instead of hit
+  task automatic test_adue_hits();
+    tb_request request;
+    int walks_before;
+    int a_clear;
+    int d_clear;
+    quiet_knobs();
+    a_clear = 12;
+    d_clear = 13;
+
+    // Fill both pages with ADUE clear, then hit them
+    for (int i = 0; i < 2; i++) begin
+      int page;
+      page = i == 0 ? a_clear : d_clear;
+      request = issue(0, 0, page, 1'b0, 0);
+      wait_answer(request, "adue fill");
+      wait_idle("adue fill");
+      walks_before = total_walks;
+      request = issue(1, 0, page, 1'b0, 1);
+      wait_answer(request, "adue clear hit");
+      wait_idle("adue clear hit");
+      if (total_walks != walks_before) fail($sformatf("ADUE clear: page %0d walked instead of hit", page));
+    end
+
+    // With ADUE set: A clear walks for any access, D clear only for a store
+    contexts[0].adue = 1'b1;
+    walks_before = total_walks;
+    request = issue(2 % CORES, 0, a_clear, 1'b0, 0);
+    wait_answer(request, "adue a clear");
+    wait_idle("adue a clear");
+    if (total_walks == walks_before) fail("ADUE set: a load hit an entry with A clear");
+    walks_before = total_walks;
+    request = issue(2 % CORES, 0, d_clear, 1'b0, 0);
+    wait_answer(request, "adue d clear load");
+    wait_idle("adue d clear load");
+    if (total_walks != walks_before) fail("ADUE set: a load walked on an entry with A set and D clear");
+    walks_before = total_walks;
+    request = issue(3 % CORES, 0, d_clear, 1'b0, 1);
+    wait_answer(request, "adue d clear store");
+    wait_idle("adue d clear store");
+    if (total_walks == walks_before) fail("ADUE set: a store hit an entry with D clear");
+
+    // A guest's VS-stage bits follow HADUE, not ADUE
+    contexts[0].adue = 1'b0;
+    request = issue(0, 3, a_clear, 1'b0, 0);
+    wait_answer(request, "hadue fill");
+    wait_idle("hadue fill");
+    contexts[3].adue = 1'b1;
+    walks_before = total_walks;
+    request = issue(1, 3, a_clear, 1'b0, 0);
+    wait_answer(request, "hadue adue only");
+    wait_idle("hadue adue only");
+    if (total_walks != walks_before) fail("ADUE set alone: a guest load walked on VS-stage A clear");
+    contexts[3].adue = 1'b0;
+    contexts[3].hadue = 1'b1;
+    walks_before = total_walks;
+    request = issue(1, 3, a_clear, 1'b0, 0);
+    wait_answer(request, "hadue set");
+    wait_idle("hadue set");
+    if (total_walks == walks_before) fail("HADUE set: a guest load hit an entry with VS-stage A clear");
+    contexts[3].hadue = 1'b0;
   endtask
 
   // One core fills its share of the miss queue; the others still get entries
@@ -2341,6 +2541,8 @@ module tb_l2tlb;
     if (phases == "all" || phases == "directed") begin
       test_hit_latency();
       test_merging();
+      test_store_merge();
+      test_adue_hits();
       test_cap();
       test_requeue();
       test_stale_walk();
