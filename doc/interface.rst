@@ -465,11 +465,16 @@ same way as a data store.
 
 A walk serves every requester merged into its miss-queue entry. It sets A
 when the leaf permits the access of at least one requester, and D when it
-permits a store of at least one requester. A store miss never merges into an
-entry whose walk has already started for loads or fetches only, because that
-walk may have passed its leaf. It takes its own entry, and the two walks of the
-page run side by side. With ADUE set, an L2 hit whose entry has A clear, or
-has D clear for a store, is treated as a miss, in the same way as in the L1.
+permits a store of at least one requester. The walk judges these accesses with
+the privilege mode and the SUM and MXR bits of the miss that took the entry, so
+with either ADUE set only misses that agree on all of them share a walk. A
+store miss never merges into an entry whose walk has already started for loads
+or fetches only, because that walk may have passed its leaf. It takes its own
+entry, and the two walks of the page run side by side. With either ADUE set,
+the same holds for a load or fetch miss and a started walk without its access
+kind, since a walk for a store that the page does not permit leaves A clear. With ADUE set, an L2
+hit whose entry has A clear, or has D clear for a store, is treated as a miss,
+in the same way as in the L1.
 The walk caches never supply a G-stage leaf whose A, or D for a store, must be
 set, so that PTE is read and updated.
 
@@ -1252,7 +1257,7 @@ Requests that meet
    * - misses of several cores to one page and context
      - plain misses share one walk, and a transactional miss shares a walk only with misses of the same core and transaction
    * - a store miss and a walk of its page started for loads or fetches only
-     - the store takes its own miss-queue entry and walk
+     - the store takes its own miss-queue entry and walk (with ADUE set, so does any miss whose access kind the started walk lacks)
    * - a walk result and a matching shootdown applied between the result's first offer and its answer
      - the entry waits for a new walk, which answers its requesters
    * - shootdowns from several cores

@@ -4,8 +4,8 @@
 // of the same context and page (plain with plain, transactional only with the
 // same core's transactional entry) or takes a free one while its core is under
 // its cap. A store joins a walk that has started only if a store is already
-// among its requesters. A miss that cannot take an entry is parked for replay
-// instead.
+// among its requesters, and with ADUE set the same holds for loads and
+// fetches. A miss that cannot take an entry is parked for replay instead.
 module skh_l2tlb_mq #(
     parameter CORES = 8
 ) (
@@ -60,7 +60,8 @@ module skh_l2tlb_mq #(
 
   localparam LANES = L2_BANKS;
   localparam REQ_W = CORES * MISS_IDS;
-  localparam KEY_W = 41;
+  localparam PERM_KEY_W = PRIV_W + 4;
+  localparam KEY_W = 41 + PERM_KEY_W;
   localparam ST_W = 2;
   localparam [ST_W-1:0] ST_FREE = 2'd0;
   localparam [ST_W-1:0] ST_WAIT = 2'd1;
@@ -129,19 +130,30 @@ module skh_l2tlb_mq #(
   integer l;
   integer c;
 
-  // Walk key: what decides the walk's result besides the page
+  // Walk key: what decides the walk's result besides the page. A walk that
+  // may set A or D judges the access with its first requester's privilege,
+  // SUM and MXR, so with either ADUE set only requesters that agree on them
+  // share it.
   localparam S1_LSB = CTX_SATP_LSB;
   localparam VS1_LSB = CTX_VSATP_LSB;
   localparam G_LSB = CTX_HGATP_LSB;
 
   function [KEY_W-1:0] walk_key;
     input [CTX_W-1:0] ctx;
+    reg [PERM_KEY_W-1:0] perm;
     begin
+      perm = {PERM_KEY_W{1'b0}};
+      if (ctx[CTX_ADUE] || ctx[CTX_HADUE]) begin
+        perm = {
+          ctx[CTX_PRIV_LSB+:PRIV_W], ctx[CTX_SUM], ctx[CTX_MXR], ctx[CTX_VSUM], ctx[CTX_VMXR]
+        };
+      end
       if (ctx[CTX_VIRT]) begin
         walk_key = {
           1'b1,
           ctx[CTX_ADUE],
           ctx[CTX_HADUE],
+          perm,
           ctx[VS1_LSB+ATP_MODE_LSB+:ATP_MODE_W],
           ctx[G_LSB+ATP_MODE_LSB+:ATP_MODE_W],
           ctx[G_LSB+ATP_VMID_LSB+:VMID_W],
@@ -152,6 +164,7 @@ module skh_l2tlb_mq #(
           1'b0,
           ctx[CTX_ADUE],
           ctx[CTX_HADUE],
+          perm,
           ctx[S1_LSB+ATP_MODE_LSB+:ATP_MODE_W],
           {ATP_MODE_W{1'b0}},
           {VMID_W{1'b0}},
@@ -318,7 +331,9 @@ module skh_l2tlb_mq #(
   reg [MQ_ENTRIES-1:0] alloc_into[0:LANES-1];
   reg [KEY_W-1:0] lane_key;
   reg [CORE_W-1:0] lane_core;
+  reg [ACC_W-1:0] lane_acc;
   reg lane_store;
+  reg lane_ad;
   reg [MQ_ENTRIES-1:0] walk_begun;
   reg [MAX_CORES-1:0] under_cap;
   reg [MAX_CORES-1:0] order_hold;
@@ -338,14 +353,16 @@ module skh_l2tlb_mq #(
     end
     taken = {MQ_ENTRIES{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
-      lane_key   = walk_key(al_ctx_i[l*CTX_W+:CTX_W]);
-      lane_core  = al_core_i[l*CORE_W+:CORE_W];
-      lane_store = (al_acc_i[l*ACC_W+:ACC_W] == ACC_STORE);
+      lane_key = walk_key(al_ctx_i[l*CTX_W+:CTX_W]);
+      lane_core = al_core_i[l*CORE_W+:CORE_W];
+      lane_acc = al_acc_i[l*ACC_W+:ACC_W];
+      lane_store = (lane_acc == ACC_STORE);
+      lane_ad = al_ctx_i[l*CTX_W+CTX_ADUE] || al_ctx_i[l*CTX_W+CTX_HADUE];
       for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
         cand[e] = al_valid_i[l] && (state_q[e] != ST_FREE) && !freeing[e] && !dead_q[e] &&
             (key_q[e] == lane_key) && (vpn_q[e] == al_vpn_i[l*VPN_W+:VPN_W]) &&
             (al_tx_i[l] ? (tx_q[e] && (core_q[e] == lane_core)) : !tx_q[e]) &&
-            !(lane_store && walk_begun[e] && !acc_q[e][ACC_STORE]);
+            !(walk_begun[e] && !acc_q[e][lane_acc] && (lane_store || lane_ad));
       end
       merge_into[l] = cand & (~cand + {{(MQ_ENTRIES - 1) {1'b0}}, 1'b1});
       merged[l] = |cand;

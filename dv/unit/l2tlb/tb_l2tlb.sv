@@ -1802,6 +1802,50 @@ module tb_l2tlb;
       fail($sformatf("store and load joining a started store walk: %0d walks, expected 1",
                      walks_of(2, page) - first));
     end
+
+    // With ADUE set a load does not join a started store walk either, and
+    // misses of the same kind but another privilege never share a walk
+    contexts[0].adue = 1'b1;
+    requests.delete();
+    page = COLD_FIRST + 404;
+    hold_done = 1'b1;
+    first = walks_of(0, page);
+    requests.push_back(issue(0, 0, page, 1'b0, 1));
+    requests[0].ctx.priv = PRIV_S;
+    wait_walks(0, page, first + 1, "load after store walk, ADUE");
+    requests.push_back(issue(1, 0, page, 1'b0, 0));
+    requests[1].ctx.priv = PRIV_S;
+    requests[1].ctx.sum = requests[0].ctx.sum;
+    requests[1].ctx.mxr = requests[0].ctx.mxr;
+    settle(20);
+    hold_done = 1'b0;
+    foreach (requests[i]) wait_answer(requests[i], "load after store walk, ADUE");
+    wait_idle("load after store walk, ADUE");
+    if (walks_of(0, page) - first != 2) begin
+      fail($sformatf("ADUE set, load after a started store walk: %0d walks, expected 2",
+                     walks_of(0, page) - first));
+    end
+
+    requests.delete();
+    page = COLD_FIRST + 405;
+    p_start = 0;
+    first = walks_of(0, page);
+    requests.push_back(issue(0, 0, page, 1'b0, 0));
+    requests[0].ctx.priv = PRIV_S;
+    settle(15);
+    requests.push_back(issue(1, 0, page, 1'b0, 0));
+    requests[1].ctx.priv = PRIV_U;
+    requests[1].ctx.sum = requests[0].ctx.sum;
+    requests[1].ctx.mxr = requests[0].ctx.mxr;
+    settle(15);
+    p_start = 100;
+    foreach (requests[i]) wait_answer(requests[i], "privilege, ADUE");
+    wait_idle("privilege, ADUE");
+    contexts[0].adue = 1'b0;
+    if (walks_of(0, page) - first != 2) begin
+      fail($sformatf("ADUE set, S and U loads of one page: %0d walks, expected 2",
+                     walks_of(0, page) - first));
+    end
   endtask
 
   // With ADUE set, an L2 entry that still needs A, or D for a store, is
