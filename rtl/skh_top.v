@@ -342,6 +342,11 @@ module skh_top #(
   wire [CORES*ABR_W-1:0] ts_abort_reason;
   wire [CORES-1:0] ts_clear_done;
 
+  // No deferred A/D updates reach the sets until skh_adupd is wired in
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CORES-1:0] ts_ad_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Transaction sets to the memory port
   wire [CORES-1:0] ts_req_valid;
   wire [CORES-1:0] ts_req_ready;
@@ -537,6 +542,11 @@ module skh_top #(
           .ctl_abort_req_o(ts_abort_req[core]),
           .ctl_abort_reason_o(ts_abort_reason[core*ABR_W+:ABR_W]),
           .ctl_clear_done_o(ts_clear_done[core]),
+          .ad_valid_i(1'b0),
+          .ad_ready_o(ts_ad_ready[core]),
+          .ad_addr_i({PA_W{1'b0}}),
+          .ad_cmp_i({PTE_VALUE_W{1'b0}}),
+          .ad_new_i({PTE_VALUE_W{1'b0}}),
           .mp_req_valid_o(ts_req_valid[core]),
           .mp_req_ready_i(ts_req_ready[core]),
           .mp_req_op_o(ts_req_op[core*REQOP_W+:REQOP_W]),

@@ -5,7 +5,9 @@
 // once unless a speculative line holds it, and a store takes or allocates its
 // write-set line. Stores and forwarded loads then go one at a time through a
 // short queue to the data path. Snoops are judged apart from the accesses and
-// act only on the merged result.
+// act only on the merged result. Deferred A/D updates at END enter behind the
+// accesses and take the store path, writing only if a compare with the line
+// seen through our own stores passes.
 module skh_txset #(
     parameter CORE_ID = 0
 ) (
@@ -34,6 +36,11 @@ module skh_txset #(
     ctl_abort_req_o,
     ctl_abort_reason_o,
     ctl_clear_done_o,
+    ad_valid_i,
+    ad_ready_o,
+    ad_addr_i,
+    ad_cmp_i,
+    ad_new_i,
     mp_req_valid_o,
     mp_req_ready_i,
     mp_req_op_o,
@@ -98,6 +105,13 @@ module skh_txset #(
   output wire [ABR_W-1:0] ctl_abort_reason_o;
   output wire ctl_clear_done_o;
 
+  // Deferred A/D updates at END
+  input wire ad_valid_i;
+  output wire ad_ready_o;
+  input wire [PA_W-1:0] ad_addr_i;
+  input wire [PTE_VALUE_W-1:0] ad_cmp_i;
+  input wire [PTE_VALUE_W-1:0] ad_new_i;
+
   // Memory port
   output wire mp_req_valid_o;
   input wire mp_req_ready_i;
@@ -149,7 +163,8 @@ module skh_txset #(
   localparam LN_W = LN_VALID + 1;
   localparam PAIR_ACTIVE = 2 * LN_W;
   localparam PAIR_GEN = PAIR_ACTIVE + 1;
-  localparam PAIR_W = PAIR_GEN + GEN_W;
+  localparam PAIR_AD = PAIR_GEN + GEN_W;
+  localparam PAIR_W = PAIR_AD + 1;
 
   // Execution queue fields
   localparam EX_BYTES = 0;
@@ -161,7 +176,9 @@ module skh_txset #(
   localparam EX_TAG = EX_GEN + GEN_W;
   localparam EX_LANE = EX_TAG + TXA_TAG_W;
   localparam EX_STORE = EX_LANE + 1;
-  localparam EX_W = EX_STORE + 1;
+  localparam EX_AD = EX_STORE + 1;
+  localparam EX_CMP = EX_AD + 1;
+  localparam EX_W = EX_CMP + WORD_W;
   localparam EX_DEPTH = 2;
 
   integer h;
@@ -193,7 +210,12 @@ module skh_txset #(
   wire next_load;
   wire pair_pop;
   reg [PAIR_W-1:0] pair_in;
+  wire lanes_in = |txa_req_valid_i;
+  wire ad_in = ad_valid_i & ~lanes_in;
 
+  // A transfer rides lane 0 as an 8-byte store whose bytes are written only
+  // after the compare. Its compare value travels in lane 1's data field,
+  // which is free because lane 1 is not valid in such a pair.
   always @(*) begin
     pair_in = {PAIR_W{1'b0}};
     for (h = 0; h < 2; h = h + 1) begin
@@ -205,8 +227,21 @@ module skh_txset #(
       pair_in[h*LN_W+LN_STORE] = txa_req_store_i[h];
       pair_in[h*LN_W+LN_VALID] = txa_req_valid_i[h];
     end
+    if (ad_in) begin
+      pair_in[LN_TAG+:TXA_TAG_W] = {TXA_TAG_W{1'b0}};
+      pair_in[LN_MASK+:WORD_BYTES] = {WORD_BYTES{1'b1}};
+      pair_in[LN_DATA+:WORD_W] = ad_new_i;
+      pair_in[LN_SIZE+:TXA_SIZE_W] = 2'd3;
+      pair_in[LN_ADDR+:PA_W] = ad_addr_i;
+      pair_in[LN_STORE] = 1'b1;
+      pair_in[LN_VALID] = 1'b1;
+      pair_in[LN_W+LN_DATA+:WORD_W] = ad_cmp_i;
+      pair_in[LN_W+LN_STORE] = 1'b0;
+      pair_in[LN_W+LN_VALID] = 1'b0;
+    end
     pair_in[PAIR_ACTIVE] = ctl_active_i;
     pair_in[PAIR_GEN+:GEN_W] = gen_q;
+    pair_in[PAIR_AD] = ad_in;
   end
 
   // Intake stays closed in reset and for the first cycle after it
@@ -226,7 +261,7 @@ module skh_txset #(
   ) u_pairs (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid_i(intake_open_q && (|txa_req_valid_i)),
+      .in_valid_i(intake_open_q && (lanes_in || ad_valid_i)),
       .in_ready_o(pair_in_ready),
       .in_data_i(pair_in),
       .out_valid_o(next_valid),
@@ -236,6 +271,10 @@ module skh_txset #(
   );
 
   assign txa_req_ready_o = {2{pair_in_ready && intake_open_q}};
+
+  // A transfer yields to the lanes in the same cycle, so it lands after every
+  // access already taken in.
+  assign ad_ready_o = pair_in_ready & intake_open_q & ~lanes_in;
 
   // Access stage
   // The queue head is compared against both tables here and enters the
@@ -307,6 +346,7 @@ module skh_txset #(
   wire snp_conflict;
   wire ctl_gone = ~ctl_active_i | ctl_abort_i | abort_pend_q | snp_conflict;
   wire pair_stale = ~pair_q[PAIR_ACTIVE] | (pair_q[PAIR_GEN+:GEN_W] != gen_q);
+  wire pair_ad = pair_q[PAIR_AD];
   wire [1:0] ln_killed = {2{ctl_gone | pair_stale}};
 
   // Read set
@@ -351,6 +391,7 @@ module skh_txset #(
   wire ehd_beat;
   wire [BE_W-1:0] ehd_mask;
   wire ehd_filled;
+  wire ehd_owned;
   wire ehd_err;
   wire [ENT_W-1:0] lrd_entry;
   wire lrd_beat;
@@ -442,7 +483,9 @@ module skh_txset #(
 
   always @(*) begin
     ex_in = {EX_W{1'b0}};
-    ex_in[EX_STORE] = ln_store[ex_lane];
+    ex_in[EX_CMP+:WORD_W] = pair_q[LN_W+LN_DATA+:WORD_W];
+    ex_in[EX_AD] = pair_ad;
+    ex_in[EX_STORE] = ln_store[ex_lane] & ~pair_ad;
     ex_in[EX_LANE] = ex_lane;
     ex_in[EX_TAG+:TXA_TAG_W] = ln_tag[ex_lane*TXA_TAG_W+:TXA_TAG_W];
     ex_in[EX_GEN+:GEN_W] = gen_q;
@@ -483,11 +526,23 @@ module skh_txset #(
   assign ehd_entry = ex[EX_ENTRY+:ENT_W];
   assign ehd_beat  = ex[EX_BEAT];
 
-  wire es_valid = ex_valid & ex_store & ~ex_killed;
-  wire lr_valid = ex_valid & ~ex_store & ~ex_killed & ~ex_read_q & ~ehd_err & (ex_covered | ehd_filled);
+  // A transfer at the head waits until its line is owned, reads its eight
+  // bytes as a load does, compares them in the cycle the read returns, and in
+  // the cycle after either writes the new value as a store or asks for the
+  // abort.
+  wire ex_ad = ex[EX_AD];
+  reg ad_checked_q;
+  reg ad_match_q;
+  wire ad_write = ex_valid & ex_ad & ~ex_killed & ad_checked_q & ad_match_q;
+  wire ad_mismatch = ex_valid & ex_ad & ~ex_killed & ad_checked_q & ~ad_match_q;
+
+  wire es_valid = ex_valid & ~ex_killed & (ex_store | ad_write);
+  wire ex_readable = ex_ad ? ehd_owned : (ex_covered | ehd_filled);
+  wire lr_valid = ex_valid & ~ex_store & ~ex_killed & ~ex_read_q & ~ehd_err & ex_readable;
   wire ex_load_err = ex_valid & ~ex_store & ~ex_killed & ~ex_read_q & ehd_err;
-  wire ex_load_done = ex_valid & ~ex_store & ~ex_killed & ex_read_q;
-  wire ex_answer = (ex_valid & ex_killed) | (es_valid & es_done) | ex_load_err | ex_load_done;
+  wire ex_load_done = ex_valid & ~ex_store & ~ex_ad & ~ex_killed & ex_read_q;
+  wire ex_answer = (ex_valid & ex_killed) | (es_valid & es_done) | ex_load_err | ex_load_done | ad_mismatch;
+  wire ex_reply = ex_answer & ~ex_ad;
 
   assign ex_pop  = ex_answer;
   assign ws_mset = es_valid & es_done;
@@ -509,6 +564,19 @@ module skh_txset #(
   always @(*) begin
     for (h = 0; h < WORD_BYTES; h = h + 1) begin
       ex_rdata[h*8+:8] = ex_bytes[h] ? lr_word[h*8+:8] : 8'h00;
+    end
+  end
+
+  // Transfer compare
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_checked_q <= 1'b0;
+      ad_match_q   <= 1'b0;
+    end else if (ex_pop) begin
+      ad_checked_q <= 1'b0;
+    end else if (ex_valid && ex_ad && ex_read_q && !ad_checked_q) begin
+      ad_checked_q <= 1'b1;
+      ad_match_q   <= lr_word == ex[EX_CMP+:WORD_W];
     end
   end
 
@@ -541,12 +609,12 @@ module skh_txset #(
     end else begin
       for (h = 0; h < 2; h = h + 1) begin
         rsp_valid_q[h] <= 1'b0;
-        if (ex_answer && ex[EX_LANE] == h[0]) begin
+        if (ex_reply && ex[EX_LANE] == h[0]) begin
           rsp_valid_q[h] <= 1'b1;
           rsp_tag_q[h*TXA_TAG_W+:TXA_TAG_W] <= ex[EX_TAG+:TXA_TAG_W];
           rsp_status_q[h*TXR_W+:TXR_W] <= ex_status;
           rsp_rdata_q[h*WORD_W+:WORD_W] <= (ex_status == TXR_DATA) ? ex_rdata : {WORD_W{1'b0}};
-        end else if (lane_answer[h]) begin
+        end else if (lane_answer[h] && !pair_ad) begin
           rsp_valid_q[h] <= 1'b1;
           rsp_tag_q[h*TXA_TAG_W+:TXA_TAG_W] <= ln_tag[h*TXA_TAG_W+:TXA_TAG_W];
           rsp_status_q[h*TXR_W+:TXR_W] <= (ln_killed[h] | read_cap[h] | write_cap[h]) ? TXR_ABORTED : TXR_CACHE;
@@ -585,6 +653,7 @@ module skh_txset #(
       .ehd_beat_i(ehd_beat),
       .ehd_mask_o(ehd_mask),
       .ehd_filled_o(ehd_filled),
+      .ehd_owned_o(ehd_owned),
       .ehd_err_o(ehd_err),
       .lrd_entry_i(lrd_entry),
       .lrd_beat_i(lrd_beat),
@@ -704,7 +773,7 @@ module skh_txset #(
       abort_req_q <= 1'b0;
       abort_reason_q <= ABR_NONE;
     end else begin
-      abort_req_q <= want_abort & (snp_conflict | ws_mem_err | (|write_cap) | (|read_cap));
+      abort_req_q <= want_abort & (snp_conflict | ws_mem_err | (|write_cap) | (|read_cap) | ad_mismatch);
       if (snp_conflict) begin
         abort_reason_q <= ABR_CONFLICT;
       end else if (ws_mem_err) begin
@@ -713,6 +782,8 @@ module skh_txset #(
         abort_reason_q <= ABR_WRITE_CAP;
       end else if (|read_cap) begin
         abort_reason_q <= ABR_READ_CAP;
+      end else if (ad_mismatch) begin
+        abort_reason_q <= ABR_AD_CONFLICT;
       end else begin
         abort_reason_q <= ABR_NONE;
       end
@@ -724,7 +795,7 @@ module skh_txset #(
       abort_pend_q <= 1'b0;
     end else if (!want_abort) begin
       abort_pend_q <= 1'b0;
-    end else if (snp_conflict || ws_mem_err || (|write_cap) || (|read_cap)) begin
+    end else if (snp_conflict || ws_mem_err || (|write_cap) || (|read_cap) || ad_mismatch) begin
       abort_pend_q <= 1'b1;
     end
   end
@@ -733,7 +804,9 @@ module skh_txset #(
   assign ctl_abort_reason_o = abort_reason_q;
 
   // Controller status
-  assign ctl_owned_o = ws_owned & ~next_valid & ~pair_valid_q & ~ex_valid;
+  // Ownership reads low while an access or transfer is queued, and after an
+  // abort request until the abort is taken.
+  assign ctl_owned_o = ws_owned & ~next_valid & ~pair_valid_q & ~ex_valid & ~abort_pend_q;
   assign ctl_clear_done_o = rs_empty & ~ws_spec_any;
 
 endmodule

@@ -16,6 +16,9 @@ module skh_txset_chk #(
     ctl_abort_req_o,
     ctl_abort_reason_o,
     ctl_clear_done_o,
+    ad_valid_i,
+    ad_ready_o,
+    ad_end,
     mp_req_valid_o,
     mp_req_ready_i,
     mp_req_op_o,
@@ -82,6 +85,10 @@ module skh_txset_chk #(
   input logic ctl_abort_req_o;
   input logic [ABR_W-1:0] ctl_abort_reason_o;
   input logic ctl_clear_done_o;
+
+  input logic ad_valid_i;
+  input logic ad_ready_o;
+  input logic ad_end;
 
   input logic mp_req_valid_o;
   input logic mp_req_ready_i;
@@ -280,7 +287,7 @@ module skh_txset_chk #(
   else $error("core %0d: abort request outside a live transaction", CORE_ID);
 
   a_abort_reason :
-  assert property (ctl_abort_req_o |-> ctl_abort_reason_o inside {ABR_CONFLICT, ABR_READ_CAP, ABR_WRITE_CAP, ABR_MEM_ERROR})
+  assert property (ctl_abort_req_o |-> ctl_abort_reason_o inside {ABR_CONFLICT, ABR_READ_CAP, ABR_WRITE_CAP, ABR_MEM_ERROR, ABR_AD_CONFLICT})
   else $error("core %0d: abort request with reason %0d", CORE_ID, ctl_abort_reason_o);
 
   a_commit_owned :
@@ -298,6 +305,26 @@ module skh_txset_chk #(
       ctl_abort_i
   ) |-> ctl_vrd_pending_o)
   else $error("core %0d: conflict verdict not reported pending", CORE_ID);
+
+  // Ownership stays low from the cycle after a transfer until it is done
+  int ad_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ad_open <= 0;
+    else ad_open <= ad_open + int'(ad_valid_i && ad_ready_o) - int'(ad_end);
+  end
+
+  a_ad_open :
+  assert property (ad_open >= 0)
+  else $error("core %0d: more transfers done than taken", CORE_ID);
+
+  a_ad_owned :
+  assert property (ad_open > 0 |-> !ctl_owned_o)
+  else $error("core %0d: ownership shown with a transfer not done", CORE_ID);
+
+  a_ad_after_lanes :
+  assert property (ad_valid_i && ad_ready_o |-> txa_req_valid_i == '0)
+  else $error("core %0d: transfer taken in a cycle with lane accesses", CORE_ID);
 
   a_clear_done :
   assert property (ctl_clear_done_o |-> rs_valid == '0)
@@ -441,6 +468,9 @@ bind skh_txset skh_txset_chk #(
     .ctl_abort_req_o(ctl_abort_req_o),
     .ctl_abort_reason_o(ctl_abort_reason_o),
     .ctl_clear_done_o(ctl_clear_done_o),
+    .ad_valid_i(ad_valid_i),
+    .ad_ready_o(ad_ready_o),
+    .ad_end((ex_pop & ex_ad) | (lane_go[0] & pair_ad & ~need_ex[0])),
     .mp_req_valid_o(mp_req_valid_o),
     .mp_req_ready_i(mp_req_ready_i),
     .mp_req_op_o(mp_req_op_o),
