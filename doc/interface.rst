@@ -1392,8 +1392,9 @@ byte, so a 33rd line aborts with the write-capacity reason. Once the line is
 owned it compares the eight bytes, seen through the transaction's own stores,
 with the compare value, and writes the new value when they match.
 ``ctl_owned`` stays low from the cycle after a transfer until that compare
-and write are done. A mismatch raises the abort request with the A/D-conflict
-reason. ``skh_adupd`` raises its own abort request (``ad_abort_req`` with a
+and write are done. A transfer offered in the same cycle as a transactional
+access is taken after that access. A mismatch raises the abort request with
+the A/D-conflict reason. ``skh_adupd`` raises its own abort request (``ad_abort_req`` with a
 reason) for a ninth entry and for a merge with a different value read. The log
 is cleared at every abort of the core and once handed over.
 
