@@ -700,9 +700,10 @@ has not arrived waits for it.
 
 Accesses take effect in the order they are accepted, and two accesses accepted
 in one cycle take effect lane 0 first, so a load on lane 1 sees the bytes of a
-store on lane 0 in the same cycle. A load to a line that the running
-transaction has written is always answered DATA, waiting for the fill when it
-needs bytes that were not stored. A load to a line that a previous transaction
+store on lane 0 in the same cycle. A deferred A/D transfer at END that is
+offered in the same cycle as an access is taken after it. A load to a line
+that the running transaction has written is always answered DATA, waiting for
+the fill when it needs bytes that were not stored. A load to a line that a previous transaction
 committed and that is still draining is answered CACHE.
 
 A store allocates a write-set line (32 a core) on its first store to the line,
@@ -1392,9 +1393,8 @@ byte, so a 33rd line aborts with the write-capacity reason. Once the line is
 owned it compares the eight bytes, seen through the transaction's own stores,
 with the compare value, and writes the new value when they match.
 ``ctl_owned`` stays low from the cycle after a transfer until that compare
-and write are done. A transfer offered in the same cycle as a transactional
-access is taken after that access. A mismatch raises the abort request with
-the A/D-conflict reason. ``skh_adupd`` raises its own abort request (``ad_abort_req`` with a
+and write are done. A mismatch raises the abort request with the A/D-conflict
+reason. ``skh_adupd`` raises its own abort request (``ad_abort_req`` with a
 reason) for a ninth entry and for a merge with a different value read. The log
 is cleared at every abort of the core and once handed over.
 
