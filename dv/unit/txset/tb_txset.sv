@@ -50,7 +50,12 @@ module tb_txset;
   logic [PORT_ID_W-1:0] mp_rsp_id;
   logic [BEAT_W-1:0] mp_rsp_data;
   logic mp_rsp_beat;
+  logic snp_valid;
   logic snp_ready;
+  logic [SNPOP_W-1:0] snp_op;
+  logic [LINE_W-1:0] snp_line;
+  logic [AGENT_W-1:0] snp_src;
+  logic snp_res_valid;
   logic snp_vrd_valid;
   logic [VRD_W-1:0] snp_vrd;
   logic [LINE_W-1:0] snp_chk_line;
@@ -106,14 +111,14 @@ module tb_txset;
       .mp_rsp_data_i(mp_rsp_data),
       .mp_rsp_beat_i(mp_rsp_beat),
       .mp_rsp_err_i(1'b0),
-      .snp_valid_i(1'b0),
+      .snp_valid_i(snp_valid),
       .snp_ready_o(snp_ready),
-      .snp_op_i(SNP_ONCE),
-      .snp_line_i({LINE_W{1'b0}}),
-      .snp_src_i({AGENT_W{1'b0}}),
+      .snp_op_i(snp_op),
+      .snp_line_i(snp_line),
+      .snp_src_i(snp_src),
       .snp_vrd_valid_o(snp_vrd_valid),
       .snp_vrd_o(snp_vrd),
-      .snp_res_valid_i(1'b0),
+      .snp_res_valid_i(snp_res_valid),
       .snp_res_retry_i(1'b0),
       .snp_chk_line_o(snp_chk_line),
       .snp_chk_src_o(snp_chk_src),
@@ -756,6 +761,58 @@ module tb_txset;
     cases++;
   endtask
 
+  // One snoop from another core's data cache, and its merged result once
+  // the verdict is in
+  task automatic snoop(input logic [SNPOP_W-1:0] op, input logic [LINE_W-1:0] line,
+                       output logic [VRD_W-1:0] verdict);
+    int waited = 0;
+    snp_valid = 1'b1;
+    snp_op = op;
+    snp_line = line;
+    snp_src = AGENT_W'(AGENT_DCACHE_BASE + 1);
+    #1;
+    while (!snp_ready && waited < TIMEOUT) begin
+      tick();
+      waited++;
+    end
+    tick();
+    snp_valid = 1'b0;
+    waited = 0;
+    while (!snp_vrd_valid && waited < TIMEOUT) begin
+      tick();
+      waited++;
+    end
+    if (!snp_vrd_valid) fail("no snoop verdict");
+    verdict = snp_vrd;
+    tick();
+    snp_res_valid = 1'b1;
+    tick();
+    snp_res_valid = 1'b0;
+  endtask
+
+  // A snoop that hits the transfer's line is a conflict, as for any
+  // speculative line, and the transaction leaves memory alone
+  task automatic case_snoop();
+    logic [PA_W-1:0] addr;
+    logic [LINE_BITS-1:0] expected;
+    logic [VRD_W-1:0] verdict;
+    addr = 48'h0000_3000_0408;
+    expected = set_pte(addr, PTE_BASE);
+    tx_begin();
+    transfer(addr, PTE_BASE, PTE_BASE | ACCESSED);
+    wait_owned();
+    snoop(SNP_ONCE, line_of(addr), verdict);
+    if (verdict != VRD_NONE) fail($sformatf("snoop: SnpOnce verdict %0d", verdict));
+    if (abort_reqs != 0) fail("snoop: abort request after SnpOnce");
+    snoop(SNP_SHARED, line_of(addr), verdict);
+    if (verdict != VRD_CONFLICT) fail($sformatf("snoop: SnpShared verdict %0d", verdict));
+    wait_abort_req(ABR_CONFLICT);
+    tx_abort();
+    drain();
+    check_line(line_of(addr), expected);
+    cases++;
+  endtask
+
   // Back-to-back transfers to two PTEs of one line and one of another
   task automatic case_several();
     logic [PA_W-1:0] first;
@@ -801,6 +858,11 @@ module tb_txset;
     ad_addr = '0;
     ad_cmp = '0;
     ad_new = '0;
+    snp_valid = 1'b0;
+    snp_op = SNP_ONCE;
+    snp_line = '0;
+    snp_src = '0;
+    snp_res_valid = 1'b0;
     for (int t = 0; t < 16; t++) rsp_got[t] = 1'b0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -816,8 +878,9 @@ module tb_txset;
     case_committed_line();
     case_several();
     case_same_cycle();
+    case_snoop();
 
-    if (transfers != 14) fail($sformatf("%0d transfers taken, expected 14", transfers));
+    if (transfers != 15) fail($sformatf("%0d transfers taken, expected 15", transfers));
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_txset: %0d cases, %0d transfers, %0d written, %0d mismatched", cases,
              transfers, ad_writes, ad_mismatches);
