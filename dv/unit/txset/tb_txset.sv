@@ -50,6 +50,7 @@ module tb_txset;
   logic [PORT_ID_W-1:0] mp_rsp_id;
   logic [BEAT_W-1:0] mp_rsp_data;
   logic mp_rsp_beat;
+  logic mp_rsp_err;
   logic snp_valid;
   logic snp_ready;
   logic [SNPOP_W-1:0] snp_op;
@@ -110,7 +111,7 @@ module tb_txset;
       .mp_rsp_id_i(mp_rsp_id),
       .mp_rsp_data_i(mp_rsp_data),
       .mp_rsp_beat_i(mp_rsp_beat),
-      .mp_rsp_err_i(1'b0),
+      .mp_rsp_err_i(mp_rsp_err),
       .snp_valid_i(snp_valid),
       .snp_ready_o(snp_ready),
       .snp_op_i(snp_op),
@@ -174,6 +175,8 @@ module tb_txset;
   logic [LINE_W-1:0] ru_lines[$];
   logic hold_ru = 1'b0;
   logic hold_wdat = 1'b0;
+  logic fail_line_on = 1'b0;
+  logic [LINE_W-1:0] fail_line = '0;
   logic beat1_owed = 1'b0;
   job_t ru_now;
   logic [LINE_BITS-1:0] ru_data;
@@ -190,6 +193,7 @@ module tb_txset;
       mp_rsp_id <= '0;
       mp_rsp_data <= '0;
       mp_rsp_beat <= 1'b0;
+      mp_rsp_err <= 1'b0;
     end else begin
       // Requests
       if (mp_req_valid && mp_req_ready) begin
@@ -232,6 +236,7 @@ module tb_txset;
         mp_rsp_id <= ru_now.id;
         mp_rsp_beat <= 1'b1;
         mp_rsp_data <= ru_data[BEAT_W+:BEAT_W];
+        mp_rsp_err <= fail_line_on && ru_now.line == fail_line;
         beat1_owed = 1'b0;
       end else if (!hold_ru && ru_jobs.size() > 0 && ru_jobs[0].due <= cycle) begin
         ru_now  = ru_jobs.pop_front();
@@ -241,6 +246,7 @@ module tb_txset;
         mp_rsp_id <= ru_now.id;
         mp_rsp_beat <= 1'b0;
         mp_rsp_data <= ru_data[0+:BEAT_W];
+        mp_rsp_err <= fail_line_on && ru_now.line == fail_line;
         beat1_owed = 1'b1;
       end else if (done_jobs.size() > 0 && done_jobs[0].due <= cycle) begin
         job_t job;
@@ -249,6 +255,7 @@ module tb_txset;
         mp_rsp_op <= RSP_WB_DONE;
         mp_rsp_id <= job.id;
         mp_rsp_beat <= 1'b0;
+        mp_rsp_err <= 1'b0;
       end
     end
   end
@@ -813,6 +820,29 @@ module tb_txset;
     cases++;
   endtask
 
+  // A ReadUnique answered with the error flag aborts with the memory-error
+  // reason, and the transfer writes nothing
+  task automatic case_mem_error();
+    logic [PA_W-1:0] addr;
+    int writes;
+    int mismatches;
+    addr = 48'h0000_3000_0510;
+    void'(set_pte(addr, PTE_BASE));
+    fail_line_on = 1'b1;
+    fail_line = line_of(addr);
+    writes = ad_writes;
+    mismatches = ad_mismatches;
+    tx_begin();
+    transfer(addr, PTE_BASE, PTE_BASE | ACCESSED);
+    wait_abort_req(ABR_MEM_ERROR);
+    wait_cycles(10);
+    if (ad_writes != writes || ad_mismatches != mismatches) fail("memory error: transfer compared");
+    tx_abort();
+    fail_line_on = 1'b0;
+    drain();
+    cases++;
+  endtask
+
   // Back-to-back transfers to two PTEs of one line and one of another
   task automatic case_several();
     logic [PA_W-1:0] first;
@@ -879,8 +909,9 @@ module tb_txset;
     case_several();
     case_same_cycle();
     case_snoop();
+    case_mem_error();
 
-    if (transfers != 15) fail($sformatf("%0d transfers taken, expected 15", transfers));
+    if (transfers != 16) fail($sformatf("%0d transfers taken, expected 16", transfers));
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_txset: %0d cases, %0d transfers, %0d written, %0d mismatched", cases,
              transfers, ad_writes, ad_mismatches);
