@@ -20,6 +20,7 @@ rtl/skh_l2tlb.v
 rtl/skh_wcache_array.v
 rtl/skh_wcache.v
 rtl/skh_walk_alloc.v
+rtl/skh_walk_ad.v
 rtl/skh_walk_engine.v
 rtl/skh_walk.v
 rtl/skh_mport_err.v

@@ -2,9 +2,9 @@
 // WALKERS page walkers are shared by every core, together with the two walk
 // caches. The allocator starts at most one waiting miss a cycle and may take a
 // walker over from a walk held beyond its quota. PTE reads leave through one
-// registered request port with the id {slot, walker}, and finished walks are
-// offered one at a time on the done port, where the offered walker stays
-// locked until the transfer.
+// registered request port with the id {slot, walker}, A/D updates through a
+// second registered port, and finished walks are offered one at a time on the
+// done port, where the offered walker stays locked until the transfer.
 module skh_walk (
     clk,
     rst_n,
@@ -41,6 +41,17 @@ module skh_walk (
     mem_rsp_data_i,
     mem_rsp_beat_i,
     mem_rsp_err_i,
+    ad_req_valid_o,
+    ad_req_ready_i,
+    ad_req_log_o,
+    ad_req_walker_o,
+    ad_req_core_o,
+    ad_req_addr_o,
+    ad_req_old_o,
+    ad_req_new_o,
+    ad_rsp_valid_i,
+    ad_rsp_walker_i,
+    ad_rsp_status_i,
     inv_valid_i,
     inv_cmd_i,
     inv_tag_i,
@@ -73,10 +84,7 @@ module skh_walk (
   output wire [MQ_W-1:0] walk_start_mq_o;
   input wire [VPN_W-1:0] mq_rd_vpn_i;
   input wire [CTX_W-1:0] mq_rd_ctx_i;
-  // verilator lint_off UNUSEDSIGNAL
-  // The access mask chooses A and D updates, which this build does not make.
   input wire [ACCMASK_W-1:0] mq_rd_accmask_i;
-  // verilator lint_on UNUSEDSIGNAL
   input wire mq_rd_tx_i;
   input wire [CORE_W-1:0] mq_rd_core_i;
   output wire [MQ_ENTRIES-1:0] walk_requeue_o;
@@ -106,6 +114,19 @@ module skh_walk (
   input wire [BEAT_W-1:0] mem_rsp_data_i;
   input wire mem_rsp_beat_i;
   input wire mem_rsp_err_i;
+
+  // A/D updates
+  output wire ad_req_valid_o;
+  input wire ad_req_ready_i;
+  output wire ad_req_log_o;
+  output wire [WK_W-1:0] ad_req_walker_o;
+  output wire [CORE_W-1:0] ad_req_core_o;
+  output wire [PA_W-1:0] ad_req_addr_o;
+  output wire [PTE_VALUE_W-1:0] ad_req_old_o;
+  output wire [PTE_VALUE_W-1:0] ad_req_new_o;
+  input wire ad_rsp_valid_i;
+  input wire [WK_W-1:0] ad_rsp_walker_i;
+  input wire [ADS_W-1:0] ad_rsp_status_i;
 
   // Shootdown
   input wire inv_valid_i;
@@ -156,7 +177,22 @@ module skh_walk (
   wire [WALKERS*GPA_W-1:0] wk_done_gpa;
   wire [WALKERS-1:0] wk_done_gpa_imp;
   wire [WALKERS-1:0] wk_done_fill;
+  wire [WALKERS-1:0] wk_done_deferred;
   wire [WALKERS-1:0] wk_done_aborted;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker only
+  wire [WALKERS-1:0] wk_tx;
+  wire [WALKERS-1:0] wk_dead;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // A/D requests per walker
+  wire [WALKERS-1:0] wk_ad_valid;
+  wire [WALKERS-1:0] wk_ad_grant;
+  wire [WALKERS-1:0] wk_ad_log;
+  wire [WALKERS*PA_W-1:0] wk_ad_addr;
+  wire [WALKERS*PTE_VALUE_W-1:0] wk_ad_old;
+  wire [WALKERS*PTE_VALUE_W-1:0] wk_ad_new;
+  wire [WALKERS-1:0] wk_ad_rsp_valid;
 
   // Walk-cache traffic per walker
   wire [WALKERS-1:0] wk_lk_valid;
@@ -236,6 +272,7 @@ module skh_walk (
   generate
     for (walker = 0; walker < WALKERS; walker = walker + 1) begin : g_walker
       assign wk_rsp_valid[walker] = mem_rsp_valid_i && (mem_rsp_id_i[ID_WK_W-1:0] == walker);
+      assign wk_ad_rsp_valid[walker] = ad_rsp_valid_i && (ad_rsp_walker_i == walker);
 
       skh_walk_engine #(
           .CORES(CORES)
@@ -250,10 +287,13 @@ module skh_walk (
           .ld_ctx_i(mq_rd_ctx_i),
           .ld_tx_i(mq_rd_tx_i),
           .ld_core_i(mq_rd_core_i),
+          .ld_accmask_i(mq_rd_accmask_i),
           .busy_o(wk_busy[walker]),
           .cancel_ok_o(wk_cancel_ok[walker]),
           .mq_o(wk_mq[walker*MQ_W+:MQ_W]),
           .core_o(wk_core[walker*CORE_W+:CORE_W]),
+          .tx_o(wk_tx[walker]),
+          .dead_o(wk_dead[walker]),
           .over_i(wk_over[walker]),
           .requeue_o(wk_requeue[walker]),
           .req_valid_o(wk_req_valid[walker]),
@@ -295,6 +335,14 @@ module skh_walk (
           .fl_perm_o(wk_fl_perm[walker*PERM_W+:PERM_W]),
           .fl_part_o(wk_fl_part[walker*PART_W+:PART_W]),
           .fl_grant_i(wk_fl_grant[walker]),
+          .ad_valid_o(wk_ad_valid[walker]),
+          .ad_grant_i(wk_ad_grant[walker]),
+          .ad_log_o(wk_ad_log[walker]),
+          .ad_addr_o(wk_ad_addr[walker*PA_W+:PA_W]),
+          .ad_old_o(wk_ad_old[walker*PTE_VALUE_W+:PTE_VALUE_W]),
+          .ad_new_o(wk_ad_new[walker*PTE_VALUE_W+:PTE_VALUE_W]),
+          .ad_rsp_valid_i(wk_ad_rsp_valid[walker]),
+          .ad_rsp_status_i(ad_rsp_status_i),
           .done_valid_o(wk_done_valid[walker]),
           .present_i(wk_present[walker]),
           .done_i(wk_done[walker]),
@@ -303,6 +351,7 @@ module skh_walk (
           .done_gpa_o(wk_done_gpa[walker*GPA_W+:GPA_W]),
           .done_gpa_imp_o(wk_done_gpa_imp[walker]),
           .done_fill_o(wk_done_fill[walker]),
+          .done_deferred_o(wk_done_deferred[walker]),
           .done_aborted_o(wk_done_aborted[walker]),
           .inv_valid_i(inv_valid_i),
           .inv_cmd_i(inv_cmd_i),
@@ -453,6 +502,85 @@ module skh_walk (
   assign mem_req_core_o = req_core_q;
   assign mem_req_id_o = req_id_q;
 
+  // A/D request register
+  wire [WALKERS-1:0] ad_gnt;
+  wire ad_slot_free = !ad_req_valid_o || ad_req_ready_i;
+  wire ad_load = ad_slot_free && (|wk_ad_valid);
+  reg ad_valid_q;
+  reg ad_log_q;
+  reg [WK_W-1:0] ad_walker_q;
+  reg [CORE_W-1:0] ad_core_q;
+  reg [PA_W-1:0] ad_addr_q;
+  reg [PTE_VALUE_W-1:0] ad_old_q;
+  reg [PTE_VALUE_W-1:0] ad_new_q;
+  reg ad_log_next;
+  reg [WK_W-1:0] ad_walker_next;
+  reg [CORE_W-1:0] ad_core_next;
+  reg [PA_W-1:0] ad_addr_next;
+  reg [PTE_VALUE_W-1:0] ad_old_next;
+  reg [PTE_VALUE_W-1:0] ad_new_next;
+
+  skh_rr_arb #(
+      .N(WALKERS)
+  ) u_ad_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_i(wk_ad_valid),
+      .advance_i(ad_load),
+      .gnt_o(ad_gnt)
+  );
+
+  assign wk_ad_grant = ad_gnt & wk_ad_valid & {WALKERS{ad_load}};
+
+  always @(*) begin
+    ad_log_next = 1'b0;
+    ad_walker_next = {WK_W{1'b0}};
+    ad_core_next = {CORE_W{1'b0}};
+    ad_addr_next = {PA_W{1'b0}};
+    ad_old_next = {PTE_VALUE_W{1'b0}};
+    ad_new_next = {PTE_VALUE_W{1'b0}};
+    for (w = 0; w < WALKERS; w = w + 1) begin
+      if (ad_gnt[w]) begin
+        ad_log_next = wk_ad_log[w];
+        ad_walker_next = w[WK_W-1:0];
+        ad_core_next = wk_core[w*CORE_W+:CORE_W];
+        ad_addr_next = wk_ad_addr[w*PA_W+:PA_W];
+        ad_old_next = wk_ad_old[w*PTE_VALUE_W+:PTE_VALUE_W];
+        ad_new_next = wk_ad_new[w*PTE_VALUE_W+:PTE_VALUE_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_valid_q <= 1'b0;
+      ad_log_q <= 1'b0;
+      ad_walker_q <= {WK_W{1'b0}};
+      ad_core_q <= {CORE_W{1'b0}};
+      ad_addr_q <= {PA_W{1'b0}};
+      ad_old_q <= {PTE_VALUE_W{1'b0}};
+      ad_new_q <= {PTE_VALUE_W{1'b0}};
+    end else if (ad_slot_free) begin
+      ad_valid_q <= ad_load;
+      if (ad_load) begin
+        ad_log_q <= ad_log_next;
+        ad_walker_q <= ad_walker_next;
+        ad_core_q <= ad_core_next;
+        ad_addr_q <= ad_addr_next;
+        ad_old_q <= ad_old_next;
+        ad_new_q <= ad_new_next;
+      end
+    end
+  end
+
+  assign ad_req_valid_o = ad_valid_q;
+  assign ad_req_log_o = ad_log_q;
+  assign ad_req_walker_o = ad_walker_q;
+  assign ad_req_core_o = ad_core_q;
+  assign ad_req_addr_o = ad_addr_q;
+  assign ad_req_old_o = ad_old_q;
+  assign ad_req_new_o = ad_new_q;
+
   // Done port
   // Fill can drop and aborted can rise while a result waits, because a
   // shootdown or an abort that reaches the offered walk must still reach the L2.
@@ -492,6 +620,7 @@ module skh_walk (
   reg [GPA_W-1:0] done_gpa;
   reg done_gpa_imp;
   reg done_fill;
+  reg done_deferred;
   reg done_aborted;
 
   always @(*) begin
@@ -501,6 +630,7 @@ module skh_walk (
     done_gpa = {GPA_W{1'b0}};
     done_gpa_imp = 1'b0;
     done_fill = 1'b0;
+    done_deferred = 1'b0;
     done_aborted = 1'b0;
     for (w = 0; w < WALKERS; w = w + 1) begin
       if (done_sel[w]) begin
@@ -510,6 +640,7 @@ module skh_walk (
         done_gpa = wk_done_gpa[w*GPA_W+:GPA_W];
         done_gpa_imp = wk_done_gpa_imp[w];
         done_fill = wk_done_fill[w];
+        done_deferred = wk_done_deferred[w];
         done_aborted = wk_done_aborted[w];
       end
     end
@@ -522,7 +653,7 @@ module skh_walk (
   assign walk_done_gpa_o = done_gpa;
   assign walk_done_gpa_imp_o = done_gpa_imp;
   assign walk_done_fill_o = done_fill;
-  assign walk_done_deferred_o = 1'b0;
+  assign walk_done_deferred_o = done_deferred;
   assign walk_done_aborted_o = done_aborted;
 
   // Shootdown answer

@@ -5,7 +5,9 @@
 // and starts each G-stage walk from the deepest G-stage walk-cache hit. Every PTE it reads
 // is kept, so a walk made stale re-reads them all with its next read, once
 // its reads in flight are back, and restarts only when one changed or when it
-// used a walk-cache entry of a kind that the command covers.
+// used a walk-cache entry of a kind that the command covers. A leaf whose A,
+// or D for a store, must be set goes out on the A/D port first, and the walk
+// holds its walker until the answer.
 module skh_walk_engine (
     clk,
     rst_n,
@@ -17,10 +19,13 @@ module skh_walk_engine (
     ld_ctx_i,
     ld_tx_i,
     ld_core_i,
+    ld_accmask_i,
     busy_o,
     cancel_ok_o,
     mq_o,
     core_o,
+    tx_o,
+    dead_o,
     over_i,
     requeue_o,
     req_valid_o,
@@ -62,6 +67,14 @@ module skh_walk_engine (
     fl_perm_o,
     fl_part_o,
     fl_grant_i,
+    ad_valid_o,
+    ad_grant_i,
+    ad_log_o,
+    ad_addr_o,
+    ad_old_o,
+    ad_new_o,
+    ad_rsp_valid_i,
+    ad_rsp_status_i,
     done_valid_o,
     present_i,
     done_i,
@@ -70,6 +83,7 @@ module skh_walk_engine (
     done_gpa_o,
     done_gpa_imp_o,
     done_fill_o,
+    done_deferred_o,
     done_aborted_o,
     inv_valid_i,
     inv_cmd_i,
@@ -89,6 +103,13 @@ module skh_walk_engine (
   localparam OUT_W = 6;
   localparam LVL_W = 2;
   localparam PERM_W = 5;
+  localparam ACCMASK_W = ACC_FETCH + 1;
+
+  // Bits of a G-stage leaf's permission field
+  localparam PERM_READ = 0;
+  localparam PERM_WRITE = 1;
+  localparam PERM_ACC = 3;
+  localparam PERM_DIRTY = 4;
 
   input wire clk;
   input wire rst_n;
@@ -102,12 +123,15 @@ module skh_walk_engine (
   input wire [CTX_W-1:0] ld_ctx_i;
   input wire ld_tx_i;
   input wire [CORE_W-1:0] ld_core_i;
+  input wire [ACCMASK_W-1:0] ld_accmask_i;
 
   // State toward the pool
   output wire busy_o;
   output wire cancel_ok_o;
   output wire [MQ_W-1:0] mq_o;
   output wire [CORE_W-1:0] core_o;
+  output wire tx_o;
+  output wire dead_o;
   input wire over_i;
   output wire requeue_o;
 
@@ -156,6 +180,16 @@ module skh_walk_engine (
   output wire [PART_W-1:0] fl_part_o;
   input wire fl_grant_i;
 
+  // A/D updates
+  output wire ad_valid_o;
+  input wire ad_grant_i;
+  output wire ad_log_o;
+  output wire [PA_W-1:0] ad_addr_o;
+  output wire [PTE_VALUE_W-1:0] ad_old_o;
+  output wire [PTE_VALUE_W-1:0] ad_new_o;
+  input wire ad_rsp_valid_i;
+  input wire [ADS_W-1:0] ad_rsp_status_i;
+
   // Result
   output wire done_valid_o;
   input wire present_i;
@@ -165,6 +199,7 @@ module skh_walk_engine (
   output wire [GPA_W-1:0] done_gpa_o;
   output wire done_gpa_imp_o;
   output wire done_fill_o;
+  output wire done_deferred_o;
   output wire done_aborted_o;
 
   // Shootdown and transaction abort
@@ -185,6 +220,7 @@ module skh_walk_engine (
   localparam [ST_W-1:0] ST_WAIT = 4'd7;
   localparam [ST_W-1:0] ST_CHECK = 4'd8;
   localparam [ST_W-1:0] ST_DONE = 4'd9;
+  localparam [ST_W-1:0] ST_UPDATE = 4'd10;
 
   // Address widths inside the walk
   localparam TADDR_W = PTE_PPN_W + 12;
@@ -216,6 +252,14 @@ module skh_walk_engine (
   reg                       g_sv48_q;
   reg     [  PTE_PPN_W-1:2] g_root_q;
   reg     [     VMID_W-1:0] vmid_q;
+  reg     [  ACCMASK_W-1:0] accmask_q;
+  reg     [     PRIV_W-1:0] priv_q;
+  reg                       sum_q;
+  reg                       mxr_q;
+  reg                       vsum_q;
+  reg                       vmxr_q;
+  reg                       adue_q;
+  reg                       hadue_q;
 
   // Walk progress
   reg                       phase_q;
@@ -275,6 +319,19 @@ module skh_walk_engine (
   reg     [     GPPN_W-1:0] fl_ppn_q;
   reg                       fl_global_q;
   reg     [     PERM_W-1:0] fl_perm_q;
+
+  // A/D update in flight. imp_* is the G-stage leaf that translated the
+  // address of the stage-1 PTE under check, with its place in the trail.
+  reg                       ad_sent_q;
+  reg                       ad_cur_q;
+  reg                       ad_log_q;
+  reg     [       PA_W-1:0] ad_addr_q;
+  reg     [PTE_VALUE_W-1:0] ad_old_q;
+  reg     [PTE_VALUE_W-1:0] ad_new_q;
+  reg     [      POS_W-1:0] ad_pos_q;
+  reg                       logged_q;
+  reg     [     PERM_W-1:0] imp_perm_q;
+  reg     [      POS_W-1:0] imp_pos_q;
 
   wire                      busy = (state_q != ST_IDLE);
 
@@ -416,12 +473,85 @@ module skh_walk_engine (
   wire [PPN_W-1:0] g_hit_hpa = {
     g_rsp_ppn_i[PPN_W-1:27], splice(g_rsp_ppn_i[26:0], gpa_q[38:12], g_rsp_level_i)
   };
-  wire g_hit_denied = !g_rsp_perm_i[0] || !g_rsp_perm_i[3];
+  wire g_hit_denied = !g_rsp_perm_i[PERM_READ] || !g_rsp_perm_i[PERM_ACC];
   wire [LVL_W-1:0] g_hit_next = g_rsp_level_i - 2'd1;
   wire [PA_W-1:0] g_hit_table = {g_rsp_ppn_i, table_index(gpa_vpn, g_hit_next), 3'b000};
 
-  // Implicit reads of stage-1 tables need R and A in the G-stage leaf
-  wire g_implicit_denied = !pte_r || !pte_a;
+  // A G-stage leaf hit that may still need A, or D, is not used, and that
+  // G-stage walk reads its PTEs from the root instead. A VS-stage PTE may be
+  // updated later, which is a store to its page, so under henvcfg.ADUE an
+  // implicit translation wants D as well.
+  wire g_hit_w = g_rsp_perm_i[PERM_WRITE];
+  wire g_hit_a = g_rsp_perm_i[PERM_ACC];
+  wire g_hit_d = g_rsp_perm_i[PERM_DIRTY];
+  wire g_hit_store = final_q ? accmask_q[ACC_STORE] : hadue_q;
+  wire g_hit_usable = !adue_q || (g_hit_a && (g_hit_d || !g_hit_w || !g_hit_store));
+
+  // A and D wanted by the leaf under check
+  wire s1_want_a;
+  wire s1_want_d;
+  wire g_want_a;
+  wire g_want_d;
+
+  skh_walk_ad u_ad (
+      .pte_r_i(pte_r),
+      .pte_w_i(pte_w),
+      .pte_x_i(pte_x),
+      .pte_u_i(pte_u),
+      .accmask_i(accmask_q),
+      .priv_i(priv_q),
+      .virt_i(virt_q),
+      .sum_i(sum_q),
+      .mxr_i(mxr_q),
+      .vsum_i(vsum_q),
+      .vmxr_i(vmxr_q),
+      .s1_on_i(s1_on_q),
+      .s1_leaf_i(s1_leaf_q),
+      .s1_want_a_o(s1_want_a),
+      .s1_want_d_o(s1_want_d),
+      .g_want_a_o(g_want_a),
+      .g_want_d_o(g_want_d)
+  );
+
+  function [PTE_VALUE_W-1:0] ad_bits;
+    input set_a;
+    input set_d;
+    begin
+      ad_bits = {PTE_VALUE_W{1'b0}};
+      ad_bits[PTE_A] = set_a;
+      ad_bits[PTE_D] = set_d;
+    end
+  endfunction
+
+  // Stage-1 leaf: menvcfg.ADUE for a single stage, henvcfg.ADUE for the VS-stage
+  wire s1_adue = virt_q ? hadue_q : adue_q;
+  wire s1_update = ((s1_want_a && !pte_a) || (s1_want_d && !pte_d)) && s1_adue;
+
+  // Writing a VS-stage PTE is a store to the guest page that holds it
+  wire imp_w = imp_perm_q[PERM_WRITE];
+  wire imp_d = imp_perm_q[PERM_DIRTY];
+  wire imp_store = s1_update && g_on_q;
+  wire imp_denied = imp_store && (!imp_w || (!imp_d && !adue_q));
+  wire imp_update = imp_store && imp_w && !imp_d && adue_q;
+
+  // G-stage leaves, for a stage-1 PTE address (needs R and A) or final
+  wire g_implicit_denied = !pte_r || (!pte_a && !adue_q);
+  wire g_implicit_update = pte_r && !pte_a && adue_q;
+  wire g_final_update = ((g_want_a && !pte_a) || (g_want_d && !pte_d)) && adue_q;
+
+  // Update to start at this check, in the order of the check's branches
+  wire check_s1_leaf = !err_q && (phase_q == PHASE_S1) && !s1_fault && pte_leaf;
+  wire check_g_leaf = !err_q && (phase_q == PHASE_G) && !g_fault && pte_leaf;
+  wire ad_imp = check_s1_leaf && !imp_denied && imp_update;
+  wire ad_s1 = check_s1_leaf && !imp_denied && !imp_update && s1_update;
+  wire ad_g = check_g_leaf && (final_q ? g_final_update : g_implicit_update);
+  wire ad_start = (state_q == ST_CHECK) && (ad_imp || ad_s1 || ad_g);
+  wire [PTE_VALUE_W-1:0] ad_cur_bits = (phase_q == PHASE_S1) ? ad_bits(s1_want_a, s1_want_d) :
+      final_q ? ad_bits(g_want_a, g_want_d) : ad_bits(1'b1, 1'b0);
+
+  // Answer to the update in flight
+  wire ad_answer = ad_rsp_valid_i && (state_q == ST_UPDATE);
+  wire ad_ok = ad_answer && (ad_rsp_status_i == ADS_OK);
 
   // Shootdown match
   wire [SDT_W-1:0] inv_type = inv_cmd_i[SDC_TYPE_LSB+:SDT_W];
@@ -495,10 +625,12 @@ module skh_walk_engine (
   // Stale or dead walks leave at once, except the result on the done port.
   // A stale walk of a core or partition beyond its quota gives its walker up.
   wire dies = abort_hit && !dead_q;
-  wire requeue = inv_hit && over_i && !present_i && !dead_q && !dies;
+  // A walk waiting on its A/D answer keeps its walker whatever happens.
+  wire requeue = inv_hit && over_i && !present_i && !dead_q && !dies && (state_q != ST_UPDATE);
 
   // Stale walks that keep their walker, outside a walk-cache lookup
-  wire stale_restart = inv_hit && !present_i && !dead_q && !looking && restart_now;
+  wire stale_restart = inv_hit && !present_i && !dead_q && !looking && restart_now &&
+      (state_q != ST_UPDATE);
   wire stale_reread = inv_hit && !present_i && !dead_q && !looking && !restart_now &&
       (reading || ((state_q == ST_DONE) && (count_q != {POS_W{1'b0}})));
   wire in_batch = (state_q == ST_ISSUE) || (state_q == ST_WAIT);
@@ -526,9 +658,12 @@ module skh_walk_engine (
   wire batch_done = (state_q == ST_WAIT) && (out_q == {OUT_W{1'b0}});
 
   // Fill candidates at the check of a read
-  wire check_clean = (state_q == ST_CHECK) && !err_q && !stale_q && !inv_hit && !dead_q && !abort_hit;
+  // A leaf is filled only once its A/D update is in memory, and a walk that
+  // logged an update fills nothing.
+  wire check_clean = (state_q == ST_CHECK) && !err_q && !stale_q && !inv_hit && !dead_q &&
+      !abort_hit && !logged_q;
   wire s1_fill = check_clean && (phase_q == PHASE_S1) && !s1_fault && !pte_leaf && pte_ppn_cacheable;
-  wire g_fill = check_clean && (phase_q == PHASE_G) && !g_fault && !pte_ppn_wide &&
+  wire g_fill = check_clean && (phase_q == PHASE_G) && !g_fault && !pte_ppn_wide && !ad_start &&
       (!pte_leaf || final_q || !g_implicit_denied);
 
   // Walk sequence
@@ -551,6 +686,23 @@ module skh_walk_engine (
       g_sv48_q <= 1'b0;
       g_root_q <= {(PTE_PPN_W - 2) {1'b0}};
       vmid_q <= {VMID_W{1'b0}};
+      accmask_q <= {ACCMASK_W{1'b0}};
+      priv_q <= PRIV_U;
+      sum_q <= 1'b0;
+      mxr_q <= 1'b0;
+      vsum_q <= 1'b0;
+      vmxr_q <= 1'b0;
+      adue_q <= 1'b0;
+      hadue_q <= 1'b0;
+      ad_cur_q <= 1'b0;
+      ad_log_q <= 1'b0;
+      ad_addr_q <= {PA_W{1'b0}};
+      ad_old_q <= {PTE_VALUE_W{1'b0}};
+      ad_new_q <= {PTE_VALUE_W{1'b0}};
+      ad_pos_q <= {POS_W{1'b0}};
+      logged_q <= 1'b0;
+      imp_perm_q <= {PERM_W{1'b0}};
+      imp_pos_q <= {POS_W{1'b0}};
       phase_q <= PHASE_S1;
       final_q <= 1'b0;
       s1_level_q <= {LVL_W{1'b0}};
@@ -583,11 +735,15 @@ module skh_walk_engine (
       stale_q <= 1'b0;
       lk_sent_q <= 1'b0;
       redo_q <= 1'b0;
+      logged_q <= 1'b0;
     end else if (done_i || requeue) begin
       state_q <= ST_IDLE;
     end else if (dies) begin
-      dead_q  <= 1'b1;
-      state_q <= ST_DONE;
+      // A sent update is always answered, and the walk waits for it
+      dead_q <= 1'b1;
+      if (!((state_q == ST_UPDATE) && ad_sent_q && !ad_rsp_valid_i)) begin
+        state_q <= ST_DONE;
+      end
     end else if (stale_restart) begin
       state_q <= ST_START;
     end else if (stale_reread && in_batch && inv_addr) begin
@@ -618,8 +774,8 @@ module skh_walk_engine (
         stale_q <= 1'b1;
       end
 
-      // A lookup in flight is always answered, so a restart waits for it
-      if (looking && restart_now) begin
+      // A lookup or update in flight is always answered, so a restart waits for it
+      if ((looking || (state_q == ST_UPDATE)) && restart_now) begin
         redo_q <= 1'b1;
       end
       case (state_q)
@@ -636,6 +792,14 @@ module skh_walk_engine (
           g_sv48_q <= (ld_gmode == ATP_SV48);
           g_root_q <= ld_groot;
           vmid_q <= ld_virt ? ld_vmid : {VMID_W{1'b0}};
+          accmask_q <= ld_accmask_i;
+          priv_q <= ld_ctx_i[CTX_PRIV_LSB+:PRIV_W];
+          sum_q <= ld_ctx_i[CTX_SUM];
+          mxr_q <= ld_ctx_i[CTX_MXR];
+          vsum_q <= ld_ctx_i[CTX_VSUM];
+          vmxr_q <= ld_ctx_i[CTX_VMXR];
+          adue_q <= ld_ctx_i[CTX_ADUE];
+          hadue_q <= ld_ctx_i[CTX_HADUE];
           fault_q <= FLT_NONE;
           state_q <= ld_abort ? ST_DONE : ST_START;
         end
@@ -647,6 +811,7 @@ module skh_walk_engine (
           s1_global_q <= 1'b0;
           s1_leaf_q <= 6'b111111;
           g_leaf_q <= {PERM_W{1'b1}};
+          imp_perm_q <= {PERM_W{1'b0}};
           s1_level_q <= {LVL_W{1'b0}};
           g_level_q <= {LVL_W{1'b0}};
           lk_sent_q <= 1'b0;
@@ -741,9 +906,10 @@ module skh_walk_engine (
               addr_q <= g_hit_table;
               phase_q <= PHASE_G;
               state_q <= ST_ISSUE;
-            end else if (g_rsp_hit_i) begin
-              used_g_q  <= 1'b1;
+            end else if (g_rsp_hit_i && g_hit_usable) begin
+              used_g_q <= 1'b1;
               g_level_q <= g_rsp_level_i;
+              imp_perm_q <= g_rsp_perm_i;
               if (final_q) begin
                 g_leaf_q <= g_rsp_perm_i;
                 hpa_q <= g_hit_hpa;
@@ -799,8 +965,26 @@ module skh_walk_engine (
         end
 
         ST_CHECK: begin
-          count_q <= count_q + 1'b1;
-          if (err_q) begin
+          if (!ad_start) begin
+            count_q <= count_q + 1'b1;
+          end
+          if (ad_imp) begin
+            ad_cur_q <= 1'b0;
+            ad_addr_q <= trail_addr_q[imp_pos_q];
+            ad_old_q <= trail_pte_q[imp_pos_q];
+            ad_new_q <= trail_pte_q[imp_pos_q] | ad_bits(1'b1, 1'b1);
+            ad_pos_q <= imp_pos_q;
+            ad_log_q <= tx_q;
+            state_q <= ST_UPDATE;
+          end else if (ad_start) begin
+            ad_cur_q <= 1'b1;
+            ad_addr_q <= addr_q;
+            ad_old_q <= pte_q;
+            ad_new_q <= pte_q | ad_cur_bits;
+            ad_pos_q <= count_q;
+            ad_log_q <= tx_q;
+            state_q <= ST_UPDATE;
+          end else if (err_q) begin
             fault_q   <= FLT_ACCESS;
             gpa_imp_q <= !((phase_q == PHASE_G) && final_q);
             state_q   <= ST_DONE;
@@ -814,6 +998,10 @@ module skh_walk_engine (
               s1_level_q <= s1_next_level;
               gpa_q <= s1_next_table;
               state_q <= ST_XLATE;
+            end else if (imp_denied) begin
+              fault_q   <= FLT_GUEST_PAGE;
+              gpa_imp_q <= 1'b1;
+              state_q   <= ST_DONE;
             end else begin
               s1_global_q <= s1_global_q || pte_g;
               s1_leaf_q <= {pte_d, pte_a, pte_u, pte_x, pte_w, pte_r};
@@ -850,9 +1038,43 @@ module skh_walk_engine (
               hpa_q <= g_hpa;
               state_q <= ST_DONE;
             end else begin
-              addr_q  <= {g_hpa, gpa_q[11:0]};
+              imp_perm_q <= pte_perm;
+              imp_pos_q <= count_q;
+              addr_q <= {g_hpa, gpa_q[11:0]};
               phase_q <= PHASE_S1;
               state_q <= ST_ISSUE;
+            end
+          end
+        end
+
+        // Leaf update sent, then checked again with the value written or logged
+        ST_UPDATE: begin
+          if (ad_answer) begin
+            if (dead_q) begin
+              state_q <= ST_DONE;
+            end else begin
+              case (ad_rsp_status_i)
+                ADS_OK: begin
+                  logged_q <= logged_q || ad_log_q;
+                  if (!ad_cur_q) begin
+                    imp_perm_q[PERM_ACC]   <= 1'b1;
+                    imp_perm_q[PERM_DIRTY] <= 1'b1;
+                  end
+                  state_q <= redo_q ? ST_START : ST_CHECK;
+                end
+                ADS_CHANGED: begin
+                  state_q <= ST_START;
+                end
+                ADS_ERROR: begin
+                  fault_q   <= FLT_ACCESS;
+                  gpa_imp_q <= !((phase_q == PHASE_G) && final_q);
+                  state_q   <= ST_DONE;
+                end
+                default: begin
+                  dead_q  <= 1'b1;
+                  state_q <= ST_DONE;
+                end
+              endcase
             end
           end
         end
@@ -873,6 +1095,17 @@ module skh_walk_engine (
         default: begin
         end
       endcase
+    end
+  end
+
+  // Sent update, cleared by its answer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_sent_q <= 1'b0;
+    end else if (ad_rsp_valid_i) begin
+      ad_sent_q <= 1'b0;
+    end else if (ad_grant_i) begin
+      ad_sent_q <= 1'b1;
     end
   end
 
@@ -973,6 +1206,9 @@ module skh_walk_engine (
           slot_live_q[free_slot] <= 1'b1;
         end
         out_q <= out_q + out_add - out_sub;
+        if (ad_ok && ad_cur_q) begin
+          pte_q <= ad_new_q;
+        end
         if ((state_q == ST_ISSUE) && !batch_open_q) begin
           differ_q <= 1'b0;
           err_q <= 1'b0;
@@ -997,8 +1233,13 @@ module skh_walk_engine (
     end
   end
 
-  // Kept addresses and values are read only below count_q
+  // Kept addresses and values are read only below count_q. A written update
+  // goes into the trail, so a later re-read expects the new value, while a
+  // logged one leaves memory and the trail as they were.
   always @(posedge clk) begin
+    if (ad_ok && !ad_log_q) begin
+      trail_pte_q[ad_pos_q] <= ad_new_q;
+    end
     if (grant_live && issue_current) begin
       trail_addr_q[count_q] <= addr_q;
     end
@@ -1048,9 +1289,12 @@ module skh_walk_engine (
   wire lk_gstage = (state_q == ST_GLOOK);
 
   assign busy_o = busy;
-  assign cancel_ok_o = busy && (state_q != ST_LOAD) && (state_q != ST_DONE);
+  assign cancel_ok_o = busy && (state_q != ST_LOAD) && (state_q != ST_DONE) &&
+      (state_q != ST_UPDATE);
   assign mq_o = mq_q;
   assign core_o = core_q;
+  assign tx_o = tx_q;
+  assign dead_o = dead_q;
   assign requeue_o = requeue;
   assign req_valid_o = issuing && slot_free_any && !inv_hit;
   assign req_addr_o = issue_current ? addr_q : trail_addr_q[issue_pos_q];
@@ -1077,7 +1321,15 @@ module skh_walk_engine (
   assign done_fault_o = fault_q;
   assign done_gpa_o = (fault_q == FLT_NONE) ? {entry_gppn, 12'h000} : gpa_q[GPA_W-1:0];
   assign done_gpa_imp_o = gpa_imp_q;
-  assign done_fill_o = (fault_q == FLT_NONE) && !aborted && !stale_q && !inv_hit;
+  assign done_fill_o = (fault_q == FLT_NONE) && !aborted && !stale_q && !inv_hit && !logged_q;
+  assign done_deferred_o = logged_q;
+
+  // A dead walk sends no update, so the request drops in the cycle of the abort
+  assign ad_valid_o = (state_q == ST_UPDATE) && !ad_sent_q && !dead_q && !abort_hit;
+  assign ad_log_o = ad_log_q;
+  assign ad_addr_o = ad_addr_q;
+  assign ad_old_o = ad_old_q;
+  assign ad_new_o = ad_new_q;
   assign done_aborted_o = aborted;
 
 endmodule
