@@ -311,20 +311,27 @@ module skh_top #(
   wire wk_rsp_beat;
   wire wk_rsp_err;
 
-  // Walker A/D updates, answered by nothing until the A/D unit is in
-  // verilator lint_off UNUSEDSIGNAL
-  wire wk_ad_req_valid;
-  wire wk_ad_req_log;
-  wire [WK_W-1:0] wk_ad_req_walker;
-  wire [CORE_W-1:0] wk_ad_req_core;
-  wire [PA_W-1:0] wk_ad_req_addr;
-  wire [PTE_VALUE_W-1:0] wk_ad_req_old;
-  wire [PTE_VALUE_W-1:0] wk_ad_req_new;
-  // verilator lint_on UNUSEDSIGNAL
-  wire wk_ad_req_ready = 1'b0;
-  wire wk_ad_rsp_valid = 1'b0;
-  wire [WK_W-1:0] wk_ad_rsp_walker = {WK_W{1'b0}};
-  wire [ADS_W-1:0] wk_ad_rsp_status = ADS_OK;
+  // Walker A/D updates
+  wire ad_req_valid;
+  wire ad_req_ready;
+  wire ad_req_log;
+  wire [WK_W-1:0] ad_req_walker;
+  wire [CORE_W-1:0] ad_req_core;
+  wire [PA_W-1:0] ad_req_addr;
+  wire [PTE_VALUE_W-1:0] ad_req_old;
+  wire [PTE_VALUE_W-1:0] ad_req_new;
+  wire ad_rsp_valid;
+  wire [WK_W-1:0] ad_rsp_walker;
+  wire [ADS_W-1:0] ad_rsp_status;
+
+  // Nothing takes an A/D request until the A/D unit is in, and the tests
+  // keep ADUE clear until then
+  wire ad_walk_unused = ^{ad_req_valid, ad_req_log, ad_req_walker, ad_req_core, ad_req_addr,
+      ad_req_old, ad_req_new};
+  assign ad_req_ready = 1'b0;
+  assign ad_rsp_valid = 1'b0;
+  assign ad_rsp_walker = {WK_W{1'b0}};
+  assign ad_rsp_status = ADS_OK;
 
   // Shootdown broadcast
   wire inv_valid;
@@ -676,17 +683,17 @@ module skh_top #(
       .mem_rsp_data_i(wk_rsp_data),
       .mem_rsp_beat_i(wk_rsp_beat),
       .mem_rsp_err_i(wk_rsp_err),
-      .ad_req_valid_o(wk_ad_req_valid),
-      .ad_req_ready_i(wk_ad_req_ready),
-      .ad_req_log_o(wk_ad_req_log),
-      .ad_req_walker_o(wk_ad_req_walker),
-      .ad_req_core_o(wk_ad_req_core),
-      .ad_req_addr_o(wk_ad_req_addr),
-      .ad_req_old_o(wk_ad_req_old),
-      .ad_req_new_o(wk_ad_req_new),
-      .ad_rsp_valid_i(wk_ad_rsp_valid),
-      .ad_rsp_walker_i(wk_ad_rsp_walker),
-      .ad_rsp_status_i(wk_ad_rsp_status),
+      .ad_req_valid_o(ad_req_valid),
+      .ad_req_ready_i(ad_req_ready),
+      .ad_req_log_o(ad_req_log),
+      .ad_req_walker_o(ad_req_walker),
+      .ad_req_core_o(ad_req_core),
+      .ad_req_addr_o(ad_req_addr),
+      .ad_req_old_o(ad_req_old),
+      .ad_req_new_o(ad_req_new),
+      .ad_rsp_valid_i(ad_rsp_valid),
+      .ad_rsp_walker_i(ad_rsp_walker),
+      .ad_rsp_status_i(ad_rsp_status),
       .inv_valid_i(inv_valid),
       .inv_cmd_i(inv_cmd),
       .inv_tag_i(inv_tag),

@@ -28,6 +28,16 @@ module skh_walk_chk (
     mem_rsp_valid_i,
     mem_rsp_id_i,
     mem_rsp_beat_i,
+    ad_req_valid_o,
+    ad_req_ready_i,
+    ad_req_log_o,
+    ad_req_walker_o,
+    ad_req_core_o,
+    ad_req_addr_o,
+    ad_req_old_o,
+    ad_req_new_o,
+    ad_rsp_valid_i,
+    ad_rsp_walker_i,
     inv_valid_i,
     inv_tag_i,
     inv_done_o,
@@ -37,7 +47,13 @@ module skh_walk_chk (
     wk_mq,
     wk_req_valid,
     wk_req_grant,
-    wk_req_slot
+    wk_req_slot,
+    wk_cancel_ok,
+    wk_core,
+    wk_tx,
+    wk_dead,
+    wk_ad_valid,
+    wk_ad_grant
 );
 
   parameter CORES = 8;
@@ -48,6 +64,8 @@ module skh_walk_chk (
   localparam int IDS = 1 << PORT_ID_W;
   localparam int ID_WALKER_W = 3;
   localparam int SLOT_W = PORT_ID_W - ID_WALKER_W;
+  localparam logic [PTE_VALUE_W-1:0] AD_MASK = (PTE_VALUE_W'(1) << PTE_A) |
+      (PTE_VALUE_W'(1) << PTE_D);
 
   input logic clk;
   input logic rst_n;
@@ -78,6 +96,16 @@ module skh_walk_chk (
   input logic mem_rsp_valid_i;
   input logic [PORT_ID_W-1:0] mem_rsp_id_i;
   input logic mem_rsp_beat_i;
+  input logic ad_req_valid_o;
+  input logic ad_req_ready_i;
+  input logic ad_req_log_o;
+  input logic [WK_W-1:0] ad_req_walker_o;
+  input logic [CORE_W-1:0] ad_req_core_o;
+  input logic [PA_W-1:0] ad_req_addr_o;
+  input logic [PTE_VALUE_W-1:0] ad_req_old_o;
+  input logic [PTE_VALUE_W-1:0] ad_req_new_o;
+  input logic ad_rsp_valid_i;
+  input logic [WK_W-1:0] ad_rsp_walker_i;
   input logic inv_valid_i;
   input logic [SD_TAG_W-1:0] inv_tag_i;
   input logic inv_done_o;
@@ -89,6 +117,12 @@ module skh_walk_chk (
   input logic [WALKERS-1:0] wk_req_valid;
   input logic [WALKERS-1:0] wk_req_grant;
   input logic [WALKERS*SLOT_W-1:0] wk_req_slot;
+  input logic [WALKERS-1:0] wk_cancel_ok;
+  input logic [WALKERS*CORE_W-1:0] wk_core;
+  input logic [WALKERS-1:0] wk_tx;
+  input logic [WALKERS-1:0] wk_dead;
+  input logic [WALKERS-1:0] wk_ad_valid;
+  input logic [WALKERS-1:0] wk_ad_grant;
 
 
 
@@ -343,6 +377,90 @@ module skh_walk_chk (
       !(mem_rsp_beat_i ? beat1_seen[mem_rsp_id_i] : beat0_seen[mem_rsp_id_i]))
   else $error("response beat repeated");
 
+  // A/D port
+  a_ad_stable :
+  assert property (ad_req_valid_o && !ad_req_ready_i |=> ad_req_valid_o && $stable(
+      ad_req_log_o
+  ) && $stable(
+      ad_req_walker_o
+  ) && $stable(
+      ad_req_core_o
+  ) && $stable(
+      ad_req_addr_o
+  ) && $stable(
+      ad_req_old_o
+  ) && $stable(
+      ad_req_new_o
+  ))
+  else $error("A/D request changed or dropped before it was taken");
+
+  a_ad_aligned :
+  assert property (ad_req_valid_o |-> ad_req_addr_o[2:0] == 3'd0)
+  else $error("A/D request not 8-byte aligned");
+
+  a_ad_walker_range :
+  assert property (ad_req_valid_o |-> int'(ad_req_walker_o) < WALKERS)
+  else $error("A/D request from a walker outside the pool");
+
+  a_ad_core :
+  assert property (ad_req_valid_o |->
+      ad_req_core_o == wk_core[ad_req_walker_o*CORE_W+:CORE_W])
+  else $error("A/D request without the core of its walk");
+
+  a_ad_bits_only :
+  assert property (ad_req_valid_o |->
+      (ad_req_old_o & ~AD_MASK) == (ad_req_new_o & ~AD_MASK) &&
+      (ad_req_old_o & ~ad_req_new_o) == '0 && ad_req_old_o != ad_req_new_o)
+  else $error("A/D request changes more than setting A or D");
+
+  // The kind of request follows the walk, and a dead walk logs nothing
+  a_ad_no_tx_cas :
+  assert property (ad_req_valid_o |-> ad_req_log_o == wk_tx[ad_req_walker_o])
+  else $error("compare-and-set from a transactional walk, or a log from a plain one");
+
+  a_ad_no_dead_log :
+  assert property ((wk_ad_grant & wk_dead) == '0)
+  else $error("A/D request taken from a dead walk");
+
+  a_ad_grant_valid :
+  assert property ((wk_ad_grant & ~wk_ad_valid) == '0)
+  else $error("A/D request granted to a walker that asked for none");
+
+  // One request a walker, from its grant until the answer
+  logic [WALKERS-1:0] ad_open;
+  logic [WALKERS-1:0] ad_answer;
+
+  always_comb begin
+    ad_answer = '0;
+    if (ad_rsp_valid_i) begin
+      ad_answer[ad_rsp_walker_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_open <= '0;
+    end else begin
+      ad_open <= (ad_open & ~ad_answer) | wk_ad_grant;
+    end
+  end
+
+  a_ad_one_open :
+  assert property ((wk_ad_grant & ad_open) == '0 && (wk_ad_valid & ad_open) == '0)
+  else $error("second A/D request from a walker before its answer");
+
+  a_ad_answer_known :
+  assert property (ad_rsp_valid_i |-> int'(ad_rsp_walker_i) < WALKERS && ad_open[ad_rsp_walker_i])
+  else $error("A/D answer to a walker with no request");
+
+  a_ad_no_cancel :
+  assert property ((wk_cancel_ok & (ad_open | wk_ad_valid)) == '0)
+  else $error("walker open to cancel while its A/D request is pending");
+
+  a_ad_busy :
+  assert property ((ad_open & ~wk_busy) == '0)
+  else $error("walker freed while its A/D request is pending");
+
   // Done port
   // Only two bits may move while a result waits: a shootdown can clear
   // fill, and a transaction abort can set aborted.
@@ -444,6 +562,16 @@ bind skh_walk skh_walk_chk #(
     .mem_rsp_valid_i(mem_rsp_valid_i),
     .mem_rsp_id_i(mem_rsp_id_i),
     .mem_rsp_beat_i(mem_rsp_beat_i),
+    .ad_req_valid_o(ad_req_valid_o),
+    .ad_req_ready_i(ad_req_ready_i),
+    .ad_req_log_o(ad_req_log_o),
+    .ad_req_walker_o(ad_req_walker_o),
+    .ad_req_core_o(ad_req_core_o),
+    .ad_req_addr_o(ad_req_addr_o),
+    .ad_req_old_o(ad_req_old_o),
+    .ad_req_new_o(ad_req_new_o),
+    .ad_rsp_valid_i(ad_rsp_valid_i),
+    .ad_rsp_walker_i(ad_rsp_walker_i),
     .inv_valid_i(inv_valid_i),
     .inv_tag_i(inv_tag_i),
     .inv_done_o(inv_done_o),
@@ -453,5 +581,11 @@ bind skh_walk skh_walk_chk #(
     .wk_mq(wk_mq),
     .wk_req_valid(wk_req_valid),
     .wk_req_grant(wk_req_grant),
-    .wk_req_slot(wk_req_slot)
+    .wk_req_slot(wk_req_slot),
+    .wk_cancel_ok(wk_cancel_ok),
+    .wk_core(wk_core),
+    .wk_tx(wk_tx),
+    .wk_dead(wk_dead),
+    .wk_ad_valid(wk_ad_valid),
+    .wk_ad_grant(wk_ad_grant)
 );
