@@ -473,13 +473,46 @@ has D clear for a store, is treated as a miss, in the same way as in the L1.
 The walk caches never supply a G-stage leaf whose A, or D for a store, must be
 set, so that PTE is read and updated.
 
+The walker checks the leaf against the access kinds of its miss-queue entry
+(load, store, fetch) with the privilege, SUM and MXR of the entry's context,
+which are those of the miss that allocated the entry. A final G-stage leaf
+counts only the kinds that pass the stage-1 leaf, taken with its bits after its
+own update. Each leaf is updated at its check, before the walk goes on, so a
+stage-1 leaf keeps its update when the final address then faults. A leaf whose
+PPN is beyond 48 bits is updated in the same way before its access fault.
+
+With menvcfg.ADUE set, the walker does not use a G-stage leaf hit whose A is
+clear, or whose W is set and D clear where D may be wanted. D may be wanted for
+the final guest physical address when the entry has a store, and for a
+VS-stage table address when henvcfg.ADUE is set, because the VS-stage PTE read
+there may turn out to be a leaf that needs an update. That G-stage walk then
+reads its PTEs from the root. A G-stage leaf is filled into its cache only
+with the value after the update, and only by a walk that has logged nothing.
+
 For a VS-stage PTE the G-stage PTE of the page holding it is updated first,
 then the VS-stage PTE. For a final G-stage leaf the order is stage-1 leaf,
 then G-stage leaf. A compare-and-set that fails (another agent changed the
-PTE) sends the walk back to the root, and its earlier successful updates stay
-in memory, which the architecture allows because they were made for a real
-access. A compare-and-set answered with the error flag ends the walk with an
-access fault, and the error log records it with kind CAS.
+PTE) sends the walk back to its start, where it looks up the stage-1 cache
+again, and its earlier successful updates stay in memory, which the
+architecture allows because they were made for a real access. A
+compare-and-set answered with the error flag ends the walk with an access
+fault, and the error log records it with kind CAS. The fault carries
+``gpa_imp`` as a read error of the same PTE would.
+
+For example, take a plain store miss under V=1 with both ADUE bits set, whose
+VS-stage leaf has A and D clear, whose VS-stage leaf table lies in a guest
+page mapped by a G-stage leaf with W and A set and D clear, and whose final
+G-stage leaf has A set and D clear. The walk sends three compare-and-sets in
+this order: D of the G-stage leaf of the table page, A and D of the VS-stage
+leaf, then D of the final G-stage leaf. The implicit read of the VS-stage
+leaf needs A of the G-stage leaf of its page, and when that A is clear it is
+set by one more compare-and-set before the VS-stage leaf is read.
+
+A walker keeps its walk until its update is answered. A shootdown that
+reaches it meanwhile marks it stale, and it re-reads or restarts after the
+answer as the re-read rule says. A plain walk keeps the value it wrote among
+the PTEs it has read, so a re-read expects the new value. A transactional walk
+keeps the value read, because memory still holds it.
 
 An update is logged for a transactional walk with the value read and the value
 wanted. A second update of a PTE already in the log sets more bits in the wanted

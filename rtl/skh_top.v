@@ -328,8 +328,8 @@ module skh_top #(
   // keep ADUE clear until then
   wire ad_walk_unused = ^{ad_req_valid, ad_req_log, ad_req_walker, ad_req_core, ad_req_addr,
       ad_req_old, ad_req_new};
-  assign ad_req_ready = 1'b0;
-  assign ad_rsp_valid = 1'b0;
+  assign ad_req_ready  = 1'b0;
+  assign ad_rsp_valid  = 1'b0;
   assign ad_rsp_walker = {WK_W{1'b0}};
   assign ad_rsp_status = ADS_OK;
 

@@ -546,8 +546,8 @@ module skh_walk_engine (
   wire ad_s1 = check_s1_leaf && !imp_denied && !imp_update && s1_update;
   wire ad_g = check_g_leaf && (final_q ? g_final_update : g_implicit_update);
   wire ad_start = (state_q == ST_CHECK) && (ad_imp || ad_s1 || ad_g);
-  wire [PTE_VALUE_W-1:0] ad_cur_bits = (phase_q == PHASE_S1) ? ad_bits(s1_want_a, s1_want_d) :
-      final_q ? ad_bits(g_want_a, g_want_d) : ad_bits(1'b1, 1'b0);
+  wire cur_set_a = (phase_q == PHASE_S1) ? s1_want_a : (!final_q || g_want_a);
+  wire cur_set_d = (phase_q == PHASE_S1) ? s1_want_d : (final_q && g_want_d);
 
   // Answer to the update in flight
   wire ad_answer = ad_rsp_valid_i && (state_q == ST_UPDATE);
@@ -907,8 +907,8 @@ module skh_walk_engine (
               phase_q <= PHASE_G;
               state_q <= ST_ISSUE;
             end else if (g_rsp_hit_i && g_hit_usable) begin
-              used_g_q <= 1'b1;
-              g_level_q <= g_rsp_level_i;
+              used_g_q   <= 1'b1;
+              g_level_q  <= g_rsp_level_i;
               imp_perm_q <= g_rsp_perm_i;
               if (final_q) begin
                 g_leaf_q <= g_rsp_perm_i;
@@ -969,21 +969,21 @@ module skh_walk_engine (
             count_q <= count_q + 1'b1;
           end
           if (ad_imp) begin
-            ad_cur_q <= 1'b0;
+            ad_cur_q  <= 1'b0;
             ad_addr_q <= trail_addr_q[imp_pos_q];
-            ad_old_q <= trail_pte_q[imp_pos_q];
-            ad_new_q <= trail_pte_q[imp_pos_q] | ad_bits(1'b1, 1'b1);
-            ad_pos_q <= imp_pos_q;
-            ad_log_q <= tx_q;
-            state_q <= ST_UPDATE;
+            ad_old_q  <= trail_pte_q[imp_pos_q];
+            ad_new_q  <= trail_pte_q[imp_pos_q] | ad_bits(1'b1, 1'b1);
+            ad_pos_q  <= imp_pos_q;
+            ad_log_q  <= tx_q;
+            state_q   <= ST_UPDATE;
           end else if (ad_start) begin
-            ad_cur_q <= 1'b1;
+            ad_cur_q  <= 1'b1;
             ad_addr_q <= addr_q;
-            ad_old_q <= pte_q;
-            ad_new_q <= pte_q | ad_cur_bits;
-            ad_pos_q <= count_q;
-            ad_log_q <= tx_q;
-            state_q <= ST_UPDATE;
+            ad_old_q  <= pte_q;
+            ad_new_q  <= pte_q | ad_bits(cur_set_a, cur_set_d);
+            ad_pos_q  <= count_q;
+            ad_log_q  <= tx_q;
+            state_q   <= ST_UPDATE;
           end else if (err_q) begin
             fault_q   <= FLT_ACCESS;
             gpa_imp_q <= !((phase_q == PHASE_G) && final_q);

@@ -403,8 +403,7 @@ module skh_walk_chk (
   else $error("A/D request from a walker outside the pool");
 
   a_ad_core :
-  assert property (ad_req_valid_o |->
-      ad_req_core_o == wk_core[ad_req_walker_o*CORE_W+:CORE_W])
+  assert property (ad_req_valid_o |-> ad_req_core_o == wk_core[ad_req_walker_o*CORE_W+:CORE_W])
   else $error("A/D request without the core of its walk");
 
   a_ad_bits_only :
