@@ -1120,7 +1120,7 @@ module skh_walk_engine (
       fl_ppn_q <= {GPPN_W{1'b0}};
       fl_global_q <= 1'b0;
       fl_perm_q <= {PERM_W{1'b0}};
-    end else if (alloc_i || inv_hit || dies || (state_q == ST_START)) begin
+    end else if (alloc_i || inv_hit || dies || (state_q == ST_START) || (ad_ok && ad_log_q)) begin
       fl_valid_q <= 1'b0;
     end else if (s1_fill) begin
       fl_valid_q <= 1'b1;

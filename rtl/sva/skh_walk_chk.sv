@@ -53,7 +53,9 @@ module skh_walk_chk (
     wk_tx,
     wk_dead,
     wk_ad_valid,
-    wk_ad_grant
+    wk_ad_grant,
+    wk_fl_valid,
+    wk_done_deferred
 );
 
   parameter CORES = 8;
@@ -123,6 +125,8 @@ module skh_walk_chk (
   input logic [WALKERS-1:0] wk_dead;
   input logic [WALKERS-1:0] wk_ad_valid;
   input logic [WALKERS-1:0] wk_ad_grant;
+  input logic [WALKERS-1:0] wk_fl_valid;
+  input logic [WALKERS-1:0] wk_done_deferred;
 
 
 
@@ -456,6 +460,14 @@ module skh_walk_chk (
   assert property ((wk_cancel_ok & (ad_open | wk_ad_valid)) == '0)
   else $error("walker open to cancel while its A/D request is pending");
 
+  a_ad_logged_no_fill :
+  assert property ((wk_fl_valid & wk_done_deferred) == '0)
+  else $error("walk-cache fill from a walk that logged an update");
+
+  a_ad_logged_tx :
+  assert property ((wk_done_deferred & ~wk_tx & wk_busy) == '0)
+  else $error("plain walk marked deferred");
+
   a_ad_busy :
   assert property ((ad_open & ~wk_busy) == '0)
   else $error("walker freed while its A/D request is pending");
@@ -586,5 +598,7 @@ bind skh_walk skh_walk_chk #(
     .wk_tx(wk_tx),
     .wk_dead(wk_dead),
     .wk_ad_valid(wk_ad_valid),
-    .wk_ad_grant(wk_ad_grant)
+    .wk_ad_grant(wk_ad_grant),
+    .wk_fl_valid(wk_fl_valid),
+    .wk_done_deferred(wk_done_deferred)
 );
