@@ -1,0 +1,849 @@
+// Unit test of skh_adupd against a model of the deferred logs and the home
+`ifndef TB_CORES
+`define TB_CORES 8
+`endif
+`ifndef TB_WALKERS
+`define TB_WALKERS 6
+`endif
+
+module tb_adupd;
+
+  `include "skh_defs.vh"
+
+  localparam CORES = `TB_CORES;
+  localparam WALKERS = `TB_WALKERS;
+  localparam WATCHDOG = 400000;
+  localparam ADDRS = 12;
+  localparam [PTE_VALUE_W-1:0] BIT_A = PTE_VALUE_W'(1) << PTE_A;
+  localparam [PTE_VALUE_W-1:0] BIT_D = PTE_VALUE_W'(1) << PTE_D;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  // Walker pool
+  logic wk_req_valid;
+  logic wk_req_ready;
+  logic wk_req_log;
+  logic [WK_W-1:0] wk_req_walker;
+  logic [CORE_W-1:0] wk_req_core;
+  logic [PA_W-1:0] wk_req_addr;
+  logic [PTE_VALUE_W-1:0] wk_req_old;
+  logic [PTE_VALUE_W-1:0] wk_req_new;
+  logic wk_rsp_valid;
+  logic [WK_W-1:0] wk_rsp_walker;
+  logic [ADS_W-1:0] wk_rsp_status;
+
+  // Memory port
+  logic mp_req_valid;
+  logic mp_req_ready;
+  logic [PA_W-1:0] mp_req_addr;
+  logic [CORE_W-1:0] mp_req_core;
+  logic [PORT_ID_W-1:0] mp_req_id;
+  logic [PTE_VALUE_W-1:0] mp_req_cmp;
+  logic [PTE_VALUE_W-1:0] mp_req_new;
+  logic mp_rsp_valid;
+  logic [PORT_ID_W-1:0] mp_rsp_id;
+  logic [PTE_VALUE_W-1:0] mp_rsp_old;
+  logic mp_rsp_err;
+
+  // Controllers and sets
+  logic [CORES-1:0] tx_active;
+  logic [CORES-1:0] tx_apply;
+  logic [CORES-1:0] tx_applied;
+  logic [CORES-1:0] tx_abort;
+  logic [CORES-1:0] tx_abort_req;
+  logic [CORES*ABR_W-1:0] tx_abort_reason;
+  logic [CORES-1:0] ts_valid;
+  logic [CORES-1:0] ts_ready;
+  logic [CORES*PA_W-1:0] ts_addr;
+  logic [CORES*PTE_VALUE_W-1:0] ts_cmp;
+  logic [CORES*PTE_VALUE_W-1:0] ts_new;
+
+  skh_adupd #(
+      .CORES  (CORES),
+      .WALKERS(WALKERS)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wk_req_valid_i(wk_req_valid),
+      .wk_req_ready_o(wk_req_ready),
+      .wk_req_log_i(wk_req_log),
+      .wk_req_walker_i(wk_req_walker),
+      .wk_req_core_i(wk_req_core),
+      .wk_req_addr_i(wk_req_addr),
+      .wk_req_old_i(wk_req_old),
+      .wk_req_new_i(wk_req_new),
+      .wk_rsp_valid_o(wk_rsp_valid),
+      .wk_rsp_walker_o(wk_rsp_walker),
+      .wk_rsp_status_o(wk_rsp_status),
+      .mp_req_valid_o(mp_req_valid),
+      .mp_req_ready_i(mp_req_ready),
+      .mp_req_addr_o(mp_req_addr),
+      .mp_req_core_o(mp_req_core),
+      .mp_req_id_o(mp_req_id),
+      .mp_req_cmp_o(mp_req_cmp),
+      .mp_req_new_o(mp_req_new),
+      .mp_rsp_valid_i(mp_rsp_valid),
+      .mp_rsp_id_i(mp_rsp_id),
+      .mp_rsp_old_i(mp_rsp_old),
+      .mp_rsp_err_i(mp_rsp_err),
+      .tx_active_i(tx_active),
+      .tx_apply_i(tx_apply),
+      .tx_applied_o(tx_applied),
+      .tx_abort_i(tx_abort),
+      .tx_abort_req_o(tx_abort_req),
+      .tx_abort_reason_o(tx_abort_reason),
+      .ts_valid_o(ts_valid),
+      .ts_ready_i(ts_ready),
+      .ts_addr_o(ts_addr),
+      .ts_cmp_o(ts_cmp),
+      .ts_new_o(ts_new)
+  );
+
+  always #5 clk = ~clk;
+
+  int errors = 0;
+  int cycle = 0;
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish in %0d cycles", WATCHDOG);
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string text);
+    $error("cycle %0d: %s", cycle, text);
+    errors++;
+  endfunction
+
+  // Knobs of the random phase
+  int mp_ready_rate = 70;
+  int ts_ready_rate = 70;
+  int mp_err_rate = 5;
+  int stale_rate = 20;
+  int log_rate = 50;
+  int other_old_rate = 5;
+  logic controllers_on = 1'b0;
+  logic walkers_on = 1'b0;
+
+  // Counters for the report
+  int n_cas[ADS_W**2];
+  int n_log[ADS_W**2];
+  int n_transfers = 0;
+  int n_applied = 0;
+  int n_merges = 0;
+  int n_cap = 0;
+  int n_conflict = 0;
+  int n_late = 0;
+  int n_cas_held = 0;
+
+  // PTE addresses: three in each of four lines, so updates merge, fill a log
+  // and meet compare-and-sets of the same line
+  function automatic logic [PA_W-1:0] pte_addr(int index);
+    return PA_W'(48'h0000_8000_0000) + PA_W'((index / 3) * 64) + PA_W'((index % 3) * 8);
+  endfunction
+
+  // Home memory
+  logic [PTE_VALUE_W-1:0] mem[logic [PA_W-1:0]];
+
+  function automatic logic [PTE_VALUE_W-1:0] mem_read(logic [PA_W-1:0] addr);
+    if (!mem.exists(addr)) mem[addr] = {16'h0, addr, 3'h0} | PTE_VALUE_W'(1) | PTE_VALUE_W'(2);
+    return mem[addr];
+  endfunction
+
+  // Walker requests and their expected answers
+  typedef struct {
+    logic busy;
+    logic log;
+    logic [CORE_W-1:0] core;
+    logic [PA_W-1:0] addr;
+    logic [PTE_VALUE_W-1:0] old;
+    logic [PTE_VALUE_W-1:0] want;
+    logic sent;
+    logic answered_home;
+    logic [ADS_W-1:0] expect_status;
+  } walker_t;
+  walker_t walker[WALKERS];
+  logic [ADS_W-1:0] answer[WALKERS];
+  logic answer_seen[WALKERS];
+
+  // Model of the deferred logs
+  typedef struct {
+    logic [PA_W-1:0] addr;
+    logic [PTE_VALUE_W-1:0] old;
+    logic [PTE_VALUE_W-1:0] want;
+    logic sent;
+  } entry_t;
+  typedef enum {
+    PH_LOG,
+    PH_APPLY,
+    PH_DONE
+  } phase_t;
+  entry_t m_log[CORES][$];
+  phase_t m_phase[CORES];
+  logic m_dead[CORES];
+
+  // Handover records of the set side
+  entry_t handed[CORES][$];
+
+  // Samples of the previous cycle
+  logic [CORES-1:0] p_active;
+  logic [CORES-1:0] p_apply;
+  logic [CORES-1:0] p_abort;
+  logic [CORES-1:0] p_ts_valid;
+  logic [CORES-1:0] p_ts_ready;
+  logic [CORES-1:0] p_applied;
+  logic [CORES*PA_W-1:0] p_ts_addr;
+  logic [CORES*PTE_VALUE_W-1:0] p_ts_cmp;
+  logic [CORES*PTE_VALUE_W-1:0] p_ts_new;
+  logic p_mp_take;
+  logic [PORT_ID_W-1:0] p_mp_id;
+
+  function automatic void model_reset();
+    for (int c = 0; c < CORES; c++) begin
+      m_log[c].delete();
+      m_phase[c] = PH_LOG;
+      m_dead[c]  = 1'b0;
+      handed[c].delete();
+    end
+  endfunction
+
+  // One cycle of the model, run at the edge that ends it. The answer register
+  // and the abort requests seen now come from the request handled in that
+  // cycle.
+  function automatic void model_cycle();
+    int log_walker;
+    log_walker = -1;
+    if (wk_rsp_valid) begin
+      int w;
+      w = int'(wk_rsp_walker);
+      if (w >= WALKERS || !walker[w].busy) begin
+        fail($sformatf("answer to walker %0d, which has no request", w));
+      end else if (walker[w].log) begin
+        log_walker = w;
+      end
+    end
+
+    for (int c = 0; c < CORES; c++) begin
+      logic ending;
+      logic expect_abort;
+      logic [ABR_W-1:0] expect_reason;
+      logic [ADS_W-1:0] status;
+      ending = !p_active[c] || p_abort[c];
+      expect_abort = 1'b0;
+      expect_reason = ABR_NONE;
+
+      // Request handled in the cycle
+      if (log_walker >= 0 && walker[log_walker].core == CORE_W'(c)) begin
+        int   hit;
+        logic open;
+        hit  = -1;
+        open = p_active[c] && !p_abort[c] && !m_dead[c] && m_phase[c] == PH_LOG;
+        for (int index = 0; index < m_log[c].size(); index++)
+        if (m_log[c][index].addr == walker[log_walker].addr) hit = index;
+        status = ADS_ABORTED;
+        if (!open) begin
+          expect_abort  = p_active[c] && !p_abort[c] && !m_dead[c];
+          expect_reason = ABR_AD_CONFLICT;
+          if (expect_abort) n_late++;
+        end else if (hit >= 0 && m_log[c][hit].old == walker[log_walker].old) begin
+          status = ADS_OK;
+          m_log[c][hit].want = m_log[c][hit].want | walker[log_walker].want;
+          n_merges++;
+        end else if (hit >= 0) begin
+          expect_abort  = 1'b1;
+          expect_reason = ABR_AD_CONFLICT;
+          n_conflict++;
+        end else if (m_log[c].size() == ADLOG_ENTRIES) begin
+          expect_abort  = 1'b1;
+          expect_reason = ABR_ADLOG_CAP;
+          n_cap++;
+        end else begin
+          status = ADS_OK;
+          m_log[c].push_back('{addr: walker[log_walker].addr, old: walker[log_walker].old,
+                             want: walker[log_walker].want, sent: 1'b0});
+        end
+        walker[log_walker].expect_status = status;
+      end
+
+      if (tx_abort_req[c] !== expect_abort) begin
+        fail($sformatf(
+             "core %0d: abort request %b, model expects %b", c, tx_abort_req[c], expect_abort));
+      end else if (expect_abort && tx_abort_reason[c*ABR_W+:ABR_W] !== expect_reason) begin
+        fail($sformatf(
+             "core %0d: abort reason %0d, model expects %0d",
+             c,
+             tx_abort_reason[c*ABR_W+:ABR_W],
+             expect_reason
+             ));
+      end
+
+      // Handover, in the order the entries were logged
+      if (p_ts_valid[c]) begin
+        int next;
+        next = -1;
+        for (int index = 0; index < m_log[c].size(); index++)
+        if (next < 0 && !m_log[c][index].sent) next = index;
+        if (m_phase[c] != PH_APPLY || next < 0) begin
+          fail($sformatf("core %0d: entry offered with none to hand over", c));
+        end else if (p_ts_addr[c*PA_W+:PA_W] !== m_log[c][next].addr
+                     || p_ts_cmp[c*PTE_VALUE_W+:PTE_VALUE_W] !== m_log[c][next].old
+                     || p_ts_new[c*PTE_VALUE_W+:PTE_VALUE_W] !== m_log[c][next].want) begin
+          fail($sformatf(
+               "core %0d: entry %h %h %h offered, model expects %h %h %h",
+               c,
+               p_ts_addr[c*PA_W+:PA_W],
+               p_ts_cmp[c*PTE_VALUE_W+:PTE_VALUE_W],
+               p_ts_new[c*PTE_VALUE_W+:PTE_VALUE_W],
+               m_log[c][next].addr,
+               m_log[c][next].old,
+               m_log[c][next].want
+               ));
+        end else if (p_ts_ready[c]) begin
+          m_log[c][next].sent = 1'b1;
+          handed[c].push_back(m_log[c][next]);
+          n_transfers++;
+        end
+      end
+
+      // Applied in the cycle after the last transfer, or after the apply
+      begin
+        logic all_sent;
+        logic expect_applied;
+        all_sent = 1'b1;
+        for (int index = 0; index < m_log[c].size(); index++)
+        if (!m_log[c][index].sent) all_sent = 1'b0;
+        if (p_ts_valid[c] && p_ts_ready[c]) all_sent = 1'b0;
+        expect_applied = m_phase[c] == PH_APPLY && all_sent && !ending;
+        if (p_applied[c] !== expect_applied) begin
+          fail($sformatf("core %0d: applied %b, model expects %b", c, p_applied[c], expect_applied
+               ));
+        end
+        if (expect_applied) n_applied++;
+      end
+
+      // Phase and clears at the end of the cycle
+      if (ending) begin
+        m_log[c].delete();
+        m_phase[c] = PH_LOG;
+        m_dead[c]  = 1'b0;
+      end else begin
+        if (expect_abort) m_dead[c] = 1'b1;
+        if (p_apply[c] && m_phase[c] == PH_LOG) m_phase[c] = PH_APPLY;
+        else if (p_applied[c]) m_phase[c] = PH_DONE;
+      end
+    end
+
+    // Answers
+    if (wk_rsp_valid && int'(wk_rsp_walker) < WALKERS && walker[wk_rsp_walker].busy) begin
+      int w;
+      w = int'(wk_rsp_walker);
+      if (!walker[w].log && !walker[w].answered_home) begin
+        fail($sformatf("walker %0d answered before the home answered its CAS", w));
+      end else if (wk_rsp_status !== walker[w].expect_status) begin
+        fail($sformatf(
+             "walker %0d (%s, core %0d, %h): status %0d, model expects %0d",
+             w,
+             walker[w].log ? "log" : "CAS",
+             walker[w].core,
+             walker[w].addr,
+             wk_rsp_status,
+             walker[w].expect_status
+             ));
+      end
+      if (walker[w].log) n_log[wk_rsp_status]++;
+      else n_cas[wk_rsp_status]++;
+      answer[w] = wk_rsp_status;
+      answer_seen[w] = 1'b1;
+      walker[w].busy = 1'b0;
+    end
+  endfunction
+
+  // Home: CAS requests wait a random time and are answered one a cycle
+  typedef struct {
+    int walker;
+    logic [PA_W-1:0] addr;
+    logic [PTE_VALUE_W-1:0] cmp;
+    logic [PTE_VALUE_W-1:0] want;
+    int due;
+  } home_t;
+  home_t home_q[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      home_q.delete();
+      for (int w = 0; w < WALKERS; w++) walker[w].busy = 1'b0;
+      model_reset();
+    end else begin
+      model_cycle();
+
+      // CAS as sent
+      if (mp_req_valid && mp_req_ready) begin
+        int w;
+        w = int'(mp_req_id);
+        if (w >= WALKERS || !walker[w].busy || walker[w].log || walker[w].sent) begin
+          fail($sformatf("CAS with id %0d, which has no compare-and-set waiting", mp_req_id));
+        end else if (mp_req_addr !== walker[w].addr || mp_req_core !== walker[w].core
+                     || mp_req_cmp !== walker[w].old || mp_req_new !== walker[w].want) begin
+          fail($sformatf("CAS of walker %0d sent with the wrong fields", w));
+        end else begin
+          walker[w].sent = 1'b1;
+          home_q.push_back('{walker: w, addr: mp_req_addr, cmp: mp_req_cmp, want: mp_req_new,
+                           due: cycle + $urandom_range(30, 1)});
+        end
+      end
+    end
+
+    p_active   <= tx_active;
+    p_apply    <= tx_apply;
+    p_abort    <= tx_abort;
+    p_ts_valid <= ts_valid;
+    p_ts_ready <= ts_ready;
+    p_applied  <= tx_applied;
+    p_ts_addr  <= ts_addr;
+    p_ts_cmp   <= ts_cmp;
+    p_ts_new   <= ts_new;
+  end
+
+  // Home answers and port readiness, driven after the edge
+  always @(posedge clk) begin
+    #1;
+    mp_rsp_valid = 1'b0;
+    mp_rsp_id = '0;
+    mp_rsp_old = '0;
+    mp_rsp_err = 1'b0;
+    mp_req_ready = rst_n && ($urandom_range(99) < mp_ready_rate);
+    for (int c = 0; c < CORES; c++) ts_ready[c] = $urandom_range(99) < ts_ready_rate;
+    if (rst_n) begin
+      foreach (home_q[index]) begin
+        if (home_q[index].due <= cycle) begin
+          logic [PTE_VALUE_W-1:0] old;
+          int w;
+          w = home_q[index].walker;
+          old = mem_read(home_q[index].addr);
+          mp_rsp_valid = 1'b1;
+          mp_rsp_id = PORT_ID_W'(w);
+          mp_rsp_old = old;
+          mp_rsp_err = $urandom_range(99) < mp_err_rate;
+          if (mp_rsp_err) begin
+            walker[w].expect_status = ADS_ERROR;
+          end else if (old == home_q[index].cmp) begin
+            walker[w].expect_status = ADS_OK;
+            mem[home_q[index].addr] = home_q[index].want;
+          end else begin
+            walker[w].expect_status = ADS_CHANGED;
+          end
+          walker[w].answered_home = 1'b1;
+          home_q.delete(index);
+          break;
+        end
+      end
+    end
+  end
+
+  // Walker requests, one at a time on the shared port
+  semaphore port = new(1);
+
+  task automatic send(int w, logic log, int core, logic [PA_W-1:0] addr,
+                      logic [PTE_VALUE_W-1:0] old, logic [PTE_VALUE_W-1:0] want);
+    port.get(1);
+
+    // Drive away from the clock edge, whenever the port was won
+    #1;
+    walker[w] = '{
+        busy: 1'b1,
+        log: log,
+        core: CORE_W'(core),
+        addr: addr,
+        old: old,
+        want: want,
+        sent: 1'b0,
+        answered_home: 1'b0,
+        expect_status: ADS_OK
+    };
+    answer_seen[w] = 1'b0;
+    wk_req_valid = 1'b1;
+    wk_req_log = log;
+    wk_req_walker = WK_W'(w);
+    wk_req_core = CORE_W'(core);
+    wk_req_addr = addr;
+    wk_req_old = old;
+    wk_req_new = want;
+    do @(posedge clk); while (!(wk_req_valid && wk_req_ready));
+    #1;
+    wk_req_valid = 1'b0;
+    wk_req_log   = $urandom_range(1);
+    wk_req_addr  = {$urandom(), $urandom()};
+    port.put(1);
+  endtask
+
+  task automatic wait_answer(int w, int limit, output logic [ADS_W-1:0] status);
+    int waited;
+    waited = 0;
+    while (!answer_seen[w] && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    #1;
+    if (!answer_seen[w]) fail($sformatf("walker %0d not answered in %0d cycles", w, limit));
+    status = answer[w];
+  endtask
+
+  task automatic request(int w, logic log, int core, logic [PA_W-1:0] addr,
+                         logic [PTE_VALUE_W-1:0] old, logic [PTE_VALUE_W-1:0] want,
+                         output logic [ADS_W-1:0] status);
+    send(w, log, core, addr, old, want);
+    wait_answer(w, 200, status);
+  endtask
+
+  // Controller of one core: the active flag, END's apply pulse and aborts.
+  // A request of the log aborts the transaction in the next cycle, as the
+  // transaction controller does.
+  typedef enum {
+    TX_IDLE,
+    TX_RUN,
+    TX_APPLY,
+    TX_OWN
+  } tx_state_t;
+  tx_state_t tx_state[CORES];
+  logic [CORES-1:0] abort_now;
+  int tx_aborts[CORES];
+  int tx_commits[CORES];
+
+  always @(posedge clk) begin
+    logic [CORES-1:0] asked;
+    asked = tx_abort_req;
+    #1;
+    tx_apply = '0;
+    tx_abort = '0;
+    if (!rst_n) begin
+      tx_active = '0;
+      abort_now = '0;
+      for (int c = 0; c < CORES; c++) tx_state[c] = TX_IDLE;
+    end else begin
+      for (int c = 0; c < CORES; c++) begin
+        if ((asked[c] || abort_now[c]) && tx_state[c] != TX_IDLE) begin
+          tx_abort[c]  = 1'b1;
+          tx_active[c] = 1'b0;
+          tx_state[c]  = TX_IDLE;
+          tx_aborts[c]++;
+        end else if (tx_state[c] == TX_APPLY && p_applied[c]) begin
+          tx_state[c] = TX_OWN;
+        end
+        abort_now[c] = 1'b0;
+      end
+    end
+  end
+
+  task automatic tx_begin(int c);
+    @(posedge clk);
+    #2;
+    tx_active[c] = 1'b1;
+    tx_state[c]  = TX_RUN;
+  endtask
+
+  task automatic tx_end(int c);
+    @(posedge clk);
+    #2;
+    if (tx_state[c] != TX_RUN) return;
+    tx_apply[c] = 1'b1;
+    tx_state[c] = TX_APPLY;
+  endtask
+
+  task automatic tx_explicit_abort(int c);
+    @(posedge clk);
+    #2;
+    if (tx_state[c] != TX_IDLE) abort_now[c] = 1'b1;
+  endtask
+
+  task automatic tx_commit(int c);
+    @(posedge clk);
+    #2;
+    if (tx_state[c] != TX_OWN) return;
+    tx_active[c] = 1'b0;
+    tx_state[c]  = TX_IDLE;
+    tx_commits[c]++;
+  endtask
+
+  task automatic wait_applied(int c, int limit);
+    int waited;
+    waited = 0;
+    while (tx_state[c] == TX_APPLY && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    #3;
+  endtask
+
+  task automatic expect_status(string what, logic [ADS_W-1:0] seen, logic [ADS_W-1:0] want);
+    if (seen !== want) fail($sformatf("%s: status %0d, expected %0d", what, seen, want));
+  endtask
+
+  // Directed cases
+  task automatic directed();
+    logic [ADS_W-1:0] status;
+    logic [PA_W-1:0] a0;
+    logic [PTE_VALUE_W-1:0] v0;
+    int c;
+    c = CORES - 1;
+    mp_err_rate = 0;
+    ts_ready_rate = 100;
+
+    // Compare-and-set: success, changed PTE, error flag
+    a0 = pte_addr(0);
+    v0 = mem_read(a0);
+    request(0, 1'b0, 0, a0, v0, v0 | BIT_A, status);
+    expect_status("CAS on an unchanged PTE", status, ADS_OK);
+    if (mem[a0] !== (v0 | BIT_A)) fail("CAS did not write the PTE");
+    request(0, 1'b0, 0, a0, v0, v0 | BIT_A | BIT_D, status);
+    expect_status("CAS on a changed PTE", status, ADS_CHANGED);
+    mp_err_rate = 100;
+    request(1, 1'b0, 1, a0, mem_read(a0), mem_read(a0) | BIT_D, status);
+    expect_status("CAS answered with the error flag", status, ADS_ERROR);
+    mp_err_rate = 0;
+
+    // Log outside a transaction
+    request(0, 1'b1, c, pte_addr(1), mem_read(pte_addr(1)), mem_read(pte_addr(1)) | BIT_A, status);
+    expect_status("update with no transaction", status, ADS_ABORTED);
+
+    // Merge of two updates of one PTE, handed over once with both bits
+    tx_begin(c);
+    v0 = mem_read(pte_addr(1));
+    request(0, 1'b1, c, pte_addr(1), v0, v0 | BIT_A, status);
+    expect_status("first update", status, ADS_OK);
+    request(1, 1'b1, c, pte_addr(2), mem_read(pte_addr(2)), mem_read(pte_addr(2)) | BIT_A, status);
+    expect_status("second PTE", status, ADS_OK);
+    request(0, 1'b1, c, pte_addr(1), v0, v0 | BIT_D, status);
+    expect_status("merged update", status, ADS_OK);
+    tx_end(c);
+    wait_applied(c, 50);
+    if (handed[c].size() != 2) begin
+      fail($sformatf("%0d entries handed over, expected 2", handed[c].size()));
+    end else begin
+      if (handed[c][0].addr !== pte_addr(1) || handed[c][0].want !== (v0 | BIT_A | BIT_D)) begin
+        fail("merged entry not handed over first with both bits");
+      end
+      if (handed[c][1].addr !== pte_addr(2)) fail("second entry not handed over second");
+    end
+
+    // Update after the handover aborts
+    request(0, 1'b1, c, pte_addr(3), mem_read(pte_addr(3)), mem_read(pte_addr(3)) | BIT_A, status);
+    expect_status("update after the handover", status, ADS_ABORTED);
+    repeat (3) @(posedge clk);
+    if (tx_state[c] != TX_IDLE) fail("late update did not abort the transaction");
+
+    // Different value read aborts with the A/D-conflict reason
+    handed[c].delete();
+    tx_begin(c);
+    request(0, 1'b1, c, pte_addr(4), v0, v0 | BIT_A, status);
+    request(0, 1'b1, c, pte_addr(4), v0 ^ BIT_D, v0 | BIT_A, status);
+    expect_status("update with another value read", status, ADS_ABORTED);
+    repeat (3) @(posedge clk);
+    if (tx_state[c] != TX_IDLE) fail("conflicting update did not abort the transaction");
+
+    // Ninth PTE aborts with the capacity reason, and the abort empties the log
+    tx_begin(c);
+    for (int index = 0; index < ADLOG_ENTRIES; index++) begin
+      request(index % WALKERS, 1'b1, c, pte_addr(index), mem_read(pte_addr(index)), mem_read(
+              pte_addr(index)) | BIT_A, status);
+      expect_status("update within capacity", status, ADS_OK);
+    end
+    request(0, 1'b1, c, pte_addr(ADLOG_ENTRIES), mem_read(pte_addr(ADLOG_ENTRIES)), mem_read(
+            pte_addr(ADLOG_ENTRIES)) | BIT_A, status);
+    expect_status("ninth update", status, ADS_ABORTED);
+    repeat (3) @(posedge clk);
+    if (tx_state[c] != TX_IDLE) fail("ninth update did not abort the transaction");
+    tx_begin(c);
+    handed[c].delete();
+    tx_end(c);
+    wait_applied(c, 50);
+    if (handed[c].size() != 0) fail("entries of an aborted transaction handed over");
+    tx_commit(c);
+
+    // Explicit abort empties the log
+    tx_begin(c);
+    request(0, 1'b1, c, pte_addr(5), mem_read(pte_addr(5)), mem_read(pte_addr(5)) | BIT_A, status);
+    tx_explicit_abort(c);
+    repeat (2) @(posedge clk);
+    tx_begin(c);
+    tx_end(c);
+    wait_applied(c, 50);
+    if (handed[c].size() != 0) fail("entry of an aborted transaction handed over");
+    tx_commit(c);
+
+    // A CAS of the core to a line of its log waits until the transaction ends
+    tx_begin(c);
+    handed[c].delete();
+    request(0, 1'b1, c, pte_addr(6), mem_read(pte_addr(6)), mem_read(pte_addr(6)) | BIT_A, status);
+    tx_end(c);
+    wait_applied(c, 50);
+    send(1, 1'b0, c, pte_addr(7), mem_read(pte_addr(7)), mem_read(pte_addr(7)) | BIT_A);
+    repeat (40) @(posedge clk);
+    #1;
+    if (walker[1].sent) fail("CAS to a handed-over line sent before the transaction ended");
+    else n_cas_held++;
+    tx_commit(c);
+    wait_answer(1, 200, status);
+    expect_status("held CAS", status, ADS_OK);
+
+    mp_err_rate   = 5;
+    ts_ready_rate = 70;
+  endtask
+
+  // Random phase
+  task automatic walker_agent(int w);
+    logic [ADS_W-1:0] status;
+    while (walkers_on) begin
+      int index;
+      int core;
+      logic log;
+      logic [PA_W-1:0] addr;
+      logic [PTE_VALUE_W-1:0] old;
+      logic [PTE_VALUE_W-1:0] want;
+      repeat ($urandom_range(6)) @(posedge clk);
+      index = $urandom_range(ADDRS - 1);
+      core  = $urandom_range(CORES - 1);
+      log   = $urandom_range(99) < log_rate;
+      addr  = pte_addr(index) + PA_W'(core * 4096);
+      old   = mem_read(addr);
+      if (!log && $urandom_range(99) < stale_rate) old = old ^ BIT_D;
+      if (log && $urandom_range(99) < other_old_rate) old = old ^ BIT_D;
+      want = old | BIT_A | ($urandom_range(1) ? BIT_D : '0);
+      request(w, log, core, addr, old, want, status);
+    end
+  endtask
+
+  task automatic controller_agent(int c);
+    int length;
+    while (controllers_on) begin
+      repeat ($urandom_range(20)) @(posedge clk);
+      length = ($urandom_range(3) == 0) ? $urandom_range(400, 100) : $urandom_range(80, 5);
+      tx_begin(c);
+      repeat (length) begin
+        @(posedge clk);
+        if (tx_state[c] == TX_IDLE) break;
+      end
+      if (tx_state[c] == TX_IDLE) continue;
+      if ($urandom_range(9) == 0) begin
+        tx_explicit_abort(c);
+        continue;
+      end
+      tx_end(c);
+      wait_applied(c, 400);
+      if (tx_state[c] == TX_APPLY)
+        fail($sformatf("core %0d: log not handed over in 400 cycles", c));
+      repeat ($urandom_range(10)) @(posedge clk);
+      if ($urandom_range(7) == 0) tx_explicit_abort(c);
+      else tx_commit(c);
+    end
+  endtask
+
+  task automatic random_phase(int cycles);
+    walkers_on = 1'b1;
+    controllers_on = 1'b1;
+    for (int w = 0; w < WALKERS; w++) begin
+      automatic int index = w;
+      fork
+        walker_agent(index);
+      join_none
+    end
+    for (int c = 0; c < CORES; c++) begin
+      automatic int index = c;
+      fork
+        controller_agent(index);
+      join_none
+    end
+    repeat (cycles) @(posedge clk);
+    walkers_on = 1'b0;
+    controllers_on = 1'b0;
+    wait fork;
+  endtask
+
+  // Reset in mid-traffic: nothing outstanding is answered, and a request in
+  // the first cycle after reset is handled normally
+  task automatic reset_phase();
+    logic [ADS_W-1:0] status;
+    walkers_on = 1'b1;
+    controllers_on = 1'b1;
+    fork
+      begin
+        for (int w = 0; w < WALKERS; w++) begin
+          automatic int index = w;
+          fork
+            walker_agent(index);
+          join_none
+        end
+        for (int c = 0; c < CORES; c++) begin
+          automatic int index = c;
+          fork
+            controller_agent(index);
+          join_none
+        end
+        wait fork;
+      end
+      begin
+        repeat (3000) @(posedge clk);
+        walkers_on = 1'b0;
+        controllers_on = 1'b0;
+      end
+    join_any
+    #3;
+    rst_n = 1'b0;
+    disable fork;
+    wk_req_valid = 1'b0;
+    port = new(1);
+    repeat (4) @(posedge clk);
+    #1;
+    for (int w = 0; w < WALKERS; w++) begin
+      walker[w].busy = 1'b0;
+      answer_seen[w] = 1'b0;
+    end
+    rst_n = 1'b1;
+    request(0, 1'b0, 0, pte_addr(0), mem_read(pte_addr(0)), mem_read(pte_addr(0)) | BIT_D, status);
+    if (status !== ADS_OK && status !== ADS_ERROR) fail("CAS right after reset not answered");
+  endtask
+
+  initial begin
+    wk_req_valid = 1'b0;
+    wk_req_log = 1'b0;
+    wk_req_walker = '0;
+    wk_req_core = '0;
+    wk_req_addr = '0;
+    wk_req_old = '0;
+    wk_req_new = '0;
+    tx_active = '0;
+    tx_apply = '0;
+    tx_abort = '0;
+    abort_now = '0;
+    for (int c = 0; c < CORES; c++) begin
+      tx_aborts[c]  = 0;
+      tx_commits[c] = 0;
+    end
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    directed();
+    random_phase(20000);
+    reset_phase();
+    random_phase(10000);
+    repeat (50) @(posedge clk);
+
+    $display("adupd: %0d cores, %0d walkers", CORES, WALKERS);
+    $display("CAS answers: %0d OK, %0d changed, %0d error", n_cas[ADS_OK], n_cas[ADS_CHANGED],
+             n_cas[ADS_ERROR]);
+    $display("log answers: %0d OK, %0d aborted", n_log[ADS_OK], n_log[ADS_ABORTED]);
+    $display(
+        "merges %0d, conflicts %0d, capacity %0d, late %0d, entries handed over %0d, applies %0d",
+        n_merges, n_conflict, n_cap, n_late, n_transfers, n_applied);
+    if (n_cas[ADS_OK] == 0 || n_cas[ADS_CHANGED] == 0 || n_cas[ADS_ERROR] == 0)
+      fail("a CAS answer never seen");
+    if (n_merges == 0 || n_conflict == 0 || n_cap == 0 || n_late == 0)
+      fail("a log case never seen");
+    if (n_transfers == 0 || n_applied == 0 || n_cas_held == 0) fail("no handover or held CAS seen");
+    if (errors == 0) $display("PASS adupd after %0d cycles", cycle);
+    else $display("FAIL adupd: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

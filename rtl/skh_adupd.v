@@ -1,0 +1,309 @@
+// A/D updates of the walker pool
+// A plain walk's update goes out as a compare-and-set on the memory port's A/D
+// group with the walker index as id, and the answer compares the old value with
+// the value the walker read. A transactional walk's update goes to its core's
+// deferred log, which hands its entries to the core's transaction set at END.
+module skh_adupd #(
+    parameter CORES   = 8,
+    parameter WALKERS = 6
+) (
+    clk,
+    rst_n,
+    wk_req_valid_i,
+    wk_req_ready_o,
+    wk_req_log_i,
+    wk_req_walker_i,
+    wk_req_core_i,
+    wk_req_addr_i,
+    wk_req_old_i,
+    wk_req_new_i,
+    wk_rsp_valid_o,
+    wk_rsp_walker_o,
+    wk_rsp_status_o,
+    mp_req_valid_o,
+    mp_req_ready_i,
+    mp_req_addr_o,
+    mp_req_core_o,
+    mp_req_id_o,
+    mp_req_cmp_o,
+    mp_req_new_o,
+    mp_rsp_valid_i,
+    mp_rsp_id_i,
+    mp_rsp_old_i,
+    mp_rsp_err_i,
+    tx_active_i,
+    tx_apply_i,
+    tx_applied_o,
+    tx_abort_i,
+    tx_abort_req_o,
+    tx_abort_reason_o,
+    ts_valid_o,
+    ts_ready_i,
+    ts_addr_o,
+    ts_cmp_o,
+    ts_new_o
+);
+
+  `include "skh_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Walker pool
+  input wire wk_req_valid_i;
+  output wire wk_req_ready_o;
+  input wire wk_req_log_i;
+  input wire [WK_W-1:0] wk_req_walker_i;
+  input wire [CORE_W-1:0] wk_req_core_i;
+  input wire [PA_W-1:0] wk_req_addr_i;
+  input wire [PTE_VALUE_W-1:0] wk_req_old_i;
+  input wire [PTE_VALUE_W-1:0] wk_req_new_i;
+  output wire wk_rsp_valid_o;
+  output wire [WK_W-1:0] wk_rsp_walker_o;
+  output wire [ADS_W-1:0] wk_rsp_status_o;
+
+  // Memory port A/D group
+  output wire mp_req_valid_o;
+  input wire mp_req_ready_i;
+  output wire [PA_W-1:0] mp_req_addr_o;
+  output wire [CORE_W-1:0] mp_req_core_o;
+  output wire [PORT_ID_W-1:0] mp_req_id_o;
+  output wire [PTE_VALUE_W-1:0] mp_req_cmp_o;
+  output wire [PTE_VALUE_W-1:0] mp_req_new_o;
+  input wire mp_rsp_valid_i;
+  input wire [PORT_ID_W-1:0] mp_rsp_id_i;
+  input wire [PTE_VALUE_W-1:0] mp_rsp_old_i;
+  input wire mp_rsp_err_i;
+
+  // Transaction controllers
+  input wire [CORES-1:0] tx_active_i;
+  input wire [CORES-1:0] tx_apply_i;
+  output wire [CORES-1:0] tx_applied_o;
+  input wire [CORES-1:0] tx_abort_i;
+  output wire [CORES-1:0] tx_abort_req_o;
+  output wire [CORES*ABR_W-1:0] tx_abort_reason_o;
+
+  // Transaction sets
+  output wire [CORES-1:0] ts_valid_o;
+  input wire [CORES-1:0] ts_ready_i;
+  output wire [CORES*PA_W-1:0] ts_addr_o;
+  output wire [CORES*PTE_VALUE_W-1:0] ts_cmp_o;
+  output wire [CORES*PTE_VALUE_W-1:0] ts_new_o;
+
+  integer w;
+  integer c;
+
+  // Ready after reset
+  reg alive_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  // Request stage
+  reg req_valid_q;
+  reg req_log_q;
+  reg req_shown_q;
+  reg [WK_W-1:0] req_walker_q;
+  reg [CORE_W-1:0] req_core_q;
+  reg [PA_W-1:0] req_addr_q;
+  reg [PTE_VALUE_W-1:0] req_old_q;
+  reg [PTE_VALUE_W-1:0] req_new_q;
+
+  wire [CORES-1:0] cas_hold;
+  wire [CORES-1:0] core_sel;
+  wire req_take;
+  wire log_take;
+  wire cas_take;
+  wire hold;
+
+  genvar gc;
+  generate
+    for (gc = 0; gc < CORES; gc = gc + 1) begin : g_sel
+      assign core_sel[gc] = req_core_q == gc;
+    end
+  endgenerate
+
+  // A CAS already shown to the memory port stays shown, because the port
+  // expects its request held until taken.
+  assign hold = |(cas_hold & core_sel) && !req_shown_q;
+  assign mp_req_valid_o = req_valid_q && !req_log_q && !hold;
+  assign cas_take = mp_req_valid_o && mp_req_ready_i;
+
+  // A CAS answer takes the answer register, so a log request waits a cycle
+  assign log_take = req_valid_q && req_log_q && !mp_rsp_valid_i;
+
+  assign wk_req_ready_o = alive_q && (!req_valid_q || log_take || cas_take);
+  assign req_take = wk_req_valid_i && wk_req_ready_o;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+      req_log_q   <= 1'b0;
+      req_shown_q <= 1'b0;
+    end else begin
+      if (req_take) begin
+        req_valid_q <= 1'b1;
+        req_log_q   <= wk_req_log_i;
+        req_shown_q <= 1'b0;
+      end else if (log_take || cas_take) begin
+        req_valid_q <= 1'b0;
+        req_shown_q <= 1'b0;
+      end else if (mp_req_valid_o) begin
+        req_shown_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (req_take) begin
+      req_walker_q <= wk_req_walker_i;
+      req_core_q   <= wk_req_core_i;
+      req_addr_q   <= wk_req_addr_i;
+      req_old_q    <= wk_req_old_i;
+      req_new_q    <= wk_req_new_i;
+    end
+  end
+
+  assign mp_req_addr_o = req_addr_q;
+  assign mp_req_core_o = req_core_q;
+  assign mp_req_id_o   = {{(PORT_ID_W - WK_W) {1'b0}}, req_walker_q};
+  assign mp_req_cmp_o  = req_old_q;
+  assign mp_req_new_o  = req_new_q;
+
+  // Compare-and-sets out at the home, one a walker
+  reg [WALKERS-1:0] out_valid_q;
+  reg [CORE_W-1:0] out_core_q[0:WALKERS-1];
+  reg [WALKERS*LINE_W-1:0] out_line_q;
+  reg [PTE_VALUE_W-1:0] out_cmp_q[0:WALKERS-1];
+
+  wire [WK_W-1:0] rsp_walker = mp_rsp_id_i[WK_W-1:0];
+  wire rsp_id_unused = ^mp_rsp_id_i[PORT_ID_W-1:WK_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= {WALKERS{1'b0}};
+    end else begin
+      for (w = 0; w < WALKERS; w = w + 1) begin
+        if (cas_take && (req_walker_q == w[WK_W-1:0])) begin
+          out_valid_q[w] <= 1'b1;
+        end else if (mp_rsp_valid_i && (rsp_walker == w[WK_W-1:0])) begin
+          out_valid_q[w] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (w = 0; w < WALKERS; w = w + 1) begin
+      if (cas_take && (req_walker_q == w[WK_W-1:0])) begin
+        out_core_q[w] <= req_core_q;
+        out_line_q[w*LINE_W+:LINE_W] <= req_addr_q[PA_W-1:LINE_OFS_W];
+        out_cmp_q[w] <= req_old_q;
+      end
+    end
+  end
+
+  // Compare value of the answered CAS
+  reg [PTE_VALUE_W-1:0] rsp_cmp;
+
+  always @(*) begin
+    rsp_cmp = {PTE_VALUE_W{1'b0}};
+    for (w = 0; w < WALKERS; w = w + 1) begin
+      if (rsp_walker == w[WK_W-1:0]) begin
+        rsp_cmp = out_cmp_q[w];
+      end
+    end
+  end
+
+  // Deferred logs
+  wire [CORES*ADS_W-1:0] log_status;
+  reg [ADS_W-1:0] log_status_sel;
+
+  generate
+    for (gc = 0; gc < CORES; gc = gc + 1) begin : g_log
+      reg [WALKERS-1:0] out_mine;
+      integer m;
+
+      always @(*) begin
+        for (m = 0; m < WALKERS; m = m + 1) begin
+          out_mine[m] = out_valid_q[m] && (out_core_q[m] == gc);
+        end
+      end
+
+      skh_adupd_log #(
+          .WALKERS(WALKERS)
+      ) u_log (
+          .clk(clk),
+          .rst_n(rst_n),
+          .log_valid_i(log_take && core_sel[gc]),
+          .log_addr_i(req_addr_q),
+          .log_old_i(req_old_q),
+          .log_new_i(req_new_q),
+          .log_status_o(log_status[gc*ADS_W+:ADS_W]),
+          .abort_req_o(tx_abort_req_o[gc]),
+          .abort_reason_o(tx_abort_reason_o[gc*ABR_W+:ABR_W]),
+          .tx_active_i(tx_active_i[gc]),
+          .tx_apply_i(tx_apply_i[gc]),
+          .tx_applied_o(tx_applied_o[gc]),
+          .tx_abort_i(tx_abort_i[gc]),
+          .ts_valid_o(ts_valid_o[gc]),
+          .ts_ready_i(ts_ready_i[gc]),
+          .ts_addr_o(ts_addr_o[gc*PA_W+:PA_W]),
+          .ts_cmp_o(ts_cmp_o[gc*PTE_VALUE_W+:PTE_VALUE_W]),
+          .ts_new_o(ts_new_o[gc*PTE_VALUE_W+:PTE_VALUE_W]),
+          .cas_addr_i(req_addr_q),
+          .cas_hold_o(cas_hold[gc]),
+          .cas_offer_i(mp_req_valid_o && core_sel[gc]),
+          .out_valid_i(out_mine),
+          .out_line_i(out_line_q)
+      );
+    end
+  endgenerate
+
+  always @(*) begin
+    log_status_sel = ADS_ABORTED;
+    for (c = 0; c < CORES; c = c + 1) begin
+      if (core_sel[c]) begin
+        log_status_sel = log_status[c*ADS_W+:ADS_W];
+      end
+    end
+  end
+
+  // Answers to the walkers
+  reg rsp_valid_q;
+  reg [WK_W-1:0] rsp_walker_q;
+  reg [ADS_W-1:0] rsp_status_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q  <= 1'b0;
+      rsp_walker_q <= {WK_W{1'b0}};
+      rsp_status_q <= ADS_OK;
+    end else begin
+      rsp_valid_q <= mp_rsp_valid_i || log_take;
+      if (mp_rsp_valid_i) begin
+        rsp_walker_q <= rsp_walker;
+        if (mp_rsp_err_i) begin
+          rsp_status_q <= ADS_ERROR;
+        end else if (mp_rsp_old_i == rsp_cmp) begin
+          rsp_status_q <= ADS_OK;
+        end else begin
+          rsp_status_q <= ADS_CHANGED;
+        end
+      end else if (log_take) begin
+        rsp_walker_q <= req_walker_q;
+        rsp_status_q <= log_status_sel;
+      end
+    end
+  end
+
+  assign wk_rsp_valid_o  = rsp_valid_q;
+  assign wk_rsp_walker_o = rsp_walker_q;
+  assign wk_rsp_status_o = rsp_status_q;
+
+endmodule
