@@ -682,7 +682,8 @@ An abort clears the read set, the speculative write-set lines, the marks, the
 deferred log and the deferred L1 entries, and raises exactly one abort event.
 When causes meet in one cycle, the event reports the transaction set's reason
 (conflict, capacity or memory error) first, then the L1's (shootdown, TLB
-capacity or fault), then the core's own ABORT or nesting. A BEGIN or END taken
+capacity or fault), then that of the A/D log (A/D conflict or A/D-log
+capacity), then the core's own ABORT or nesting. A BEGIN or END taken
 in the cycle of an abort is answered aborted at depth 0, and an ABORT or TEST
 taken then is answered OK at depth 0.
 Outstanding transactional lookups and accesses are answered with the aborted
@@ -1190,8 +1191,7 @@ of ERR_STATUS is set is logged in ERR_ADDR_LO, ERR_ADDR_HI and ERR_INFO, and
 its bit is set. A later error sets its own bit and the overflow bit and leaves
 the log as it is. The log takes a new error once software has cleared every
 error bit. ``irq_o`` is high while a bit of ERR_STATUS is set whose IRQ_ENABLE
-bit is set. The CAS error cannot occur until A/D updating is built, because no
-CAS is sent before then.
+bit is set.
 
 For example, a WriteBack of line 0x1234_5678_9A40 answered with an error by the
 home of core 3 gives ERR_STATUS 0x01, ERR_ADDR_LO 0x56789A40, ERR_ADDR_HI
@@ -1381,12 +1381,24 @@ new walk until the answer arrives. ``skh_adupd`` sends the compare-and-set on
 the memory port's A/D group with the walker index as id, one request a cycle,
 and the port counts it for the core.
 
-Each core's transaction controller pulses ``ad_apply`` when END at depth 1 is
-taken, and waits for ``ad_applied`` before it waits for ownership.
-``skh_adupd`` hands every entry of that core's log to the core's transaction
-set (``ad_*`` of ``skh_txset``: valid, ready, address, compare value, new
-value), one entry per transfer, and pulses ``ad_applied`` in the cycle after
-the last transfer, or in the cycle after ``ad_apply`` when the log is empty.
+``skh_adupd`` takes one request a cycle into a single request stage. A
+deferred update is answered two cycles after it was taken, or one cycle later
+when a compare-and-set answer from the memory port takes the answer register
+first. A compare-and-set is answered in the cycle after the memory port's
+answer. The log request of a core whose transaction is not active
+(``tx_active`` of the controller is low) is answered ``ADS_ABORTED`` and is
+neither logged nor turned into an abort.
+
+Each core's transaction controller pulses ``ad_apply`` in the cycle after END
+at depth 1 is taken, and waits for ``ad_applied`` before it waits for
+ownership. ``skh_adupd`` hands every entry of that core's log to the core's
+transaction set (``ad_*`` of ``skh_txset``: valid, ready, address, compare
+value, new value) in the order the entries were logged, one entry per
+transfer, and pulses ``ad_applied`` in the cycle after the last transfer, or in
+the cycle after ``ad_apply`` when the log is empty. A deferred update handled
+in the ``ad_apply`` cycle is still logged and handed over. One handled later
+can no longer be applied, so it is answered ``ADS_ABORTED`` and aborts the
+transaction with the A/D-conflict reason.
 The set takes the PTE's line into the write set like a store that writes no
 byte, so a 33rd line aborts with the write-capacity reason. Once the line is
 owned it compares the eight bytes, seen through the transaction's own stores,
@@ -1394,8 +1406,23 @@ with the compare value, and writes the new value when they match.
 ``ctl_owned`` stays low from the cycle after a transfer until that compare
 and write are done. A mismatch raises the abort request with the A/D-conflict
 reason. ``skh_adupd`` raises its own abort request (``ad_abort_req`` with a
-reason) for a ninth entry and for a merge with a different value read. The log
-is cleared at every abort of the core and once handed over.
+reason) for a ninth entry, for a merge with a different value read and for an
+update after the handover. The request is a one-cycle pulse in the cycle after
+the update was handled, and a transaction gets at most one. The log is
+cleared at every abort of the core and when the transaction ends.
+
+The block never has a CAS and a write-set ReadUnique of one core out to the
+same line at once, because the core's set would take the CAS's snoop for the
+snoop of its own ReadUnique. ``skh_adupd`` keeps the two apart for the lines of
+the log. From the cycle after ``ad_apply`` until the transaction ends, a
+compare-and-set of that core to the line of any log entry waits in the request
+stage (a request already shown to the memory port stays shown), and an entry
+is not handed over while a compare-and-set of the core to its line is shown to
+the memory port or waits for its answer. For example, if core 2's log holds
+the PTE at 0x8000_0048 and core 2's instruction fetch walks through the PTE at
+0x8000_0040 while END is being applied, that walk's compare-and-set is sent
+once the transaction has committed or aborted. Requests behind it in the
+stage wait as well.
 
 Shootdown broadcast
 ~~~~~~~~~~~~~~~~~~~

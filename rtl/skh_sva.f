@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/sva/skh_adupd_chk.sv
 rtl/sva/skh_cfg_default_chk.sv
 rtl/sva/skh_csr_chk.sv
 rtl/sva/skh_fair_chk.sv

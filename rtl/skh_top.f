@@ -33,6 +33,8 @@ rtl/skh_txset.v
 rtl/skh_csr_cnt.v
 rtl/skh_csr.v
 rtl/skh_fair.v
+rtl/skh_adupd_log.v
+rtl/skh_adupd.v
 rtl/skh_txctl.v
 rtl/skh_shoot.v
 rtl/skh_top.v

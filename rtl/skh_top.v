@@ -311,6 +311,39 @@ module skh_top #(
   wire wk_rsp_beat;
   wire wk_rsp_err;
 
+  // A/D updates: walker pool, memory port, controllers and sets
+  wire ad_req_valid;
+  wire ad_req_ready;
+  wire ad_req_log;
+  wire [WK_W-1:0] ad_req_walker;
+  wire [CORE_W-1:0] ad_req_core;
+  wire [PA_W-1:0] ad_req_addr;
+  wire [PTE_VALUE_W-1:0] ad_req_old;
+  wire [PTE_VALUE_W-1:0] ad_req_new;
+  wire ad_rsp_valid;
+  wire [WK_W-1:0] ad_rsp_walker;
+  wire [ADS_W-1:0] ad_rsp_status;
+  wire ad_mp_req_valid;
+  wire ad_mp_req_ready;
+  wire [PA_W-1:0] ad_mp_req_addr;
+  wire [CORE_W-1:0] ad_mp_req_core;
+  wire [PORT_ID_W-1:0] ad_mp_req_id;
+  wire [PTE_VALUE_W-1:0] ad_mp_req_cmp;
+  wire [PTE_VALUE_W-1:0] ad_mp_req_new;
+  wire ad_mp_rsp_valid;
+  wire [PORT_ID_W-1:0] ad_mp_rsp_id;
+  wire [PTE_VALUE_W-1:0] ad_mp_rsp_old;
+  wire ad_mp_rsp_err;
+  wire [CORES-1:0] ad_apply;
+  wire [CORES-1:0] ad_applied;
+  wire [CORES-1:0] ad_abort_req;
+  wire [CORES*ABR_W-1:0] ad_abort_reason;
+  wire [CORES-1:0] ad_ts_valid;
+  wire [CORES-1:0] ad_ts_ready;
+  wire [CORES*PA_W-1:0] ad_ts_addr;
+  wire [CORES*PTE_VALUE_W-1:0] ad_ts_cmp;
+  wire [CORES*PTE_VALUE_W-1:0] ad_ts_new;
+
   // Shootdown broadcast
   wire inv_valid;
   wire [SDC_W-1:0] inv_cmd;
@@ -503,6 +536,10 @@ module skh_top #(
           .ts_abort_req_i(ts_abort_req[core]),
           .ts_abort_reason_i(ts_abort_reason[core*ABR_W+:ABR_W]),
           .ts_clear_done_i(ts_clear_done[core]),
+          .ad_apply_o(ad_apply[core]),
+          .ad_applied_i(ad_applied[core]),
+          .ad_abort_req_i(ad_abort_req[core]),
+          .ad_abort_reason_i(ad_abort_reason[core*ABR_W+:ABR_W]),
           .tok_req_o(tok_req[core]),
           .tok_grant_i(tok_grant[core]),
           .tok_release_o(tok_release[core]),
@@ -716,19 +753,17 @@ module skh_top #(
       .wk_rsp_data_o(wk_rsp_data),
       .wk_rsp_beat_o(wk_rsp_beat),
       .wk_rsp_err_o(wk_rsp_err),
-      // No CAS is sent until A/D updating exists, so the CAS error kind of
-      // the error log cannot occur yet
-      .ad_req_valid_i(1'b0),
-      .ad_req_ready_o(),
-      .ad_req_addr_i({PA_W{1'b0}}),
-      .ad_req_core_i({CORE_W{1'b0}}),
-      .ad_req_id_i({PORT_ID_W{1'b0}}),
-      .ad_req_cmp_i({PTE_VALUE_W{1'b0}}),
-      .ad_req_new_i({PTE_VALUE_W{1'b0}}),
-      .ad_rsp_valid_o(),
-      .ad_rsp_id_o(),
-      .ad_rsp_old_o(),
-      .ad_rsp_err_o(),
+      .ad_req_valid_i(ad_mp_req_valid),
+      .ad_req_ready_o(ad_mp_req_ready),
+      .ad_req_addr_i(ad_mp_req_addr),
+      .ad_req_core_i(ad_mp_req_core),
+      .ad_req_id_i(ad_mp_req_id),
+      .ad_req_cmp_i(ad_mp_req_cmp),
+      .ad_req_new_i(ad_mp_req_new),
+      .ad_rsp_valid_o(ad_mp_rsp_valid),
+      .ad_rsp_id_o(ad_mp_rsp_id),
+      .ad_rsp_old_o(ad_mp_rsp_old),
+      .ad_rsp_err_o(ad_mp_rsp_err),
       .tx_req_valid_i(ts_req_valid),
       .tx_req_ready_o(ts_req_ready),
       .tx_req_op_i(ts_req_op),
@@ -761,6 +796,61 @@ module skh_top #(
       .err_core_o(mp_err_core),
       .err_addr_o(mp_err_addr),
       .cfg_i(cfg_bundle)
+  );
+
+  // The walker pool and the sets get their A/D ports on other branches. Until
+  // they land, no walk asks for an update and no log entry is taken.
+  assign ad_req_valid = 1'b0;
+  assign ad_req_log = 1'b0;
+  assign ad_req_walker = {WK_W{1'b0}};
+  assign ad_req_core = {CORE_W{1'b0}};
+  assign ad_req_addr = {PA_W{1'b0}};
+  assign ad_req_old = {PTE_VALUE_W{1'b0}};
+  assign ad_req_new = {PTE_VALUE_W{1'b0}};
+  assign ad_ts_ready = {CORES{1'b0}};
+  wire ad_interim_unused = ^{ad_req_ready, ad_rsp_valid, ad_rsp_walker, ad_rsp_status, ad_ts_valid,
+      ad_ts_addr, ad_ts_cmp, ad_ts_new};
+
+  // A/D updates
+  skh_adupd #(
+      .CORES  (CORES),
+      .WALKERS(WALKERS)
+  ) u_adupd (
+      .clk(clk),
+      .rst_n(top_rst_n),
+      .wk_req_valid_i(ad_req_valid),
+      .wk_req_ready_o(ad_req_ready),
+      .wk_req_log_i(ad_req_log),
+      .wk_req_walker_i(ad_req_walker),
+      .wk_req_core_i(ad_req_core),
+      .wk_req_addr_i(ad_req_addr),
+      .wk_req_old_i(ad_req_old),
+      .wk_req_new_i(ad_req_new),
+      .wk_rsp_valid_o(ad_rsp_valid),
+      .wk_rsp_walker_o(ad_rsp_walker),
+      .wk_rsp_status_o(ad_rsp_status),
+      .mp_req_valid_o(ad_mp_req_valid),
+      .mp_req_ready_i(ad_mp_req_ready),
+      .mp_req_addr_o(ad_mp_req_addr),
+      .mp_req_core_o(ad_mp_req_core),
+      .mp_req_id_o(ad_mp_req_id),
+      .mp_req_cmp_o(ad_mp_req_cmp),
+      .mp_req_new_o(ad_mp_req_new),
+      .mp_rsp_valid_i(ad_mp_rsp_valid),
+      .mp_rsp_id_i(ad_mp_rsp_id),
+      .mp_rsp_old_i(ad_mp_rsp_old),
+      .mp_rsp_err_i(ad_mp_rsp_err),
+      .tx_active_i(tx_active),
+      .tx_apply_i(ad_apply),
+      .tx_applied_o(ad_applied),
+      .tx_abort_i(tx_abort),
+      .tx_abort_req_o(ad_abort_req),
+      .tx_abort_reason_o(ad_abort_reason),
+      .ts_valid_o(ad_ts_valid),
+      .ts_ready_i(ad_ts_ready),
+      .ts_addr_o(ad_ts_addr),
+      .ts_cmp_o(ad_ts_cmp),
+      .ts_new_o(ad_ts_new)
   );
 
   // Shootdown unit

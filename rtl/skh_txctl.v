@@ -1,10 +1,11 @@
 // Per-core transaction controller
 // We run the core's BEGIN, END, ABORT and TEST operations with nesting
 // flattened to depth seven, and turn every abort source into exactly one abort
-// event. END at depth 1 waits for ownership, takes the commit decision a cycle
-// ahead with the snoop check held, commits, and then holds the L1 until the
-// clears have landed. Conflict aborts are counted toward the serialization
-// token, and a BEGIN that needs the token is answered once it is granted.
+// event. END at depth 1 has the deferred A/D updates handed to the set, waits
+// for ownership, takes the commit decision a cycle ahead with the snoop check
+// held, commits, and then holds the L1 until the clears have landed. Conflict
+// aborts are counted toward the serialization token, and a BEGIN that needs
+// the token is answered once it is granted.
 module skh_txctl #(
     // verilator lint_off UNUSEDPARAM
     // Every core builds the same logic, so CORE_ID only names the instance
@@ -41,6 +42,10 @@ module skh_txctl #(
     ts_abort_req_i,
     ts_abort_reason_i,
     ts_clear_done_i,
+    ad_apply_o,
+    ad_applied_i,
+    ad_abort_req_i,
+    ad_abort_reason_i,
     tok_req_o,
     tok_grant_i,
     tok_release_o,
@@ -88,6 +93,12 @@ module skh_txctl #(
   input wire [ABR_W-1:0] ts_abort_reason_i;
   input wire ts_clear_done_i;
 
+  // Deferred A/D log
+  output wire ad_apply_o;
+  input wire ad_applied_i;
+  input wire ad_abort_req_i;
+  input wire [ABR_W-1:0] ad_abort_reason_i;
+
   // Serialization token
   output wire tok_req_o;
   input wire tok_grant_i;
@@ -102,6 +113,7 @@ module skh_txctl #(
   localparam [ST_W-1:0] ST_COMMIT = 3'd3;
   localparam [ST_W-1:0] ST_CLEAR = 3'd4;
   localparam [ST_W-1:0] ST_TOKEN = 3'd5;
+  localparam [ST_W-1:0] ST_APPLY = 3'd6;
 
   localparam CNT_W = CFG_TOK_THR_W;
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
@@ -122,6 +134,7 @@ module skh_txctl #(
   reg                abort_retry_q;
   reg                abort_token_q;
 
+  reg                apply_q;
   reg                commit_clear_q;
   reg                clear_seen_q;
 
@@ -151,15 +164,15 @@ module skh_txctl #(
   wire own_abort;
   wire abort_go;
 
-  assign tx_live = (state_q == ST_RUN) || (state_q == ST_OWN);
-  assign ext_abort = tx_live && (ts_abort_req_i || l1_abort_req_i);
+  assign tx_live = (state_q == ST_RUN) || (state_q == ST_APPLY) || (state_q == ST_OWN);
+  assign ext_abort = tx_live && (ts_abort_req_i || l1_abort_req_i || ad_abort_req_i);
   assign nest_abort = (state_q == ST_RUN) && op_begin && (depth_q == DEPTH_TOP);
   assign own_abort = (state_q == ST_RUN) && (op_abort || nest_abort);
   assign abort_go = ext_abort || own_abort;
 
   // One reason when sources meet. The txset goes first, so that a conflict
-  // always reaches the token counter, then the L1, then the core's own
-  // operation.
+  // always reaches the token counter, then the L1, then the A/D log, then the
+  // core's own operation.
   reg [ABR_W-1:0] abort_reason;
   reg [CODE_W-1:0] abort_code;
   reg abort_retry;
@@ -170,6 +183,8 @@ module skh_txctl #(
       abort_reason = ts_abort_reason_i;
     end else if (l1_abort_req_i && tx_live) begin
       abort_reason = l1_abort_reason_i;
+    end else if (ad_abort_req_i && tx_live) begin
+      abort_reason = ad_abort_reason_i;
     end else if (op_abort) begin
       abort_reason = ABR_EXPLICIT;
       abort_code   = txop_code_i;
@@ -265,9 +280,7 @@ module skh_txctl #(
             rsp_status_q <= (op_begin || op_end) ? TXST_ABORTED : TXST_OK;
             rsp_depth_q  <= {DEPTH_W{1'b0}};
           end else if (op_end && (depth_q == DEPTH_ONE)) begin
-            // This unit applies no deferred A/D updates, so END at depth 1
-            // goes straight to the wait for ownership.
-            state_q <= ST_OWN;
+            state_q <= ST_APPLY;
           end else if (op_take) begin
             if (op_begin) begin
               depth_q <= depth_q + 1'b1;
@@ -277,6 +290,18 @@ module skh_txctl #(
             rsp_valid_q  <= 1'b1;
             rsp_status_q <= TXST_OK;
             rsp_depth_q  <= op_begin ? depth_q + 1'b1 : op_end ? depth_q - 1'b1 : depth_q;
+          end
+        end
+
+        ST_APPLY: begin
+          if (ext_abort) begin
+            state_q      <= ST_IDLE;
+            depth_q      <= {DEPTH_W{1'b0}};
+            rsp_valid_q  <= 1'b1;
+            rsp_status_q <= TXST_ABORTED;
+            rsp_depth_q  <= {DEPTH_W{1'b0}};
+          end else if (ad_applied_i) begin
+            state_q <= ST_OWN;
           end
         end
 
@@ -345,12 +370,14 @@ module skh_txctl #(
     end
   end
 
-  // Commit clears
+  // A/D apply and commit clears
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      apply_q        <= 1'b0;
       commit_clear_q <= 1'b0;
       clear_seen_q   <= 1'b0;
     end else begin
+      apply_q        <= (state_q == ST_RUN) && op_end && (depth_q == DEPTH_ONE) && !abort_go;
       commit_clear_q <= (state_q == ST_COMMIT);
       clear_seen_q   <= (state_q == ST_COMMIT) && ts_clear_done_i;
     end
@@ -419,6 +446,8 @@ module skh_txctl #(
   assign ts_hold_o = ready_to_commit || (state_q == ST_COMMIT);
   assign ts_commit_o = (state_q == ST_COMMIT);
   assign ts_holder_o = holder_q;
+
+  assign ad_apply_o = apply_q;
 
   assign tok_req_o = tok_req_q;
   assign tok_release_o = release_q;

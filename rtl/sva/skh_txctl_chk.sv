@@ -28,9 +28,13 @@ module skh_txctl_chk (
     ts_vrd_pending_i,
     ts_abort_req_i,
     ts_clear_done_i,
+    ad_apply_o,
+    ad_applied_i,
+    ad_abort_req_i,
     tok_req_o,
     tok_grant_i,
     tok_release_o,
+    apply_wait,
     own_wait,
     depth
 );
@@ -70,11 +74,16 @@ module skh_txctl_chk (
   input logic ts_abort_req_i;
   input logic ts_clear_done_i;
 
+  input logic ad_apply_o;
+  input logic ad_applied_i;
+  input logic ad_abort_req_i;
+
   input logic tok_req_o;
   input logic tok_grant_i;
   input logic tok_release_o;
 
   // Controller internals
+  input logic apply_wait;
   input logic own_wait;
   input logic [DEPTH_W-1:0] depth;
 
@@ -227,7 +236,7 @@ module skh_txctl_chk (
 
   a_commit_no_abort :
   assert property (@(posedge clk) disable iff (!rst_n) ts_commit_o |-> !$past(
-      ts_abort_req_i || l1_abort_req_i
+      ts_abort_req_i || l1_abort_req_i || ad_abort_req_i
   ))
   else $error("commit after an abort request in the decision cycle");
 
@@ -239,6 +248,27 @@ module skh_txctl_chk (
   a_commit_only_after :
   assert property (@(posedge clk) disable iff (!rst_n) l1_commit_o |-> $past(ts_commit_o))
   else $error("L1 commit clear without a commit");
+
+  // Deferred A/D updates applied before the ownership wait
+  a_apply_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ad_apply_o |-> apply_wait && $past(
+      !apply_wait && op_take && txop_op_i == TXOP_END && depth == DEPTH_W'(1)
+  ))
+  else $error("A/D apply not in the first cycle after END at depth 1");
+
+  a_apply_first :
+  assert property (@(posedge clk) disable iff (!rst_n) apply_wait && !$past(
+      apply_wait
+  ) |-> ad_apply_o || txab_valid_o)
+  else $error("apply wait entered without an A/D apply");
+
+  a_own_after_apply :
+  assert property (@(posedge clk) disable iff (!rst_n) own_wait && !$past(
+      own_wait
+  ) |-> $past(
+      apply_wait && ad_applied_i
+  ))
+  else $error("ownership wait entered before the A/D log was handed over");
 
   // L1 held until every clear has landed
   logic txset_clear_wait_q;
@@ -315,9 +345,13 @@ bind skh_txctl skh_txctl_chk u_txctl_chk (
     .ts_vrd_pending_i(ts_vrd_pending_i),
     .ts_abort_req_i(ts_abort_req_i),
     .ts_clear_done_i(ts_clear_done_i),
+    .ad_apply_o(ad_apply_o),
+    .ad_applied_i(ad_applied_i),
+    .ad_abort_req_i(ad_abort_req_i),
     .tok_req_o(tok_req_o),
     .tok_grant_i(tok_grant_i),
     .tok_release_o(tok_release_o),
+    .apply_wait(state_q == ST_APPLY),
     .own_wait(state_q == ST_OWN),
     .depth(depth_q)
 );
