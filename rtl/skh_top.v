@@ -698,6 +698,17 @@ module skh_top #(
       .mem_rsp_data_i(wk_rsp_data),
       .mem_rsp_beat_i(wk_rsp_beat),
       .mem_rsp_err_i(wk_rsp_err),
+      .ad_req_valid_o(ad_req_valid),
+      .ad_req_ready_i(ad_req_ready),
+      .ad_req_log_o(ad_req_log),
+      .ad_req_walker_o(ad_req_walker),
+      .ad_req_core_o(ad_req_core),
+      .ad_req_addr_o(ad_req_addr),
+      .ad_req_old_o(ad_req_old),
+      .ad_req_new_o(ad_req_new),
+      .ad_rsp_valid_i(ad_rsp_valid),
+      .ad_rsp_walker_i(ad_rsp_walker),
+      .ad_rsp_status_i(ad_rsp_status),
       .inv_valid_i(inv_valid),
       .inv_cmd_i(inv_cmd),
       .inv_tag_i(inv_tag),
@@ -798,18 +809,10 @@ module skh_top #(
       .cfg_i(cfg_bundle)
   );
 
-  // The walker pool and the sets get their A/D ports on other branches. Until
-  // they land, no walk asks for an update and no log entry is taken.
-  assign ad_req_valid = 1'b0;
-  assign ad_req_log = 1'b0;
-  assign ad_req_walker = {WK_W{1'b0}};
-  assign ad_req_core = {CORE_W{1'b0}};
-  assign ad_req_addr = {PA_W{1'b0}};
-  assign ad_req_old = {PTE_VALUE_W{1'b0}};
-  assign ad_req_new = {PTE_VALUE_W{1'b0}};
+  // The sets get their A/D ports on another branch. Until it lands, no log
+  // entry is taken, and a transaction whose walk logged an update waits at END.
   assign ad_ts_ready = {CORES{1'b0}};
-  wire ad_interim_unused = ^{ad_req_ready, ad_rsp_valid, ad_rsp_walker, ad_rsp_status, ad_ts_valid,
-      ad_ts_addr, ad_ts_cmp, ad_ts_new};
+  wire ad_interim_unused = ^{ad_ts_valid, ad_ts_addr, ad_ts_cmp, ad_ts_new};
 
   // A/D updates
   skh_adupd #(
