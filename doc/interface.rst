@@ -1381,10 +1381,12 @@ new walk until the answer arrives. ``skh_adupd`` sends the compare-and-set on
 the memory port's A/D group with the walker index as id, one request a cycle,
 and the port counts it for the core.
 
-``skh_adupd`` takes one request a cycle into a single request stage. A
-deferred update is answered two cycles after it was taken, or one cycle later
-when a compare-and-set answer from the memory port takes the answer register
-first. A compare-and-set is answered in the cycle after the memory port's
+``skh_adupd`` takes one request a cycle into a two-place queue, whose ready
+output comes from a register. A deferred update at the head of the queue is
+handled at once, unless a compare-and-set answer from the memory port takes
+the answer register in that cycle, and it is answered in the next cycle. A
+compare-and-set moves from the head into the register that drives the memory
+port's A/D group, and it is answered in the cycle after the memory port's
 answer. The log request of a core whose transaction is not active
 (``tx_active`` of the controller is low) is answered ``ADS_ABORTED`` and is
 neither logged nor turned into an abort.
@@ -1415,14 +1417,14 @@ The block never has a CAS and a write-set ReadUnique of one core out to the
 same line at once, because the core's set would take the CAS's snoop for the
 snoop of its own ReadUnique. ``skh_adupd`` keeps the two apart for the lines of
 the log. From the cycle after ``ad_apply`` until the transaction ends, a
-compare-and-set of that core to the line of any log entry waits in the request
-stage (a request already shown to the memory port stays shown), and an entry
-is not handed over while a compare-and-set of the core to its line is shown to
+compare-and-set of that core to the line of any log entry waits at the head of
+the queue (one already shown to the memory port stays shown), and an entry is
+not handed over while a compare-and-set of the core to its line is shown to
 the memory port or waits for its answer. For example, if core 2's log holds
 the PTE at 0x8000_0048 and core 2's instruction fetch walks through the PTE at
 0x8000_0040 while END is being applied, that walk's compare-and-set is sent
 once the transaction has committed or aborted. Requests behind it in the
-stage wait as well.
+queue wait as well.
 
 Shootdown broadcast
 ~~~~~~~~~~~~~~~~~~~

@@ -104,76 +104,97 @@ module skh_adupd #(
     end
   end
 
-  // Request stage
-  reg req_valid_q;
-  reg req_log_q;
-  reg req_shown_q;
-  reg [WK_W-1:0] req_walker_q;
-  reg [CORE_W-1:0] req_core_q;
-  reg [PA_W-1:0] req_addr_q;
-  reg [PTE_VALUE_W-1:0] req_old_q;
-  reg [PTE_VALUE_W-1:0] req_new_q;
+  // Request queue
+  // Two places keep the ready output a register, so the walkers never see the
+  // memory port's arbitration through it.
+  localparam REQ_W = 1 + WK_W + CORE_W + PA_W + 2 * PTE_VALUE_W;
 
-  wire [CORES-1:0] cas_hold;
+  wire req_fifo_ready;
+  wire req_valid;
+  wire [REQ_W-1:0] req_data;
+  wire req_log;
+  wire [WK_W-1:0] req_walker;
+  wire [CORE_W-1:0] req_core;
+  wire [PA_W-1:0] req_addr;
+  wire [PTE_VALUE_W-1:0] req_old;
+  wire [PTE_VALUE_W-1:0] req_new;
+  wire req_pop;
+  wire [1:0] req_count;
+
+  skh_fifo #(
+      .WIDTH(REQ_W),
+      .DEPTH(2)
+  ) u_req_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid_i(wk_req_valid_i && alive_q),
+      .in_ready_o(req_fifo_ready),
+      .in_data_i({
+        wk_req_log_i, wk_req_walker_i, wk_req_core_i, wk_req_addr_i, wk_req_old_i, wk_req_new_i
+      }),
+      .out_valid_o(req_valid),
+      .out_ready_i(req_pop),
+      .out_data_o(req_data),
+      .count_o(req_count)
+  );
+
+  assign wk_req_ready_o = alive_q && req_fifo_ready;
+  assign {req_log, req_walker, req_core, req_addr, req_old, req_new} = req_data;
+  wire req_count_unused = ^req_count;
+
   wire [CORES-1:0] core_sel;
-  wire req_take;
-  wire log_take;
-  wire cas_take;
-  wire hold;
+  wire [CORES-1:0] cas_hold;
 
   genvar gc;
   generate
     for (gc = 0; gc < CORES; gc = gc + 1) begin : g_sel
-      assign core_sel[gc] = req_core_q == gc;
+      assign core_sel[gc] = req_core == gc;
     end
   endgenerate
 
-  // A CAS already shown to the memory port stays shown, because the port
-  // expects its request held until taken.
-  assign hold = |(cas_hold & core_sel) && !req_shown_q;
-  assign mp_req_valid_o = req_valid_q && !req_log_q && !hold;
-  assign cas_take = mp_req_valid_o && mp_req_ready_i;
-
   // A CAS answer takes the answer register, so a log request waits a cycle
-  assign log_take = req_valid_q && req_log_q && !mp_rsp_valid_i;
+  wire log_take = req_valid && req_log && !mp_rsp_valid_i;
 
-  assign wk_req_ready_o = alive_q && (!req_valid_q || log_take || cas_take);
-  assign req_take = wk_req_valid_i && wk_req_ready_o;
+  // CAS register toward the memory port. A CAS to a line of its core's log
+  // waits at the queue head while that log is handed over.
+  reg cas_valid_q;
+  reg [WK_W-1:0] cas_walker_q;
+  reg [CORE_W-1:0] cas_core_q;
+  reg [PA_W-1:0] cas_addr_q;
+  reg [PTE_VALUE_W-1:0] cas_old_q;
+  reg [PTE_VALUE_W-1:0] cas_new_q;
+
+  wire cas_take = cas_valid_q && mp_req_ready_i;
+  wire cas_move = req_valid && !req_log && !(|(cas_hold & core_sel)) && (!cas_valid_q || mp_req_ready_i);
+
+  assign req_pop = log_take || cas_move;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_valid_q <= 1'b0;
-      req_log_q   <= 1'b0;
-      req_shown_q <= 1'b0;
-    end else begin
-      if (req_take) begin
-        req_valid_q <= 1'b1;
-        req_log_q   <= wk_req_log_i;
-        req_shown_q <= 1'b0;
-      end else if (log_take || cas_take) begin
-        req_valid_q <= 1'b0;
-        req_shown_q <= 1'b0;
-      end else if (mp_req_valid_o) begin
-        req_shown_q <= 1'b1;
-      end
+      cas_valid_q <= 1'b0;
+    end else if (cas_move) begin
+      cas_valid_q <= 1'b1;
+    end else if (cas_take) begin
+      cas_valid_q <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (req_take) begin
-      req_walker_q <= wk_req_walker_i;
-      req_core_q   <= wk_req_core_i;
-      req_addr_q   <= wk_req_addr_i;
-      req_old_q    <= wk_req_old_i;
-      req_new_q    <= wk_req_new_i;
+    if (cas_move) begin
+      cas_walker_q <= req_walker;
+      cas_core_q   <= req_core;
+      cas_addr_q   <= req_addr;
+      cas_old_q    <= req_old;
+      cas_new_q    <= req_new;
     end
   end
 
-  assign mp_req_addr_o = req_addr_q;
-  assign mp_req_core_o = req_core_q;
-  assign mp_req_id_o   = {{(PORT_ID_W - WK_W) {1'b0}}, req_walker_q};
-  assign mp_req_cmp_o  = req_old_q;
-  assign mp_req_new_o  = req_new_q;
+  assign mp_req_valid_o = cas_valid_q;
+  assign mp_req_addr_o  = cas_addr_q;
+  assign mp_req_core_o  = cas_core_q;
+  assign mp_req_id_o    = {{(PORT_ID_W - WK_W) {1'b0}}, cas_walker_q};
+  assign mp_req_cmp_o   = cas_old_q;
+  assign mp_req_new_o   = cas_new_q;
 
   // Compare-and-sets out at the home, one a walker
   reg [WALKERS-1:0] out_valid_q;
@@ -189,7 +210,7 @@ module skh_adupd #(
       out_valid_q <= {WALKERS{1'b0}};
     end else begin
       for (w = 0; w < WALKERS; w = w + 1) begin
-        if (cas_take && (req_walker_q == w[WK_W-1:0])) begin
+        if (cas_take && (cas_walker_q == w[WK_W-1:0])) begin
           out_valid_q[w] <= 1'b1;
         end else if (mp_rsp_valid_i && (rsp_walker == w[WK_W-1:0])) begin
           out_valid_q[w] <= 1'b0;
@@ -200,10 +221,10 @@ module skh_adupd #(
 
   always @(posedge clk) begin
     for (w = 0; w < WALKERS; w = w + 1) begin
-      if (cas_take && (req_walker_q == w[WK_W-1:0])) begin
-        out_core_q[w] <= req_core_q;
-        out_line_q[w*LINE_W+:LINE_W] <= req_addr_q[PA_W-1:LINE_OFS_W];
-        out_cmp_q[w] <= req_old_q;
+      if (cas_take && (cas_walker_q == w[WK_W-1:0])) begin
+        out_core_q[w] <= cas_core_q;
+        out_line_q[w*LINE_W+:LINE_W] <= cas_addr_q[PA_W-1:LINE_OFS_W];
+        out_cmp_q[w] <= cas_old_q;
       end
     end
   end
@@ -241,9 +262,9 @@ module skh_adupd #(
           .clk(clk),
           .rst_n(rst_n),
           .log_valid_i(log_take && core_sel[gc]),
-          .log_addr_i(req_addr_q),
-          .log_old_i(req_old_q),
-          .log_new_i(req_new_q),
+          .log_addr_i(req_addr),
+          .log_old_i(req_old),
+          .log_new_i(req_new),
           .log_status_o(log_status[gc*ADS_W+:ADS_W]),
           .abort_req_o(tx_abort_req_o[gc]),
           .abort_reason_o(tx_abort_reason_o[gc*ABR_W+:ABR_W]),
@@ -256,9 +277,10 @@ module skh_adupd #(
           .ts_addr_o(ts_addr_o[gc*PA_W+:PA_W]),
           .ts_cmp_o(ts_cmp_o[gc*PTE_VALUE_W+:PTE_VALUE_W]),
           .ts_new_o(ts_new_o[gc*PTE_VALUE_W+:PTE_VALUE_W]),
-          .cas_addr_i(req_addr_q),
+          .cas_addr_i(req_addr),
           .cas_hold_o(cas_hold[gc]),
-          .cas_offer_i(mp_req_valid_o && core_sel[gc]),
+          .shown_valid_i(cas_valid_q && (cas_core_q == gc)),
+          .shown_addr_i(cas_addr_q),
           .out_valid_i(out_mine),
           .out_line_i(out_line_q)
       );
@@ -296,7 +318,7 @@ module skh_adupd #(
           rsp_status_q <= ADS_CHANGED;
         end
       end else if (log_take) begin
-        rsp_walker_q <= req_walker_q;
+        rsp_walker_q <= req_walker;
         rsp_status_q <= log_status_sel;
       end
     end

@@ -26,7 +26,8 @@ module skh_adupd_log #(
     ts_new_o,
     cas_addr_i,
     cas_hold_o,
-    cas_offer_i,
+    shown_valid_i,
+    shown_addr_i,
     out_valid_i,
     out_line_i
 );
@@ -64,11 +65,12 @@ module skh_adupd_log #(
   output wire [PTE_VALUE_W-1:0] ts_cmp_o;
   output wire [PTE_VALUE_W-1:0] ts_new_o;
 
-  // Compare-and-set of this core waiting in the request stage, and whether it
-  // is presented to the memory port in this cycle
+  // Compare-and-set at the head of the request queue, and the one of this
+  // core shown to the memory port
   input wire [PA_W-1:0] cas_addr_i;
   output wire cas_hold_o;
-  input wire cas_offer_i;
+  input wire shown_valid_i;
+  input wire [PA_W-1:0] shown_addr_i;
 
   // Compare-and-sets of this core outstanding at the home
   input wire [WALKERS-1:0] out_valid_i;
@@ -93,7 +95,8 @@ module skh_adupd_log #(
 
   wire [ADDR_W-1:0] log_addr = log_addr_i[PA_W-1:ADDR_LSB];
   wire [LINE_W-1:0] cas_line = cas_addr_i[PA_W-1:LINE_OFS_W];
-  wire addr_unused = ^{log_addr_i[ADDR_LSB-1:0], cas_addr_i[LINE_OFS_W-1:0]};
+  wire [LINE_W-1:0] shown_line = shown_addr_i[PA_W-1:LINE_OFS_W];
+  wire addr_unused = ^{log_addr_i[ADDR_LSB-1:0], cas_addr_i[LINE_OFS_W-1:0], shown_addr_i[LINE_OFS_W-1:0]};
 
   // Entry match, free entry and next entry to hand over
   reg [ADLOG_ENTRIES-1:0] hit;
@@ -159,7 +162,7 @@ module skh_adupd_log #(
   // because the set would take the CAS's snoop for its own. Once the log is
   // being handed over, a CAS to a line of the log waits until the transaction
   // ends, and an entry waits while a CAS to its line is out or being offered.
-  wire send_blocked = out_match || (cas_offer_i && (cas_line == send_addr[ADDR_W-1:LINE_LSB]));
+  wire send_blocked = out_match || (shown_valid_i && (shown_line == send_addr[ADDR_W-1:LINE_LSB]));
 
   assign cas_hold_o = (phase_q != PH_LOG) && cas_match;
 
