@@ -1415,16 +1415,24 @@ cleared at every abort of the core and when the transaction ends.
 
 The block never has a CAS and a write-set ReadUnique of one core out to the
 same line at once, because the core's set would take the CAS's snoop for the
-snoop of its own ReadUnique. ``skh_adupd`` keeps the two apart for the lines of
-the log. From the cycle after ``ad_apply`` until the transaction ends, a
-compare-and-set of that core to the line of any log entry waits at the head of
-the queue (one already shown to the memory port stays shown), and an entry is
-not handed over while a compare-and-set of the core to its line is shown to
-the memory port or waits for its answer. For example, if core 2's log holds
-the PTE at 0x8000_0048 and core 2's instruction fetch walks through the PTE at
-0x8000_0040 while END is being applied, that walk's compare-and-set is sent
-once the transaction has committed or aborted. Requests behind it in the
-queue wait as well.
+snoop of its own ReadUnique. ``skh_adupd`` keeps them apart for every line of
+the core. A compare-and-set of core ``c`` leaves the head of the queue only
+while core ``c``'s set shows no ReadUnique to the memory port and waits for no
+ReadUnique data. While a compare-and-set of core ``c`` is shown to the memory
+port or waits for its answer, the set's ReadUnique is held back
+(``set_req_hold`` of ``skh_adupd`` masks the set's request valid toward the
+memory port). A set's WriteBack is never held.
+
+A compare-and-set to a line of the core's own write set would abort the
+transaction, so the lines of the log get one more rule. From the cycle after
+``ad_apply`` until the transaction ends, a compare-and-set of that core to the
+line of any log entry waits at the head of the queue (one already shown to the
+memory port stays shown), and an entry is not handed over while a
+compare-and-set of the core to its line is shown or waits for its answer. For
+example, if core 2's log holds the PTE at 0x8000_0048 and core 2's instruction
+fetch walks through the PTE at 0x8000_0040 while END is being applied, that
+walk's compare-and-set is sent once the transaction has committed or aborted.
+Every request behind a waiting compare-and-set in the queue waits as well.
 
 Shootdown broadcast
 ~~~~~~~~~~~~~~~~~~~

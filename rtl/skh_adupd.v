@@ -41,7 +41,13 @@ module skh_adupd #(
     ts_ready_i,
     ts_addr_o,
     ts_cmp_o,
-    ts_new_o
+    ts_new_o,
+    set_req_valid_i,
+    set_req_ready_i,
+    set_req_op_i,
+    set_rsp_valid_i,
+    set_rsp_op_i,
+    set_req_hold_o
 );
 
   `include "skh_defs.vh"
@@ -89,6 +95,14 @@ module skh_adupd #(
   output wire [CORES*PA_W-1:0] ts_addr_o;
   output wire [CORES*PTE_VALUE_W-1:0] ts_cmp_o;
   output wire [CORES*PTE_VALUE_W-1:0] ts_new_o;
+
+  // Requests of the transaction sets on the memory port
+  input wire [CORES-1:0] set_req_valid_i;
+  input wire [CORES-1:0] set_req_ready_i;
+  input wire [CORES*REQOP_W-1:0] set_req_op_i;
+  input wire [CORES-1:0] set_rsp_valid_i;
+  input wire [CORES*RSPOP_W-1:0] set_rsp_op_i;
+  output wire [CORES-1:0] set_req_hold_o;
 
   integer w;
   integer c;
@@ -152,11 +166,42 @@ module skh_adupd #(
     end
   endgenerate
 
+  // ReadUniques of each set, counted in data beats still to come
+  localparam BEATS_W = 7;
+  localparam [BEATS_W-1:0] BEATS_RU = 2;
+
+  wire [CORES-1:0] ru_busy;
+  wire [CORES-1:0] is_ru;
+
+  generate
+    for (gc = 0; gc < CORES; gc = gc + 1) begin : g_ru
+      reg [BEATS_W-1:0] beats_q;
+      wire ru_take = set_req_ready_i[gc] && is_ru[gc];
+      wire beat = set_rsp_valid_i[gc] && (set_rsp_op_i[gc*RSPOP_W+:RSPOP_W] == RSP_DATA);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          beats_q <= {BEATS_W{1'b0}};
+        end else begin
+          beats_q <= beats_q + (ru_take ? BEATS_RU : {BEATS_W{1'b0}}) - {{(BEATS_W - 1) {1'b0}}, beat};
+        end
+      end
+
+      assign is_ru[gc]   = set_req_op_i[gc*REQOP_W+:REQOP_W] == REQ_READ_UNIQUE;
+      assign ru_busy[gc] = (beats_q != {BEATS_W{1'b0}}) || (set_req_valid_i[gc] && is_ru[gc]);
+    end
+  endgenerate
+
   // A CAS answer takes the answer register, so a log request waits a cycle
   wire log_take = req_valid && req_log && !mp_rsp_valid_i;
 
-  // CAS register toward the memory port. A CAS to a line of its core's log
-  // waits at the queue head while that log is handed over.
+  // CAS register toward the memory port. A CAS and a ReadUnique of one core
+  // are never out together, because the set would take the CAS's snoop for
+  // that of its own ReadUnique. So a CAS waits at the queue head while its
+  // core's set has a ReadUnique shown or out, and the set's ReadUniques are
+  // held while a CAS of the core is shown or out. A CAS to a line of its
+  // core's log also waits while that log is handed over, so the transaction
+  // does not abort on its own walk.
   reg cas_valid_q;
   reg [WK_W-1:0] cas_walker_q;
   reg [CORE_W-1:0] cas_core_q;
@@ -165,7 +210,8 @@ module skh_adupd #(
   reg [PTE_VALUE_W-1:0] cas_new_q;
 
   wire cas_take = cas_valid_q && mp_req_ready_i;
-  wire cas_move = req_valid && !req_log && !(|(cas_hold & core_sel)) && (!cas_valid_q || mp_req_ready_i);
+  wire cas_move = req_valid && !req_log && !(|((cas_hold | ru_busy) & core_sel))
+      && (!cas_valid_q || mp_req_ready_i);
 
   assign req_pop = log_take || cas_move;
 
@@ -249,6 +295,8 @@ module skh_adupd #(
     for (gc = 0; gc < CORES; gc = gc + 1) begin : g_log
       reg [WALKERS-1:0] out_mine;
       integer m;
+
+      assign set_req_hold_o[gc] = is_ru[gc] && ((cas_valid_q && (cas_core_q == gc)) || (|out_mine));
 
       always @(*) begin
         for (m = 0; m < WALKERS; m = m + 1) begin

@@ -343,6 +343,7 @@ module skh_top #(
   wire [CORES*PA_W-1:0] ad_ts_addr;
   wire [CORES*PTE_VALUE_W-1:0] ad_ts_cmp;
   wire [CORES*PTE_VALUE_W-1:0] ad_ts_new;
+  wire [CORES-1:0] ad_set_hold;
 
   // Shootdown broadcast
   wire inv_valid;
@@ -775,7 +776,7 @@ module skh_top #(
       .ad_rsp_id_o(ad_mp_rsp_id),
       .ad_rsp_old_o(ad_mp_rsp_old),
       .ad_rsp_err_o(ad_mp_rsp_err),
-      .tx_req_valid_i(ts_req_valid),
+      .tx_req_valid_i(ts_req_valid & ~ad_set_hold),
       .tx_req_ready_o(ts_req_ready),
       .tx_req_op_i(ts_req_op),
       .tx_req_line_i(ts_req_line),
@@ -853,7 +854,13 @@ module skh_top #(
       .ts_ready_i(ad_ts_ready),
       .ts_addr_o(ad_ts_addr),
       .ts_cmp_o(ad_ts_cmp),
-      .ts_new_o(ad_ts_new)
+      .ts_new_o(ad_ts_new),
+      .set_req_valid_i(ts_req_valid),
+      .set_req_ready_i(ts_req_ready),
+      .set_req_op_i(ts_req_op),
+      .set_rsp_valid_i(ts_rsp_valid),
+      .set_rsp_op_i(ts_rsp_op),
+      .set_req_hold_o(ad_set_hold)
   );
 
   // Shootdown unit

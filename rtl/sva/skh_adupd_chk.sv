@@ -31,7 +31,13 @@ module skh_adupd_chk #(
     ts_ready_i,
     ts_addr_o,
     ts_cmp_o,
-    ts_new_o
+    ts_new_o,
+    set_req_valid_i,
+    set_req_ready_i,
+    set_req_op_i,
+    set_rsp_valid_i,
+    set_rsp_op_i,
+    set_req_hold_o
 );
 
   `include "skh_defs.vh"
@@ -69,6 +75,13 @@ module skh_adupd_chk #(
   input logic [CORES*PA_W-1:0] ts_addr_o;
   input logic [CORES*PTE_VALUE_W-1:0] ts_cmp_o;
   input logic [CORES*PTE_VALUE_W-1:0] ts_new_o;
+
+  input logic [CORES-1:0] set_req_valid_i;
+  input logic [CORES-1:0] set_req_ready_i;
+  input logic [CORES*REQOP_W-1:0] set_req_op_i;
+  input logic [CORES-1:0] set_rsp_valid_i;
+  input logic [CORES*RSPOP_W-1:0] set_rsp_op_i;
+  input logic [CORES-1:0] set_req_hold_o;
 
   localparam [PORT_ID_W-1:0] ID_LAST = PORT_ID_W'(WALKERS - 1);
 
@@ -176,6 +189,26 @@ module skh_adupd_chk #(
       logic line_out;
       logic line_sent;
       wire [ABR_W-1:0] reason = tx_abort_reason_o[gc*ABR_W+:ABR_W];
+      wire ru_take = set_req_valid_i[gc] && set_req_ready_i[gc]
+          && set_req_op_i[gc*REQOP_W+:REQOP_W] == REQ_READ_UNIQUE;
+      wire ru_beat = set_rsp_valid_i[gc] && set_rsp_op_i[gc*RSPOP_W+:RSPOP_W] == RSP_DATA;
+      logic [7:0] ru_beats_q;
+      logic cas_mine;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ru_beats_q <= '0;
+        end else begin
+          ru_beats_q <= ru_beats_q + (ru_take ? 8'd2 : 8'd0) - {7'd0, ru_beat};
+        end
+      end
+
+      always_comb begin
+        cas_mine = mp_req_valid_o && mp_req_core_o == CORE_W'(gc);
+        for (int w = 0; w < WALKERS; w++) begin
+          if (cas_out_q[w] && cas_core_q[w] == CORE_W'(gc)) cas_mine = 1'b1;
+        end
+      end
 
       assign ending = !tx_active_i[gc] || tx_abort_i[gc];
       assign send_take = ts_valid_o[gc] && ts_ready_i[gc];
@@ -266,6 +299,19 @@ module skh_adupd_chk #(
       assert property (send_take |-> !line_out)
       else $error("core %0d: entry handed over while a CAS to its line is out", gc);
 
+      a_ru_without_cas :
+      assert property (ru_take |-> !cas_mine)
+      else $error("core %0d: ReadUnique taken while a CAS of the core is shown or out", gc);
+
+      a_cas_without_ru :
+      assert property (cas_take && mp_req_core_o == CORE_W'(gc) |-> ru_beats_q == '0 && !ru_take)
+      else $error("core %0d: CAS taken while a ReadUnique of the core is out", gc);
+
+      a_hold_only_ru :
+      assert property (set_req_hold_o[gc]
+                       |-> set_req_op_i[gc*REQOP_W+:REQOP_W] == REQ_READ_UNIQUE && cas_mine)
+      else $error("core %0d: set request held without a CAS out", gc);
+
       a_cas_no_send :
       assert property (cas_take && mp_req_core_o == CORE_W'(gc) |-> !line_sent && !(send_take && send_line == take_line))
       else $error("core %0d: CAS sent to a line handed over to the set", gc);
@@ -306,5 +352,11 @@ bind skh_adupd skh_adupd_chk #(
     .ts_ready_i(ts_ready_i),
     .ts_addr_o(ts_addr_o),
     .ts_cmp_o(ts_cmp_o),
-    .ts_new_o(ts_new_o)
+    .ts_new_o(ts_new_o),
+    .set_req_valid_i(set_req_valid_i),
+    .set_req_ready_i(set_req_ready_i),
+    .set_req_op_i(set_req_op_i),
+    .set_rsp_valid_i(set_rsp_valid_i),
+    .set_rsp_op_i(set_rsp_op_i),
+    .set_req_hold_o(set_req_hold_o)
 );

@@ -59,6 +59,14 @@ module tb_adupd;
   logic [CORES*PTE_VALUE_W-1:0] ts_cmp;
   logic [CORES*PTE_VALUE_W-1:0] ts_new;
 
+  // ReadUniques and WriteBacks of the sets
+  logic [CORES-1:0] set_req_valid;
+  logic [CORES-1:0] set_req_ready;
+  logic [CORES*REQOP_W-1:0] set_req_op;
+  logic [CORES-1:0] set_rsp_valid;
+  logic [CORES*RSPOP_W-1:0] set_rsp_op;
+  logic [CORES-1:0] set_req_hold;
+
   skh_adupd #(
       .CORES  (CORES),
       .WALKERS(WALKERS)
@@ -97,7 +105,13 @@ module tb_adupd;
       .ts_ready_i(ts_ready),
       .ts_addr_o(ts_addr),
       .ts_cmp_o(ts_cmp),
-      .ts_new_o(ts_new)
+      .ts_new_o(ts_new),
+      .set_req_valid_i(set_req_valid),
+      .set_req_ready_i(set_req_ready),
+      .set_req_op_i(set_req_op),
+      .set_rsp_valid_i(set_rsp_valid),
+      .set_rsp_op_i(set_rsp_op),
+      .set_req_hold_o(set_req_hold)
   );
 
   always #5 clk = ~clk;
@@ -124,6 +138,7 @@ module tb_adupd;
   int stale_rate = 20;
   int log_rate = 50;
   int other_old_rate = 5;
+  int set_rate = 0;
   logic controllers_on = 1'b0;
   logic walkers_on = 1'b0;
 
@@ -137,6 +152,8 @@ module tb_adupd;
   int n_conflict = 0;
   int n_late = 0;
   int n_cas_held = 0;
+  int n_ru = 0;
+  int n_ru_held = 0;
 
   // PTE addresses: three in each of four lines, so updates merge, fill a log
   // and meet compare-and-sets of the same line
@@ -442,6 +459,77 @@ module tb_adupd;
     end
   end
 
+  // Set requests: ReadUniques, answered by two data beats, and WriteBacks.
+  // The port takes a request only when skh_adupd does not hold it.
+  typedef struct {
+    int core;
+    int due;
+  } beat_t;
+  beat_t beats_q[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beats_q.delete();
+    end else begin
+      for (int c = 0; c < CORES; c++) begin
+        if (set_req_hold[c] && set_req_op[c*REQOP_W+:REQOP_W] != REQ_READ_UNIQUE) begin
+          fail($sformatf("core %0d: WriteBack held", c));
+        end
+        if (set_req_hold[c] && set_req_valid[c]) n_ru_held++;
+        if (set_req_valid[c] && set_req_ready[c]
+            && set_req_op[c*REQOP_W+:REQOP_W] == REQ_READ_UNIQUE) begin
+          n_ru++;
+          beats_q.push_back('{core: c, due: cycle + $urandom_range(40, 2)});
+          beats_q.push_back('{core: c, due: cycle + $urandom_range(60, 3)});
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    logic [CORES-1:0] taken;
+    taken = set_req_valid & set_req_ready;
+    #1;
+    set_rsp_valid = '0;
+    set_rsp_op = '0;
+    set_req_ready = '0;
+    if (!rst_n) begin
+      set_req_valid = '0;
+      set_req_op = '0;
+    end else begin
+      set_req_valid = set_req_valid & ~taken;
+
+      // One beat a core a cycle
+      for (int c = 0; c < CORES; c++) begin
+        for (int index = 0; index < beats_q.size(); index++) begin
+          if (beats_q[index].core == c && beats_q[index].due <= cycle) begin
+            set_rsp_valid[c] = 1'b1;
+            set_rsp_op[c*RSPOP_W+:RSPOP_W] = RSP_DATA;
+            beats_q.delete(index);
+            break;
+          end
+        end
+        if (!set_rsp_valid[c] && $urandom_range(9) == 0) begin
+          set_rsp_valid[c] = 1'b1;
+          set_rsp_op[c*RSPOP_W+:RSPOP_W] = RSP_WB_DONE;
+        end
+      end
+
+      // Requests held until taken
+      for (int c = 0; c < CORES; c++) begin
+        if (!set_req_valid[c] && $urandom_range(999) < set_rate) begin
+          set_req_valid[c] = 1'b1;
+          set_req_op[c*REQOP_W+:REQOP_W] = ($urandom_range(3) == 0) ? REQ_WRITE_BACK :
+              REQ_READ_UNIQUE;
+        end
+      end
+    end
+    #1;
+    for (int c = 0; c < CORES; c++) begin
+      set_req_ready[c] = set_req_valid[c] && !set_req_hold[c] && $urandom_range(1);
+    end
+  end
+
   // Walker requests, one at a time on the shared port
   semaphore port = new(1);
 
@@ -494,7 +582,7 @@ module tb_adupd;
                          logic [PTE_VALUE_W-1:0] old, logic [PTE_VALUE_W-1:0] want,
                          output logic [ADS_W-1:0] status);
     send(w, log, core, addr, old, want);
-    wait_answer(w, 200, status);
+    wait_answer(w, 1000, status);
   endtask
 
   // Controller of one core: the active flag, END's apply pulse and aborts.
@@ -740,6 +828,7 @@ module tb_adupd;
   endtask
 
   task automatic random_phase(int cycles);
+    set_rate = 30;
     walkers_on = 1'b1;
     controllers_on = 1'b1;
     for (int w = 0; w < WALKERS; w++) begin
@@ -758,6 +847,7 @@ module tb_adupd;
     walkers_on = 1'b0;
     controllers_on = 1'b0;
     wait fork;
+    set_rate = 0;
   endtask
 
   // Reset in mid-traffic: nothing outstanding is answered, and a request in
@@ -833,6 +923,7 @@ module tb_adupd;
     $display("CAS answers: %0d OK, %0d changed, %0d error", n_cas[ADS_OK], n_cas[ADS_CHANGED],
              n_cas[ADS_ERROR]);
     $display("log answers: %0d OK, %0d aborted", n_log[ADS_OK], n_log[ADS_ABORTED]);
+    $display("ReadUniques %0d, cycles held %0d", n_ru, n_ru_held);
     $display(
         "merges %0d, conflicts %0d, capacity %0d, late %0d, entries handed over %0d, applies %0d",
         n_merges, n_conflict, n_cap, n_late, n_transfers, n_applied);
@@ -840,6 +931,7 @@ module tb_adupd;
       fail("a CAS answer never seen");
     if (n_merges == 0 || n_conflict == 0 || n_cap == 0 || n_late == 0)
       fail("a log case never seen");
+    if (n_ru == 0 || n_ru_held == 0) fail("no ReadUnique taken or held");
     if (n_transfers == 0 || n_applied == 0 || n_cas_held == 0) fail("no handover or held CAS seen");
     if (errors == 0) $display("PASS adupd after %0d cycles", cycle);
     else $display("FAIL adupd: %0d errors", errors);
