@@ -701,9 +701,10 @@ has not arrived waits for it.
 
 Accesses take effect in the order they are accepted, and two accesses accepted
 in one cycle take effect lane 0 first, so a load on lane 1 sees the bytes of a
-store on lane 0 in the same cycle. A load to a line that the running
-transaction has written is always answered DATA, waiting for the fill when it
-needs bytes that were not stored. A load to a line that a previous transaction
+store on lane 0 in the same cycle. A deferred A/D transfer at END that is
+offered in the same cycle as an access is taken after it. A load to a line
+that the running transaction has written is always answered DATA, waiting for
+the fill when it needs bytes that were not stored. A load to a line that a previous transaction
 committed and that is still draining is answered CACHE.
 
 A store allocates a write-set line (32 a core) on its first store to the line,
