@@ -376,11 +376,6 @@ module skh_top #(
   wire [CORES*ABR_W-1:0] ts_abort_reason;
   wire [CORES-1:0] ts_clear_done;
 
-  // No deferred A/D updates reach the sets until skh_adupd is wired in
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CORES-1:0] ts_ad_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Transaction sets to the memory port
   wire [CORES-1:0] ts_req_valid;
   wire [CORES-1:0] ts_req_ready;
@@ -580,11 +575,11 @@ module skh_top #(
           .ctl_abort_req_o(ts_abort_req[core]),
           .ctl_abort_reason_o(ts_abort_reason[core*ABR_W+:ABR_W]),
           .ctl_clear_done_o(ts_clear_done[core]),
-          .ad_valid_i(1'b0),
-          .ad_ready_o(ts_ad_ready[core]),
-          .ad_addr_i({PA_W{1'b0}}),
-          .ad_cmp_i({PTE_VALUE_W{1'b0}}),
-          .ad_new_i({PTE_VALUE_W{1'b0}}),
+          .ad_valid_i(ad_ts_valid[core]),
+          .ad_ready_o(ad_ts_ready[core]),
+          .ad_addr_i(ad_ts_addr[core*PA_W+:PA_W]),
+          .ad_cmp_i(ad_ts_cmp[core*PTE_VALUE_W+:PTE_VALUE_W]),
+          .ad_new_i(ad_ts_new[core*PTE_VALUE_W+:PTE_VALUE_W]),
           .mp_req_valid_o(ts_req_valid[core]),
           .mp_req_ready_i(ts_req_ready[core]),
           .mp_req_op_o(ts_req_op[core*REQOP_W+:REQOP_W]),
@@ -820,10 +815,6 @@ module skh_top #(
       .cfg_i(cfg_bundle)
   );
 
-  // The sets get their A/D ports on another branch. Until it lands, no log
-  // entry is taken, and a transaction whose walk logged an update waits at END.
-  assign ad_ts_ready = {CORES{1'b0}};
-  wire ad_interim_unused = ^{ad_ts_valid, ad_ts_addr, ad_ts_cmp, ad_ts_new};
 
   // A/D updates
   skh_adupd #(
