@@ -128,6 +128,34 @@ class skh_pt_builder;
     return entry_addr(table_ppn, levels, x4, va, level);
   endfunction
 
+  // Leaf PTE that maps va and its level, or all ones and -1 when there is none
+  function bit [47:0] leaf_addr(bit [43:0] root_ppn, int levels, bit x4, bit [63:0] va,
+                                output int level);
+    bit [43:0] table_ppn;
+    table_ppn = root_ppn;
+    for (level = levels - 1; level >= 0; level--) begin
+      bit [47:0] addr;
+      bit [63:0] pte;
+      addr = entry_addr(table_ppn, levels, x4, va, level);
+      pte  = mem.read64(addr);
+      if (!is_pointer(pte)) return addr;
+      table_ppn = pte[PTE_PPN_LSB+:PTE_PPN_W];
+    end
+    level = -1;
+    return '1;
+  endfunction
+
+  // Clears flags of the leaf that maps va, so that a walk has A or D to set
+  function bit [47:0] clean_leaf(bit [43:0] root_ppn, int levels, bit x4, bit [63:0] va,
+                                 bit [7:0] clear);
+    bit [47:0] addr;
+    int level;
+    addr = leaf_addr(root_ppn, levels, x4, va, level);
+    if (addr == '1) $fatal(1, "clean_leaf: no leaf maps %h", va);
+    mem.write64(addr, mem.read64(addr) & ~64'(clear));
+    return addr;
+  endfunction
+
   function bit [63:0] get_pte(bit [43:0] root_ppn, int levels, bit x4, bit [63:0] va, int level);
     bit [47:0] addr;
     addr = pte_addr(root_ppn, levels, x4, va, level);

@@ -10,6 +10,13 @@ class skh_pte_version;
   longint unsigned ack_cycle;
 endclass
 
+// One A/D write of a walk: the PTE, the value it held and the value wanted
+typedef struct {
+  bit [47:0] pa;
+  bit [63:0] old;
+  bit [63:0] value;
+} skh_ad_write_t;
+
 class skh_ref_model;
   skh_mem mem;
 
@@ -32,6 +39,16 @@ class skh_ref_model;
   int choice_radix[$];
   int choice_pos;
   int max_choices = 256;
+
+  // A/D writes of the last walk in order, and the values it wrote, which
+  // its later reads see. A compare-and-set of a PTE in cas_error_words is
+  // answered with the error flag.
+  skh_ad_write_t walk_writes[$];
+  bit [63:0] walk_written[bit [44:0]];
+  bit cas_error_words[bit [44:0]];
+
+  // Writes of every walk that translate_window ran
+  skh_ad_write_t window_writes[$];
 
   function new(skh_mem memory);
     mem = memory;
@@ -75,6 +92,13 @@ class skh_ref_model;
   // Reset empties every TLB and walk cache, so nothing older survives it
   function void settle_all(longint unsigned now);
     foreach (change_word[id]) ack_change(id, now);
+  endfunction
+
+  // A PTE value written by the block (an A/D update). Lookups accepted after
+  // it see only the new value, because no TLB keeps a translation whose A or
+  // D check fails.
+  function void block_write(bit [47:0] pa, bit [63:0] value, longint unsigned now);
+    ack_change(change_pte(pa, value, now), now);
   endfunction
 
   function int pending_changes();
@@ -121,8 +145,10 @@ class skh_ref_model;
                                  ref skh_xlate_t results[$]);
     int runs;
     results.delete();
+    window_writes.delete();
     if (history.num() == 0) begin
       results.push_back(translate(ctx, va, acc));
+      foreach (walk_writes[i]) window_writes.push_back(walk_writes[i]);
       return;
     end
     enumerating   = 1'b1;
@@ -134,6 +160,7 @@ class skh_ref_model;
     do begin
       choice_pos = 0;
       results.push_back(translate(ctx, va, acc));
+      foreach (walk_writes[i]) window_writes.push_back(walk_writes[i]);
       runs++;
     end while (next_choice() && runs < max_choices);
     enumerating = 1'b0;
@@ -154,7 +181,9 @@ class skh_ref_model;
   // Every PTE read of a walk goes through here. Returns 0 on a response error.
   virtual function bit read_pte(bit [47:0] pa, output bit [63:0] pte);
     pte = mem.read64({pa[47:3], 3'b000});
-    if (enumerating && history.exists(pa[47:3])) begin
+    if (walk_written.exists(pa[47:3])) begin
+      pte = walk_written[pa[47:3]];
+    end else if (enumerating && history.exists(pa[47:3])) begin
       bit [63:0] values[$];
       visible_values(pa[47:3], values);
       if (values.size() == 1) begin
@@ -244,17 +273,42 @@ class skh_ref_model;
     result.gpa     = '0;
   endfunction
 
+  // A/D write of a walk, seen by its later reads. A compare-and-set answered
+  // with the error flag ends the walk with an access fault.
+  function bit ad_write(ref skh_walk_t result, input bit [47:0] pa, input bit [63:0] old,
+                        input bit [63:0] value);
+    skh_ad_write_t write;
+    write.pa = {pa[47:3], 3'b000};
+    write.old = old;
+    write.value = value;
+    walk_writes.push_back(write);
+    if (cas_error_words.exists(pa[47:3])) begin
+      access_fault(result, 1'b1);
+      return 1'b0;
+    end
+    walk_written[pa[47:3]] = value;
+    return 1'b1;
+  endfunction
+
+  static function bit [63:0] ad_wanted(bit [63:0] pte, skh_acc_e acc);
+    return pte | (64'd1 << PTE_A) | (acc == SKH_ACC_STORE ? (64'd1 << PTE_D) : 64'd0);
+  endfunction
+
   // G-stage translation of one guest physical address. Returns 1 on success
-  // with the host address, the leaf size and the leaf flags.
+  // with the host address, the leaf size and the leaf flags. With pte_store
+  // set the implicit access is the A/D write of a VS-stage PTE, which needs W
+  // and D in the G-stage leaf.
   function bit gstage(skh_ctx_t ctx, bit [63:0] gpa, bit implicit, skh_acc_e acc, bit arch,
                       ref skh_walk_t result, output bit [47:0] pa, output int size_log2,
-                      output bit [7:0] flags);
+                      output bit [7:0] flags, input bit pte_store = 1'b0);
     bit [3:0] mode;
     int levels;
     int width;
     bit [55:0] table_addr;
     bit [63:0] pte;
+    bit [47:0] leaf_addr;
     int level;
+    skh_acc_e leaf_acc;
 
     pa = '0;
     size_log2 = 30;
@@ -299,7 +353,10 @@ class skh_ref_model;
         guest_fault(result, gpa, implicit, arch);
         return 1'b0;
       end
-      if (pte[PTE_R] || pte[PTE_X]) break;
+      if (pte[PTE_R] || pte[PTE_X]) begin
+        leaf_addr = pte_addr[47:0];
+        break;
+      end
       if (level == 0 || pte[PTE_A] || pte[PTE_D] || pte[PTE_U]) begin
         guest_fault(result, gpa, implicit, arch);
         return 1'b0;
@@ -315,8 +372,9 @@ class skh_ref_model;
       guest_fault(result, gpa, implicit, arch);
       return 1'b0;
     end
+    leaf_acc = implicit ? (pte_store ? SKH_ACC_STORE : SKH_ACC_LOAD) : acc;
     if ((implicit || arch) && !g_allows(
-            ctx, acc, implicit, pte[PTE_R], pte[PTE_W], pte[PTE_X]
+            ctx, leaf_acc, implicit && !pte_store, pte[PTE_R], pte[PTE_W], pte[PTE_X]
         )) begin
       guest_fault(result, gpa, implicit, arch);
       return 1'b0;
@@ -325,11 +383,13 @@ class skh_ref_model;
       guest_fault(result, gpa, implicit, arch);
       return 1'b0;
     end
-    if ((implicit || arch) && !ad_allows(
-            implicit ? SKH_ACC_LOAD : acc, pte[PTE_A], pte[PTE_D]
-        )) begin
-      guest_fault(result, gpa, implicit, arch);
-      return 1'b0;
+    if ((implicit || arch) && !ad_allows(leaf_acc, pte[PTE_A], pte[PTE_D])) begin
+      if (!ctx.adue) begin
+        guest_fault(result, gpa, implicit, arch);
+        return 1'b0;
+      end
+      if (!ad_write(result, leaf_addr, pte, ad_wanted(pte, leaf_acc))) return 1'b0;
+      pte = ad_wanted(pte, leaf_acc);
     end
     if (pte[PTE_PPN_LSB+PPN_W+:PTE_PPN_W-PPN_W] != '0) begin
       access_fault(result, implicit);
@@ -366,8 +426,12 @@ class skh_ref_model;
     bit [7:0] s1_flags;
     bit [7:0] g_flags;
     bit is_global;
+    bit [55:0] leaf_gpa;
+    bit [47:0] leaf_pa;
 
     result = '{default: 0};
+    walk_writes.delete();
+    walk_written.delete();
     s1_flags = 8'hff;
     is_global = 1'b1;
     s1_size_log2 = 12;
@@ -421,8 +485,10 @@ class skh_ref_model;
         end
         is_global = is_global | pte[PTE_G];
         if (pte[PTE_R] || pte[PTE_X]) begin
-          result.s1_leaf_pa  = pte_pa;
+          result.s1_leaf_pa = pte_pa;
           result.s1_leaf_pte = pte;
+          leaf_gpa = pte_gpa;
+          leaf_pa = pte_pa;
           break;
         end
         if (level == 0 || pte[PTE_A] || pte[PTE_D] || pte[PTE_U]) begin
@@ -447,8 +513,37 @@ class skh_ref_model;
         return result;
       end
       if (arch && !ad_allows(acc, pte[PTE_A], pte[PTE_D])) begin
-        result.fault = FLT_PAGE;
-        return result;
+        if (!(ctx.virt ? ctx.hadue : ctx.adue)) begin
+          result.fault = FLT_PAGE;
+          return result;
+        end
+
+        // Under V=1 the write is a store to the guest page holding the PTE,
+        // whose G-stage leaf is updated first
+        if (ctx.virt) begin
+          int unused_size;
+          bit [7:0] unused_flags;
+          bit [47:0] unused_pa;
+          int unsigned reads;
+          reads = result.reads;
+          if (!gstage(
+                  ctx,
+                  64'(leaf_gpa),
+                  1'b1,
+                  SKH_ACC_STORE,
+                  arch,
+                  result,
+                  unused_pa,
+                  unused_size,
+                  unused_flags,
+                  1'b1
+              ))
+            return result;
+          result.reads = reads;
+        end
+        if (!ad_write(result, leaf_pa, pte, ad_wanted(pte, acc))) return result;
+        pte = ad_wanted(pte, acc);
+        result.s1_leaf_pte = pte;
       end
       s1_size_log2 = 12 + 9 * level;
       s1_flags = pte[7:0];
@@ -525,6 +620,8 @@ class skh_ref_model;
     skh_xlate_t answer;
     skh_walk_t  result;
     answer = '{default: 0};
+    walk_writes.delete();
+    walk_written.delete();
 
     // No translation
     if (!translated(ctx)) begin

@@ -264,6 +264,7 @@ class skh_core_model;
       else dtlb_out[int'(item.tag)] = item;
       presenting[lane] = null;
       issued++;
+      scoreboard.accepted(item);
     end
   endfunction
 

@@ -69,6 +69,36 @@ class skh_agent;
   endfunction
 endclass
 
+// Observer of what the block writes to memory. Every call comes before the
+// write, so memory still holds the old value.
+class skh_home_watch;
+  // A word the block changes by CAS, WriteBack or snoop data (op REQ_CAS,
+  // REQ_WRITE_BACK, or REQ_READ_SHARED for snoop data)
+  virtual function void block_write(bit [2:0] op, int src, bit [47:0] pa, bit [63:0] old,
+                                    bit [63:0] value);
+  endfunction
+
+  // A ReadOnce of the block is performed
+  virtual function void block_read(int src, bit [47:0] line_pa);
+  endfunction
+
+  // The link went down, so nothing outstanding will be performed
+  virtual function void block_reset();
+  endfunction
+endclass
+
+// One CAS of the block as the home performed it
+typedef struct {
+  longint unsigned cycle;
+  int src;
+  bit [47:0] pa;
+  bit [63:0] compare;
+  bit [63:0] value;
+  bit [63:0] old;
+  bit err;
+  bit swapped;
+} skh_cas_rec_t;
+
 typedef struct {
   longint unsigned cycle;
   bit [2:0] op;
@@ -138,6 +168,18 @@ class skh_home;
   // WriteBack-done beats of the held lines wait until the test lets them go.
   bit early_writeback_lines[bit [41:0]];
   bit hold_done_lines[bit [41:0]];
+
+  // A/D hooks: observers, the CASes performed, CASes answered with the error
+  // flag by 8-byte word, values another writer puts in a PTE just before the
+  // block's CAS of it is performed, and a hold on every CAS
+  skh_home_watch watchers[$];
+  skh_pt_builder pt;
+  skh_cas_rec_t cas_log[$];
+  bit cas_error_words[bit [44:0]];
+  bit [63:0] cas_interfere[bit [44:0]];
+  bit hold_cas;
+  int unsigned cas_seen;
+  int unsigned cas_swapped;
 
   // Request log
   bit log_reqs;
@@ -305,6 +347,31 @@ class skh_home;
       end
     end
     if (tx_model != null) tx_model.block_reset(cycle);
+    foreach (watchers[i]) watchers[i].block_reset();
+  endfunction
+
+  // Memory writes of the block go through here, so the reference model keeps
+  // every value a PTE has held
+  function bit is_pte(bit [47:0] pa);
+    return pt != null && pa >= pt.pool_base && pa < pt.next_free;
+  endfunction
+
+  function void block_write64(bit [2:0] op, int src, bit [47:0] pa, bit [63:0] value);
+    bit [63:0] old;
+    old = mem.read64(pa);
+    if (old == value) return;
+    if (op != REQ_CAS && !is_pte(pa)) begin
+      mem.write64(pa, value);
+      return;
+    end
+    foreach (watchers[i]) watchers[i].block_write(op, src, {pa[47:3], 3'b000}, old, value);
+    ref_model.block_write(pa, value, cycle);
+  endfunction
+
+  function void block_write_line(bit [2:0] op, int src, bit [47:0] line_pa, bit [511:0] data);
+    for (int word = 0; word < 8; word++) begin
+      block_write64(op, src, {line_pa[47:6], 3'(word), 3'b000}, data[word*64+:64]);
+    end
   endfunction
 
   function void remove_from_line(skh_home_txn txn);
@@ -419,7 +486,8 @@ class skh_home;
       end else if (snoop_out.exists(id)) begin
         skh_home_txn txn;
         txn = snoop_out[id];
-        mem.write_line({txn.line(), 6'b0}, {vif.srsp_data, srsp_low_beat}, '1);
+        block_write_line(REQ_READ_SHARED, int'(txn.src), {txn.line(), 6'b0}, {
+                         vif.srsp_data, srsp_low_beat});
         snoop_finished(txn, 1'b1);
         snoop_out.delete(id);
       end
@@ -515,7 +583,7 @@ class skh_home;
         end
         HOME_BUSY: begin
           if (!txn.snoop_queued && cycle >= txn.inval_at) invalidate(txn);
-          held = txn.from_block && hold_lines.exists(line);
+          held = txn.from_block && (hold_lines.exists(line) || hold_cas && txn.op == REQ_CAS);
           if (cycle >= txn.ready_cycle && (!txn.snoop_needed || txn.snoop_done) &&
               txn.wdat_data.size() == txn.wdat_needed && !held) begin
             perform(txn);
@@ -610,6 +678,9 @@ class skh_home;
     case (txn.op)
       REQ_READ_ONCE, REQ_READ_SHARED, REQ_READ_UNIQUE: begin
         recall(txn, txn.op == REQ_READ_UNIQUE);
+        if (txn.from_block && txn.op == REQ_READ_ONCE) begin
+          foreach (watchers[i]) watchers[i].block_read(int'(txn.src), {line, 6'b0});
+        end
         txn.data = mem.read_line({line, 6'b0});
         if (err && txn.from_block && txn.op == REQ_READ_UNIQUE && tx_model != null) begin
           tx_model.unique_error(int'(txn.src), line, txn.arrive_cycle);
@@ -631,6 +702,7 @@ class skh_home;
         data = {txn.wdat_data[1], txn.wdat_data[0]};
         byte_en = '1;
         if (owner.exists(line) && owner[line] == int'(txn.src)) begin
+          if (txn.from_block) block_write_line(REQ_WRITE_BACK, int'(txn.src), {line, 6'b0}, data);
           mem.write_line({line, 6'b0}, data, byte_en);
           owner[line] = -1;
         end else begin
@@ -643,9 +715,29 @@ class skh_home;
       end
       REQ_CAS: begin
         bit [63:0] old;
+        skh_cas_rec_t rec;
         recall(txn, 1'b1);
+        if (cas_interfere.exists(txn.addr[47:3])) begin
+          void'(ref_model.change_pte(txn.addr, cas_interfere[txn.addr[47:3]], cycle));
+          cas_interfere.delete(txn.addr[47:3]);
+        end
+        err = err || cas_error_words.exists(txn.addr[47:3]);
         old = mem.read64(txn.addr);
-        if (!err && old == txn.wdat_data[0][63:0]) mem.write64(txn.addr, txn.wdat_data[0][127:64]);
+        rec.cycle = cycle;
+        rec.src = int'(txn.src);
+        rec.pa = txn.addr;
+        rec.compare = txn.wdat_data[0][63:0];
+        rec.value = txn.wdat_data[0][127:64];
+        rec.old = old;
+        rec.err = err;
+        rec.swapped = !err && old == rec.compare;
+        cas_log.push_back(rec);
+        cas_seen++;
+        if (rec.swapped) begin
+          cas_swapped++;
+          block_write64(REQ_CAS, int'(txn.src), txn.addr, rec.value);
+          mem.write64(txn.addr, rec.value);
+        end
         txn.data[63:0] = old;
         txn.rsp_op = RSP_CAS;
         txn.beats_left = 1;

@@ -70,6 +70,48 @@ class skh_scoreboard;
   int unsigned windowed;
   int unsigned old_answers;
 
+  // Plain lookups accepted and not yet answered. Their walks are the only
+  // ones that may write a PTE by CAS.
+  skh_lookup live[$];
+
+  function void accepted(skh_lookup item);
+    if (!item.tx) live.push_back(item);
+  endfunction
+
+  function void prune_live();
+    skh_lookup keep[$];
+    foreach (live[i]) if (!live[i].answered) keep.push_back(live[i]);
+    live = keep;
+  endfunction
+
+  // Whether a walk for one of the live lookups may make this write now. A
+  // walk may also set bits of one PTE in one CAS that the model sets in two.
+  function bit write_predicted(bit [47:0] pa, bit [63:0] old, bit [63:0] value,
+                               output skh_lookup by);
+    prune_live();
+    by = null;
+    foreach (live[i]) begin
+      skh_xlate_t choices[$];
+      skh_ad_write_t writes[$];
+      skh_lookup item;
+      item = live[i];
+      if (!skh_ref_model::translated(item.ctx)) continue;
+      ref_model.translate_window(item.ctx, item.va, item.acc, item.accept_cycle, cycle, choices);
+      writes = ref_model.window_writes;
+      foreach (writes[w]) begin
+        if (writes[w].pa != pa || writes[w].old != old) continue;
+        for (int last = w; last < writes.size() && writes[last].pa == pa; last++) begin
+          if (last > w && writes[last].old != writes[last-1].value) break;
+          if (writes[last].value == value) begin
+            by = item;
+            return 1'b1;
+          end
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
   static function bit answer_is(skh_lookup item, skh_xlate_t model);
     if (item.fault != model.fault) return 1'b0;
     if (item.fault == FLT_NONE) return item.paddr == model.pa;
@@ -180,5 +222,58 @@ class skh_scoreboard;
     $display(
         "scoreboard: %0d answered within 2 cycles, %0d within 8, %0d within 40, %0d later, slowest %0d",
         by_latency[0], by_latency[1], by_latency[2], by_latency[3], max_walk_latency);
+  endfunction
+endclass
+
+// Writes that the walk model does not predict, judged by a transactional
+// model: a deferred A/D update of a committed transaction
+class skh_pte_judge;
+  virtual function bit allowed(bit [2:0] op, int src, bit [47:0] pa, bit [63:0] old,
+                               bit [63:0] value);
+    return 1'b0;
+  endfunction
+endclass
+
+// Every PTE write that reaches memory must come from a plain walk's CAS that
+// the model predicts, or from a committed transaction as the judge says
+class skh_pte_guard extends skh_home_watch;
+  skh_scoreboard scoreboard;
+  skh_pte_judge  judge;
+  int unsigned   cas_writes;
+  int unsigned   other_writes;
+  int unsigned   resets;
+
+  function new(skh_scoreboard board);
+    scoreboard = board;
+  endfunction
+
+  virtual function void block_write(bit [2:0] op, int src, bit [47:0] pa, bit [63:0] old,
+                                    bit [63:0] value);
+    skh_lookup by;
+    string what;
+    what = $sformatf("PTE %h from %h to %h (op %0d, core %0d)", pa, old, value, op, src);
+    if (op == REQ_CAS) begin
+      cas_writes++;
+      if (!scoreboard.write_predicted(pa, old, value, by)) begin
+        fail($sformatf("CAS of %s that no walk of a live plain lookup makes", what));
+      end
+      return;
+    end
+    other_writes++;
+    if (judge == null || !judge.allowed(op, src, pa, old, value)) begin
+      fail($sformatf("write of %s that no committed transaction made", what));
+    end
+  endfunction
+
+  virtual function void block_reset();
+    resets++;
+    scoreboard.live.delete();
+  endfunction
+
+  function void report();
+    if (cas_writes + other_writes == 0) return;
+    $display(
+        "PTE writes: %0d by CAS, %0d by WriteBack or snoop data, all predicted unless reported",
+        cas_writes, other_writes);
   endfunction
 endclass

@@ -62,6 +62,16 @@ class skh_space;
     return pt.pte_addr(root, levels, 1'b0, va, level);
   endfunction
 
+  function bit [47:0] leaf_addr(bit [63:0] va);
+    int level;
+    return pt.leaf_addr(root, levels, 1'b0, va, level);
+  endfunction
+
+  // Leaf of va with the given flags cleared, usually A or D
+  function bit [47:0] clean(bit [63:0] va, bit [7:0] clear);
+    return pt.clean_leaf(root, levels, 1'b0, va, clear);
+  endfunction
+
   // Sign-extends a VA from the mode's top bit
   function bit [63:0] canonical(bit [63:0] va);
     int top;
@@ -100,6 +110,15 @@ class skh_guest;
 
   function void map(bit [63:0] gpa, bit [43:0] ppn, int size_log2, bit [7:0] flags);
     pt.map(root, levels, 1'b1, gpa, ppn, size_log2, flags);
+  endfunction
+
+  function bit [47:0] leaf_addr(bit [63:0] gpa);
+    int level;
+    return pt.leaf_addr(root, levels, 1'b1, gpa, level);
+  endfunction
+
+  function bit [47:0] clean(bit [63:0] gpa, bit [7:0] clear);
+    return pt.clean_leaf(root, levels, 1'b1, gpa, clear);
   endfunction
 
   // A VS-stage context, or a G-stage-only one when space is null
