@@ -425,6 +425,7 @@ module tb_top;
   `include "skh_tx_tests.svh"
   `include "skh_sd_tests.svh"
   `include "skh_fix_tests.svh"
+  `include "skh_ad_tests.svh"
 
   initial begin
     string test;
@@ -446,6 +447,7 @@ module tb_top;
     @(posedge clk);
     home = new(cluster, mem, ref_model, CORES);
     home.tx_model = tx_model;
+    ad_watch_on();
     home.run();
     snooper = new(home, AGENT_SNOOPER);
     for (int c = 0; c < CORES; c++) begin
@@ -469,6 +471,7 @@ module tb_top;
 
     if (test.substr(0, 2) == "sd_") run_sd_test(test);
     else if (is_fix_test(test)) run_fix_test(test);
+    else if (is_ad_test(test)) run_ad_test(test);
     else run_test(test);
 
     wait_all_idle();
