@@ -592,6 +592,94 @@ quota was then never put to work.
        without it.
      -
 
+A/D updating tests
+------------------
+
+With the relevant ADUE set (menvcfg.ADUE for single-stage and G-stage PTEs,
+henvcfg.ADUE for VS-stage PTEs), the translation model no longer faults on a
+leaf whose A, or D for a store, is clear. It records a write of the whole PTE
+with the bits set, for an access that the leaf permits, and walks on with the
+new value. Under V=1 the write of a VS-stage leaf is a store to the guest page
+that holds it, so that page's G-stage leaf needs W and gets D, or the walk
+ends with a guest-page fault at the PTE's address. The writes come out in the
+order of the specification: the G-stage leaf of each table page as its PTE is
+read, the G-stage leaf of the page that holds the VS-stage leaf, the VS-stage
+leaf, then the G-stage leaf of the final address. A compare-and-set that the
+home answers with the error flag ends the walk with an access fault.
+
+The home reports every PTE word that the block changes, by CAS, WriteBack or
+snoop data, before memory takes it. A CAS write must be one that the model
+predicts, from the value memory holds, for the walk of a plain lookup that has
+been accepted and not yet answered. We allow one CAS to set the bits of two
+consecutive writes of one PTE, for example A and D of a table page's G-stage
+leaf together. Any other PTE write is an error unless the transactional side
+accepts it as the deferred update of a committed transaction (invariant 2).
+Every test runs this check. A value that the block writes is the only one
+that lookups accepted after it can see, and lookups accepted before may see
+either value.
+
+Two points are left open by the specification and are checked only by the
+invariant: whether a VS-stage leaf is written when the G-stage translation of
+the final address then faults, and whether a leaf beyond 48 bits is written
+before its access fault.
+
+In the directed tests each lookup runs alone, and its CASes must match the
+model's writes in order, with every PTE ending at the value wanted. Page
+flags after each step are also compared with the test's own figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - what it checks
+   * - ``ad_sv39``, ``ad_sv48``
+     - With menvcfg.ADUE set, loads, stores and fetches of clean 4 KiB, 2 MiB
+       and 1 GiB pages succeed and set A, and D for a store, once. A store to
+       a read-only page, a load of an X-only page without MXR and an S-mode
+       load of a U page fault and write nothing. A page with D set and A clear
+       gets A alone. With menvcfg.ADUE clear and henvcfg.ADUE set, the same
+       pages give Svade page faults and no CAS is sent.
+   * - ``ad_nested``
+     - Sv39 over Sv48x4 with each of the four ADUE settings: a clean VS-stage
+       leaf, a clean G-stage leaf, both clean, both with D clear, and
+       vsatp Bare. henvcfg.ADUE alone decides the VS-stage update and
+       menvcfg.ADUE the G-stage one, and the VS-stage leaf is written before
+       the G-stage leaf.
+   * - ``ad_gstage_table``
+     - The G-stage leaf of the page that holds a VS-stage leaf, each case in a
+       guest of its own: D clear gets D before the VS-stage leaf is written,
+       A and D clear get both, and with menvcfg.ADUE clear the walk ends with
+       a guest-page fault at the PTE's address. When that page is read-only,
+       an update gives the same guest-page fault and writes nothing, and a
+       VS-stage leaf that needs no update still translates.
+   * - ``ad_cas_lost``
+     - Between the walk's read of a leaf and its CAS, the home remaps the
+       page (with A set or clear) or a snooping agent takes the line and sets
+       A, or A and D. The CAS fails, the leaf is read again, a second CAS
+       sets what is still missing, and the answer uses the new page.
+   * - ``ad_cas_error``
+     - A CAS answered with the error flag gives an access fault and leaves
+       the PTE alone. ERR_STATUS, ERR_ADDR_LO, ERR_ADDR_HI and ERR_INFO log
+       it as kind CAS with the 8-byte address and the core, the interrupt
+       rises when enabled, and a second error sets the overflow bit. The same
+       PTE is updated normally once the error is gone.
+   * - ``ad_store_merge``
+     - A store to a clean page 0 to 33 cycles behind a load miss of it, on
+       the other lane or another core, sometimes with a second load. The
+       store always gets D set, never a Svade fault, and a read-only page
+       gets A alone with a page fault for the store.
+   * - ``ad_reset``
+     - CASes held at the home are dropped by a reset and leave the PTEs
+       clean, and the stores made again after it set A and D. Resets at
+       random points of update traffic follow, and every page ends with A
+       and D after a last store.
+   * - ``ad_random``
+     - The random translation test with 60% of the leaves cleaned (A and D,
+       D alone or A alone), G-stage leaves of data and table pages cleaned
+       in guests, and each ADUE set in 80% of the contexts. It runs on the
+       default build and at 2 cores, 512 L2 TLB entries, 2 and 8 walkers.
+
 Planned tests
 -------------
 

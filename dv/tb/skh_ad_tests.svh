@@ -595,6 +595,7 @@ task automatic test_ad_cas_error();
   core = 3 % CORES;
   home.cas_error_words[leaf[47:3]] = 1'b1;
   ref_model.cas_error_words[leaf[47:3]] = 1'b1;
+  build_reg_table();
   reg_write(reg_offset("IRQ_ENABLE"), 32'h08);
   irq_checked_by_test = 1'b1;
 
