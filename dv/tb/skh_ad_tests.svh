@@ -728,12 +728,13 @@ task automatic test_ad_reset();
   space = new_space(ATP_SV48);
   c = with_adue(space.ctx(PRIV_S), 1'b1, 1'b1);
   foreach (va[i]) begin
-    va[i] = 64'h0000_0040_0000_0000 + 64'(i) * 64'h3000;
+    va[i] = 64'h0000_0040_0000_0000 + 64'(i) * 64'h8000;
     space.map(va[i], data_ppn(12), 12, PF_V | PF_R | PF_W);
     leaf[i] = space.leaf_addr(va[i]);
   end
 
-  // CASes held, so the reset drops them unperformed
+  // CASes held, so the reset drops them unperformed. Each leaf is in a line
+  // of its own, because a held CAS also holds the reads of its line.
   home.hold_cas = 1'b1;
   for (int i = 0; i < 4; i++) begin
     void'(cores[i%CORES].lookup(LANE_DTLB0, c, va[i] + 64'h8, SKH_ACC_STORE));
