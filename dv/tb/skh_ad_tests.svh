@@ -778,7 +778,9 @@ task automatic test_ad_reset();
   min_checks = ad_steps;
 endtask
 
-// Random lookups over clean pages with ADUE mostly set
+// Random lookups over clean pages with ADUE mostly set. Global pages keep
+// their flags, because every space maps them alike and a TLB entry of one
+// space serves the others.
 function automatic void ad_clean_world(int percent);
   int cleaned;
   cleaned = 0;
@@ -786,7 +788,10 @@ function automatic void ad_clean_world(int percent);
     skh_space space;
     space = random_spaces[s];
     foreach (space.page_va[p]) begin
-      if (!chance(percent)) continue;
+      bit global_page;
+      global_page = 1'b0;
+      foreach (global_vas[g]) if (global_vas[g] == space.page_va[p]) global_page = 1'b1;
+      if (global_page || !chance(percent)) continue;
       void'(space.clean(space.page_va[p], chance(60) ? PF_A | PF_D : chance(50) ? PF_D : PF_A));
       cleaned++;
     end
@@ -801,7 +806,6 @@ function automatic void ad_clean_world(int percent);
       gpa   = 64'(space.leaf_addr(space.page_va[$urandom_range(space.page_va.size()-1)]));
       if (n % 2 == 0) begin
         bit [63:0] pte;
-        int level;
         pte = mem.read64(48'(gpa));
         gpa = {pte[53:10], 12'b0};
         if (gpa < 64'(DATA_BASE) || gpa >= 64'(next_data_pa)) continue;

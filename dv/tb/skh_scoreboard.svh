@@ -35,7 +35,7 @@ class skh_lookup;
 
   function string describe();
     return $sformatf(
-        "core %0d %s tag %0d va %h %s priv %0d satp %h sum %0d mxr %0d%s%s",
+        "core %0d %s tag %0d va %h %s priv %0d satp %h sum %0d mxr %0d%s%s%s",
         core,
         lane.name(),
         tag,
@@ -45,6 +45,14 @@ class skh_lookup;
         ctx.satp,
         ctx.sum,
         ctx.mxr,
+        ctx.virt || ctx.adue || ctx.hadue ? $sformatf(
+            " v %0d vsatp %h hgatp %h ADUE %0d%0d",
+            ctx.virt,
+            ctx.vsatp,
+            ctx.hgatp,
+            ctx.adue,
+            ctx.hadue
+        ) : "",
         label == "" ? "" : " ",
         label
     );
