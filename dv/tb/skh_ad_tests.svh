@@ -43,7 +43,7 @@ function automatic skh_lane_e ad_lane(skh_acc_e acc);
 endfunction
 
 function automatic bit [7:0] pte_flags(bit [47:0] pa);
-  return mem.read64(pa) & 64'hff;
+  return 8'(mem.read64(pa));
 endfunction
 
 function automatic void want_flags(bit [47:0] pa, bit [7:0] flags, string label);
@@ -143,9 +143,8 @@ endfunction
 task automatic ad_step(int core, skh_ctx_t c, bit [63:0] va, skh_acc_e acc, bit [1:0] fault,
                        string label, bit exact = 1'b1, output skh_lookup item);
   skh_ad_write_t want[$];
-  skh_xlate_t model;
   int first;
-  model = ref_model.translate(c, va, acc);
+  void'(ref_model.translate(c, va, acc));
   want  = ref_model.walk_writes;
   first = home.cas_log.size();
   item  = expect_fault(core % CORES, ad_lane(acc), c, va, acc, fault, label);
@@ -198,9 +197,9 @@ task automatic test_ad_single(bit [3:0] mode);
     u_ctx = with_adue(space.ctx(PRIV_U), adue[0], !adue[0]);
     first = home.cas_log.size();
     core  = adue * 3;
-    phase = adue ? "ADUE" : "no ADUE";
+    phase = adue != 0 ? "ADUE" : "no ADUE";
 
-    if (adue) begin
+    if (adue != 0) begin
       ad_expect(core++, s_ctx, va[0] + 64'h10, SKH_ACC_LOAD, FLT_NONE, "clean 4 KiB, load");
       ad_expect(core++, s_ctx, va[0] + 64'h18, SKH_ACC_LOAD, FLT_NONE, "clean 4 KiB, load again");
       ad_expect(core++, s_ctx, va[0] + 64'h20, SKH_ACC_STORE, FLT_NONE, "clean 4 KiB, store");
@@ -342,7 +341,7 @@ endtask
 
 // The G-stage leaf of the guest page that holds a VS-stage leaf. Each case
 // takes a guest of its own, so that no walk cache or TLB holds its flags.
-int unsigned next_ad_vmid = 14'h0c0;
+int unsigned next_ad_vmid = 'h0c0;
 
 task automatic ad_table_case(string label, bit [7:0] table_flags, bit adue, bit hadue,
                              bit [7:0] leaf_flags, skh_acc_e acc, bit [1:0] fault,
@@ -403,7 +402,7 @@ endtask
 // Bench agent that takes a PTE's line as soon as the block has read it and
 // writes the PTE, so the walk's CAS finds another value
 class skh_pte_writer extends skh_agent;
-  skh_home home;
+  skh_home cluster_home;
   bit armed;
   bit [47:0] pte_pa;
   bit [63:0] value;
@@ -412,9 +411,9 @@ class skh_pte_writer extends skh_agent;
   bit done;
 
   function new(skh_home owner_home, int id);
-    home = owner_home;
+    cluster_home = owner_home;
     agent_id = id;
-    home.add_agent(agent_id, this);
+    cluster_home.add_agent(agent_id, this);
   endfunction
 
   function void arm(bit [47:0] pa, bit [63:0] new_value);
@@ -427,14 +426,14 @@ class skh_pte_writer extends skh_agent;
   function void line_read(bit [47:0] line_pa);
     if (!armed || line_pa[47:6] != pte_pa[47:6]) return;
     armed = 1'b0;
-    home.submit(this, agent_id, REQ_READ_UNIQUE, line_pa, '0);
+    cluster_home.submit(this, agent_id, REQ_READ_UNIQUE, line_pa, '0);
   endfunction
 
   virtual function void granted(skh_home_txn txn);
     if (txn.op != REQ_READ_UNIQUE) return;
     data = txn.data;
     data[pte_pa[5:3]*64+:64] = value;
-    void'(home.ref_model.change_pte(pte_pa, value, cycle));
+    void'(cluster_home.ref_model.change_pte(pte_pa, value, cycle));
     owned = 1'b1;
     done  = 1'b1;
   endfunction
@@ -807,7 +806,7 @@ function automatic void ad_clean_world(int percent);
       if (n % 2 == 0) begin
         bit [63:0] pte;
         pte = mem.read64(48'(gpa));
-        gpa = {pte[53:10], 12'b0};
+        gpa = 64'({pte[53:10], 12'b0});
         if (gpa < 64'(DATA_BASE) || gpa >= 64'(next_data_pa)) continue;
       end
       void'(random_guests[g].clean(gpa, chance(50) ? PF_A | PF_D : PF_D));
