@@ -985,6 +985,139 @@ module tb_refmodel;
         agreed, final_faults[FLT_PAGE], final_faults[FLT_GUEST_PAGE], final_faults[FLT_ACCESS]);
   endtask
 
+  // A/D writes of one walk, in order, against a hand-made list
+  function automatic void expect_writes(string name, skh_ctx_t ctx, bit [63:0] va, skh_acc_e acc,
+                                        bit [1:0] fault, skh_ad_write_t want[$]);
+    skh_xlate_t got;
+    got = model.translate(ctx, va, acc);
+    checks++;
+    if (got.fault != fault) begin
+      fail($sformatf(
+           "%s: fault %s, expected %s", name, skh_fault_name(got.fault), skh_fault_name(fault)));
+    end
+    if (model.walk_writes.size() != want.size()) begin
+      fail($sformatf("%s: %0d writes, expected %0d", name, model.walk_writes.size(), want.size()));
+      return;
+    end
+    foreach (want[i]) begin
+      if (model.walk_writes[i] != want[i]) begin
+        fail($sformatf(
+             "%s: write %0d is %h from %h to %h, expected %h from %h to %h",
+             name,
+             i,
+             model.walk_writes[i].pa,
+             model.walk_writes[i].old,
+             model.walk_writes[i].value,
+             want[i].pa,
+             want[i].old,
+             want[i].value
+             ));
+      end
+    end
+  endfunction
+
+  function automatic skh_ad_write_t ad(bit [47:0] pa, bit [63:0] old, bit [7:0] bits);
+    skh_ad_write_t write;
+    write.pa = pa;
+    write.old = old;
+    write.value = old | 64'(bits);
+    return write;
+  endfunction
+
+  task automatic test_ad();
+    skh_pt_builder guest;
+    bit [43:0] root;
+    bit [43:0] groot;
+    bit [43:0] vroot;
+    bit [47:0] leaf;
+    bit [47:0] vs_leaf;
+    bit [47:0] g_table;
+    bit [47:0] g_final;
+    bit [63:0] old;
+    bit [63:0] vs_old;
+    bit [63:0] t_old;
+    bit [63:0] f_old;
+    skh_ctx_t s;
+    skh_ctx_t vs;
+    skh_ctx_t ctx;
+
+    // Single stage, menvcfg.ADUE set
+    root = host.new_root(1'b0);
+    s = make_ctx(PRIV_S, 1'b0, skh_atp(ATP_SV39, 16'h77, root), 0, 0);
+    s.adue = 1'b1;
+    host.map(root, 3, 1'b0, 64'h3000_1000, 44'h33301, 12, 8'h0f);
+    host.map(root, 3, 1'b0, 64'h3000_2000, 44'h33302, 12, 8'h03);
+    leaf = host.pte_addr(root, 3, 1'b0, 64'h3000_1000, 0);
+    old  = mem.read64(leaf);
+    expect_writes("A for a load", s, 64'h3000_1008, SKH_ACC_LOAD, FLT_NONE,
+                  '{ad(leaf, old, 8'h40)});
+    expect_writes("A and D for a store", s, 64'h3000_1008, SKH_ACC_STORE, FLT_NONE,
+                  '{ad(leaf, old, 8'hc0)});
+    expect_writes("nothing for a store to a read-only page", s, 64'h3000_2008, SKH_ACC_STORE,
+                  FLT_PAGE, '{});
+    ctx = s;
+    ctx.adue = 1'b0;
+    ctx.hadue = 1'b1;
+    expect_writes("Svade with menvcfg.ADUE clear", ctx, 64'h3000_1008, SKH_ACC_LOAD, FLT_PAGE, '{});
+    model.cas_error_words[leaf[47:3]] = 1'b1;
+    expect_writes("CAS error", s, 64'h3000_1008, SKH_ACC_LOAD, FLT_ACCESS, '{ad(leaf, old, 8'h40)});
+    model.cas_error_words.delete(leaf[47:3]);
+
+    // Sv39 over Sv39x4. One G-stage 2 MiB leaf with A and D clear holds
+    // every VS-stage table, and the final page's G-stage leaf is clean.
+    groot = host.new_root(1'b1);
+    guest = new(mem, 48'h0300_0000, 48'h0010_0000);
+    host.map(groot, 3, 1'b1, 64'h0300_0000, 44'h3000, 21, 8'h1f);
+    vroot = guest.new_root(1'b0);
+    guest.map(vroot, 3, 1'b0, 64'h2000_3000, 44'h50123, 12, 8'h0f);
+    host.map(groot, 3, 1'b1, 64'h5012_3000, 44'h70456, 12, 8'h1f);
+    vs = make_ctx(PRIV_S, 1'b1, 0, skh_atp(ATP_SV39, 16'h9, vroot),
+                  skh_atp(ATP_SV39, 16'h2a, groot));
+    vs.adue = 1'b1;
+    vs.hadue = 1'b1;
+    vs_leaf = guest.pte_addr(vroot, 3, 1'b0, 64'h2000_3000, 0);
+    g_table = host.pte_addr(groot, 3, 1'b1, 64'h0300_0000, 1);
+    g_final = host.pte_addr(groot, 3, 1'b1, 64'h5012_3000, 0);
+    vs_old = mem.read64(vs_leaf);
+    t_old = mem.read64(g_table);
+    f_old = mem.read64(g_final);
+    expect_writes("nested load", vs, 64'h2000_3010, SKH_ACC_LOAD, FLT_NONE,
+                  '{
+                      ad(g_table, t_old, 8'h40),
+                      ad(g_table, t_old | 64'h40, 8'h80),
+                      ad(vs_leaf, vs_old, 8'h40),
+                      ad(g_final, f_old, 8'h40)
+                  });
+    expect_writes("nested store", vs, 64'h2000_3010, SKH_ACC_STORE, FLT_NONE,
+                  '{
+                      ad(g_table, t_old, 8'h40),
+                      ad(g_table, t_old | 64'h40, 8'h80),
+                      ad(vs_leaf, vs_old, 8'hc0),
+                      ad(g_final, f_old, 8'hc0)
+                  });
+
+    // The table page with A set and D clear, menvcfg.ADUE clear: a guest-page
+    // fault at the PTE's address
+    mem.write64(g_table, t_old | 64'h40);
+    ctx = vs;
+    ctx.adue = 1'b0;
+    expect_writes("table page D clear, menvcfg.ADUE clear", ctx, 64'h2000_3010, SKH_ACC_LOAD,
+                  FLT_GUEST_PAGE, '{});
+    expect_xlate("table page D clear, menvcfg.ADUE clear", ctx, 64'h2000_3010, SKH_ACC_LOAD,
+                 FLT_GUEST_PAGE, 50'(vs_leaf));
+
+    // A read-only table page
+    mem.write64(g_table, (t_old | 64'hc0) & ~64'h4);
+    expect_xlate("read-only table page", vs, 64'h2000_3010, SKH_ACC_LOAD, FLT_GUEST_PAGE,
+                 50'(vs_leaf));
+    expect_writes("read-only table page", vs, 64'h2000_3010, SKH_ACC_LOAD, FLT_GUEST_PAGE, '{});
+    ctx = vs;
+    ctx.hadue = 1'b0;
+    expect_writes("read-only table page, henvcfg.ADUE clear", ctx, 64'h2000_3010, SKH_ACC_LOAD,
+                  FLT_PAGE, '{});
+    mem.write64(g_table, t_old);
+  endtask
+
   initial begin
     #1000000;
     $fatal(1, "watchdog expired");
@@ -1017,6 +1150,7 @@ module tb_refmodel;
     test_final_order(3);
     test_final_order(4);
     test_matching();
+    test_ad();
     test_random();
     test_config();
     if (errors == 0) $display("PASS tb_refmodel: %0d checks", checks);
