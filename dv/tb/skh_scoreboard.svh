@@ -120,6 +120,29 @@ class skh_scoreboard;
     return 1'b0;
   endfunction
 
+  // Live lookups whose walks read the PTE, for the report of a write that
+  // none of them predicts
+  function void explain(bit [47:0] pa);
+    int shown;
+    shown = 0;
+    foreach (live[i]) begin
+      skh_walk_t  result;
+      skh_xlate_t answer;
+      if (!skh_ref_model::translated(live[i].ctx)) continue;
+      result = ref_model.walk_as(live[i].ctx, live[i].va, live[i].acc, 1'b1);
+      answer = ref_model.translate(live[i].ctx, live[i].va, live[i].acc);
+      for (int r = 0; r < int'(result.reads) && r < 24; r++) begin
+        if (result.read_pa[r][47:3] == pa[47:3]) begin
+          $display("  live lookup accepted at cycle %0d reads it, model answer %s: %s",
+                   live[i].accept_cycle, skh_fault_name(answer.fault), live[i].describe());
+          shown++;
+          break;
+        end
+      end
+    end
+    if (shown == 0) $display("  no live lookup reads that PTE");
+  endfunction
+
   static function bit answer_is(skh_lookup item, skh_xlate_t model);
     if (item.fault != model.fault) return 1'b0;
     if (item.fault == FLT_NONE) return item.paddr == model.pa;
@@ -264,6 +287,7 @@ class skh_pte_guard extends skh_home_watch;
       cas_writes++;
       if (!scoreboard.write_predicted(pa, old, value, by)) begin
         fail($sformatf("CAS of %s that no walk of a live plain lookup makes", what));
+        scoreboard.explain(pa);
       end
       return;
     end
