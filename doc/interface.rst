@@ -481,12 +481,14 @@ own update. Each leaf is updated at its check, before the walk goes on, so a
 stage-1 leaf keeps its update when the final address then faults. A leaf whose
 PPN is beyond 48 bits is updated in the same way before its access fault.
 
-With menvcfg.ADUE set, the walker does not use a G-stage leaf hit whose A is
-clear, or whose W is set and D clear where D may be wanted. D may be wanted for
-the final guest physical address when the entry has a store, and for a
-VS-stage table address when henvcfg.ADUE is set, because the VS-stage PTE read
-there may turn out to be a leaf that needs an update. That G-stage walk then
-reads its PTEs from the root. A G-stage leaf is filled into its cache only
+The walker does not use a G-stage leaf hit whose A is clear, or whose W is set
+and D clear where D may be wanted. D may be wanted for the final guest
+physical address when the entry has a store, and for a VS-stage table address
+when henvcfg.ADUE is set, because the VS-stage PTE read there may turn out to
+be a leaf that needs an update. That G-stage walk then reads its PTEs from the
+root. This holds with menvcfg.ADUE clear as well, because another walk may
+have set the bit in memory since the entry was filled, and a Svade fault must
+be decided on the PTE in memory. A G-stage leaf is filled into its cache only
 with the value after the update, and only by a walk that has logged nothing.
 
 For a VS-stage PTE the G-stage PTE of the page holding it is updated first,

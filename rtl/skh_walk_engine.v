@@ -477,15 +477,17 @@ module skh_walk_engine (
   wire [LVL_W-1:0] g_hit_next = g_rsp_level_i - 2'd1;
   wire [PA_W-1:0] g_hit_table = {g_rsp_ppn_i, table_index(gpa_vpn, g_hit_next), 3'b000};
 
-  // A G-stage leaf hit that may still need A, or D, is not used, and that
-  // G-stage walk reads its PTEs from the root instead. A VS-stage PTE may be
-  // updated later, which is a store to its page, so under henvcfg.ADUE an
-  // implicit translation wants D as well.
+  // A G-stage leaf hit that lacks A, or D where the walk may want it, is not
+  // used, and that G-stage walk reads its PTEs from the root instead. This
+  // holds with menvcfg.ADUE clear too, because another walk may have set the
+  // bit in memory since the fill, and the fault must come from memory. A
+  // VS-stage PTE may be updated later, which is a store to its page, so under
+  // henvcfg.ADUE an implicit translation wants D as well.
   wire g_hit_w = g_rsp_perm_i[PERM_WRITE];
   wire g_hit_a = g_rsp_perm_i[PERM_ACC];
   wire g_hit_d = g_rsp_perm_i[PERM_DIRTY];
   wire g_hit_store = final_q ? accmask_q[ACC_STORE] : hadue_q;
-  wire g_hit_usable = !adue_q || (g_hit_a && (g_hit_d || !g_hit_w || !g_hit_store));
+  wire g_hit_usable = g_hit_a && (g_hit_d || !g_hit_w || !g_hit_store);
 
   // A and D wanted by the leaf under check
   wire s1_want_a;
