@@ -478,13 +478,48 @@ in the same way as in the L1.
 The walk caches never supply a G-stage leaf whose A, or D for a store, must be
 set, so that PTE is read and updated.
 
+The walker checks the leaf against the access kinds of its miss-queue entry
+(load, store, fetch) with the privilege, SUM and MXR of the entry's context,
+which are those of the miss that allocated the entry. A final G-stage leaf
+counts only the kinds that pass the stage-1 leaf, taken with its bits after its
+own update. Each leaf is updated at its check, before the walk goes on, so a
+stage-1 leaf keeps its update when the final address then faults. A leaf whose
+PPN is beyond 48 bits is updated in the same way before its access fault.
+
+The walker does not use a G-stage leaf hit whose A is clear, or whose W is set
+and D clear where D may be wanted. D may be wanted for the final guest
+physical address when the entry has a store, and for a VS-stage table address
+when henvcfg.ADUE is set, because the VS-stage PTE read there may turn out to
+be a leaf that needs an update. That G-stage walk then reads its PTEs from the
+root. This holds with menvcfg.ADUE clear as well, because another walk may
+have set the bit in memory since the entry was filled, and a Svade fault must
+be decided on the PTE in memory. A G-stage leaf is filled into its cache only
+with the value after the update, and only by a walk that has logged nothing.
+
 For a VS-stage PTE the G-stage PTE of the page holding it is updated first,
 then the VS-stage PTE. For a final G-stage leaf the order is stage-1 leaf,
 then G-stage leaf. A compare-and-set that fails (another agent changed the
-PTE) sends the walk back to the root, and its earlier successful updates stay
-in memory, which the architecture allows because they were made for a real
-access. A compare-and-set answered with the error flag ends the walk with an
-access fault, and the error log records it with kind CAS.
+PTE) sends the walk back to its start, where it looks up the stage-1 cache
+again, and its earlier successful updates stay in memory, which the
+architecture allows because they were made for a real access. A
+compare-and-set answered with the error flag ends the walk with an access
+fault, and the error log records it with kind CAS. The fault carries
+``gpa_imp`` as a read error of the same PTE would.
+
+For example, take a plain store miss under V=1 with both ADUE bits set, whose
+VS-stage leaf has A and D clear, whose VS-stage leaf table lies in a guest
+page mapped by a G-stage leaf with W and A set and D clear, and whose final
+G-stage leaf has A set and D clear. The walk sends three compare-and-sets in
+this order: D of the G-stage leaf of the table page, A and D of the VS-stage
+leaf, then D of the final G-stage leaf. The implicit read of the VS-stage
+leaf needs A of the G-stage leaf of its page, and when that A is clear it is
+set by one more compare-and-set before the VS-stage leaf is read.
+
+A walker keeps its walk until its update is answered. A shootdown that
+reaches it meanwhile marks it stale, and it re-reads or restarts after the
+answer as the re-read rule says. A plain walk keeps the value it wrote among
+the PTEs it has read, so a re-read expects the new value. A transactional walk
+keeps the value read, because memory still holds it.
 
 An update is logged for a transactional walk with the value read and the value
 wanted. A second update of a PTE already in the log sets more bits in the wanted
@@ -687,7 +722,8 @@ An abort clears the read set, the speculative write-set lines, the marks, the
 deferred log and the deferred L1 entries, and raises exactly one abort event.
 When causes meet in one cycle, the event reports the transaction set's reason
 (conflict, capacity or memory error) first, then the L1's (shootdown, TLB
-capacity or fault), then the core's own ABORT or nesting. A BEGIN or END taken
+capacity or fault), then that of the A/D log (A/D conflict or A/D-log
+capacity), then the core's own ABORT or nesting. A BEGIN or END taken
 in the cycle of an abort is answered aborted at depth 0, and an ABORT or TEST
 taken then is answered OK at depth 0.
 Outstanding transactional lookups and accesses are answered with the aborted
@@ -1206,8 +1242,7 @@ of ERR_STATUS is set is logged in ERR_ADDR_LO, ERR_ADDR_HI and ERR_INFO, and
 its bit is set. A later error sets its own bit and the overflow bit and leaves
 the log as it is. The log takes a new error once software has cleared every
 error bit. ``irq_o`` is high while a bit of ERR_STATUS is set whose IRQ_ENABLE
-bit is set. The CAS error cannot occur until A/D updating is built, because no
-CAS is sent before then.
+bit is set.
 
 For example, a WriteBack of line 0x1234_5678_9A40 answered with an error by the
 home of core 3 gives ERR_STATUS 0x01, ERR_ADDR_LO 0x56789A40, ERR_ADDR_HI
@@ -1403,12 +1438,26 @@ new walk until the answer arrives. ``skh_adupd`` sends the compare-and-set on
 the memory port's A/D group with the walker index as id, one request a cycle,
 and the port counts it for the core.
 
-Each core's transaction controller pulses ``ad_apply`` when END at depth 1 is
-taken, and waits for ``ad_applied`` before it waits for ownership.
-``skh_adupd`` hands every entry of that core's log to the core's transaction
-set (``ad_*`` of ``skh_txset``: valid, ready, address, compare value, new
-value), one entry per transfer, and pulses ``ad_applied`` in the cycle after
-the last transfer, or in the cycle after ``ad_apply`` when the log is empty.
+``skh_adupd`` takes one request a cycle into a two-place queue, whose ready
+output comes from a register. A deferred update at the head of the queue is
+handled at once, unless a compare-and-set answer from the memory port takes
+the answer register in that cycle, and it is answered in the next cycle. A
+compare-and-set moves from the head into the register that drives the memory
+port's A/D group, and it is answered in the cycle after the memory port's
+answer. The log request of a core whose transaction is not active
+(``tx_active`` of the controller is low) is answered ``ADS_ABORTED`` and is
+neither logged nor turned into an abort.
+
+Each core's transaction controller pulses ``ad_apply`` in the cycle after END
+at depth 1 is taken, and waits for ``ad_applied`` before it waits for
+ownership. ``skh_adupd`` hands every entry of that core's log to the core's
+transaction set (``ad_*`` of ``skh_txset``: valid, ready, address, compare
+value, new value) in the order the entries were logged, one entry per
+transfer, and pulses ``ad_applied`` in the cycle after the last transfer, or in
+the cycle after ``ad_apply`` when the log is empty. A deferred update handled
+in the ``ad_apply`` cycle is still logged and handed over. One handled later
+can no longer be applied, so it is answered ``ADS_ABORTED`` and aborts the
+transaction with the A/D-conflict reason.
 The set takes the PTE's line into the write set like a store that writes no
 byte, so a 33rd line aborts with the write-capacity reason. Once the line is
 owned it compares the eight bytes, seen through the transaction's own stores,
@@ -1416,8 +1465,31 @@ with the compare value, and writes the new value when they match.
 ``ctl_owned`` stays low from the cycle after a transfer until that compare
 and write are done. A mismatch raises the abort request with the A/D-conflict
 reason. ``skh_adupd`` raises its own abort request (``ad_abort_req`` with a
-reason) for a ninth entry and for a merge with a different value read. The log
-is cleared at every abort of the core and once handed over.
+reason) for a ninth entry, for a merge with a different value read and for an
+update after the handover. The request is a one-cycle pulse in the cycle after
+the update was handled, and a transaction gets at most one. The log is
+cleared at every abort of the core and when the transaction ends.
+
+The block never has a CAS and a write-set ReadUnique of one core out to the
+same line at once, because the core's set would take the CAS's snoop for the
+snoop of its own ReadUnique. ``skh_adupd`` keeps them apart for every line of
+the core. A compare-and-set of core ``c`` leaves the head of the queue only
+while core ``c``'s set shows no ReadUnique to the memory port and waits for no
+ReadUnique data. While a compare-and-set of core ``c`` is shown to the memory
+port or waits for its answer, the set's ReadUnique is held back
+(``set_req_hold`` of ``skh_adupd`` masks the set's request valid toward the
+memory port). A set's WriteBack is never held.
+
+A compare-and-set to a line of the core's own write set would abort the
+transaction, so the lines of the log get one more rule. From the cycle after
+``ad_apply`` until the transaction ends, a compare-and-set of that core to the
+line of any log entry waits at the head of the queue (one already shown to the
+memory port stays shown), and an entry is not handed over while a
+compare-and-set of the core to its line is shown or waits for its answer. For
+example, if core 2's log holds the PTE at 0x8000_0048 and core 2's instruction
+fetch walks through the PTE at 0x8000_0040 while END is being applied, that
+walk's compare-and-set is sent once the transaction has committed or aborted.
+Every request behind a waiting compare-and-set in the queue waits as well.
 
 Shootdown broadcast
 ~~~~~~~~~~~~~~~~~~~

@@ -20,6 +20,7 @@ rtl/skh_l2tlb.v
 rtl/skh_wcache_array.v
 rtl/skh_wcache.v
 rtl/skh_walk_alloc.v
+rtl/skh_walk_ad.v
 rtl/skh_walk_engine.v
 rtl/skh_walk.v
 rtl/skh_mport_err.v
@@ -33,6 +34,8 @@ rtl/skh_txset.v
 rtl/skh_csr_cnt.v
 rtl/skh_csr.v
 rtl/skh_fair.v
+rtl/skh_adupd_log.v
+rtl/skh_adupd.v
 rtl/skh_txctl.v
 rtl/skh_shoot.v
 rtl/skh_top.v

@@ -311,6 +311,40 @@ module skh_top #(
   wire wk_rsp_beat;
   wire wk_rsp_err;
 
+  // A/D updates: walker pool, memory port, controllers and sets
+  wire ad_req_valid;
+  wire ad_req_ready;
+  wire ad_req_log;
+  wire [WK_W-1:0] ad_req_walker;
+  wire [CORE_W-1:0] ad_req_core;
+  wire [PA_W-1:0] ad_req_addr;
+  wire [PTE_VALUE_W-1:0] ad_req_old;
+  wire [PTE_VALUE_W-1:0] ad_req_new;
+  wire ad_rsp_valid;
+  wire [WK_W-1:0] ad_rsp_walker;
+  wire [ADS_W-1:0] ad_rsp_status;
+  wire ad_mp_req_valid;
+  wire ad_mp_req_ready;
+  wire [PA_W-1:0] ad_mp_req_addr;
+  wire [CORE_W-1:0] ad_mp_req_core;
+  wire [PORT_ID_W-1:0] ad_mp_req_id;
+  wire [PTE_VALUE_W-1:0] ad_mp_req_cmp;
+  wire [PTE_VALUE_W-1:0] ad_mp_req_new;
+  wire ad_mp_rsp_valid;
+  wire [PORT_ID_W-1:0] ad_mp_rsp_id;
+  wire [PTE_VALUE_W-1:0] ad_mp_rsp_old;
+  wire ad_mp_rsp_err;
+  wire [CORES-1:0] ad_apply;
+  wire [CORES-1:0] ad_applied;
+  wire [CORES-1:0] ad_abort_req;
+  wire [CORES*ABR_W-1:0] ad_abort_reason;
+  wire [CORES-1:0] ad_ts_valid;
+  wire [CORES-1:0] ad_ts_ready;
+  wire [CORES*PA_W-1:0] ad_ts_addr;
+  wire [CORES*PTE_VALUE_W-1:0] ad_ts_cmp;
+  wire [CORES*PTE_VALUE_W-1:0] ad_ts_new;
+  wire [CORES-1:0] ad_set_hold;
+
   // Shootdown broadcast
   wire inv_valid;
   wire [SDC_W-1:0] inv_cmd;
@@ -341,11 +375,6 @@ module skh_top #(
   wire [CORES-1:0] ts_abort_req;
   wire [CORES*ABR_W-1:0] ts_abort_reason;
   wire [CORES-1:0] ts_clear_done;
-
-  // No deferred A/D updates reach the sets until skh_adupd is wired in
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CORES-1:0] ts_ad_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Transaction sets to the memory port
   wire [CORES-1:0] ts_req_valid;
@@ -508,6 +537,10 @@ module skh_top #(
           .ts_abort_req_i(ts_abort_req[core]),
           .ts_abort_reason_i(ts_abort_reason[core*ABR_W+:ABR_W]),
           .ts_clear_done_i(ts_clear_done[core]),
+          .ad_apply_o(ad_apply[core]),
+          .ad_applied_i(ad_applied[core]),
+          .ad_abort_req_i(ad_abort_req[core]),
+          .ad_abort_reason_i(ad_abort_reason[core*ABR_W+:ABR_W]),
           .tok_req_o(tok_req[core]),
           .tok_grant_i(tok_grant[core]),
           .tok_release_o(tok_release[core]),
@@ -542,11 +575,11 @@ module skh_top #(
           .ctl_abort_req_o(ts_abort_req[core]),
           .ctl_abort_reason_o(ts_abort_reason[core*ABR_W+:ABR_W]),
           .ctl_clear_done_o(ts_clear_done[core]),
-          .ad_valid_i(1'b0),
-          .ad_ready_o(ts_ad_ready[core]),
-          .ad_addr_i({PA_W{1'b0}}),
-          .ad_cmp_i({PTE_VALUE_W{1'b0}}),
-          .ad_new_i({PTE_VALUE_W{1'b0}}),
+          .ad_valid_i(ad_ts_valid[core]),
+          .ad_ready_o(ad_ts_ready[core]),
+          .ad_addr_i(ad_ts_addr[core*PA_W+:PA_W]),
+          .ad_cmp_i(ad_ts_cmp[core*PTE_VALUE_W+:PTE_VALUE_W]),
+          .ad_new_i(ad_ts_new[core*PTE_VALUE_W+:PTE_VALUE_W]),
           .mp_req_valid_o(ts_req_valid[core]),
           .mp_req_ready_i(ts_req_ready[core]),
           .mp_req_op_o(ts_req_op[core*REQOP_W+:REQOP_W]),
@@ -671,6 +704,17 @@ module skh_top #(
       .mem_rsp_data_i(wk_rsp_data),
       .mem_rsp_beat_i(wk_rsp_beat),
       .mem_rsp_err_i(wk_rsp_err),
+      .ad_req_valid_o(ad_req_valid),
+      .ad_req_ready_i(ad_req_ready),
+      .ad_req_log_o(ad_req_log),
+      .ad_req_walker_o(ad_req_walker),
+      .ad_req_core_o(ad_req_core),
+      .ad_req_addr_o(ad_req_addr),
+      .ad_req_old_o(ad_req_old),
+      .ad_req_new_o(ad_req_new),
+      .ad_rsp_valid_i(ad_rsp_valid),
+      .ad_rsp_walker_i(ad_rsp_walker),
+      .ad_rsp_status_i(ad_rsp_status),
       .inv_valid_i(inv_valid),
       .inv_cmd_i(inv_cmd),
       .inv_tag_i(inv_tag),
@@ -726,20 +770,18 @@ module skh_top #(
       .wk_rsp_data_o(wk_rsp_data),
       .wk_rsp_beat_o(wk_rsp_beat),
       .wk_rsp_err_o(wk_rsp_err),
-      // No CAS is sent until A/D updating exists, so the CAS error kind of
-      // the error log cannot occur yet
-      .ad_req_valid_i(1'b0),
-      .ad_req_ready_o(),
-      .ad_req_addr_i({PA_W{1'b0}}),
-      .ad_req_core_i({CORE_W{1'b0}}),
-      .ad_req_id_i({PORT_ID_W{1'b0}}),
-      .ad_req_cmp_i({PTE_VALUE_W{1'b0}}),
-      .ad_req_new_i({PTE_VALUE_W{1'b0}}),
-      .ad_rsp_valid_o(),
-      .ad_rsp_id_o(),
-      .ad_rsp_old_o(),
-      .ad_rsp_err_o(),
-      .tx_req_valid_i(ts_req_valid),
+      .ad_req_valid_i(ad_mp_req_valid),
+      .ad_req_ready_o(ad_mp_req_ready),
+      .ad_req_addr_i(ad_mp_req_addr),
+      .ad_req_core_i(ad_mp_req_core),
+      .ad_req_id_i(ad_mp_req_id),
+      .ad_req_cmp_i(ad_mp_req_cmp),
+      .ad_req_new_i(ad_mp_req_new),
+      .ad_rsp_valid_o(ad_mp_rsp_valid),
+      .ad_rsp_id_o(ad_mp_rsp_id),
+      .ad_rsp_old_o(ad_mp_rsp_old),
+      .ad_rsp_err_o(ad_mp_rsp_err),
+      .tx_req_valid_i(ts_req_valid & ~ad_set_hold),
       .tx_req_ready_o(ts_req_ready),
       .tx_req_op_i(ts_req_op),
       .tx_req_line_i(ts_req_line),
@@ -771,6 +813,55 @@ module skh_top #(
       .err_core_o(mp_err_core),
       .err_addr_o(mp_err_addr),
       .cfg_i(cfg_bundle)
+  );
+
+
+  // A/D updates
+  skh_adupd #(
+      .CORES  (CORES),
+      .WALKERS(WALKERS)
+  ) u_adupd (
+      .clk(clk),
+      .rst_n(top_rst_n),
+      .wk_req_valid_i(ad_req_valid),
+      .wk_req_ready_o(ad_req_ready),
+      .wk_req_log_i(ad_req_log),
+      .wk_req_walker_i(ad_req_walker),
+      .wk_req_core_i(ad_req_core),
+      .wk_req_addr_i(ad_req_addr),
+      .wk_req_old_i(ad_req_old),
+      .wk_req_new_i(ad_req_new),
+      .wk_rsp_valid_o(ad_rsp_valid),
+      .wk_rsp_walker_o(ad_rsp_walker),
+      .wk_rsp_status_o(ad_rsp_status),
+      .mp_req_valid_o(ad_mp_req_valid),
+      .mp_req_ready_i(ad_mp_req_ready),
+      .mp_req_addr_o(ad_mp_req_addr),
+      .mp_req_core_o(ad_mp_req_core),
+      .mp_req_id_o(ad_mp_req_id),
+      .mp_req_cmp_o(ad_mp_req_cmp),
+      .mp_req_new_o(ad_mp_req_new),
+      .mp_rsp_valid_i(ad_mp_rsp_valid),
+      .mp_rsp_id_i(ad_mp_rsp_id),
+      .mp_rsp_old_i(ad_mp_rsp_old),
+      .mp_rsp_err_i(ad_mp_rsp_err),
+      .tx_active_i(tx_active),
+      .tx_apply_i(ad_apply),
+      .tx_applied_o(ad_applied),
+      .tx_abort_i(tx_abort),
+      .tx_abort_req_o(ad_abort_req),
+      .tx_abort_reason_o(ad_abort_reason),
+      .ts_valid_o(ad_ts_valid),
+      .ts_ready_i(ad_ts_ready),
+      .ts_addr_o(ad_ts_addr),
+      .ts_cmp_o(ad_ts_cmp),
+      .ts_new_o(ad_ts_new),
+      .set_req_valid_i(ts_req_valid),
+      .set_req_ready_i(ts_req_ready),
+      .set_req_op_i(ts_req_op),
+      .set_rsp_valid_i(ts_rsp_valid),
+      .set_rsp_op_i(ts_rsp_op),
+      .set_req_hold_o(ad_set_hold)
   );
 
   // Shootdown unit

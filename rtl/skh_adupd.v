@@ -1,0 +1,379 @@
+// A/D updates of the walker pool
+// A plain walk's update goes out as a compare-and-set on the memory port's A/D
+// group with the walker index as id, and the answer compares the old value with
+// the value the walker read. A transactional walk's update goes to its core's
+// deferred log, which hands its entries to the core's transaction set at END.
+module skh_adupd #(
+    parameter CORES   = 8,
+    parameter WALKERS = 6
+) (
+    clk,
+    rst_n,
+    wk_req_valid_i,
+    wk_req_ready_o,
+    wk_req_log_i,
+    wk_req_walker_i,
+    wk_req_core_i,
+    wk_req_addr_i,
+    wk_req_old_i,
+    wk_req_new_i,
+    wk_rsp_valid_o,
+    wk_rsp_walker_o,
+    wk_rsp_status_o,
+    mp_req_valid_o,
+    mp_req_ready_i,
+    mp_req_addr_o,
+    mp_req_core_o,
+    mp_req_id_o,
+    mp_req_cmp_o,
+    mp_req_new_o,
+    mp_rsp_valid_i,
+    mp_rsp_id_i,
+    mp_rsp_old_i,
+    mp_rsp_err_i,
+    tx_active_i,
+    tx_apply_i,
+    tx_applied_o,
+    tx_abort_i,
+    tx_abort_req_o,
+    tx_abort_reason_o,
+    ts_valid_o,
+    ts_ready_i,
+    ts_addr_o,
+    ts_cmp_o,
+    ts_new_o,
+    set_req_valid_i,
+    set_req_ready_i,
+    set_req_op_i,
+    set_rsp_valid_i,
+    set_rsp_op_i,
+    set_req_hold_o
+);
+
+  `include "skh_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Walker pool
+  input wire wk_req_valid_i;
+  output wire wk_req_ready_o;
+  input wire wk_req_log_i;
+  input wire [WK_W-1:0] wk_req_walker_i;
+  input wire [CORE_W-1:0] wk_req_core_i;
+  input wire [PA_W-1:0] wk_req_addr_i;
+  input wire [PTE_VALUE_W-1:0] wk_req_old_i;
+  input wire [PTE_VALUE_W-1:0] wk_req_new_i;
+  output wire wk_rsp_valid_o;
+  output wire [WK_W-1:0] wk_rsp_walker_o;
+  output wire [ADS_W-1:0] wk_rsp_status_o;
+
+  // Memory port A/D group
+  output wire mp_req_valid_o;
+  input wire mp_req_ready_i;
+  output wire [PA_W-1:0] mp_req_addr_o;
+  output wire [CORE_W-1:0] mp_req_core_o;
+  output wire [PORT_ID_W-1:0] mp_req_id_o;
+  output wire [PTE_VALUE_W-1:0] mp_req_cmp_o;
+  output wire [PTE_VALUE_W-1:0] mp_req_new_o;
+  input wire mp_rsp_valid_i;
+  input wire [PORT_ID_W-1:0] mp_rsp_id_i;
+  input wire [PTE_VALUE_W-1:0] mp_rsp_old_i;
+  input wire mp_rsp_err_i;
+
+  // Transaction controllers
+  input wire [CORES-1:0] tx_active_i;
+  input wire [CORES-1:0] tx_apply_i;
+  output wire [CORES-1:0] tx_applied_o;
+  input wire [CORES-1:0] tx_abort_i;
+  output wire [CORES-1:0] tx_abort_req_o;
+  output wire [CORES*ABR_W-1:0] tx_abort_reason_o;
+
+  // Transaction sets
+  output wire [CORES-1:0] ts_valid_o;
+  input wire [CORES-1:0] ts_ready_i;
+  output wire [CORES*PA_W-1:0] ts_addr_o;
+  output wire [CORES*PTE_VALUE_W-1:0] ts_cmp_o;
+  output wire [CORES*PTE_VALUE_W-1:0] ts_new_o;
+
+  // Requests of the transaction sets on the memory port
+  input wire [CORES-1:0] set_req_valid_i;
+  input wire [CORES-1:0] set_req_ready_i;
+  input wire [CORES*REQOP_W-1:0] set_req_op_i;
+  input wire [CORES-1:0] set_rsp_valid_i;
+  input wire [CORES*RSPOP_W-1:0] set_rsp_op_i;
+  output wire [CORES-1:0] set_req_hold_o;
+
+  integer w;
+  integer c;
+
+  // Ready after reset
+  reg alive_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  // Request queue
+  // Two places keep the ready output a register, so the walkers never see the
+  // memory port's arbitration through it.
+  localparam REQ_W = 1 + WK_W + CORE_W + PA_W + 2 * PTE_VALUE_W;
+
+  wire req_fifo_ready;
+  wire req_valid;
+  wire [REQ_W-1:0] req_data;
+  wire req_log;
+  wire [WK_W-1:0] req_walker;
+  wire [CORE_W-1:0] req_core;
+  wire [PA_W-1:0] req_addr;
+  wire [PTE_VALUE_W-1:0] req_old;
+  wire [PTE_VALUE_W-1:0] req_new;
+  wire req_pop;
+  wire [1:0] req_count;
+
+  skh_fifo #(
+      .WIDTH(REQ_W),
+      .DEPTH(2)
+  ) u_req_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid_i(wk_req_valid_i && alive_q),
+      .in_ready_o(req_fifo_ready),
+      .in_data_i({
+        wk_req_log_i, wk_req_walker_i, wk_req_core_i, wk_req_addr_i, wk_req_old_i, wk_req_new_i
+      }),
+      .out_valid_o(req_valid),
+      .out_ready_i(req_pop),
+      .out_data_o(req_data),
+      .count_o(req_count)
+  );
+
+  assign wk_req_ready_o = alive_q && req_fifo_ready;
+  assign {req_log, req_walker, req_core, req_addr, req_old, req_new} = req_data;
+  wire req_count_unused = ^req_count;
+
+  wire [CORES-1:0] core_sel;
+  wire [CORES-1:0] cas_hold;
+
+  genvar gc;
+  generate
+    for (gc = 0; gc < CORES; gc = gc + 1) begin : g_sel
+      assign core_sel[gc] = req_core == gc;
+    end
+  endgenerate
+
+  // ReadUniques of each set, counted in data beats still to come
+  localparam BEATS_W = 7;
+  localparam [BEATS_W-1:0] BEATS_RU = 2;
+
+  wire [CORES-1:0] ru_busy;
+  wire [CORES-1:0] is_ru;
+
+  generate
+    for (gc = 0; gc < CORES; gc = gc + 1) begin : g_ru
+      reg [BEATS_W-1:0] beats_q;
+      wire ru_take = set_req_ready_i[gc] && is_ru[gc];
+      wire beat = set_rsp_valid_i[gc] && (set_rsp_op_i[gc*RSPOP_W+:RSPOP_W] == RSP_DATA);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          beats_q <= {BEATS_W{1'b0}};
+        end else begin
+          beats_q <= beats_q + (ru_take ? BEATS_RU : {BEATS_W{1'b0}}) - {{(BEATS_W - 1) {1'b0}}, beat};
+        end
+      end
+
+      assign is_ru[gc]   = set_req_op_i[gc*REQOP_W+:REQOP_W] == REQ_READ_UNIQUE;
+      assign ru_busy[gc] = (beats_q != {BEATS_W{1'b0}}) || (set_req_valid_i[gc] && is_ru[gc]);
+    end
+  endgenerate
+
+  // A CAS answer takes the answer register, so a log request waits a cycle
+  wire log_take = req_valid && req_log && !mp_rsp_valid_i;
+
+  // CAS register toward the memory port. A CAS and a ReadUnique of one core
+  // are never out together, because the set would take the CAS's snoop for
+  // that of its own ReadUnique. So a CAS waits at the queue head while its
+  // core's set has a ReadUnique shown or out, and the set's ReadUniques are
+  // held while a CAS of the core is shown or out. A CAS to a line of its
+  // core's log also waits while that log is handed over, so the transaction
+  // does not abort on its own walk.
+  reg cas_valid_q;
+  reg [WK_W-1:0] cas_walker_q;
+  reg [CORE_W-1:0] cas_core_q;
+  reg [PA_W-1:0] cas_addr_q;
+  reg [PTE_VALUE_W-1:0] cas_old_q;
+  reg [PTE_VALUE_W-1:0] cas_new_q;
+
+  wire cas_take = cas_valid_q && mp_req_ready_i;
+  wire cas_move = req_valid && !req_log && !(|((cas_hold | ru_busy) & core_sel))
+      && (!cas_valid_q || mp_req_ready_i);
+
+  assign req_pop = log_take || cas_move;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cas_valid_q <= 1'b0;
+    end else if (cas_move) begin
+      cas_valid_q <= 1'b1;
+    end else if (cas_take) begin
+      cas_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cas_move) begin
+      cas_walker_q <= req_walker;
+      cas_core_q   <= req_core;
+      cas_addr_q   <= req_addr;
+      cas_old_q    <= req_old;
+      cas_new_q    <= req_new;
+    end
+  end
+
+  assign mp_req_valid_o = cas_valid_q;
+  assign mp_req_addr_o  = cas_addr_q;
+  assign mp_req_core_o  = cas_core_q;
+  assign mp_req_id_o    = {{(PORT_ID_W - WK_W) {1'b0}}, cas_walker_q};
+  assign mp_req_cmp_o   = cas_old_q;
+  assign mp_req_new_o   = cas_new_q;
+
+  // Compare-and-sets out at the home, one a walker
+  reg [WALKERS-1:0] out_valid_q;
+  reg [CORE_W-1:0] out_core_q[0:WALKERS-1];
+  reg [WALKERS*LINE_W-1:0] out_line_q;
+  reg [PTE_VALUE_W-1:0] out_cmp_q[0:WALKERS-1];
+
+  wire [WK_W-1:0] rsp_walker = mp_rsp_id_i[WK_W-1:0];
+  wire rsp_id_unused = ^mp_rsp_id_i[PORT_ID_W-1:WK_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= {WALKERS{1'b0}};
+    end else begin
+      for (w = 0; w < WALKERS; w = w + 1) begin
+        if (cas_take && (cas_walker_q == w[WK_W-1:0])) begin
+          out_valid_q[w] <= 1'b1;
+        end else if (mp_rsp_valid_i && (rsp_walker == w[WK_W-1:0])) begin
+          out_valid_q[w] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (w = 0; w < WALKERS; w = w + 1) begin
+      if (cas_take && (cas_walker_q == w[WK_W-1:0])) begin
+        out_core_q[w] <= cas_core_q;
+        out_line_q[w*LINE_W+:LINE_W] <= cas_addr_q[PA_W-1:LINE_OFS_W];
+        out_cmp_q[w] <= cas_old_q;
+      end
+    end
+  end
+
+  // Compare value of the answered CAS
+  reg [PTE_VALUE_W-1:0] rsp_cmp;
+
+  always @(*) begin
+    rsp_cmp = {PTE_VALUE_W{1'b0}};
+    for (w = 0; w < WALKERS; w = w + 1) begin
+      if (rsp_walker == w[WK_W-1:0]) begin
+        rsp_cmp = out_cmp_q[w];
+      end
+    end
+  end
+
+  // Deferred logs
+  wire [CORES*ADS_W-1:0] log_status;
+  reg [ADS_W-1:0] log_status_sel;
+
+  generate
+    for (gc = 0; gc < CORES; gc = gc + 1) begin : g_log
+      reg [WALKERS-1:0] out_mine;
+      integer m;
+
+      assign set_req_hold_o[gc] = is_ru[gc] && ((cas_valid_q && (cas_core_q == gc)) || (|out_mine));
+
+      always @(*) begin
+        for (m = 0; m < WALKERS; m = m + 1) begin
+          out_mine[m] = out_valid_q[m] && (out_core_q[m] == gc);
+        end
+      end
+
+      skh_adupd_log #(
+          .WALKERS(WALKERS)
+      ) u_log (
+          .clk(clk),
+          .rst_n(rst_n),
+          .log_valid_i(log_take && core_sel[gc]),
+          .log_addr_i(req_addr),
+          .log_old_i(req_old),
+          .log_new_i(req_new),
+          .log_status_o(log_status[gc*ADS_W+:ADS_W]),
+          .abort_req_o(tx_abort_req_o[gc]),
+          .abort_reason_o(tx_abort_reason_o[gc*ABR_W+:ABR_W]),
+          .tx_active_i(tx_active_i[gc]),
+          .tx_apply_i(tx_apply_i[gc]),
+          .tx_applied_o(tx_applied_o[gc]),
+          .tx_abort_i(tx_abort_i[gc]),
+          .ts_valid_o(ts_valid_o[gc]),
+          .ts_ready_i(ts_ready_i[gc]),
+          .ts_addr_o(ts_addr_o[gc*PA_W+:PA_W]),
+          .ts_cmp_o(ts_cmp_o[gc*PTE_VALUE_W+:PTE_VALUE_W]),
+          .ts_new_o(ts_new_o[gc*PTE_VALUE_W+:PTE_VALUE_W]),
+          .cas_addr_i(req_addr),
+          .cas_hold_o(cas_hold[gc]),
+          .shown_valid_i(cas_valid_q && (cas_core_q == gc)),
+          .shown_addr_i(cas_addr_q),
+          .out_valid_i(out_mine),
+          .out_line_i(out_line_q)
+      );
+    end
+  endgenerate
+
+  always @(*) begin
+    log_status_sel = ADS_ABORTED;
+    for (c = 0; c < CORES; c = c + 1) begin
+      if (core_sel[c]) begin
+        log_status_sel = log_status[c*ADS_W+:ADS_W];
+      end
+    end
+  end
+
+  // Answers to the walkers
+  reg rsp_valid_q;
+  reg [WK_W-1:0] rsp_walker_q;
+  reg [ADS_W-1:0] rsp_status_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q  <= 1'b0;
+      rsp_walker_q <= {WK_W{1'b0}};
+      rsp_status_q <= ADS_OK;
+    end else begin
+      rsp_valid_q <= mp_rsp_valid_i || log_take;
+      if (mp_rsp_valid_i) begin
+        rsp_walker_q <= rsp_walker;
+        if (mp_rsp_err_i) begin
+          rsp_status_q <= ADS_ERROR;
+        end else if (mp_rsp_old_i == rsp_cmp) begin
+          rsp_status_q <= ADS_OK;
+        end else begin
+          rsp_status_q <= ADS_CHANGED;
+        end
+      end else if (log_take) begin
+        rsp_walker_q <= req_walker;
+        rsp_status_q <= log_status_sel;
+      end
+    end
+  end
+
+  assign wk_rsp_valid_o  = rsp_valid_q;
+  assign wk_rsp_walker_o = rsp_walker_q;
+  assign wk_rsp_status_o = rsp_status_q;
+
+endmodule
