@@ -195,13 +195,10 @@ module skh_adupd #(
   // A CAS answer takes the answer register, so a log request waits a cycle
   wire log_take = req_valid && req_log && !mp_rsp_valid_i;
 
-  // CAS register toward the memory port. A CAS and a ReadUnique of one core
-  // are never out together, because the set would take the CAS's snoop for
-  // that of its own ReadUnique. So a CAS waits at the queue head while its
-  // core's set has a ReadUnique shown or out, and the set's ReadUniques are
-  // held while a CAS of the core is shown or out. A CAS to a line of its
-  // core's log also waits while that log is handed over, so the transaction
-  // does not abort on its own walk.
+  // CAS register toward the memory port
+  // A CAS waits while its core's set has a ReadUnique shown or out, and the
+  // set's ReadUniques wait while a CAS of the core is out, because the set
+  // would take the CAS's snoop for that of its own ReadUnique.
   reg cas_valid_q;
   reg [WK_W-1:0] cas_walker_q;
   reg [CORE_W-1:0] cas_core_q;

@@ -158,10 +158,9 @@ module skh_adupd_log #(
     end
   end
 
-  // A CAS and a ReadUnique of one core are never out to the same line together,
-  // because the set would take the CAS's snoop for its own. Once the log is
-  // being handed over, a CAS to a line of the log waits until the transaction
-  // ends, and an entry waits while a CAS to its line is out or being offered.
+  // Once the log is being handed over, a CAS of this core to a line of the log
+  // waits until the transaction ends, because its snoop would abort the
+  // transaction. An entry is not offered while a CAS to its line is out.
   wire send_blocked = out_match || (shown_valid_i && (shown_line == send_addr[ADDR_W-1:LINE_LSB]));
 
   assign cas_hold_o = (phase_q != PH_LOG) && cas_match;
