@@ -272,17 +272,44 @@ module skh_adupd #(
     end
   end
 
-  // Compare value of the answered CAS
+  // Compare value and core of the answered CAS
   reg [PTE_VALUE_W-1:0] rsp_cmp;
+  reg [CORE_W-1:0] rsp_core;
 
   always @(*) begin
-    rsp_cmp = {PTE_VALUE_W{1'b0}};
+    rsp_cmp  = {PTE_VALUE_W{1'b0}};
+    rsp_core = {CORE_W{1'b0}};
     for (w = 0; w < WALKERS; w = w + 1) begin
       if (rsp_walker == w[WK_W-1:0]) begin
-        rsp_cmp = out_cmp_q[w];
+        rsp_cmp  = out_cmp_q[w];
+        rsp_core = out_core_q[w];
       end
     end
   end
+
+  // CASes of each core shown or out, counted so that the hold of the set's
+  // ReadUniques comes from a register
+  localparam CAS_CNT_W = WK_W + 1;
+
+  generate
+    for (gc = 0; gc < CORES; gc = gc + 1) begin : g_cas_count
+      reg [CAS_CNT_W-1:0] count_q;
+      wire up = cas_move && core_sel[gc];
+      wire down = mp_rsp_valid_i && (rsp_core == gc);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q <= {CAS_CNT_W{1'b0}};
+        end else if (up && !down) begin
+          count_q <= count_q + 1'b1;
+        end else if (down && !up) begin
+          count_q <= count_q - 1'b1;
+        end
+      end
+
+      assign set_req_hold_o[gc] = is_ru[gc] && (count_q != {CAS_CNT_W{1'b0}});
+    end
+  endgenerate
 
   // Deferred logs
   wire [CORES*ADS_W-1:0] log_status;
@@ -293,7 +320,6 @@ module skh_adupd #(
       reg [WALKERS-1:0] out_mine;
       integer m;
 
-      assign set_req_hold_o[gc] = is_ru[gc] && ((cas_valid_q && (cas_core_q == gc)) || (|out_mine));
 
       always @(*) begin
         for (m = 0; m < WALKERS; m = m + 1) begin
