@@ -158,14 +158,16 @@ module tb_adupd;
   // PTE addresses: three in each of four lines, so updates merge, fill a log
   // and meet compare-and-sets of the same line
   function automatic logic [PA_W-1:0] pte_addr(int index);
-    return PA_W'(48'h0000_8000_0000) + PA_W'((index / 3) * 64) + PA_W'((index % 3) * 8);
+    int offset;
+    offset = (index / 3) * 64 + (index % 3) * 8;
+    return PA_W'(48'h0000_8000_0000) + PA_W'(offset);
   endfunction
 
   // Home memory
   logic [PTE_VALUE_W-1:0] mem[logic [PA_W-1:0]];
 
   function automatic logic [PTE_VALUE_W-1:0] mem_read(logic [PA_W-1:0] addr);
-    if (!mem.exists(addr)) mem[addr] = {16'h0, addr, 3'h0} | PTE_VALUE_W'(1) | PTE_VALUE_W'(2);
+    if (!mem.exists(addr)) mem[addr] = PTE_VALUE_W'({addr, 3'h0}) | PTE_VALUE_W'(3);
     return mem[addr];
   endfunction
 
@@ -389,7 +391,6 @@ module tb_adupd;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      home_q.delete();
       for (int w = 0; w < WALKERS; w++) walker[w].busy = 1'b0;
       model_reset();
     end else begin
@@ -406,8 +407,6 @@ module tb_adupd;
           fail($sformatf("CAS of walker %0d sent with the wrong fields", w));
         end else begin
           walker[w].sent = 1'b1;
-          home_q.push_back('{walker: w, addr: mp_req_addr, cmp: mp_req_cmp, want: mp_req_new,
-                           due: cycle + $urandom_range(30, 1)});
         end
       end
     end
@@ -425,7 +424,23 @@ module tb_adupd;
 
   // Home answers and port readiness, driven after the edge
   always @(posedge clk) begin
+    logic  taken;
+    home_t sent;
+    taken = mp_req_valid && mp_req_ready;
+    sent = '{
+        walker: int'(mp_req_id),
+        addr: mp_req_addr,
+        cmp: mp_req_cmp,
+        want: mp_req_new,
+        due: 0
+    };
     #1;
+    if (!rst_n) begin
+      home_q.delete();
+    end else if (taken) begin
+      sent.due = cycle + $urandom_range(30, 1);
+      home_q.push_back(sent);
+    end
     mp_rsp_valid = 1'b0;
     mp_rsp_id = '0;
     mp_rsp_old = '0;
@@ -468,9 +483,7 @@ module tb_adupd;
   beat_t beats_q[$];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      beats_q.delete();
-    end else begin
+    if (rst_n) begin
       for (int c = 0; c < CORES; c++) begin
         if (set_req_hold[c] && set_req_op[c*REQOP_W+:REQOP_W] != REQ_READ_UNIQUE) begin
           fail($sformatf("core %0d: WriteBack held", c));
@@ -479,8 +492,6 @@ module tb_adupd;
         if (set_req_valid[c] && set_req_ready[c]
             && set_req_op[c*REQOP_W+:REQOP_W] == REQ_READ_UNIQUE) begin
           n_ru++;
-          beats_q.push_back('{core: c, due: cycle + $urandom_range(40, 2)});
-          beats_q.push_back('{core: c, due: cycle + $urandom_range(60, 3)});
         end
       end
     end
@@ -496,7 +507,14 @@ module tb_adupd;
     if (!rst_n) begin
       set_req_valid = '0;
       set_req_op = '0;
+      beats_q.delete();
     end else begin
+      for (int c = 0; c < CORES; c++) begin
+        if (taken[c] && set_req_op[c*REQOP_W+:REQOP_W] == REQ_READ_UNIQUE) begin
+          beats_q.push_back('{core: c, due: cycle + $urandom_range(40, 2)});
+          beats_q.push_back('{core: c, due: cycle + $urandom_range(60, 3)});
+        end
+      end
       set_req_valid = set_req_valid & ~taken;
 
       // One beat a core a cycle
@@ -526,7 +544,7 @@ module tb_adupd;
     end
     #1;
     for (int c = 0; c < CORES; c++) begin
-      set_req_ready[c] = set_req_valid[c] && !set_req_hold[c] && $urandom_range(1);
+      set_req_ready[c] = set_req_valid[c] && !set_req_hold[c] && ($urandom_range(1) == 1);
     end
   end
 
@@ -561,8 +579,8 @@ module tb_adupd;
     do @(posedge clk); while (!(wk_req_valid && wk_req_ready));
     #1;
     wk_req_valid = 1'b0;
-    wk_req_log   = $urandom_range(1);
-    wk_req_addr  = {$urandom(), $urandom()};
+    wk_req_log   = $urandom_range(1) == 1;
+    wk_req_addr  = PA_W'({$urandom(), $urandom()});
     port.put(1);
   endtask
 
@@ -797,7 +815,7 @@ module tb_adupd;
       old   = mem_read(addr);
       if (!log && $urandom_range(99) < stale_rate) old = old ^ BIT_D;
       if (log && $urandom_range(99) < other_old_rate) old = old ^ BIT_D;
-      want = old | BIT_A | ($urandom_range(1) ? BIT_D : '0);
+      want = old | BIT_A | (($urandom_range(1) == 1) ? BIT_D : '0);
       request(w, log, core, addr, old, want, status);
     end
   endtask
