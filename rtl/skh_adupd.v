@@ -119,13 +119,17 @@ module skh_adupd #(
   end
 
   // Request queue
-  // Two places keep the ready output a register, so the walkers never see the
-  // memory port's arbitration through it.
+  // A head and a spare register keep the ready output a register, so the
+  // walkers never see the memory port's arbitration, and the head drives the
+  // log compares straight from flops.
   localparam REQ_W = 1 + WK_W + CORE_W + PA_W + 2 * PTE_VALUE_W;
 
-  wire req_fifo_ready;
-  wire req_valid;
-  wire [REQ_W-1:0] req_data;
+  reg head_valid_q;
+  reg spare_valid_q;
+  reg [REQ_W-1:0] head_q;
+  reg [REQ_W-1:0] spare_q;
+
+  wire req_valid = head_valid_q;
   wire req_log;
   wire [WK_W-1:0] req_walker;
   wire [CORE_W-1:0] req_core;
@@ -133,28 +137,38 @@ module skh_adupd #(
   wire [PTE_VALUE_W-1:0] req_old;
   wire [PTE_VALUE_W-1:0] req_new;
   wire req_pop;
-  wire [1:0] req_count;
 
-  skh_fifo #(
-      .WIDTH(REQ_W),
-      .DEPTH(2)
-  ) u_req_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid_i(wk_req_valid_i && alive_q),
-      .in_ready_o(req_fifo_ready),
-      .in_data_i({
-        wk_req_log_i, wk_req_walker_i, wk_req_core_i, wk_req_addr_i, wk_req_old_i, wk_req_new_i
-      }),
-      .out_valid_o(req_valid),
-      .out_ready_i(req_pop),
-      .out_data_o(req_data),
-      .count_o(req_count)
-  );
+  wire [REQ_W-1:0] req_in = {
+    wk_req_log_i, wk_req_walker_i, wk_req_core_i, wk_req_addr_i, wk_req_old_i, wk_req_new_i
+  };
 
-  assign wk_req_ready_o = alive_q && req_fifo_ready;
-  assign {req_log, req_walker, req_core, req_addr, req_old, req_new} = req_data;
-  wire req_count_unused = ^req_count;
+  assign wk_req_ready_o = alive_q && !spare_valid_q;
+  wire req_take = wk_req_valid_i && wk_req_ready_o;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q  <= 1'b0;
+      spare_valid_q <= 1'b0;
+    end else if (!head_valid_q || req_pop) begin
+      head_valid_q  <= spare_valid_q || req_take;
+      spare_valid_q <= spare_valid_q && req_take;
+    end else if (req_take) begin
+      spare_valid_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!head_valid_q || req_pop) begin
+      head_q <= spare_valid_q ? spare_q : req_in;
+      if (spare_valid_q && req_take) begin
+        spare_q <= req_in;
+      end
+    end else if (req_take) begin
+      spare_q <= req_in;
+    end
+  end
+
+  assign {req_log, req_walker, req_core, req_addr, req_old, req_new} = head_q;
 
   wire [CORES-1:0] core_sel;
   wire [CORES-1:0] cas_hold;

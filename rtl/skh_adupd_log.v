@@ -100,7 +100,7 @@ module skh_adupd_log #(
 
   // Entry match, free entry and next entry to hand over
   reg [ADLOG_ENTRIES-1:0] hit;
-  reg [PTE_VALUE_W-1:0] hit_old;
+  reg [ADLOG_ENTRIES-1:0] old_equal;
   reg [ADLOG_ENTRIES-1:0] free_pick;
   reg free_found;
   reg [ADLOG_ENTRIES-1:0] send_pick;
@@ -112,7 +112,7 @@ module skh_adupd_log #(
 
   always @(*) begin
     hit = {ADLOG_ENTRIES{1'b0}};
-    hit_old = {PTE_VALUE_W{1'b0}};
+    old_equal = {ADLOG_ENTRIES{1'b0}};
     free_pick = {ADLOG_ENTRIES{1'b0}};
     free_found = 1'b0;
     send_pick = {ADLOG_ENTRIES{1'b0}};
@@ -122,10 +122,8 @@ module skh_adupd_log #(
     send_new = {PTE_VALUE_W{1'b0}};
     cas_match = 1'b0;
     for (e = 0; e < ADLOG_ENTRIES; e = e + 1) begin
-      if (valid_q[e] && (addr_q[e] == log_addr)) begin
-        hit[e]  = 1'b1;
-        hit_old = hit_old | old_q[e];
-      end
+      hit[e] = valid_q[e] && (addr_q[e] == log_addr);
+      old_equal[e] = old_q[e] == log_old_i;
 
       if (!valid_q[e] && !free_found) begin
         free_pick[e] = 1'b1;
@@ -167,7 +165,7 @@ module skh_adupd_log #(
 
   // Log request
   wire open = tx_active_i && !tx_abort_i && !dead_q && (phase_q == PH_LOG);
-  wire same_old = hit_old == log_old_i;
+  wire same_old = |(hit & old_equal);
   wire full = &valid_q;
   reg log_write;
   reg log_merge;

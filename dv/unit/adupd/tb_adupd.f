@@ -1,7 +1,5 @@
 +incdir+rtl/include
-rtl/skh_fifo.v
 rtl/skh_adupd_log.v
 rtl/skh_adupd.v
-rtl/sva/skh_fifo_chk.sv
 rtl/sva/skh_adupd_chk.sv
 dv/unit/adupd/tb_adupd.sv
