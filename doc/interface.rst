@@ -1451,11 +1451,12 @@ The block never has a CAS and a write-set ReadUnique of one core out to the
 same line at once, because the core's set would take the CAS's snoop for the
 snoop of its own ReadUnique. ``skh_adupd`` keeps them apart for every line of
 the core. A compare-and-set of core ``c`` leaves the head of the queue only
-while core ``c``'s set shows no ReadUnique to the memory port and waits for no
+while core ``c``'s set shows no request to the memory port and waits for no
 ReadUnique data. While a compare-and-set of core ``c`` is shown to the memory
-port or waits for its answer, the set's ReadUnique is held back
+port or waits for its answer, every request of the set is held back
 (``set_req_hold`` of ``skh_adupd`` masks the set's request valid toward the
-memory port). A set's WriteBack is never held.
+memory port). The hold covers WriteBacks as well, so that it comes straight
+from a register, and it never withdraws a request already shown.
 
 A compare-and-set to a line of the core's own write set would abort the
 transaction, so the lines of the log get one more rule. From the cycle after

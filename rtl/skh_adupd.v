@@ -202,7 +202,7 @@ module skh_adupd #(
       end
 
       assign is_ru[gc]   = set_req_op_i[gc*REQOP_W+:REQOP_W] == REQ_READ_UNIQUE;
-      assign ru_busy[gc] = (beats_q != {BEATS_W{1'b0}}) || (set_req_valid_i[gc] && is_ru[gc]);
+      assign ru_busy[gc] = (beats_q != {BEATS_W{1'b0}}) || set_req_valid_i[gc];
     end
   endgenerate
 
@@ -210,9 +210,10 @@ module skh_adupd #(
   wire log_take = req_valid && req_log && !mp_rsp_valid_i;
 
   // CAS register toward the memory port
-  // A CAS waits while its core's set has a ReadUnique shown or out, and the
-  // set's ReadUniques wait while a CAS of the core is out, because the set
-  // would take the CAS's snoop for that of its own ReadUnique.
+  // A CAS waits while its core's set shows a request or has a ReadUnique out,
+  // and the set's requests wait while a CAS of the core is out, because the
+  // set would take the CAS's snoop for that of its own ReadUnique. The hold
+  // covers WriteBacks too, so that it comes from a register alone.
   reg cas_valid_q;
   reg [WK_W-1:0] cas_walker_q;
   reg [CORE_W-1:0] cas_core_q;
@@ -301,8 +302,7 @@ module skh_adupd #(
     end
   end
 
-  // CASes of each core shown or out, counted so that the hold of the set's
-  // ReadUniques comes from a register
+  // CASes of each core shown or out
   localparam CAS_CNT_W = WK_W + 1;
 
   generate
@@ -321,7 +321,7 @@ module skh_adupd #(
         end
       end
 
-      assign set_req_hold_o[gc] = is_ru[gc] && (count_q != {CAS_CNT_W{1'b0}});
+      assign set_req_hold_o[gc] = count_q != {CAS_CNT_W{1'b0}};
     end
   endgenerate
 

@@ -307,10 +307,14 @@ module skh_adupd_chk #(
       assert property (cas_take && mp_req_core_o == CORE_W'(gc) |-> ru_beats_q == '0 && !ru_take)
       else $error("core %0d: CAS taken while a ReadUnique of the core is out", gc);
 
-      a_hold_only_ru :
-      assert property (set_req_hold_o[gc]
-                       |-> set_req_op_i[gc*REQOP_W+:REQOP_W] == REQ_READ_UNIQUE && cas_mine)
+      a_hold_with_cas :
+      assert property (set_req_hold_o[gc] |-> cas_mine)
       else $error("core %0d: set request held without a CAS out", gc);
+
+      a_hold_no_withdraw :
+      assert property (set_req_valid_i[gc] && !set_req_hold_o[gc] && !set_req_ready_i[gc]
+                       |=> !set_req_hold_o[gc])
+      else $error("core %0d: set request shown to the memory port and then held", gc);
 
       a_cas_no_send :
       assert property (cas_take && mp_req_core_o == CORE_W'(gc) |-> !line_sent && !(send_take && send_line == take_line))

@@ -485,9 +485,6 @@ module tb_adupd;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int c = 0; c < CORES; c++) begin
-        if (set_req_hold[c] && set_req_op[c*REQOP_W+:REQOP_W] != REQ_READ_UNIQUE) begin
-          fail($sformatf("core %0d: WriteBack held", c));
-        end
         if (set_req_hold[c] && set_req_valid[c]) n_ru_held++;
         if (set_req_valid[c] && set_req_ready[c]
             && set_req_op[c*REQOP_W+:REQOP_W] == REQ_READ_UNIQUE) begin
