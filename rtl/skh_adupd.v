@@ -119,13 +119,17 @@ module skh_adupd #(
   end
 
   // Request queue
-  // Two places keep the ready output a register, so the walkers never see the
-  // memory port's arbitration through it.
+  // A head and a spare register keep the ready output a register, so the
+  // walkers never see the memory port's arbitration, and the head drives the
+  // log compares straight from flops.
   localparam REQ_W = 1 + WK_W + CORE_W + PA_W + 2 * PTE_VALUE_W;
 
-  wire req_fifo_ready;
-  wire req_valid;
-  wire [REQ_W-1:0] req_data;
+  reg head_valid_q;
+  reg spare_valid_q;
+  reg [REQ_W-1:0] head_q;
+  reg [REQ_W-1:0] spare_q;
+
+  wire req_valid = head_valid_q;
   wire req_log;
   wire [WK_W-1:0] req_walker;
   wire [CORE_W-1:0] req_core;
@@ -133,28 +137,38 @@ module skh_adupd #(
   wire [PTE_VALUE_W-1:0] req_old;
   wire [PTE_VALUE_W-1:0] req_new;
   wire req_pop;
-  wire [1:0] req_count;
 
-  skh_fifo #(
-      .WIDTH(REQ_W),
-      .DEPTH(2)
-  ) u_req_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid_i(wk_req_valid_i && alive_q),
-      .in_ready_o(req_fifo_ready),
-      .in_data_i({
-        wk_req_log_i, wk_req_walker_i, wk_req_core_i, wk_req_addr_i, wk_req_old_i, wk_req_new_i
-      }),
-      .out_valid_o(req_valid),
-      .out_ready_i(req_pop),
-      .out_data_o(req_data),
-      .count_o(req_count)
-  );
+  wire [REQ_W-1:0] req_in = {
+    wk_req_log_i, wk_req_walker_i, wk_req_core_i, wk_req_addr_i, wk_req_old_i, wk_req_new_i
+  };
 
-  assign wk_req_ready_o = alive_q && req_fifo_ready;
-  assign {req_log, req_walker, req_core, req_addr, req_old, req_new} = req_data;
-  wire req_count_unused = ^req_count;
+  assign wk_req_ready_o = alive_q && !spare_valid_q;
+  wire req_take = wk_req_valid_i && wk_req_ready_o;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q  <= 1'b0;
+      spare_valid_q <= 1'b0;
+    end else if (!head_valid_q || req_pop) begin
+      head_valid_q  <= spare_valid_q || req_take;
+      spare_valid_q <= spare_valid_q && req_take;
+    end else if (req_take) begin
+      spare_valid_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!head_valid_q || req_pop) begin
+      head_q <= spare_valid_q ? spare_q : req_in;
+      if (spare_valid_q && req_take) begin
+        spare_q <= req_in;
+      end
+    end else if (req_take) begin
+      spare_q <= req_in;
+    end
+  end
+
+  assign {req_log, req_walker, req_core, req_addr, req_old, req_new} = head_q;
 
   wire [CORES-1:0] core_sel;
   wire [CORES-1:0] cas_hold;
@@ -188,20 +202,18 @@ module skh_adupd #(
       end
 
       assign is_ru[gc]   = set_req_op_i[gc*REQOP_W+:REQOP_W] == REQ_READ_UNIQUE;
-      assign ru_busy[gc] = (beats_q != {BEATS_W{1'b0}}) || (set_req_valid_i[gc] && is_ru[gc]);
+      assign ru_busy[gc] = (beats_q != {BEATS_W{1'b0}}) || set_req_valid_i[gc];
     end
   endgenerate
 
   // A CAS answer takes the answer register, so a log request waits a cycle
   wire log_take = req_valid && req_log && !mp_rsp_valid_i;
 
-  // CAS register toward the memory port. A CAS and a ReadUnique of one core
-  // are never out together, because the set would take the CAS's snoop for
-  // that of its own ReadUnique. So a CAS waits at the queue head while its
-  // core's set has a ReadUnique shown or out, and the set's ReadUniques are
-  // held while a CAS of the core is shown or out. A CAS to a line of its
-  // core's log also waits while that log is handed over, so the transaction
-  // does not abort on its own walk.
+  // CAS register toward the memory port
+  // A CAS waits while its core's set shows a request or has a ReadUnique out,
+  // and the set's requests wait while a CAS of the core is out, because the
+  // set would take the CAS's snoop for that of its own ReadUnique. The hold
+  // covers WriteBacks too, so that it comes from a register alone.
   reg cas_valid_q;
   reg [WK_W-1:0] cas_walker_q;
   reg [CORE_W-1:0] cas_core_q;
@@ -275,17 +287,43 @@ module skh_adupd #(
     end
   end
 
-  // Compare value of the answered CAS
+  // Compare value and core of the answered CAS
   reg [PTE_VALUE_W-1:0] rsp_cmp;
+  reg [CORE_W-1:0] rsp_core;
 
   always @(*) begin
-    rsp_cmp = {PTE_VALUE_W{1'b0}};
+    rsp_cmp  = {PTE_VALUE_W{1'b0}};
+    rsp_core = {CORE_W{1'b0}};
     for (w = 0; w < WALKERS; w = w + 1) begin
       if (rsp_walker == w[WK_W-1:0]) begin
-        rsp_cmp = out_cmp_q[w];
+        rsp_cmp  = out_cmp_q[w];
+        rsp_core = out_core_q[w];
       end
     end
   end
+
+  // CASes of each core shown or out
+  localparam CAS_CNT_W = WK_W + 1;
+
+  generate
+    for (gc = 0; gc < CORES; gc = gc + 1) begin : g_cas_count
+      reg [CAS_CNT_W-1:0] count_q;
+      wire up = cas_move && core_sel[gc];
+      wire down = mp_rsp_valid_i && (rsp_core == gc);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q <= {CAS_CNT_W{1'b0}};
+        end else if (up && !down) begin
+          count_q <= count_q + 1'b1;
+        end else if (down && !up) begin
+          count_q <= count_q - 1'b1;
+        end
+      end
+
+      assign set_req_hold_o[gc] = count_q != {CAS_CNT_W{1'b0}};
+    end
+  endgenerate
 
   // Deferred logs
   wire [CORES*ADS_W-1:0] log_status;
@@ -296,7 +334,6 @@ module skh_adupd #(
       reg [WALKERS-1:0] out_mine;
       integer m;
 
-      assign set_req_hold_o[gc] = is_ru[gc] && ((cas_valid_q && (cas_core_q == gc)) || (|out_mine));
 
       always @(*) begin
         for (m = 0; m < WALKERS; m = m + 1) begin
