@@ -724,6 +724,7 @@ task automatic test_ad_reset();
   bit [47:0] leaf[16];
   bit stored[16];
   int waited;
+  int held;
   space = new_space(ATP_SV48);
   c = with_adue(space.ctx(PRIV_S), 1'b1, 1'b1);
   foreach (va[i]) begin
@@ -738,12 +739,17 @@ task automatic test_ad_reset();
   for (int i = 0; i < 4; i++) begin
     void'(cores[i%CORES].lookup(LANE_DTLB0, c, va[i] + 64'h8, SKH_ACC_STORE));
   end
+  // A walker keeps its walk until the CAS is answered, so at most WALKERS of
+  // the four get as far as their CAS
+  held   = WALKERS < 4 ? WALKERS : 4;
   waited = 0;
-  while (cas_waiting() < 4 && waited < 5000) begin
+  while (cas_waiting() < held && waited < 5000) begin
     wait_cycles(1);
     waited++;
   end
-  if (cas_waiting() < 4) fail($sformatf("only %0d CASes reached the home", cas_waiting()));
+  if (cas_waiting() < held) begin
+    fail($sformatf("only %0d of %0d CASes reached the home", cas_waiting(), held));
+  end
   pulse_reset(3);
   home.hold_cas = 1'b0;
   wait_cycles(10);

@@ -211,10 +211,11 @@ class skh_scoreboard;
     end
     if (item.fault != model.fault) begin
       fail($sformatf(
-           "fault %s, expected %s (pa %h): %s",
+           "fault %s (gpa %h), expected %s (pa %h): %s",
            skh_fault_name(
                item.fault
            ),
+           item.gpa,
            skh_fault_name(
                model.fault
            ),
