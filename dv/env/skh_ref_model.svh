@@ -50,6 +50,11 @@ class skh_ref_model;
   // Writes of every walk that translate_window ran
   skh_ad_write_t window_writes[$];
 
+  // Value each PTE read took in this walk. A PTE whose values differ only in
+  // A and D is read with the same choice again, which keeps the odometer of
+  // a nested walk small.
+  bit [63:0] walk_choice[bit [44:0]];
+
   function new(skh_mem memory);
     mem = memory;
   endfunction
@@ -94,11 +99,11 @@ class skh_ref_model;
     foreach (change_word[id]) ack_change(id, now);
   endfunction
 
-  // A PTE value written by the block (an A/D update). Lookups accepted after
-  // it see only the new value, because no TLB keeps a translation whose A or
-  // D check fails.
+  // A PTE value written by the block (an A/D update). No shootdown follows
+  // it, so a TLB or walk cache may go on using the value before it, and a
+  // lookup with ADUE clear may still fault on it until the next reset.
   function void block_write(bit [47:0] pa, bit [63:0] value, longint unsigned now);
-    ack_change(change_pte(pa, value, now), now);
+    void'(change_pte(pa, value, now));
   endfunction
 
   function int pending_changes();
@@ -189,16 +194,30 @@ class skh_ref_model;
       if (values.size() == 1) begin
         pte = values[0];
       end else if (values.size() > 1) begin
-        if (choice_pos == choice_digit.size()) begin
-          choice_digit.push_back(0);
-          choice_radix.push_back(values.size());
+        if (walk_choice.exists(pa[47:3]) && ad_only(values)) begin
+          pte = walk_choice[pa[47:3]];
+        end else begin
+          if (choice_pos == choice_digit.size()) begin
+            choice_digit.push_back(0);
+            choice_radix.push_back(values.size());
+          end
+          if (choice_digit[choice_pos] >= values.size()) begin
+            choice_digit[choice_pos] = values.size() - 1;
+          end
+          pte = values[choice_digit[choice_pos]];
+          choice_pos++;
         end
-        if (choice_digit[choice_pos] >= values.size()) choice_digit[choice_pos] = values.size() - 1;
-        pte = values[choice_digit[choice_pos]];
-        choice_pos++;
+        walk_choice[pa[47:3]] = pte;
       end
     end
     return !error_lines.exists(pa[47:6]);
+  endfunction
+
+  static function bit ad_only(bit [63:0] values[$]);
+    bit [63:0] mask;
+    mask = ~((64'd1 << PTE_A) | (64'd1 << PTE_D));
+    foreach (values[i]) if ((values[i] & mask) != (values[0] & mask)) return 1'b0;
+    return 1'b1;
   endfunction
 
   // Context helpers
@@ -432,6 +451,7 @@ class skh_ref_model;
     result = '{default: 0};
     walk_writes.delete();
     walk_written.delete();
+    walk_choice.delete();
     s1_flags = 8'hff;
     is_global = 1'b1;
     s1_size_log2 = 12;
@@ -622,6 +642,7 @@ class skh_ref_model;
     answer = '{default: 0};
     walk_writes.delete();
     walk_written.delete();
+    walk_choice.delete();
 
     // No translation
     if (!translated(ctx)) begin
