@@ -614,9 +614,11 @@ been accepted and not yet answered. We allow one CAS to set the bits of two
 consecutive writes of one PTE, for example A and D of a table page's G-stage
 leaf together. Any other PTE write is an error unless the transactional side
 accepts it as the deferred update of a committed transaction (invariant 2).
-Every test runs this check. A value that the block writes is the only one
-that lookups accepted after it can see, and lookups accepted before may see
-either value.
+Every test runs this check. No shootdown follows a value that the block
+writes, so a TLB or walk cache may keep the value before it until the next
+reset. A lookup may therefore see either value, and one with ADUE clear may
+get a Svade fault for a bit that memory already holds, as the privileged
+architecture allows for a cached PTE.
 
 Two points are left open by the specification and are checked only by the
 invariant: whether a VS-stage leaf is written when the G-stage translation of
