@@ -128,7 +128,7 @@ Transaction tests
        them as their fills return at full RSP rate, and every byte reads back
        right. In a second transaction the 33rd written line aborts with
        reason 5.
-     - DR-9, DR-14 (no A/D line yet)
+     - DR-9
    * - ``tx_tlb_capacity``
      - 48 marked DTLB and 32 marked ITLB translations commit, the 49th DTLB
        and the 33rd ITLB translation abort with reason 6.
@@ -592,6 +592,95 @@ quota was then never put to work.
        without it.
      -
 
+Deferred A/D tests
+------------------
+
+These tests run with menvcfg.ADUE and henvcfg.ADUE set, over clean pages
+(leaf PTEs with A or D clear). A monitor watches every PTE word of the test
+in the home's memory and checks invariant 2 on each change: only A or D is
+set, nothing is cleared, and the change comes either from a CAS of a plain
+walk seen on REQ or from a transaction that looked up the page and whose END
+was taken. Each transaction credited with a change must have committed by the
+end of the test. A changed PTE lets the transaction model accept an
+A/D-conflict abort of a live transaction that looked it up before, and after
+END a snoop of a looked-up PTE line may abort it with the conflict reason.
+A deferred update that lands is checked to have changed the PTE exactly once,
+after END was taken, with a ReadUnique of its line by the core after END and
+no CAS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - test
+     - what it checks
+     - review case
+   * - ``adtx_commit``
+     - In Sv39 and Sv48, a transaction makes loads, a store, a fetch, a load
+       then a store of one page, and a store to a page with A and D set. A
+       second load of a logged page makes no walk read. Before END no PTE
+       changes, and another core with ADUE clear still gets a page fault on the
+       logged pages. After the commit each PTE holds A, and D for the stores.
+       A second transaction logs two pages and aborts. Its PTEs never change,
+       its core's next plain load and store walk again and set A and D by CAS.
+     - DR-2
+   * - ``adtx_race``
+     - Core 0 logs D for a clean page while core 1 makes a plain store to the
+       page. With the plain store first, END aborts with reason 3. With the
+       commit first, core 1 finds D set. Then the plain store is presented from
+       240 cycles before END to 40 after it. Every round ends with A and D set
+       once, a commit only when the PTE was clean at END, and an abort (reason
+       3 or 1) only beside a CAS of the plain walk.
+     - DR-2
+   * - ``adtx_log``
+     - Eight pages loaded and then stored make eight merged entries and
+       commit, and pages that need no update take no entry. A full log still
+       merges a store into its entry and commits. A ninth page aborts with
+       reason 7, no retry hint and its lookup answered aborted, and none of the
+       nine PTEs changes.
+     -
+   * - ``adtx_conflict``
+     - A PTE written by another agent between the walk and END, and a PTE
+       whose A a plain walk of another core sets, abort at END with reason 3
+       and the retry hint, and D of the transaction never reaches memory. A
+       store whose walk reads another value than the logged load aborts with
+       reason 3 before END.
+     -
+   * - ``adtx_write_capacity``
+     - 31 data lines and one deferred update commit. 32 data lines and one
+       update abort at END with reason 5 and leave the PTE unchanged.
+     - DR-14
+   * - ``adtx_dead_walk``
+     - The home holds the leaf read of a transactional walk while the core
+       aborts and begins again at once. The dead walk's lookup is answered
+       aborted and its PTE never changes. A lookup of the same page in the new
+       transaction is translated by a walk of its own and its update commits.
+       When the new transaction has logged eight pages before the dead walk
+       ends, it still commits without an A/D-log capacity abort.
+     - 2R-4
+   * - ``adtx_vs_stage``
+     - A VS-stage leaf with A clear in a guest page whose G-stage leaf has D
+       clear. A load commits with A in the VS-stage leaf and D in the G-stage
+       leaf of the table page, and a store also sets A and D of a clean G-stage
+       leaf of the data. An aborted transaction leaves all three unchanged. With
+       the table page read-only in the G-stage, the lookup gets a guest-page
+       fault at the PTE's address and the transaction aborts with reason 9.
+     - 2R-5
+   * - ``adtx_reset``
+     - Reset while a transactional walk waits for its leaf, and while END
+       waits for the ReadUnique of a logged PTE line. No PTE changes, and the
+       same updates commit after reset.
+     -
+   * - ``adtx_random``
+     - Every core runs transactions of 1 to 10 lookups on one of three spaces
+       (Sv39, Sv48 and an Sv39 guest over Sv39x4), with stores to its own
+       lines and 10% of them aborted, or bursts of plain lookups, over 42
+       pages that are clean, have only A, or have both. Each PTE must end with
+       A when a plain lookup or a committed transaction used it, and D when a
+       store did, and otherwise as it started. Some deferred update must land.
+       Runs at every corner.
+     -
+
 Planned tests
 -------------
 
@@ -621,8 +710,3 @@ These are not written yet. The last one waits for A/D updating.
        transaction with reason 1, and memory never holds both the CAS result
        and the store.
      -
-   * - ``tx_deferred_ad``
-     - Transactional walks log A/D updates, commit applies them through the
-       write set, a changed PTE aborts with reason 3, a ninth update aborts
-       with reason 7, and an abort leaves no A or D bit in memory.
-     - DR-2, DR-14, 2R-4, 2R-5

@@ -45,6 +45,11 @@ class skh_tx_rec;
   bit holder;
   bit holder_maybe;
 
+  // PTEs whose A/D update a transactional lookup may have logged, by word
+  // with the cycle of the first such lookup, and their lines
+  longint unsigned ad_words[bit [44:0]];
+  bit ad_lines[bit [41:0]];
+
   function bit written(bit [41:0] line);
     return wdata.exists(line);
   endfunction
@@ -534,7 +539,7 @@ class skh_tx_model;
       if (!alive(c) || (src == c && own_unique)) continue;
       rec = current[c];
       hit_read = rec.in_rset.exists(line);
-      hit_write = rec.written(line);
+      hit_write = rec.written(line) || (rec.ending || end_presented[c]) && rec.ad_lines.exists(line);
       conflict = (op == SNP_UNIQUE && (hit_read || hit_write)) || (op == SNP_SHARED && hit_write);
       if (!conflict) continue;
       certain = strict && !rec.holder && !rec.holder_maybe && !rec.ending && !end_presented[c] &&
@@ -577,6 +582,25 @@ class skh_tx_model;
 
   function void lookup_fault(int core, longint unsigned now);
     if (alive(core)) predict_abort(core, ABR_FAULT, 8'h00, now);
+  endfunction
+
+  // Deferred A/D updates. A PTE that a transactional lookup may have logged
+  // joins the write set at END.
+  function void ad_lookup(int core, bit [47:0] pte_pa, longint unsigned now);
+    skh_tx_rec rec;
+    rec = current[core];
+    if (!alive(core)) return;
+    if (!rec.ad_words.exists(pte_pa[47:3])) rec.ad_words[pte_pa[47:3]] = now;
+    rec.ad_lines[pte_pa[47:6]] = 1'b1;
+  endfunction
+
+  // A PTE changed in memory after a live transaction may have logged it, so
+  // its compare at END may fail
+  function void ad_changed(bit [47:0] pte_pa, longint unsigned now);
+    for (int c = 0; c < cores; c++) begin
+      if (!alive(c) || !current[c].ad_words.exists(pte_pa[47:3])) continue;
+      if (current[c].ad_words[pte_pa[47:3]] <= now) allow_abort(c, ABR_AD_CONFLICT);
+    end
   endfunction
 
   // Plain accesses of the data caches

@@ -425,6 +425,7 @@ module tb_top;
   `include "skh_tx_tests.svh"
   `include "skh_sd_tests.svh"
   `include "skh_fix_tests.svh"
+  `include "skh_adtx_tests.svh"
 
   initial begin
     string test;
@@ -469,6 +470,7 @@ module tb_top;
 
     if (test.substr(0, 2) == "sd_") run_sd_test(test);
     else if (is_fix_test(test)) run_fix_test(test);
+    else if (is_adtx_test(test)) run_adtx_test(test);
     else run_test(test);
 
     wait_all_idle();
