@@ -40,19 +40,18 @@ bit adtx_lines[bit [41:0]];
 
 // Requests of the block to watched PTEs: CAS by word, ReadUnique and ReadOnce by line
 int adtx_cas_seen[bit [44:0]];
-int adtx_cas_used[bit [44:0]];
 int adtx_reads[bit [41:0]];
 bit [41:0] adtx_unique_line[$];
 int adtx_unique_src[$];
 longint unsigned adtx_unique_cycle[$];
 
-// Transactions that a PTE change was put down to; each must commit
-skh_tx_rec adtx_credited[$];
-bit [44:0] adtx_credited_word[$];
-int unsigned adtx_commit_changes;
-int unsigned adtx_cas_changes;
+// Writes of deferred updates as the PTE guard judged them
+skh_tx_pte_judge adtx_judge;
 
 task automatic adtx_setup();
+  ad_watch_on();
+  adtx_judge = new(tx_model, CORES);
+  pte_guard.judge = adtx_judge;
   home.start_log();
   fork
     adtx_monitor();
@@ -67,7 +66,6 @@ function automatic void adtx_watch(bit [47:0] pte);
   adtx_seen[word] = adtx_start[word];
   adtx_changes[word] = 0;
   adtx_cas_seen[word] = 0;
-  adtx_cas_used[word] = 0;
   adtx_lines[pte[47:6]] = 1'b1;
   if (!adtx_reads.exists(pte[47:6])) adtx_reads[pte[47:6]] = 0;
 endfunction
@@ -114,72 +112,22 @@ function automatic void adtx_scan_requests();
   end
 endfunction
 
-// Invariant 2 on the words watched. A change only sets A or D, and comes
-// from a plain walk's CAS or from a transaction that logged the PTE and whose
-// END was taken. The transaction is kept and must have committed in the end.
+// Changes of the words watched. The PTE guard judges each write, so this
+// keeps their count and time, and tells the transaction model.
 function automatic void adtx_note_change(bit [44:0] word, bit [63:0] old_value,
                                          bit [63:0] new_value);
-  bit [63:0] allowed;
-  bit explained;
   adtx_seen[word] = new_value;
   adtx_changes[word]++;
   if (adtx_changes[word] == 1) adtx_first_change[word] = cycle;
   adtx_last_change[word] = cycle;
   tx_model.ad_changed({word, 3'b000}, cycle);
-  allowed = old_value | 64'(PF_A) | 64'(PF_D);
-  if ((new_value & ~allowed) != 0 || (old_value & ~new_value) != 0) begin
-    fail($sformatf(
-         "PTE %h went from %h to %h, which is more than setting A or D",
-         {word, 3'b000},
-         old_value,
-         new_value
-         ));
-  end
-  explained = 1'b0;
-  if (adtx_cas_seen[word] > adtx_cas_used[word]) begin
-    adtx_cas_used[word]++;
-    adtx_cas_changes++;
-    explained = 1'b1;
-  end else begin
-    for (int c = 0; c < CORES && !explained; c++) begin
-      skh_tx_rec candidates[2];
-      candidates[0] = tx_model.current[c];
-      candidates[1] = tx_model.last[c];
-      foreach (candidates[i]) begin
-        skh_tx_rec rec;
-        rec = candidates[i];
-        if (explained || rec == null || !rec.ad_words.exists(word)) continue;
-        if (!(rec.ending || rec.committed) || rec.observed && !rec.committed) continue;
-        adtx_credited.push_back(rec);
-        adtx_credited_word.push_back(word);
-        adtx_commit_changes++;
-        explained = 1'b1;
-      end
-    end
-  end
-  if (!explained) begin
-    fail($sformatf(
-         "PTE %h went from %h to %h with no CAS and no transaction at END that logged it",
-         {word, 3'b000},
-         old_value,
-         new_value
-         ));
-  end
 endfunction
 
 function automatic void adtx_finish();
-  foreach (adtx_credited[i]) begin
-    if (!adtx_credited[i].committed) begin
-      fail($sformatf(
-           "PTE %h holds an update of core %0d transaction %0d, which did not commit",
-           {adtx_credited_word[i], 3'b000},
-           adtx_credited[i].core,
-           adtx_credited[i].serial
-           ));
-    end
-  end
-  $display("adtx: %0d PTE changes by CAS, %0d by commits, %0d words watched", adtx_cas_changes,
-           adtx_commit_changes, adtx_seen.num());
+  adtx_judge.check_committed();
+  pte_guard.report();
+  $display("adtx: %0d PTE writes of committed transactions, %0d CASes swapped, %0d words watched",
+           adtx_judge.credited.size(), home.cas_swapped, adtx_seen.num());
 endfunction
 
 // ReadUniques of a PTE line by the block's side of a core from a cycle on
@@ -1255,7 +1203,7 @@ task automatic test_adtx_random();
   end
   $display("adtx random: %0d commits, %0d A/D aborts", commits, ad_aborts);
   if (commits == 0) fail("no transaction committed");
-  if (adtx_commit_changes == 0) fail("no deferred update reached memory");
-  if (adtx_cas_changes == 0) fail("no plain walk set A or D");
+  if (adtx_judge.credited.size() == 0) fail("no deferred update reached memory");
+  if (home.cas_swapped == 0) fail("no plain walk set A or D");
   min_checks = CORES * sections / 2;
 endtask

@@ -748,3 +748,53 @@ class skh_tx_core;
         core, ops_done, accesses_done, commits, abort_events, text, lost);
   endfunction
 endclass
+
+// Deferred A/D updates for the PTE guard. A write that only sets A or D is a
+// transaction's when a live transaction looked up the page and its END was
+// taken, and a WriteBack must come from that transaction's core. Each
+// transaction credited here must commit in the end.
+class skh_tx_pte_judge extends skh_pte_judge;
+  skh_tx_model model;
+  int cores;
+  skh_tx_rec credited[$];
+  bit [47:0] credited_pa[$];
+
+  function new(skh_tx_model tx_model, int core_count);
+    model = tx_model;
+    cores = core_count;
+  endfunction
+
+  virtual function bit allowed(bit [2:0] op, int src, bit [47:0] pa, bit [63:0] old,
+                               bit [63:0] value);
+    if ((value & ~(old | 64'(PF_A) | 64'(PF_D))) != 0 || (old & ~value) != 0) return 1'b0;
+    for (int c = 0; c < cores; c++) begin
+      skh_tx_rec candidates[2];
+      if (op == REQ_WRITE_BACK && c != src) continue;
+      candidates[0] = model.current[c];
+      candidates[1] = model.last[c];
+      foreach (candidates[i]) begin
+        skh_tx_rec rec;
+        rec = candidates[i];
+        if (rec == null || !rec.ad_words.exists(pa[47:3])) continue;
+        if (!(rec.ending || rec.committed) || rec.observed && !rec.committed) continue;
+        credited.push_back(rec);
+        credited_pa.push_back(pa);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function void check_committed();
+    foreach (credited[i]) begin
+      if (!credited[i].committed) begin
+        fail($sformatf(
+             "PTE %h holds an update of core %0d transaction %0d, which did not commit",
+             credited_pa[i],
+             credited[i].core,
+             credited[i].serial
+             ));
+      end
+    end
+  endfunction
+endclass
