@@ -48,10 +48,13 @@ longint unsigned adtx_unique_cycle[$];
 // Writes of deferred updates as the PTE guard judged them
 skh_tx_pte_judge adtx_judge;
 
-task automatic adtx_setup();
-  ad_watch_on();
+// The PTE guard of every test takes its transactional writes from here
+function automatic void adtx_judge_on();
   adtx_judge = new(tx_model, CORES);
   pte_guard.judge = adtx_judge;
+endfunction
+
+task automatic adtx_setup();
   home.start_log();
   fork
     adtx_monitor();
@@ -124,7 +127,6 @@ function automatic void adtx_note_change(bit [44:0] word, bit [63:0] old_value,
 endfunction
 
 function automatic void adtx_finish();
-  adtx_judge.check_committed();
   pte_guard.report();
   $display("adtx: %0d PTE writes of committed transactions, %0d CASes swapped, %0d words watched",
            adtx_judge.credited.size(), home.cas_swapped, adtx_seen.num());
@@ -212,6 +214,9 @@ task automatic adtx_wait_pte(bit [47:0] pte, bit [63:0] want, string what, int b
   longint unsigned start;
   start = cycle;
   while (mem.read64(pte) != want && cycle - start < longint'(bound)) @(posedge clk);
+
+  // The monitor sees the change in the same cycles
+  wait_cycles(2);
   if (mem.read64(pte) != want) begin
     fail($sformatf(
          "%s: PTE %h holds %h after %0d cycles, the test wants %h",
@@ -245,6 +250,7 @@ endfunction
 function automatic void adtx_expect_deferred(int core, bit [47:0] pte, bit [63:0] want,
                                              longint unsigned end_cycle, string what);
   bit [44:0] word;
+  longint unsigned begin_cycle;
   word = pte[47:3];
   if (mem.read64(pte) != want) begin
     fail($sformatf("%s: PTE %h holds %h, the test wants %h", what, pte, mem.read64(pte), want));
@@ -263,9 +269,10 @@ function automatic void adtx_expect_deferred(int core, bit [47:0] pte, bit [63:0
   if (adtx_cas_seen[word] != 0) begin
     fail($sformatf("%s: %0d CAS requests for PTE %h", what, adtx_cas_seen[word], pte));
   end
-  if (adtx_uniques(pte, core, 0) == 0) begin
+  begin_cycle = tx_model.current[core] == null ? 0 : tx_model.current[core].begin_cycle;
+  if (adtx_uniques(pte, core, end_cycle) == 0) begin
     fail($sformatf("%s: no ReadUnique of the line of PTE %h from core %0d", what, pte, core));
-  end else if (adtx_uniques(pte, core, 0) != adtx_uniques(pte, core, end_cycle)) begin
+  end else if (adtx_uniques(pte, core, begin_cycle) != adtx_uniques(pte, core, end_cycle)) begin
     fail($sformatf("%s: ReadUnique of the line of PTE %h before END", what, pte));
   end
 endfunction

@@ -749,8 +749,8 @@ class skh_tx_core;
   endfunction
 endclass
 
-// Deferred A/D updates for the PTE guard. A write that only sets A or D is a
-// transaction's when a live transaction looked up the page and its END was
+// Transactional writes for the PTE guard. A write that only sets A or D is a
+// deferred update when a transaction looked up the page and its END was
 // taken, and a WriteBack must come from that transaction's core. Each
 // transaction credited here must commit in the end.
 class skh_tx_pte_judge extends skh_pte_judge;
@@ -766,23 +766,40 @@ class skh_tx_pte_judge extends skh_pte_judge;
 
   virtual function bit allowed(bit [2:0] op, int src, bit [47:0] pa, bit [63:0] old,
                                bit [63:0] value);
-    if ((value & ~(old | 64'(PF_A) | 64'(PF_D))) != 0 || (old & ~value) != 0) return 1'b0;
-    for (int c = 0; c < cores; c++) begin
-      skh_tx_rec candidates[2];
+    bit found;
+    found = 1'b0;
+    for (int c = 0; c < cores && !found; c++) begin
       if (op == REQ_WRITE_BACK && c != src) continue;
-      candidates[0] = model.current[c];
-      candidates[1] = model.last[c];
-      foreach (candidates[i]) begin
-        skh_tx_rec rec;
-        rec = candidates[i];
-        if (rec == null || !rec.ad_words.exists(pa[47:3])) continue;
-        if (!(rec.ending || rec.committed) || rec.observed && !rec.committed) continue;
-        credited.push_back(rec);
-        credited_pa.push_back(pa);
-        return 1'b1;
+      found = credit(model.current[c], pa, old, value);
+      if (!found) found = credit(model.last[c], pa, old, value);
+    end
+    return found;
+  endfunction
+
+  // A transaction's own data stores to a page-table line are credited the
+  // same way, when every changed byte is one it stored with that value
+  function bit credit(skh_tx_rec rec, bit [47:0] pa, bit [63:0] old, bit [63:0] value);
+    bit ours;
+    if (rec == null || !(rec.ending || rec.committed) || rec.observed && !rec.committed) begin
+      return 1'b0;
+    end
+    ours = rec.ad_words.exists(pa[47:3]) && (value & ~(old | 64'(PF_A) | 64'(PF_D))) == 0 &&
+        (old & ~value) == 0;
+    if (!ours && rec.written(pa[47:6])) begin
+      ours = 1'b1;
+      for (int b = 0; b < 8; b++) begin
+        int index;
+        index = int'(pa[5:3]) * 8 + b;
+        if (value[b*8+:8] == old[b*8+:8]) continue;
+        if (!rec.wmask[pa[47:6]][index] || rec.wdata[pa[47:6]][index*8+:8] != value[b*8+:8]) begin
+          ours = 1'b0;
+        end
       end
     end
-    return 1'b0;
+    if (!ours) return 1'b0;
+    credited.push_back(rec);
+    credited_pa.push_back(pa);
+    return 1'b1;
   endfunction
 
   function void check_committed();

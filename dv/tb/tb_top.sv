@@ -449,6 +449,7 @@ module tb_top;
     home = new(cluster, mem, ref_model, CORES);
     home.tx_model = tx_model;
     ad_watch_on();
+    adtx_judge_on();
     home.run();
     snooper = new(home, AGENT_SNOOPER);
     for (int c = 0; c < CORES; c++) begin
@@ -490,6 +491,7 @@ module tb_top;
       end
     end
     if (tx_model.errors != 0) fail($sformatf("%0d transaction model errors", tx_model.errors));
+    adtx_judge.check_committed();
     if (!home.idle()) fail("home still has requests or snoops outstanding at the end");
     if (error_count != 0) home.dump();
     if (scoreboard.checked < min_checks) begin
