@@ -385,6 +385,17 @@ task automatic test_adtx_commit();
     if (adtx_uniques(ptes[4], core, 0) + adtx_uniques(ptes[5], core, 0) != 0) begin
       fail("the aborted transaction took a PTE line into its write set");
     end
+
+    // The next transaction of the core starts with an empty log
+    events = tx_cores[core].abort_events;
+    tx_cores[core].begin_tx();
+    tx_cores[core].store(data + 16, 3, random_word());
+    tx_cores[core].end_tx(status);
+    expect_status(core, status, TXST_OK, "END after the abort");
+    expect_no_abort(core, events, "transaction after the abort");
+    wait_cycles(300);
+    adtx_expect_unchanged(ptes[4], "aborted load, after the next commit");
+    adtx_expect_unchanged(ptes[5], "aborted store, after the next commit");
     adtx_plain_lookup(core, c, vas[4] + 64'h20, SKH_ACC_LOAD, int'(FLT_NONE),
                       "plain load after the abort");
     adtx_plain_lookup(core, c, vas[5] + 64'h28, SKH_ACC_STORE, int'(FLT_NONE),
@@ -581,6 +592,25 @@ task automatic test_adtx_log();
       tx_cores[core].end_tx(status);
       expect_status(core, status, TXST_NOT_IN_TX, "END after the ninth update");
       wait_cycles(300);
+      for (int i = 0; i < 9; i++) adtx_expect_unchanged(ptes[i], "log that overflowed");
+
+      // The abort emptied the log, so eight new pages fit again
+      events = tx_cores[core].abort_events;
+      tx_cores[core].begin_tx();
+      for (int i = 0; i < 8; i++) begin
+        adtx_tx_lookup(core, c, 64'h0000_0044_0000_0000 + 64'(i) * 64'h8000, SKH_ACC_LOAD,
+                       adtx_page(space, 64'h0000_0044_0000_0000 + 64'(i) * 64'h8000),
+                       "load after the overflow", item);
+      end
+      checks += 8;
+      tx_cores[core].end_tx(status);
+      expect_status(core, status, TXST_OK, "END of eight updates after the overflow");
+      expect_no_abort(core, events, "eight updates after the overflow");
+      for (int i = 0; i < 8; i++) begin
+        bit [47:0] pte;
+        pte = space.pte_addr(64'h0000_0044_0000_0000 + 64'(i) * 64'h8000, 0);
+        adtx_wait_pte(pte, adtx_start[pte[47:3]] | 64'(PF_A), "load after the overflow");
+      end
       for (int i = 0; i < 9; i++) adtx_expect_unchanged(ptes[i], "log that overflowed");
     end
     adtx_expect_unchanged(ptes[8], "ninth page");
