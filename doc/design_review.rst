@@ -88,7 +88,7 @@ First review
      - Lines taken for deferred A/D updates count toward the 32-line write set, so 32 data lines plus one update abort for write capacity.
      - low
      - None. The write-set RAMs hold exactly 32 lines and the abort reason says what happened.
-     - no test yet, deferred A/D updates are not built
+     - ``top_adtx_write_capacity`` (31 data lines and one deferred update commit, 32 and one abort at END with reason 5)
    * - DR-15
      - A GPA shootdown invalidates every combined entry of the VM and so aborts every transaction of that VM with a marked guest entry.
      - low
@@ -118,12 +118,12 @@ First review
      - A walk outlived its aborted transaction, logged its D update into the next transaction's log and set D in memory at that transaction's commit.
      - high
      - At an abort every transactional miss and walk of the core becomes dead, and never logs, fills or merges.
-     - skh_l2tlb unit bench (abort kills transactional entries and parked transactional misses). No top-level test until deferred A/D updates exist.
+     - skh_l2tlb unit bench (abort kills transactional entries and parked transactional misses); ``top_adtx_dead_walk`` (an abort while the walk waits for its leaf and a new transaction at once: the dead walk is answered aborted, its PTE never changes, a new lookup of the page gets a walk of its own, and a new log of eight entries still commits)
    * - 2R-5
      - Setting A in a guest PTE wrote the guest page table page without G-stage write permission and without setting that page's G-stage D bit.
      - medium
      - A VS-stage A/D update is a G-stage store to the page holding the PTE: it needs write permission and sets or logs that page's G-stage D bit.
-     - no test yet, A/D updating is not built. The rule is in the interface specification.
+     - ``top_adtx_vs_stage`` (a transaction's VS-stage update logs the G-stage D of the table page and both land at commit, nothing lands at abort, and a read-only table page gives a guest-page fault at the PTE's address)
    * - 2R-6
      - A core's plain load of a line that its own committed transaction had not yet drained was snooped with the core as requester. The block skipped its own write set, the home returned old data, and later ignored the WriteBack.
      - high
