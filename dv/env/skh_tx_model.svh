@@ -46,8 +46,9 @@ class skh_tx_rec;
   bit holder_maybe;
 
   // PTEs whose A/D update a transactional lookup may have logged, by word
-  // with the cycle of the first such lookup, and their lines
+  // with the cycle of the first such lookup, those that may get D, and their lines
   longint unsigned ad_words[bit [44:0]];
+  bit ad_dirty[bit [44:0]];
   bit ad_lines[bit [41:0]];
 
   function bit written(bit [41:0] line);
@@ -87,6 +88,10 @@ class skh_tx_model;
   int serial[MAX_CORES];
 
   int unsigned commits[MAX_CORES];
+
+  // Committed transactions by core, oldest first. Their lines can drain long
+  // after the core has begun others.
+  skh_tx_rec committed_recs[MAX_CORES][$];
   int unsigned aborts[MAX_CORES][ABR_COUNT];
 
   // Serialization token. A core's count of conflict aborts saturates and is
@@ -334,6 +339,7 @@ class skh_tx_model;
       gold.write_line({line, 6'b0}, rec.wdata[line], rec.wmask[line]);
     end
     commits[core]++;
+    committed_recs[core].push_back(rec);
   endfunction
 
   // END answered aborted
@@ -586,11 +592,12 @@ class skh_tx_model;
 
   // Deferred A/D updates. A PTE that a transactional lookup may have logged
   // joins the write set at END.
-  function void ad_lookup(int core, bit [47:0] pte_pa, longint unsigned now);
+  function void ad_lookup(int core, bit [47:0] pte_pa, longint unsigned now, bit dirty);
     skh_tx_rec rec;
     rec = current[core];
     if (!alive(core)) return;
     if (!rec.ad_words.exists(pte_pa[47:3])) rec.ad_words[pte_pa[47:3]] = now;
+    if (dirty) rec.ad_dirty[pte_pa[47:3]] = 1'b1;
     rec.ad_lines[pte_pa[47:6]] = 1'b1;
   endfunction
 

@@ -87,7 +87,7 @@ task automatic adtx_monitor();
     foreach (adtx_seen[word]) begin
       bit [63:0] value;
       value = mem.read64({word, 3'b000});
-      if (value != adtx_seen[word]) adtx_note_change(word, adtx_seen[word], value);
+      if (value != adtx_seen[word]) adtx_note_change(word, value);
     end
   end
 endtask
@@ -117,8 +117,7 @@ endfunction
 
 // Changes of the words watched. The PTE guard judges each write, so this
 // keeps their count and time, and tells the transaction model.
-function automatic void adtx_note_change(bit [44:0] word, bit [63:0] old_value,
-                                         bit [63:0] new_value);
+function automatic void adtx_note_change(bit [44:0] word, bit [63:0] new_value);
   adtx_seen[word] = new_value;
   adtx_changes[word]++;
   if (adtx_changes[word] == 1) adtx_first_change[word] = cycle;
@@ -175,7 +174,7 @@ endfunction
 // A transactional lookup whose walk may log the PTE at pte, answered with a translation
 task automatic adtx_tx_lookup(int core, skh_ctx_t lookup_ctx, bit [63:0] va, skh_acc_e acc,
                               bit [47:0] pte, string label, output skh_lookup item);
-  tx_model.ad_lookup(core, pte, cycle);
+  tx_model.ad_lookup(core, pte, cycle, acc == SKH_ACC_STORE);
   item = adtx_post(core, lookup_ctx, va, acc, 1'b1, label);
   sd_wait_lookup(item);
   if (item.aborted || item.fault != FLT_NONE) begin
@@ -581,7 +580,7 @@ task automatic test_adtx_log();
       end
     end else begin
       tx_model.allow_abort(core, ABR_ADLOG_CAP);
-      tx_model.ad_lookup(core, ptes[8], cycle);
+      tx_model.ad_lookup(core, ptes[8], cycle, 1'b0);
       item = adtx_post(core, c, vas[8], SKH_ACC_LOAD, 1'b1, "ninth update");
       item.want_fault = -1;
       sd_wait_lookup(item);
@@ -777,7 +776,7 @@ task automatic test_adtx_dead_walk();
     home.hold_lines[pte[47:6]] = 1'b1;
     events = tx_cores[core].abort_events;
     tx_cores[core].begin_tx();
-    tx_model.ad_lookup(core, pte, cycle);
+    tx_model.ad_lookup(core, pte, cycle, round == 2);
     dead = adtx_post(core, c, va + 64'h8, round == 2 ? SKH_ACC_STORE : SKH_ACC_LOAD, 1'b1,
                      "walk cut by ABORT");
     dead.want_fault = -1;
@@ -798,7 +797,7 @@ task automatic test_adtx_dead_walk();
     tx_cores[core].store(data + 48'(round * 64), 3, random_word());
     if (round == 1) begin
       item = adtx_post(core, c, va + 64'h10, SKH_ACC_LOAD, 1'b1, "same page, new transaction");
-      tx_model.ad_lookup(core, pte, cycle);
+      tx_model.ad_lookup(core, pte, cycle, 1'b0);
       wait_cycles(40);
     end
     if (round == 2) begin
@@ -904,8 +903,8 @@ task automatic test_adtx_vs_stage();
 
     events = tx_cores[core].abort_events;
     tx_cores[core].begin_tx();
-    tx_model.ad_lookup(core, g_table, cycle);
-    tx_model.ad_lookup(core, g_data, cycle);
+    tx_model.ad_lookup(core, g_table, cycle, 1'b1);
+    tx_model.ad_lookup(core, g_data, cycle, variant == 1);
     if (variant == 3) begin
       item = adtx_post(core, c, va + 64'h18, SKH_ACC_LOAD, 1'b1, names[variant]);
       item.want_fault = int'(FLT_GUEST_PAGE);
@@ -995,7 +994,7 @@ task automatic test_adtx_reset();
   // Reset while the walk of a transactional lookup waits for its leaf
   home.hold_lines[ptes[2][47:6]] = 1'b1;
   tx_cores[core].begin_tx();
-  tx_model.ad_lookup(core, ptes[2], cycle);
+  tx_model.ad_lookup(core, ptes[2], cycle, 1'b1);
   item = adtx_post(core, c, vas[2], SKH_ACC_STORE, 1'b1, "walk cut by reset");
   waited = 0;
   while (!(home.line_queue.exists(ptes[2][47:6]) && home.line_queue[ptes[2][47:6]].size() > 0) &&
@@ -1089,7 +1088,7 @@ task automatic adtx_random_tx(int core);
       seen[page] = 1'b1;
       if (seen.num() > ADLOG_ENTRIES) tx_model.allow_abort(core, ABR_ADLOG_CAP);
     end
-    tx_model.ad_lookup(core, adtx_pte[page], cycle);
+    tx_model.ad_lookup(core, adtx_pte[page], cycle, acc == SKH_ACC_STORE);
     item = adtx_post(core, adtx_space_ctx[space], adtx_va[page] | 64'($urandom_range(511) * 8), acc,
                      1'b1, "random transactional lookup");
     item.want_fault = -1;

@@ -766,14 +766,18 @@ class skh_tx_pte_judge extends skh_pte_judge;
 
   virtual function bit allowed(bit [2:0] op, int src, bit [47:0] pa, bit [63:0] old,
                                bit [63:0] value);
-    bit found;
-    found = 1'b0;
-    for (int c = 0; c < cores && !found; c++) begin
+    // Committed transactions first, newest first, then those at END
+    for (int c = 0; c < cores; c++) begin
       if (op == REQ_WRITE_BACK && c != src) continue;
-      found = credit(model.current[c], pa, old, value);
-      if (!found) found = credit(model.last[c], pa, old, value);
+      for (int i = model.committed_recs[c].size() - 1; i >= 0; i--) begin
+        if (credit(model.committed_recs[c][i], pa, old, value)) return 1'b1;
+      end
     end
-    return found;
+    for (int c = 0; c < cores; c++) begin
+      if (op == REQ_WRITE_BACK && c != src) continue;
+      if (credit(model.current[c], pa, old, value)) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // A transaction's own data stores to a page-table line are credited the
@@ -783,8 +787,8 @@ class skh_tx_pte_judge extends skh_pte_judge;
     if (rec == null || !(rec.ending || rec.committed) || rec.observed && !rec.committed) begin
       return 1'b0;
     end
-    ours = rec.ad_words.exists(pa[47:3]) && (value & ~(old | 64'(PF_A) | 64'(PF_D))) == 0 &&
-        (old & ~value) == 0;
+    ours = rec.ad_words.exists(pa[47:3]) && (old & ~value) == 0 &&
+        (value & ~(old | 64'(PF_A) | (rec.ad_dirty.exists(pa[47:3]) ? 64'(PF_D) : 64'h0))) == 0;
     if (!ours && rec.written(pa[47:6])) begin
       ours = 1'b1;
       for (int b = 0; b < 8; b++) begin
