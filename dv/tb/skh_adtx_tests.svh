@@ -35,7 +35,6 @@ bit [63:0] adtx_start[bit [44:0]];
 bit [63:0] adtx_seen[bit [44:0]];
 int adtx_changes[bit [44:0]];
 longint unsigned adtx_first_change[bit [44:0]];
-longint unsigned adtx_last_change[bit [44:0]];
 bit adtx_lines[bit [41:0]];
 
 // Requests of the block to watched PTEs: CAS by word, ReadUnique and ReadOnce by line
@@ -121,7 +120,6 @@ function automatic void adtx_note_change(bit [44:0] word, bit [63:0] new_value);
   adtx_seen[word] = new_value;
   adtx_changes[word]++;
   if (adtx_changes[word] == 1) adtx_first_change[word] = cycle;
-  adtx_last_change[word] = cycle;
   tx_model.ad_changed({word, 3'b000}, cycle);
 endfunction
 
