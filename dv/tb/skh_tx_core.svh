@@ -748,3 +748,74 @@ class skh_tx_core;
         core, ops_done, accesses_done, commits, abort_events, text, lost);
   endfunction
 endclass
+
+// Transactional writes for the PTE guard. A write that only sets A or D is a
+// deferred update when a transaction looked up the page and its END was
+// taken, and a WriteBack must come from that transaction's core. Each
+// transaction credited here must commit in the end.
+class skh_tx_pte_judge extends skh_pte_judge;
+  skh_tx_model model;
+  int cores;
+  skh_tx_rec credited[$];
+  bit [47:0] credited_pa[$];
+
+  function new(skh_tx_model tx_model, int core_count);
+    model = tx_model;
+    cores = core_count;
+  endfunction
+
+  virtual function bit allowed(bit [2:0] op, int src, bit [47:0] pa, bit [63:0] old,
+                               bit [63:0] value);
+    // Committed transactions first, newest first, then those at END
+    for (int c = 0; c < cores; c++) begin
+      if (op == REQ_WRITE_BACK && c != src) continue;
+      for (int i = model.committed_recs[c].size() - 1; i >= 0; i--) begin
+        if (credit(model.committed_recs[c][i], pa, old, value)) return 1'b1;
+      end
+    end
+    for (int c = 0; c < cores; c++) begin
+      if (op == REQ_WRITE_BACK && c != src) continue;
+      if (credit(model.current[c], pa, old, value)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A transaction's own data stores to a page-table line are credited the
+  // same way, when every changed byte is one it stored with that value
+  function bit credit(skh_tx_rec rec, bit [47:0] pa, bit [63:0] old, bit [63:0] value);
+    bit ours;
+    if (rec == null || !(rec.ending || rec.committed) || rec.observed && !rec.committed) begin
+      return 1'b0;
+    end
+    ours = rec.ad_words.exists(pa[47:3]) && (old & ~value) == 0 &&
+        (value & ~(old | 64'(PF_A) | (rec.ad_dirty.exists(pa[47:3]) ? 64'(PF_D) : 64'h0))) == 0;
+    if (!ours && rec.written(pa[47:6])) begin
+      ours = 1'b1;
+      for (int b = 0; b < 8; b++) begin
+        int index;
+        index = int'(pa[5:3]) * 8 + b;
+        if (value[b*8+:8] == old[b*8+:8]) continue;
+        if (!rec.wmask[pa[47:6]][index] || rec.wdata[pa[47:6]][index*8+:8] != value[b*8+:8]) begin
+          ours = 1'b0;
+        end
+      end
+    end
+    if (!ours) return 1'b0;
+    credited.push_back(rec);
+    credited_pa.push_back(pa);
+    return 1'b1;
+  endfunction
+
+  function void check_committed();
+    foreach (credited[i]) begin
+      if (!credited[i].committed) begin
+        fail($sformatf(
+             "PTE %h holds an update of core %0d transaction %0d, which did not commit",
+             credited_pa[i],
+             credited[i].core,
+             credited[i].serial
+             ));
+      end
+    end
+  endfunction
+endclass

@@ -426,6 +426,7 @@ module tb_top;
   `include "skh_sd_tests.svh"
   `include "skh_fix_tests.svh"
   `include "skh_ad_tests.svh"
+  `include "skh_adtx_tests.svh"
 
   initial begin
     string test;
@@ -448,6 +449,7 @@ module tb_top;
     home = new(cluster, mem, ref_model, CORES);
     home.tx_model = tx_model;
     ad_watch_on();
+    adtx_judge_on();
     home.run();
     snooper = new(home, AGENT_SNOOPER);
     for (int c = 0; c < CORES; c++) begin
@@ -472,6 +474,7 @@ module tb_top;
     if (test.substr(0, 2) == "sd_") run_sd_test(test);
     else if (is_fix_test(test)) run_fix_test(test);
     else if (is_ad_test(test)) run_ad_test(test);
+    else if (is_adtx_test(test)) run_adtx_test(test);
     else run_test(test);
 
     wait_all_idle();
@@ -488,6 +491,7 @@ module tb_top;
       end
     end
     if (tx_model.errors != 0) fail($sformatf("%0d transaction model errors", tx_model.errors));
+    adtx_judge.check_committed();
     if (!home.idle()) fail("home still has requests or snoops outstanding at the end");
     if (error_count != 0) home.dump();
     if (scoreboard.checked < min_checks) begin
