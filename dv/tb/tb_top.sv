@@ -469,6 +469,7 @@ module tb_top;
 
     if (test.substr(0, 2) == "sd_") run_sd_test(test);
     else if (is_fix_test(test)) run_fix_test(test);
+    else if (is_pc_test(test)) run_pc_test(test);
     else run_test(test);
 
     wait_all_idle();
@@ -500,4 +501,5 @@ module tb_top;
   `include "skh_csr_tests.svh"
   `include "skh_fair_tests.svh"
   `include "skh_iso_tests.svh"
+  `include "skh_pc_tests.svh"
 endmodule
