@@ -48,12 +48,12 @@ First review
      - The token holder answered RETRY to a SnpUnique while another core held the line committed and answered with data in the same cycle. No single response was safe.
      - high
      - The memory port merges every core's verdict before any core acts. RETRY wins, no committed line gives data or is freed, and only conflicts of other cores abort.
-     - message protocol model (merge rule); ``top_token_*`` and ``top_fair_target`` reach RETRY in simulation, but no directed test yet puts a committed line on another core in the same snoop (``pc_retry_with_committed_data`` in the test plan)
+     - message protocol model (merge rule); ``top_pc_retry_with_committed_data`` (RETRY from the holder, a committed line on another core and a reader's conflict in one snoop); ``top_token_*`` and ``top_fair_target`` reach RETRY in simulation
    * - DR-7
      - The holder's own ReadUnique queued at the home behind a request that the holder had retried, so the holder waited out its delay limit in the commonest lock pattern.
      - medium
      - On RETRY the home puts the retried request behind every other request queued for the line.
-     - message protocol model (retry reordering); ``top_tx_cache_race`` and ``top_token_successive`` with the home model putting a retried request behind every request queued for its line
+     - message protocol model (retry reordering); ``top_pc_retry_to_back`` (the holder's ReadUnique served between the RETRY and the next snoop, sent after the RETRY and queued before it); ``top_tx_cache_race`` and ``top_token_successive`` with the home model putting a retried request behind every request queued for its line
    * - DR-8
      - Two VMID shootdowns, each flushing 60 context numbers one a cycle on one flush engine, made the second take about 140 cycles and a later address shootdown wait past 48 cycles.
      - high

@@ -421,12 +421,44 @@ block, so the cases that need one sweep the snoop over the commit instead.
      - A store to a new line presented from two cycles before to eight after
        a conflict abort. A store answered ABORTED sends no ReadUnique.
      -
+   * - ``pc_retry_with_committed_data``
+     - Core 0 holds X committed, its WriteBack kept back for want of WDAT
+       credits. The holder stores a word of X, whose ReadUnique waits at the
+       home, and reads it back, and core 1 reads X. The probe's SnpUnique of
+       X must get RETRY, core 1 must abort with reason 1, and neither the
+       holder nor core 0's open transaction may abort. The next snoop, for
+       the holder's own ReadUnique, must get the committed line's data, and
+       core 0's WriteBack must never reach the home. The holder commits
+       within the delay limit and the probe gets the last committed line.
+     - DR-6
+   * - ``pc_retry_to_back``
+     - The holder reads the lock word of X and core 0's plain store to it is
+       retried. The holder then stores a data word of X, with its ReadUnique
+       sent after the RETRY in one round and queued behind the store before
+       it in the other. The home must snoop for and answer the holder's
+       ReadUnique before it snoops again for the store, and the holder must
+       commit within the delay limit. With the home model changed so that a
+       retried request keeps its place, both rounds fail (the holder aborts
+       at the limit). With the retried request put back only at the RETRY,
+       the first round fails on the order.
+     - DR-7
+   * - ``pc_own_walker_cas``
+     - With ADUE set, the home holds a plain walk's read of a leaf PTE with A
+       clear while a transaction of the same core stores the PTE beside it in
+       that line, then holds the transaction's ReadUnique for 300 cycles. No
+       CAS of the core may go out while that ReadUnique is outstanding. The
+       CAS that follows must abort the transaction with reason 1, the lookup
+       must get its page, and memory must hold the PTE with A set and not the
+       store. It fails until A/D updating is built and is listed as a known
+       failure.
+     -
 
 The case own_cache_committed_line is ``tx_own_load``. The cases
 delay_limit, delay_per_holder and grant_timeout are ``token_delay_limit``,
 ``token_successive`` and ``token_grant_timeout`` below. The cases
-retry_with_committed_data and retry_to_back are still planned, and
-own_walker_cas needs the A/D unit.
+retry_with_committed_data and retry_to_back need the token, so the holder
+first reaches the threshold with conflict aborts on fresh lines, and the
+RETRY monitor of the token tests below runs with them.
 
 The translation tests of the regression list keep running with the
 transaction units in place. ``idle_ports`` now checks that the shootdown port
@@ -595,7 +627,7 @@ quota was then never put to work.
 Planned tests
 -------------
 
-These are not written yet. The last one waits for A/D updating.
+This one is not written yet, because it waits for A/D updating.
 
 .. list-table::
    :header-rows: 1
@@ -604,23 +636,6 @@ These are not written yet. The last one waits for A/D updating.
    * - test
      - what it will check
      - review case
-   * - ``pc_retry_with_committed_data``
-     - The holder retries a SnpUnique while another core holds the line
-       committed. The response is RETRY, the committed line gives no data and
-       is kept, only the other cores' conflicts abort, and the requester later
-       gets the last committed value.
-     - DR-6
-   * - ``pc_retry_to_back``
-     - The home serves the holder's own ReadUnique before it snoops again for
-       the request that the holder retried, and the holder commits within the
-       delay limit.
-     - DR-7
-   * - ``pc_own_walker_cas``
-     - A plain walk's CAS to a PTE line in the core's own speculative write
-       set is not sent while the ReadUnique is outstanding, then aborts the
-       transaction with reason 1, and memory never holds both the CAS result
-       and the store.
-     -
    * - ``tx_deferred_ad``
      - Transactional walks log A/D updates, commit applies them through the
        write set, a changed PTE aborts with reason 3, a ninth update aborts
