@@ -140,7 +140,8 @@ Features not built yet:
   never occur, and lines for deferred updates are not counted in the write
   set. The memory port's A/D request group is tied off in the top. A store
   that merges into a walk started for loads only can get a translation with D
-  clear, which matters once A/D updating exists.
+  clear, which matters once A/D updating exists. `top_pc_own_walker_cas`
+  needs a walk's CAS and fails until then.
 * The coverage, formal and layout targets (`make coverage`, `make formal`,
   `make pnr`). The token's exclusivity is written as a clocked assertion for a
   proof at two cores but has not been proved.
