@@ -440,7 +440,7 @@ block, so the cases that need one sweep the snoop over the commit instead.
        commit within the delay limit. With the home model changed so that a
        retried request keeps its place, both rounds fail (the holder aborts
        at the limit). With the retried request put back only at the RETRY,
-       the first round fails on the order.
+       the first round fails on the order. At two and eight cores.
      - DR-7
    * - ``pc_own_walker_cas``
      - With ADUE set, the home holds a plain walk's read of a leaf PTE with A
