@@ -468,8 +468,8 @@ module tb_top;
     #3 rst_n = 1'b1;
 
     if (test.substr(0, 2) == "sd_") run_sd_test(test);
-    else if (is_fix_test(test)) run_fix_test(test);
     else if (is_pc_test(test)) run_pc_test(test);
+    else if (is_fix_test(test)) run_fix_test(test);
     else run_test(test);
 
     wait_all_idle();
