@@ -445,8 +445,10 @@ block, so the cases that need one sweep the snoop over the commit instead.
    * - ``pc_own_walker_cas``
      - With ADUE set, the home holds a plain walk's read of a leaf PTE with A
        clear while a transaction of the same core stores the PTE beside it in
-       that line, then holds the transaction's ReadUnique for 300 cycles. No
-       CAS of the core may go out while that ReadUnique is outstanding. The
+       that line and reads it back. Then it holds the transaction's
+       ReadUnique for 300 cycles and sends that ReadUnique's snoop 200 cycles
+       late. No CAS of the core may go out while that ReadUnique is
+       outstanding. The
        CAS that follows must abort the transaction with reason 1, the lookup
        must get its page, and memory must hold the PTE with A set and not the
        store. It fails until A/D updating is built and is listed as a known

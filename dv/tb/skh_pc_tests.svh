@@ -173,6 +173,12 @@ function automatic bit pc_agent_started(bit [41:0] line, int src);
       home.line_queue[line][0].state == HOME_BUSY;
 endfunction
 
+function automatic bit pc_block_unique_started(bit [41:0] line);
+  if (!home.line_queue.exists(line) || home.line_queue[line].size() == 0) return 1'b0;
+  return home.line_queue[line][0].from_block && home.line_queue[line][0].op == REQ_READ_UNIQUE &&
+      home.line_queue[line][0].state == HOME_BUSY;
+endfunction
+
 function automatic bit [511:0] pc_gold_line(bit [47:0] pa);
   bit [511:0] line_data;
   for (int w = 0; w < 8; w++)
@@ -500,6 +506,7 @@ task automatic test_pc_own_walker_cas();
   bit [47:0] beside;
   bit [63:0] pte_old;
   bit [63:0] beside_old;
+  bit [63:0] value;
   bit [41:0] line;
   int core;
   int events;
@@ -541,22 +548,22 @@ task automatic test_pc_own_walker_cas();
     return;
   end
 
-  // The transaction writes the invalid PTE beside it, in the same line
+  // The transaction writes the invalid PTE beside it, in the same line, and
+  // reads it back, so the line is in its read set as well
   events = tx_cores[core].abort_events;
   tx_cores[core].begin_tx();
   tx_cores[core].store(beside, 3, 64'h0000_0bad_0000_0000);
+  tx_cores[core].load(beside, 3, value);
   pc_wait_request(REQ_READ_UNIQUE, core, 200, index);
   if (index < 0) fail("the transaction's ReadUnique of the PTE line never reached the home");
 
-  // Let the read go and hold the ReadUnique in its place
+  // Let the read go and hold the ReadUnique in its place. Its own snoop comes
+  // 200 cycles late, so that a CAS sent too early is out when it arrives.
+  home.inval_cycles = 200;
   home.hold_lines.delete(line);
-  while (!(home.line_queue.exists(
-      line
-  ) && home.line_queue[line].size() > 0 && home.line_queue[line][0].from_block &&
-      home.line_queue[line][0].op == REQ_READ_UNIQUE)) begin
-    @(posedge clk);
-  end
+  while (!pc_block_unique_started(line)) @(posedge clk);
   home.hold_lines[line] = 1'b1;
+  home.inval_cycles = 0;
   wait_cycles(300);
   if (pc_find_request(REQ_CAS, core) >= 0) begin
     fail("the walk's CAS went out while the ReadUnique of its line was outstanding");
