@@ -472,6 +472,7 @@ module tb_top;
     #3 rst_n = 1'b1;
 
     if (test.substr(0, 2) == "sd_") run_sd_test(test);
+    else if (is_pc_test(test)) run_pc_test(test);
     else if (is_fix_test(test)) run_fix_test(test);
     else if (is_ad_test(test)) run_ad_test(test);
     else if (is_adtx_test(test)) run_adtx_test(test);
@@ -507,4 +508,5 @@ module tb_top;
   `include "skh_csr_tests.svh"
   `include "skh_fair_tests.svh"
   `include "skh_iso_tests.svh"
+  `include "skh_pc_tests.svh"
 endmodule
