@@ -389,6 +389,136 @@ skh_space iso_spaces[2];
 int iso_cores[2][$];
 bit [47:0] iso_lines[MAX_CORES];
 
+// Latency breakdown of VM B's lookups, printed with +ISO_TRACE. Every cycle
+// a lookup is outstanding is charged to the step its own miss-queue entry is
+// in, and while that entry walks, to where its walker's read is.
+localparam int ISO_STEPS = 11;
+localparam int ISO_MQ_ENTRIES = 16;
+localparam int ISO_MISS_IDS = 6;
+localparam int ISO_MQ_W = 4;
+localparam int ISO_WALKER_W = 3;
+localparam bit [1:0] ISO_MQ_FREE = 2'd0;
+localparam bit [1:0] ISO_MQ_WAIT = 2'd1;
+localparam string ISO_STEP_NAMES[ISO_STEPS] = '{
+    "L2 acceptance", "L2 and replay", "walker wait", "walker busy", "walk-cache port",
+    "pool read port", "memory port", "home line queue", "home latency", "home response",
+    "answer"};
+
+class skh_iso_trace;
+  skh_lookup item;
+  int steps[ISO_STEPS];
+  bit had_entry;
+endclass
+
+bit iso_trace_on;
+skh_iso_trace iso_traced[$];
+int iso_reads_by_vm[2];
+int iso_trace_phase;
+
+// Miss-queue entry holding a request of this core for this page, or -1
+function automatic int iso_entry(int core, bit [63:0] va);
+  for (int e = 0; e < ISO_MQ_ENTRIES; e++) begin
+    if (dut.u_l2tlb.u_mq.state_q[e] == ISO_MQ_FREE) continue;
+    if (dut.u_l2tlb.u_mq.vpn_q[e] != va[49:12]) continue;
+    if (dut.u_l2tlb.u_mq.req_q[e][core*ISO_MISS_IDS+:ISO_MISS_IDS] == 0) continue;
+    return e;
+  end
+  return -1;
+endfunction
+
+function automatic int iso_walker_step(int walker);
+  int step;
+  step = -1;
+  foreach (home.block_txns[id]) begin
+    skh_home_txn txn;
+    int at;
+    txn = home.block_txns[id];
+    if (txn.op != REQ_READ_ONCE || txn.txid[9:8] != RID_WALK || int'(txn.txid[ISO_WALKER_W-1:0]) != walker) continue;
+    case (txn.state)
+      HOME_QUEUED: at = 7;
+      HOME_BUSY: at = 8;
+      default: at = 9;
+    endcase
+    if (at > step) step = at;
+  end
+  if (step >= 0) return step;
+  if (dut.wk_req_valid === 1'b1 && int'(dut.wk_req_id[ISO_WALKER_W-1:0]) == walker) return 6;
+  if (dut.u_walk.wk_req_valid[walker] === 1'b1) return 5;
+  if (dut.u_walk.wk_lk_valid[walker] === 1'b1) return 4;
+  return 3;
+endfunction
+
+function automatic int iso_lookup_step(skh_iso_trace record);
+  int e;
+  e = iso_entry(record.item.core, record.item.va);
+  if (e < 0) begin
+    if (record.had_entry) return 10;
+    return dut.l1_req_valid[record.item.core] === 1'b1 ? 0 : 1;
+  end
+  record.had_entry = 1'b1;
+  if (dut.u_l2tlb.u_mq.state_q[e] == ISO_MQ_WAIT) return 2;
+  for (int w = 0; w < WALKERS; w++) begin
+    if (dut.walk_busy[w] === 1'b1 && int'(dut.u_walk.wk_mq[w*ISO_MQ_W+:ISO_MQ_W]) == e) return iso_walker_step(w);
+  end
+  return 10;
+endfunction
+
+task automatic iso_trace_start(int phase);
+  iso_traced.delete();
+  iso_reads_by_vm = '{0, 0};
+  iso_trace_phase = phase;
+  fork
+    while (iso_trace_phase == phase) begin
+      @(posedge clk);
+      foreach (iso_traced[i]) begin
+        skh_lookup item;
+        item = iso_traced[i].item;
+        if (item.answered || item.accept_cycle == 0 || cycle < item.accept_cycle) continue;
+        iso_traced[i].steps[iso_lookup_step(iso_traced[i])]++;
+      end
+      if (dut.req_valid_o === 1'b1 && dut.req_op_o == REQ_READ_ONCE) begin
+        iso_reads_by_vm[int'(dut.req_src_o) < CORES / 2 ? 0 : 1]++;
+      end
+    end
+  join_none
+endtask
+
+// Mean cycles a step over all of VM B's lookups and over the slowest 2%
+function automatic void iso_trace_report(int phase);
+  int order[$];
+  int tail;
+  real all_sum[ISO_STEPS];
+  real tail_sum[ISO_STEPS];
+  foreach (iso_traced[i]) order.push_back(i);
+  order.sort() with (iso_traced[item].item.latency);
+  tail = (order.size() + 49) / 50;
+  foreach (all_sum[s]) begin
+    all_sum[s]  = 0.0;
+    tail_sum[s] = 0.0;
+  end
+  foreach (order[n]) begin
+    for (int s = 0; s < ISO_STEPS; s++) begin
+      all_sum[s] += iso_traced[order[n]].steps[s];
+      if (n >= order.size() - tail) tail_sum[s] += iso_traced[order[n]].steps[s];
+    end
+  end
+  $display("iso trace phase %0d: %0d lookups, walker reads VM A %0d VM B %0d", phase, order.size(),
+           iso_reads_by_vm[0], iso_reads_by_vm[1]);
+  for (int n = order.size() - tail; n < order.size(); n++) begin
+    skh_iso_trace record;
+    string steps;
+    record = iso_traced[order[n]];
+    steps = "";
+    foreach (record.steps[s]) steps = {steps, $sformatf(" %0d", record.steps[s])};
+    $display("iso trace phase %0d: latency %0d core %0d va %h steps%s", phase, record.item.latency,
+             record.item.core, record.item.va, steps);
+  end
+  for (int s = 0; s < ISO_STEPS; s++) begin
+    $display("iso trace phase %0d: %s, mean %0.1f cycles, slowest %0d mean %0.1f", phase,
+             ISO_STEP_NAMES[s], all_sum[s] / order.size(), tail, tail_sum[s] / tail);
+  end
+endfunction
+
 task automatic iso_program();
   for (int vm = 0; vm < 2; vm++) begin
     program_partition(vm, iso_guests[vm].vmid, vm + 1);
@@ -424,6 +554,12 @@ task automatic iso_vm_b(skh_iso_lookup_t stream[$], ref int latencies[$], ref in
                                              stream[s].va,
                                              stream[s].lane == LANE_ITLB ? SKH_ACC_FETCH : SKH_ACC_LOAD));
           measured.push_back(items[$]);
+          if (iso_trace_on) begin
+            skh_iso_trace record;
+            record = new();
+            record.item = items[$];
+            iso_traced.push_back(record);
+          end
         end
         finished++;
       end
@@ -511,6 +647,7 @@ task automatic test_iso_target();
   int rise_permille;
   int lookups;
   if (!$value$plusargs("ISO_LOOKUPS=%d", lookups)) lookups = 300;
+  iso_trace_on = $test$plusargs("ISO_TRACE");
   for (int c = 0; c < CORES; c++) begin
     iso_cores[c < CORES / 2 ? 0 : 1].push_back(c);
     iso_lines[c] = tx_area(4);
@@ -544,6 +681,7 @@ task automatic test_iso_target();
     wait_cycles(10);
     iso_program();
     iso_stop = 1'b0;
+    if (iso_trace_on) iso_trace_start(phase);
     if (phase == 1) begin
       iso_vm_a();
       wait_cycles(300);
@@ -552,6 +690,7 @@ task automatic test_iso_target();
     iso_stop = 1'b1;
     wait_all_idle();
     p99[phase] = percentile_99(latencies[phase]);
+    if (iso_trace_on) iso_trace_report(phase);
   end
 
   rise_permille = p99[0] == 0 ? 0 : (p99[1] - p99[0]) * 1000 / p99[0];
