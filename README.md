@@ -150,8 +150,15 @@ Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
 * The isolation target. VM B's p99 translation latency rises 42.9% when VM A
   walks and shoots down its own entries every 100 cycles, against a target of
   25%. Partition masks and quotas are in place and no VM B transaction aborts.
-  The rise comes from shared walker and memory-port bandwidth, and no fix has
-  been tried yet.
+  The breakdown that the test prints with `+ISO_TRACE` shows that VM A does not
+  slow VM B's walks or reads. Instead, VM B's slowest lookups wait one whole
+  walk (about 570 cycles) for a walker. VM B's four walkers are taken partly by
+  transactional misses of its four cores to one page, which cannot join each
+  other's miss-queue entries and are walked four times. Serving the oldest
+  miss of a partition first did not help (36.2%). Holding a miss back while an
+  older entry of its page walks brought the rise to 29.5% on the test's seed,
+  and to between -1.3% and 25.6% on five other seeds, in a trial build. That
+  change needs the miss queue to mark such entries and is not in this build.
 * Timing. The full-size build misses 1.875 ns at the slow corner before
   placement by 478.8 ps. The first synthesis, of the design before the
   shootdown, walk-cache, token and register units were added, missed by
