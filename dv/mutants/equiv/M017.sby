@@ -20,7 +20,7 @@ read_verilog -formal equiv/equiv_assert.v
 proc
 design -stash equivmap
 
-read_slang -I gold/include gold/skh_walk_engine.v equiv/equiv_reset.sv equiv/M017.sv --top skh_walk_engine
+read_slang -I gold/include gold/skh_walk_ad.v gold/skh_walk_engine.v equiv/equiv_reset.sv equiv/M017.sv --top skh_walk_engine
 hierarchy -top skh_walk_engine
 proc
 flatten
@@ -31,7 +31,7 @@ async2sync
 rename skh_walk_engine gold
 design -stash gold
 
-read_slang -I gate/include gate/skh_walk_engine.v equiv/equiv_reset.sv equiv/M017.sv --top skh_walk_engine
+read_slang -I gate/include gate/skh_walk_ad.v gate/skh_walk_engine.v equiv/equiv_reset.sv equiv/M017.sv --top skh_walk_engine
 hierarchy -top skh_walk_engine
 proc
 flatten
