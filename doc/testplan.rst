@@ -713,8 +713,12 @@ END was taken, with a ReadUnique of its line by the core after END and no CAS.
        second load of a logged page makes no walk read. Before END no PTE
        changes, and another core with ADUE clear still gets a page fault on the
        logged pages. After the commit each PTE holds A, and D for the stores.
-       A second transaction logs two pages and aborts. Its PTEs never change,
-       its core's next plain load and store walk again and set A and D by CAS.
+       A second transaction logs a load, a store and a fetch and aborts. Its
+       PTEs never change, not even at the core's next commit, and its core's
+       next plain lookups walk again and set A and D by CAS. Last, a load and
+       a store of one clean page on both lanes in one cycle, inside a nested
+       transaction: the inner END takes no PTE line, and the outer END sets A
+       and D.
      - DR-2
    * - ``adtx_race``
      - Core 0 logs D for a clean page while core 1 makes a plain store to the

@@ -372,7 +372,8 @@ task automatic test_adtx_commit();
     tx_cores[core].begin_tx();
     adtx_tx_lookup(core, c, vas[4] + 64'h10, SKH_ACC_LOAD, ptes[4], "load, aborted", item);
     adtx_tx_lookup(core, c, vas[5] + 64'h18, SKH_ACC_STORE, ptes[5], "store, aborted", item);
-    checks += 2;
+    adtx_tx_lookup(core, c, vas[7] + 64'h1c, SKH_ACC_FETCH, ptes[7], "fetch, aborted", item);
+    checks += 3;
     tx_cores[core].store(data + 8, 3, random_word());
     tx_cores[core].abort_tx(8'h12);
     expect_abort(core, events, ABR_EXPLICIT, "ABORT with deferred updates");
@@ -393,15 +394,60 @@ task automatic test_adtx_commit();
     wait_cycles(300);
     adtx_expect_unchanged(ptes[4], "aborted load, after the next commit");
     adtx_expect_unchanged(ptes[5], "aborted store, after the next commit");
+    adtx_expect_unchanged(ptes[7], "aborted fetch, after the next commit");
     adtx_plain_lookup(core, c, vas[4] + 64'h20, SKH_ACC_LOAD, int'(FLT_NONE),
                       "plain load after the abort");
     adtx_plain_lookup(core, c, vas[5] + 64'h28, SKH_ACC_STORE, int'(FLT_NONE),
                       "plain store after the abort");
-    checks += 2;
+    adtx_plain_lookup(core, c, vas[7] + 64'h30, SKH_ACC_FETCH, int'(FLT_NONE),
+                      "plain fetch after the abort");
+    checks += 3;
     adtx_wait_pte(ptes[4], starts[4] | 64'(PF_A), "plain load after the abort");
     adtx_wait_pte(ptes[5], starts[5] | 64'(PF_A | PF_D), "plain store after the abort");
-    if (adtx_cas_seen[ptes[4][47:3]] == 0 || adtx_cas_seen[ptes[5][47:3]] == 0) begin
+    adtx_wait_pte(ptes[7], starts[7] | 64'(PF_A), "plain fetch after the abort");
+    if (adtx_cas_seen[ptes[4][47:3]] == 0 || adtx_cas_seen[ptes[5][47:3]] == 0 ||
+        adtx_cas_seen[ptes[7][47:3]] == 0) begin
       fail("a plain lookup after the abort used a deferred entry instead of walking");
+    end
+
+    // A load and a store of one clean page on both lanes in one cycle, in a
+    // nested transaction: the inner END applies nothing, the outer one both bits
+    begin
+      bit [63:0] va;
+      bit [47:0] pte;
+      bit [63:0] start;
+      skh_lookup pair[2];
+      bit [2:0] depth;
+      va = base + 64'h10_0000;
+      pte = adtx_page(space, va);
+      start = mem.read64(pte);
+      events = tx_cores[core].abort_events;
+      tx_cores[core].begin_tx();
+      tx_cores[core].txop(TXOP_BEGIN, 8'h00, status, depth);
+      tx_model.ad_lookup(core, pte, cycle, 1'b1);
+      cores[core].gap_percent = 0;
+      pair[0] = cores[core].lookup(LANE_DTLB0, c, va + 64'h40, SKH_ACC_LOAD);
+      pair[1] = cores[core].lookup(LANE_DTLB1, c, va + 64'h48, SKH_ACC_STORE);
+      foreach (pair[i]) begin
+        pair[i].tx = 1'b1;
+        pair[i].want_fault = int'(FLT_NONE);
+        pair[i].label = "one page on both lanes";
+      end
+      foreach (pair[i]) sd_wait_lookup(pair[i]);
+      checks += 2;
+      if (pair[0].accept_cycle != pair[1].accept_cycle) fail("the two lanes were taken apart");
+      tx_cores[core].txop(TXOP_END, 8'h00, status, depth);
+      expect_status(core, status, TXST_OK, "inner END");
+      wait_cycles(200);
+      adtx_expect_unchanged(pte, "after the inner END");
+      if (adtx_uniques(pte, core, 0) != 0) fail("the inner END took the PTE line");
+      tx_cores[core].end_tx(status);
+      end_cycle = tx_cores[core].op_accept_cycle;
+      expect_status(core, status, TXST_OK, "outer END");
+      expect_no_abort(core, events, "one page on both lanes");
+      adtx_wait_pte(pte, start | 64'(PF_A | PF_D), "one page on both lanes");
+      adtx_expect_deferred(core, pte, start | 64'(PF_A | PF_D), end_cycle, "one page on both lanes");
+      cores[core].gap_percent = 30;
     end
   end
   drain_and_compare();
