@@ -740,7 +740,9 @@ END was taken, with a ReadUnique of its line by the core after END and no CAS.
        whose A a plain walk of another core sets, abort at END with reason 3
        and the retry hint, and D of the transaction never reaches memory. A
        store whose walk reads another value than the logged load aborts with
-       reason 3 before END.
+       reason 3 before END. A conflict on a read line while the home holds
+       the ReadUnique of a logged PTE's line aborts with reason 1, and the PTE
+       stays clean through the core's next commit.
      -
    * - ``adtx_write_capacity``
      - 31 data lines and one deferred update commit. 32 data lines and one

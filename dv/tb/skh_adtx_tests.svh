@@ -674,6 +674,8 @@ task automatic test_adtx_conflict();
   bit [1:0] status;
   int events;
   int core;
+  bit [47:0] line;
+  bit [63:0] value;
   space = new_space(ATP_SV39);
   c = adtx_ctx(space);
   core = 3 % CORES;
@@ -729,8 +731,46 @@ task automatic test_adtx_conflict();
   expect_status(core, status, TXST_NOT_IN_TX, "END after the merge abort");
   wait_cycles(300);
   if (mem.read64(pte) != (start | PTE_RSW_LOW)) fail("PTE of the aborted merge was changed");
+
+  // A conflict on a read line while END waits for the logged PTE's line. The
+  // line's ReadUnique is then orphaned, and nothing of it may land.
+  va += 64'h8000;
+  pte = adtx_page(space, va);
+  line = tx_area(1);
+  events = tx_cores[core].abort_events;
+  tx_cores[core].begin_tx();
+  tx_cores[core].load(line, 3, value);
+  adtx_tx_lookup(core, c, va, SKH_ACC_STORE, pte, "store, conflict while END applies", item);
+  home.hold_lines[pte[47:6]] = 1'b1;
+  fork
+    tx_cores[core].end_tx(status);
+    begin
+      longint unsigned waited;
+      waited = 0;
+      while (adtx_uniques(pte, core, 0) == 0 && waited < 3000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 3000) fail("END never asked for the line of the logged PTE");
+      tx_cores[(core + 1) % CORES].plain_store(line, 64'hc0ff_ee00_0000_0001);
+      adtx_wait_event(core, events, "a conflict while END applies");
+      home.hold_lines.delete(pte[47:6]);
+    end
+  join
+  expect_status(core, status, TXST_ABORTED, "END with a conflict while it applies");
+  expect_abort(core, events, ABR_CONFLICT, "conflict while END applies");
+
+  // The next transaction of the core commits, and the PTE stays clean
+  events = tx_cores[core].abort_events;
+  tx_cores[core].begin_tx();
+  tx_cores[core].store(line + 8, 3, random_word());
+  tx_cores[core].end_tx(status);
+  expect_status(core, status, TXST_OK, "END after the orphaned PTE line");
+  expect_no_abort(core, events, "transaction after the orphaned PTE line");
+  wait_cycles(300);
+  adtx_expect_unchanged(pte, "PTE line orphaned by the abort");
   drain_and_compare();
-  min_checks = 3;
+  min_checks = 4;
 endtask
 
 // Lines of deferred updates count toward the 32 of the write set
