@@ -317,7 +317,7 @@ task automatic test_adtx_commit();
     data = tx_area(2);
     c = adtx_ctx(space);
     core = m;
-    other = (m + 2) % CORES;
+    other = (m + 1) % CORES;
 
     // Loads, a store, a fetch, a load then a store of one page, and a page
     // that needs no update
