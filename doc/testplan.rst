@@ -767,7 +767,8 @@ END was taken, with a ReadUnique of its line by the core after END and no CAS.
    * - ``adtx_reset``
      - Reset while a transactional walk waits for its leaf, and while END
        waits for the ReadUnique of a logged PTE line. No PTE changes, and the
-       same updates commit after reset.
+       same updates commit after reset. This test, ``adtx_race`` and
+       ``adtx_dead_walk`` also run at two cores with two walkers.
      -
    * - ``adtx_random``
      - Every core runs transactions of 1 to 10 lookups on one of three spaces

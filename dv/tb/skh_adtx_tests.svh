@@ -1115,7 +1115,7 @@ task automatic test_adtx_reset();
   wait_cycles(300);
   adtx_expect_unchanged(ptes[0], "update cut by reset at END");
   adtx_expect_unchanged(ptes[1], "update cut by reset at END");
-  expect_word(2, data, data_word, "store of the transaction cut by reset");
+  expect_word((core + 1) % CORES, data, data_word, "store of the transaction cut by reset");
 
   // The same updates after reset
   events = tx_cores[core].abort_events;
