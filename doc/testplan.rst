@@ -747,8 +747,12 @@ END was taken, with a ReadUnique of its line by the core after END and no CAS.
        second load of a logged page makes no walk read. Before END no PTE
        changes, and another core with ADUE clear still gets a page fault on the
        logged pages. After the commit each PTE holds A, and D for the stores.
-       A second transaction logs two pages and aborts. Its PTEs never change,
-       its core's next plain load and store walk again and set A and D by CAS.
+       A second transaction logs a load, a store and a fetch and aborts. Its
+       PTEs never change, not even at the core's next commit, and its core's
+       next plain lookups walk again and set A and D by CAS. Last, a load and
+       a store of one clean page on both lanes in one cycle, inside a nested
+       transaction: the inner END takes no PTE line, and the outer END sets A
+       and D.
      - DR-2
    * - ``adtx_race``
      - Core 0 logs D for a clean page while core 1 makes a plain store to the
@@ -770,7 +774,9 @@ END was taken, with a ReadUnique of its line by the core after END and no CAS.
        whose A a plain walk of another core sets, abort at END with reason 3
        and the retry hint, and D of the transaction never reaches memory. A
        store whose walk reads another value than the logged load aborts with
-       reason 3 before END.
+       reason 3 before END. A conflict on a read line while the home holds
+       the ReadUnique of a logged PTE's line aborts with reason 1, and the PTE
+       stays clean through the core's next commit.
      -
    * - ``adtx_write_capacity``
      - 31 data lines and one deferred update commit. 32 data lines and one
@@ -795,7 +801,8 @@ END was taken, with a ReadUnique of its line by the core after END and no CAS.
    * - ``adtx_reset``
      - Reset while a transactional walk waits for its leaf, and while END
        waits for the ReadUnique of a logged PTE line. No PTE changes, and the
-       same updates commit after reset.
+       same updates commit after reset. This test, ``adtx_race`` and
+       ``adtx_dead_walk`` also run at two cores with two walkers.
      -
    * - ``adtx_random``
      - Every core runs transactions of 1 to 10 lookups on one of three spaces
