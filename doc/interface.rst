@@ -639,7 +639,9 @@ transaction is active, or after the transaction aborted, is answered with
 
 A translation obtained by a transactional walk that logged a deferred A/D
 update is filled only into the requesting core's L1, marked and flagged
-deferred. At abort, deferred entries are invalidated.
+deferred. At abort, deferred entries are invalidated. A lookup without the
+transactional flag treats a deferred entry as a miss, so its own walk sets A
+and D in memory, and its refill replaces the deferred entry.
 
 At an abort, every transactional miss and walk of the core becomes dead. A
 dead walk finishes its outstanding reads but never logs an update, fills a

@@ -448,11 +448,9 @@ block, so the cases that need one sweep the snoop over the commit instead.
        that line and reads it back. Then it holds the transaction's
        ReadUnique for 300 cycles and sends that ReadUnique's snoop 200 cycles
        late. No CAS of the core may go out while that ReadUnique is
-       outstanding. The
-       CAS that follows must abort the transaction with reason 1, the lookup
+       outstanding. The CAS that follows must abort the transaction with reason 1, the lookup
        must get its page, and memory must hold the PTE with A set and not the
-       store. It fails until A/D updating is built and is listed as a known
-       failure.
+       store.
      -
 
 The case own_cache_committed_line is ``tx_own_load``. The cases

@@ -20,6 +20,7 @@ module skh_l1tlb_cam #(
     look_vmid_i,
     look_asid_i,
     look_s1en_i,
+    sel_plain_i,
     sel_hit_o,
     sel_entry_o,
     sel_hold_i,
@@ -50,6 +51,7 @@ module skh_l1tlb_cam #(
   input wire [LANES-1:0] look_s1en_i;
 
   // Cycle 1 read-out and marks
+  input wire [LANES-1:0] sel_plain_i;
   output wire [LANES-1:0] sel_hit_o;
   output wire [LANES*L1E_W-1:0] sel_entry_o;
   input wire [LANES-1:0] sel_hold_i;
@@ -339,7 +341,10 @@ module skh_l1tlb_cam #(
       end
 
       // Cycle 1 hits
-      assign hit_now[lane]   = hit_s1_q[lane] & ctx_match[lane] & valid_q;
+      // A plain lookup must not use a translation whose A/D update is only
+      // logged, because that update vanishes if the transaction aborts.
+      assign hit_now[lane]   = hit_s1_q[lane] & ctx_match[lane] & valid_q &
+          ~(deferred_q & {ENTRIES{sel_plain_i[lane]}});
       assign hit_sel[lane]   = first_one(hit_now[lane]);
       assign sel_hit_o[lane] = |hit_now[lane];
     end

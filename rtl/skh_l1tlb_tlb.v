@@ -430,6 +430,7 @@ module skh_l1tlb_tlb #(
       .look_vmid_i(look_vmid),
       .look_asid_i(look_asid),
       .look_s1en_i(look_s1en),
+      .sel_plain_i(~s1_tx_q),
       .sel_hit_o(sel_hit),
       .sel_entry_o(sel_entry),
       .sel_hold_i(sel_hold),
