@@ -415,6 +415,9 @@ skh_iso_trace iso_traced[$];
 int iso_reads_by_vm[2];
 int iso_trace_phase;
 
+// The breakdown reads the design's miss queue and walker pool, so it is
+// compiled only with +define+ISO_TRACE and stays out of normal builds.
+`ifdef ISO_TRACE
 // Miss-queue entry holding a request of this core for this page, or -1
 function automatic int iso_entry(int core, bit [63:0] va);
   for (int e = 0; e < ISO_MQ_ENTRIES; e++) begin
@@ -482,6 +485,11 @@ task automatic iso_trace_start(int phase);
     end
   join_none
 endtask
+`else
+task automatic iso_trace_start(int phase);
+  fail("+ISO_TRACE needs a build with +define+ISO_TRACE");
+endtask
+`endif
 
 // Mean cycles a step over all of VM B's lookups and over the slowest 2%
 function automatic void iso_trace_report(int phase);

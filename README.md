@@ -151,7 +151,8 @@ Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
 * The isolation target. VM B's p99 translation latency rises 42.9% when VM A
   walks and shoots down its own entries every 100 cycles, against a target of
   25%. Partition masks and quotas are in place and no VM B transaction aborts.
-  The breakdown that the test prints with `+ISO_TRACE` shows that VM A does not
+  The breakdown that the test prints with `+ISO_TRACE` (in a build with
+  `+define+ISO_TRACE`) shows that VM A does not
   slow VM B's walks or reads. Instead, VM B's slowest lookups wait one whole
   walk (about 570 cycles) for a walker. VM B's four walkers are taken partly by
   transactional misses of its four cores to one page, which cannot join each
