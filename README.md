@@ -50,11 +50,21 @@ These parts are built and run at the top level for every core, with
   retirement and a background scrubber, the 16-entry miss queue with merging,
   per-core caps that bound only misses needing an entry, a replay queue for
   misses that find no room, and partition way and group masks.
+* A/D updating as in Svadu, with Svade behaviour while the relevant ADUE bit
+  is clear. Plain walks set A and D by a compare-and-set of the PTE through
+  the memory port and walk again when it lost. A VS-stage update first sets
+  D in the G-stage PTE of the page that holds the PTE. Transactional walks
+  never write: skh_adupd logs up to eight updates a core, the translation is
+  filled only into that core's L1 as deferred, and at END every update is
+  applied through the write set before the commit point, so an aborted
+  transaction leaves no A or D bit in memory.
 * The walker pool: round-robin allocation over partitions and cores, core and
   partition quotas with cancellation, single-stage Sv39 and Sv48 walks and
   nested walks over Sv39x4 and Sv48x4, every fault in the privileged
   architecture's order, every PTE read a coherent ReadOnce, and stale walks
-  that re-read their PTEs instead of restarting.
+  that re-read their PTEs instead of restarting. A stale walk's miss is
+  answered within the specified 2,000 cycles with four misses of one region
+  in flight under commands into it every 100 cycles.
 * The walk caches: a 64-entry stage-1 non-leaf cache and a 64-entry G-stage
   cache shared by the walkers, tagged by V, VMID and ASID, with partition
   group masks and clears in the apply cycle of every shootdown.
@@ -135,13 +145,6 @@ block's checkers and the walk-cache checker, which do not reach the netlist.
 
 Features not built yet:
 
-* A/D updating (skh_adupd). Walks never write a PTE, so the block behaves as
-  Svade whatever ADUE says, the deferred A/D log and the A/D abort reasons
-  never occur, and lines for deferred updates are not counted in the write
-  set. The memory port's A/D request group is tied off in the top. A store
-  that merges into a walk started for loads only can get a translation with D
-  clear, which matters once A/D updating exists. `top_pc_own_walker_cas`
-  needs a walk's CAS and fails until then.
 * The coverage, formal and layout targets (`make coverage`, `make formal`,
   `make pnr`). The token's exclusivity is written as a clocked assertion for a
   proof at two cores but has not been proved.
@@ -172,13 +175,10 @@ Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
   set's pair-queue path, the L1's context compare and the L2's walk-result
   path were pipelined after the first synthesis, which took the transaction
   set from -518 ps to -223 ps, but new logic added paths of its own.
-* Progress of stale walks. With four misses of one 1 GiB region in flight and
-  ADDR_ASID commands into the region every 100 cycles, some misses are never
-  answered (`top_sd_stale_walk_progress_4`). The stale walks re-read the same
-  PTE lines, which the home serializes, and the L1 drops a refill that a
-  matching command reached while its miss waited. One miss at a time is
-  answered within the specified 2,000 cycles. Under the shootdown latency
-  test's command rate, lookups complete slowly for the same reason.
+* Lookups under the shootdown latency test's command rate. With ASID and VMID
+  commands every few cycles, each walk is made stale about nine times, and
+  of 225 lookups answered 153 take more than 40 cycles (slowest 7,425).
+  The commands themselves meet their targets.
 
 Known weaknesses of what is built:
 
@@ -195,3 +195,19 @@ Known weaknesses of what is built:
 * The transaction set withdraws a WriteBack that is still waiting for WDAT
   credits when a snoop takes its committed line, so the memory port's checker
   does not hold WriteBack requests stable.
+* A compare-and-set of a core waits while that core's transaction set has a
+  request shown or ReadUnique data to come, and the set's requests wait while
+  a compare-and-set of the core is out. This keeps a CAS and a write-set
+  ReadUnique of one line apart, but it holds them per core, not per line. A
+  held CAS also stalls skh_adupd's two-place request queue for every core.
+* With ADUE set, misses of different privilege, SUM or MXR never share a walk,
+  and no miss joins a started walk that lacks its access kind, so more walks
+  are made than with ADUE clear.
+* A G-stage walk-cache leaf hit whose A, or D for a store, is clear is walked
+  again from the G-stage root, without the G-stage table hits.
+* A transactional walk that logged an update and then restarts leaves its
+  entry in the log, and the transaction can then abort with the A/D-conflict
+  reason at END.
+* `top_pc_own_walker_cas` covers one plain load at one timing, with no store
+  and no guest. `top_pc_retry_with_committed_data` covers a committed line
+  that waits for WDAT credits, not one whose WriteBack the home has accepted.
