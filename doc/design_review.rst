@@ -28,7 +28,7 @@ First review
      - A transactional store miss merged with another core's plain miss to the same page. Either the plain walk set D for a transaction that then aborted, or the plain requester got a translation whose D bit memory lacked.
      - high
      - A transactional miss merges only with a transactional miss of the same core. A merged plain walk sets D only if a requester is a store.
-     - skh_l2tlb unit bench, merging in both directions; ``top_miss_merge``
+     - skh_l2tlb unit bench, merging in both directions and a store that never joins a started load walk; ``top_miss_merge``; ``top_ad_store_merge`` (a store behind a load miss of the page gets D set); ``top_adtx_race`` (a transaction's update and another core's plain store to one PTE)
    * - DR-3
      - A transaction aborted with a ReadUnique outstanding. The freed write-set entry and its id were reused for another line, and the old line's data filled the new one.
      - high
@@ -113,7 +113,7 @@ First review
      - Address shootdowns every 100 cycles marked a four-read Sv48 walk in the same region stale before it could finish, and it restarted from the root each time, so the thread never got its translation.
      - high
      - A stale walk re-reads the PTEs it used after the apply cycle and restarts only if one changed.
-     - ``top_sd_stale_walk_progress`` passes with one miss at a time. ``top_sd_stale_walk_progress_4``, with four misses in flight, fails and is a known issue: the L1 drops a refill that a matching command reached while its miss waited.
+     - ``top_sd_stale_walk_progress`` (one miss at a time) and ``top_sd_stale_walk_progress_4`` (four misses in flight), every miss answered within 2,000 cycles. The L1 keeps every refill and the miss queue sends a walk back only for a command that meets its result on the done port.
    * - 2R-4
      - A walk outlived its aborted transaction, logged its D update into the next transaction's log and set D in memory at that transaction's commit.
      - high
