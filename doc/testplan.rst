@@ -754,7 +754,10 @@ END was taken, with a ReadUnique of its line by the core after END and no CAS.
        aborted and its PTE never changes. A lookup of the same page in the new
        transaction is translated by a walk of its own and its update commits.
        When the new transaction has logged eight pages before the dead walk
-       ends, it still commits without an A/D-log capacity abort.
+       ends, it still commits without an A/D-log capacity abort. Then the
+       leaf read is let go and ABORT follows 0 to 23 cycles later, over the
+       walk's log request, and the next transaction must neither take the
+       PTE's line nor change the PTE.
      - 2R-4
    * - ``adtx_vs_stage``
      - A VS-stage leaf with A clear in a guest page whose G-stage leaf has D
@@ -777,8 +780,9 @@ END was taken, with a ReadUnique of its line by the core after END and no CAS.
        pages that are clean, have only A, or have both. Each PTE must end with
        A when a plain lookup or a committed transaction used it, and D when a
        store did, and otherwise as it started. Some deferred update must land.
-       Runs at every corner.
-     -
+       Runs at every corner, and a longer run of 60 sections a core
+       (``top_adtx_random_long``) on another seed.
+     - 2R-4
 
 Planned tests
 -------------

@@ -919,6 +919,56 @@ task automatic test_adtx_dead_walk();
       end
     end
   end
+
+  // ABORT swept over the walk's log request: the leaf read is let go and the
+  // core aborts 0 to 23 cycles later, then begins again at once
+  home.rsp_gap_percent = 0;
+  for (int offset = 0; offset < 24; offset++) begin
+    bit [63:0] va;
+    bit [47:0] pte;
+    skh_lookup dead;
+    bit [1:0] status;
+    int events;
+    longint unsigned waited;
+    longint unsigned begin_cycle;
+    string what;
+    what = $sformatf("ABORT %0d cycles after the leaf read", offset);
+    va = 64'h0000_0000_6800_0000 + 64'(offset) * 64'h8000;
+    pte = adtx_page(space, va);
+    home.hold_lines[pte[47:6]] = 1'b1;
+    events = tx_cores[core].abort_events;
+    tx_cores[core].begin_tx();
+    tx_model.ad_lookup(core, pte, cycle, 1'b1);
+    dead = adtx_post(core, c, va + 64'h8, SKH_ACC_STORE, 1'b1, what);
+    dead.want_fault = -1;
+    waited = 0;
+    while (!(home.line_queue.exists(pte[47:6]) && home.line_queue[pte[47:6]].size() > 0) &&
+           waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 3000) fail($sformatf("%s: the walk never read its leaf", what));
+    home.hold_lines.delete(pte[47:6]);
+    wait_cycles(offset);
+    tx_cores[core].abort_tx(8'h26);
+    expect_abort(core, events, ABR_EXPLICIT, what);
+    if (!dead.answered) dead.tx_alive = 1'b0;
+
+    events = tx_cores[core].abort_events;
+    tx_cores[core].begin_tx();
+    begin_cycle = cycle;
+    tx_cores[core].store(data + 48'(offset % 3 * 64 + 8), 3, random_word());
+    sd_wait_lookup(dead);
+    tx_cores[core].end_tx(status);
+    expect_status(core, status, TXST_OK, {what, ": END of the next transaction"});
+    expect_no_abort(core, events, {what, ": next transaction"});
+    wait_cycles(300);
+    adtx_expect_unchanged(pte, what);
+    if (adtx_uniques(pte, core, begin_cycle) != 0) begin
+      fail($sformatf("%s: the next transaction took the line of the aborted update", what));
+    end
+  end
+  home.rsp_gap_percent = 20;
   drain_and_compare();
   min_checks = checks;
 endtask
