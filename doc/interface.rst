@@ -448,8 +448,7 @@ With the relevant ADUE clear (menvcfg.ADUE for single-stage and G-stage PTEs,
 henvcfg.ADUE for VS-stage PTEs), an access to a page whose A is clear, or a
 store to a page whose D is clear, faults as Svade requires. With ADUE set, a
 walk for a plain lookup sets A (and D for a store) by a compare-and-set of the
-whole PTE on the cluster channels, and walks again from the root if the PTE
-changed. The update is made only for an access that the PTE permits. A walk
+whole PTE on the cluster channels, and walks again if the PTE changed. The update is made only for an access that the PTE permits. A walk
 for a transactional lookup never writes. It logs the update in the core's
 deferred log (eight entries, updates of one PTE merged) and the update is
 applied at END, before the commit point, by a compare-and-set through the
@@ -472,11 +471,9 @@ store miss never merges into an entry whose walk has already started for loads
 or fetches only, because that walk may have passed its leaf. It takes its own
 entry, and the two walks of the page run side by side. With either ADUE set,
 the same holds for a load or fetch miss and a started walk without its access
-kind, since a walk for a store that the page does not permit leaves A clear. With ADUE set, an L2
-hit whose entry has A clear, or has D clear for a store, is treated as a miss,
-in the same way as in the L1.
-The walk caches never supply a G-stage leaf whose A, or D for a store, must be
-set, so that PTE is read and updated.
+kind, since a walk for a store that the page does not permit leaves A clear.
+With ADUE set, an L2 hit whose entry has A clear, or has D clear for a store,
+is treated as a miss, in the same way as in the L1.
 
 The walker checks the leaf against the access kinds of its miss-queue entry
 (load, store, fetch) with the privilege, SUM and MXR of the entry's context,
