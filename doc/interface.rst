@@ -1304,7 +1304,7 @@ Requests that meet
    * - transactions of two cores on one line
      - the request that the home serializes later wins and the other transaction aborts, unless it holds the token
    * - a walk's CAS and another agent's store to the PTE
-     - the CAS fails and the walk starts again from the root
+     - the CAS fails and the walk starts again
    * - requests of several cores for REQ
      - weighted round-robin by CORE_WEIGHT; walker requests count for the core whose miss they serve
    * - an APB write and traffic that uses the register
@@ -1423,7 +1423,7 @@ pulse with the walker index and an ``ADS_*`` status).
      - the PTE held the value read and now holds the value wanted
      - logged or merged
    * - ``ADS_CHANGED``
-     - the PTE differed, nothing written, the walk starts again from the root
+     - the PTE differed, nothing written, the walk starts again
      - not used
    * - ``ADS_ERROR``
      - the response had the error flag, the walk ends with an access fault
