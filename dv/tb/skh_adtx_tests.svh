@@ -3,7 +3,7 @@
 function automatic bit is_adtx_test(string name);
   case (name)
     "adtx_commit", "adtx_race", "adtx_log", "adtx_conflict", "adtx_write_capacity",
-        "adtx_dead_walk", "adtx_vs_stage", "adtx_reset", "adtx_random":
+        "adtx_dead_walk", "adtx_vs_stage", "adtx_reset", "adtx_random", "adtx_plain_deferred":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -21,6 +21,7 @@ task automatic run_adtx_test(string name);
     "adtx_dead_walk": test_adtx_dead_walk();
     "adtx_vs_stage": test_adtx_vs_stage();
     "adtx_reset": test_adtx_reset();
+    "adtx_plain_deferred": test_adtx_plain_deferred();
     default: test_adtx_random();
   endcase
   adtx_finish();
@@ -1376,4 +1377,154 @@ task automatic test_adtx_random();
   if (adtx_judge.credited.size() == 0) fail("no deferred update reached memory");
   if (home.cas_swapped == 0) fail("no plain walk set A or D");
   min_checks = CORES * sections / 2;
+endtask
+
+// A plain lookup of a page whose L1 entry is deferred must miss, walk and set
+// the bits in memory itself
+task automatic adtx_plain_walk(skh_ctx_t lookup_ctx, bit [63:0] va, skh_acc_e acc,
+                               bit [47:0] pte, bit [63:0] want, string what);
+  skh_lookup item;
+  bit [47:0] pa;
+  int reads;
+  int cas;
+  pa = {mem.read64(pte)[45:10], va[11:0]};
+  reads = adtx_reads[pte[47:6]];
+  cas = adtx_cas_seen[pte[47:3]];
+  item = adtx_post(0, lookup_ctx, va, acc, 1'b0, what);
+  item.want_fault = int'(FLT_NONE);
+  item.want_pa_set = 1'b1;
+  item.want_pa = pa;
+  sd_wait_lookup(item);
+  adtx_scan_requests();
+  if (item.fault != FLT_NONE || item.aborted || item.paddr != pa) begin
+    fail($sformatf("%s: answered %s, pa %h, aborted %0d, the test wants pa %h: %s", what,
+                   skh_fault_name(item.fault), item.paddr, item.aborted, pa, item.describe()));
+  end
+  if (item.latency <= 2) begin
+    fail($sformatf("%s: answered in %0d cycles, as an L1 hit on the deferred entry", what,
+                   item.latency));
+  end
+  if (adtx_cas_seen[pte[47:3]] != cas + 1) begin
+    fail($sformatf("%s: %0d CAS requests for PTE %h before the answer, one wanted", what,
+                   adtx_cas_seen[pte[47:3]] - cas, pte));
+  end
+  if (adtx_reads[pte[47:6]] == reads) fail($sformatf("%s: no walk read of PTE %h", what, pte));
+  if (mem.read64(pte) != want) begin
+    fail($sformatf("%s: answered while PTE %h holds %h, the test wants %h", what, pte,
+                   mem.read64(pte), want));
+  end
+endtask
+
+// A plain lookup that the L1 must answer from the entry refilled by a plain walk
+task automatic adtx_plain_hit(skh_ctx_t lookup_ctx, bit [63:0] va, skh_acc_e acc, bit [47:0] pte,
+                              string what);
+  skh_lookup item;
+  bit [47:0] pa;
+  int reads;
+  int cas;
+  pa = {mem.read64(pte)[45:10], va[11:0]};
+  reads = adtx_reads[pte[47:6]];
+  cas = adtx_cas_seen[pte[47:3]];
+  item = adtx_post(0, lookup_ctx, va, acc, 1'b0, what);
+  item.want_fault = int'(FLT_NONE);
+  item.want_pa_set = 1'b1;
+  item.want_pa = pa;
+  sd_wait_lookup(item);
+  wait_cycles(50);
+  adtx_scan_requests();
+  if (item.fault != FLT_NONE || item.aborted || item.paddr != pa) begin
+    fail($sformatf("%s: answered %s, pa %h, aborted %0d, the test wants pa %h: %s", what,
+                   skh_fault_name(item.fault), item.paddr, item.aborted, pa, item.describe()));
+  end
+  if (item.latency != 2) begin
+    fail($sformatf("%s: answered in %0d cycles, an L1 hit takes 2", what, item.latency));
+  end
+  if (adtx_reads[pte[47:6]] != reads || adtx_cas_seen[pte[47:3]] != cas) begin
+    fail($sformatf("%s: walked again (%0d reads, %0d CAS requests of PTE %h)", what,
+                   adtx_reads[pte[47:6]] - reads, adtx_cas_seen[pte[47:3]] - cas, pte));
+  end
+endtask
+
+// Core 0 looks up two clean pages in a transaction, a load on the first and a
+// store on the second, and after each makes a plain lookup of the same kind
+// and page. The plain walks set A, and A and D, before they are answered, and
+// these bits stay after ABORT. The store uses a page of its own because a
+// transactional walk that read A set would find the load's log entry made from
+// another value and abort with the A/D-conflict reason.
+task automatic test_adtx_plain_deferred();
+  skh_space space;
+  skh_ctx_t c;
+  skh_lookup item;
+  bit [63:0] load_va;
+  bit [63:0] store_va;
+  bit [47:0] load_pte;
+  bit [47:0] store_pte;
+  bit [63:0] load_start;
+  bit [63:0] store_start;
+  int events;
+  int guard_cas;
+  int guard_other;
+
+  space = new_space(ATP_SV39);
+  load_va = 64'h0000_0000_3000_0000;
+  store_va = load_va + 64'h8000;
+  load_pte = adtx_page(space, load_va);
+  store_pte = adtx_page(space, store_va);
+  load_start = mem.read64(load_pte);
+  store_start = mem.read64(store_pte);
+  c = adtx_ctx(space);
+  guard_cas = pte_guard.cas_writes;
+  guard_other = pte_guard.other_writes;
+  events = tx_cores[0].abort_events;
+  tx_cores[0].begin_tx();
+
+  // Load round
+  adtx_tx_lookup(0, c, load_va + 64'h10, SKH_ACC_LOAD, load_pte, "transactional load", item);
+  wait_cycles(50);
+  adtx_scan_requests();
+  adtx_expect_unchanged(load_pte, "transactional load");
+  if (adtx_cas_seen[load_pte[47:3]] != 0) fail("a transactional load walk sent a CAS");
+  adtx_plain_walk(c, load_va + 64'h18, SKH_ACC_LOAD, load_pte, load_start | 64'(PF_A),
+                  "plain load over a deferred entry");
+
+  // Store round
+  adtx_tx_lookup(0, c, store_va + 64'h20, SKH_ACC_STORE, store_pte, "transactional store", item);
+  wait_cycles(50);
+  adtx_scan_requests();
+  adtx_expect_unchanged(store_pte, "transactional store");
+  if (adtx_cas_seen[store_pte[47:3]] != 0) fail("a transactional store walk sent a CAS");
+  adtx_plain_walk(c, store_va + 64'h28, SKH_ACC_STORE, store_pte,
+                  store_start | 64'(PF_A | PF_D), "plain store over a deferred entry");
+  expect_no_abort(0, events, "plain lookups over deferred entries");
+
+  // Abort keeps the plain walks' bits
+  tx_cores[0].abort_tx(8'h21);
+  expect_abort(0, events, ABR_EXPLICIT, "ABORT after the plain lookups");
+  wait_cycles(300);
+  adtx_scan_requests();
+  if (mem.read64(load_pte) != (load_start | 64'(PF_A))) begin
+    fail($sformatf("load page: PTE holds %h after ABORT, the test wants %h", mem.read64(load_pte),
+                   load_start | 64'(PF_A)));
+  end
+  if (mem.read64(store_pte) != (store_start | 64'(PF_A | PF_D))) begin
+    fail($sformatf("store page: PTE holds %h after ABORT, the test wants %h",
+                   mem.read64(store_pte), store_start | 64'(PF_A | PF_D)));
+  end
+  if (adtx_changes[load_pte[47:3]] != 1 || adtx_changes[store_pte[47:3]] != 1) begin
+    fail($sformatf("PTEs changed %0d and %0d times, once each wanted",
+                   adtx_changes[load_pte[47:3]], adtx_changes[store_pte[47:3]]));
+  end
+  if (adtx_uniques(load_pte, 0, 0) + adtx_uniques(store_pte, 0, 0) != 0) begin
+    fail("the aborted transaction took a PTE line into its write set");
+  end
+  if (pte_guard.cas_writes != guard_cas + 2 || pte_guard.other_writes != guard_other) begin
+    fail($sformatf("PTE guard saw %0d CAS and %0d other writes, two CAS wanted",
+                   pte_guard.cas_writes - guard_cas, pte_guard.other_writes - guard_other));
+  end
+
+  // The plain refills survive the abort
+  adtx_plain_hit(c, load_va + 64'h30, SKH_ACC_LOAD, load_pte, "plain load after ABORT");
+  adtx_plain_hit(c, store_va + 64'h38, SKH_ACC_STORE, store_pte, "plain store after ABORT");
+  drain_and_compare();
+  min_checks = 6;
 endtask
