@@ -1381,13 +1381,15 @@ endtask
 
 // A plain lookup of a page whose L1 entry is deferred must miss, walk and set
 // the bits in memory itself
-task automatic adtx_plain_walk(skh_ctx_t lookup_ctx, bit [63:0] va, skh_acc_e acc,
-                               bit [47:0] pte, bit [63:0] want, string what);
+task automatic adtx_plain_walk(skh_ctx_t lookup_ctx, bit [63:0] va, skh_acc_e acc, bit [47:0] pte,
+                               bit [63:0] want, string what);
   skh_lookup item;
+  bit [63:0] leaf;
   bit [47:0] pa;
   int reads;
   int cas;
-  pa = {mem.read64(pte)[45:10], va[11:0]};
+  leaf = mem.read64(pte);
+  pa = {leaf[45:10], va[11:0]};
   reads = adtx_reads[pte[47:6]];
   cas = adtx_cas_seen[pte[47:3]];
   item = adtx_post(0, lookup_ctx, va, acc, 1'b0, what);
@@ -1397,21 +1399,35 @@ task automatic adtx_plain_walk(skh_ctx_t lookup_ctx, bit [63:0] va, skh_acc_e ac
   sd_wait_lookup(item);
   adtx_scan_requests();
   if (item.fault != FLT_NONE || item.aborted || item.paddr != pa) begin
-    fail($sformatf("%s: answered %s, pa %h, aborted %0d, the test wants pa %h: %s", what,
-                   skh_fault_name(item.fault), item.paddr, item.aborted, pa, item.describe()));
+    fail($sformatf(
+         "%s: answered %s, pa %h, aborted %0d, the test wants pa %h: %s",
+         what,
+         skh_fault_name(
+             item.fault
+         ),
+         item.paddr,
+         item.aborted,
+         pa,
+         item.describe()
+         ));
   end
   if (item.latency <= 2) begin
-    fail($sformatf("%s: answered in %0d cycles, as an L1 hit on the deferred entry", what,
-                   item.latency));
+    fail($sformatf(
+         "%s: answered in %0d cycles, as an L1 hit on the deferred entry", what, item.latency));
   end
   if (adtx_cas_seen[pte[47:3]] != cas + 1) begin
-    fail($sformatf("%s: %0d CAS requests for PTE %h before the answer, one wanted", what,
-                   adtx_cas_seen[pte[47:3]] - cas, pte));
+    fail($sformatf(
+         "%s: %0d CAS requests for PTE %h before the answer, one wanted",
+         what,
+         adtx_cas_seen[pte[47:3]] - cas,
+         pte
+         ));
   end
   if (adtx_reads[pte[47:6]] == reads) fail($sformatf("%s: no walk read of PTE %h", what, pte));
   if (mem.read64(pte) != want) begin
-    fail($sformatf("%s: answered while PTE %h holds %h, the test wants %h", what, pte,
-                   mem.read64(pte), want));
+    fail($sformatf(
+         "%s: answered while PTE %h holds %h, the test wants %h", what, pte, mem.read64(pte), want
+         ));
   end
 endtask
 
@@ -1419,10 +1435,12 @@ endtask
 task automatic adtx_plain_hit(skh_ctx_t lookup_ctx, bit [63:0] va, skh_acc_e acc, bit [47:0] pte,
                               string what);
   skh_lookup item;
+  bit [63:0] leaf;
   bit [47:0] pa;
   int reads;
   int cas;
-  pa = {mem.read64(pte)[45:10], va[11:0]};
+  leaf = mem.read64(pte);
+  pa = {leaf[45:10], va[11:0]};
   reads = adtx_reads[pte[47:6]];
   cas = adtx_cas_seen[pte[47:3]];
   item = adtx_post(0, lookup_ctx, va, acc, 1'b0, what);
@@ -1433,15 +1451,29 @@ task automatic adtx_plain_hit(skh_ctx_t lookup_ctx, bit [63:0] va, skh_acc_e acc
   wait_cycles(50);
   adtx_scan_requests();
   if (item.fault != FLT_NONE || item.aborted || item.paddr != pa) begin
-    fail($sformatf("%s: answered %s, pa %h, aborted %0d, the test wants pa %h: %s", what,
-                   skh_fault_name(item.fault), item.paddr, item.aborted, pa, item.describe()));
+    fail($sformatf(
+         "%s: answered %s, pa %h, aborted %0d, the test wants pa %h: %s",
+         what,
+         skh_fault_name(
+             item.fault
+         ),
+         item.paddr,
+         item.aborted,
+         pa,
+         item.describe()
+         ));
   end
   if (item.latency != 2) begin
     fail($sformatf("%s: answered in %0d cycles, an L1 hit takes 2", what, item.latency));
   end
   if (adtx_reads[pte[47:6]] != reads || adtx_cas_seen[pte[47:3]] != cas) begin
-    fail($sformatf("%s: walked again (%0d reads, %0d CAS requests of PTE %h)", what,
-                   adtx_reads[pte[47:6]] - reads, adtx_cas_seen[pte[47:3]] - cas, pte));
+    fail($sformatf(
+         "%s: walked again (%0d reads, %0d CAS requests of PTE %h)",
+         what,
+         adtx_reads[pte[47:6]] - reads,
+         adtx_cas_seen[pte[47:3]] - cas,
+         pte
+         ));
   end
 endtask
 
@@ -1493,8 +1525,8 @@ task automatic test_adtx_plain_deferred();
   adtx_scan_requests();
   adtx_expect_unchanged(store_pte, "transactional store");
   if (adtx_cas_seen[store_pte[47:3]] != 0) fail("a transactional store walk sent a CAS");
-  adtx_plain_walk(c, store_va + 64'h28, SKH_ACC_STORE, store_pte,
-                  store_start | 64'(PF_A | PF_D), "plain store over a deferred entry");
+  adtx_plain_walk(c, store_va + 64'h28, SKH_ACC_STORE, store_pte, store_start | 64'(PF_A | PF_D),
+                  "plain store over a deferred entry");
   expect_no_abort(0, events, "plain lookups over deferred entries");
 
   // Abort keeps the plain walks' bits
@@ -1503,28 +1535,100 @@ task automatic test_adtx_plain_deferred();
   wait_cycles(300);
   adtx_scan_requests();
   if (mem.read64(load_pte) != (load_start | 64'(PF_A))) begin
-    fail($sformatf("load page: PTE holds %h after ABORT, the test wants %h", mem.read64(load_pte),
-                   load_start | 64'(PF_A)));
+    fail($sformatf(
+         "load page: PTE holds %h after ABORT, the test wants %h",
+         mem.read64(
+             load_pte
+         ),
+         load_start | 64'(PF_A)
+         ));
   end
   if (mem.read64(store_pte) != (store_start | 64'(PF_A | PF_D))) begin
-    fail($sformatf("store page: PTE holds %h after ABORT, the test wants %h",
-                   mem.read64(store_pte), store_start | 64'(PF_A | PF_D)));
+    fail($sformatf(
+         "store page: PTE holds %h after ABORT, the test wants %h",
+         mem.read64(
+             store_pte
+         ),
+         store_start | 64'(PF_A | PF_D)
+         ));
   end
   if (adtx_changes[load_pte[47:3]] != 1 || adtx_changes[store_pte[47:3]] != 1) begin
-    fail($sformatf("PTEs changed %0d and %0d times, once each wanted",
-                   adtx_changes[load_pte[47:3]], adtx_changes[store_pte[47:3]]));
+    fail($sformatf(
+         "PTEs changed %0d and %0d times, once each wanted",
+         adtx_changes[load_pte[47:3]],
+         adtx_changes[store_pte[47:3]]
+         ));
   end
   if (adtx_uniques(load_pte, 0, 0) + adtx_uniques(store_pte, 0, 0) != 0) begin
     fail("the aborted transaction took a PTE line into its write set");
   end
   if (pte_guard.cas_writes != guard_cas + 2 || pte_guard.other_writes != guard_other) begin
-    fail($sformatf("PTE guard saw %0d CAS and %0d other writes, two CAS wanted",
-                   pte_guard.cas_writes - guard_cas, pte_guard.other_writes - guard_other));
+    fail($sformatf(
+         "PTE guard saw %0d CAS and %0d other writes, two CAS wanted",
+         pte_guard.cas_writes - guard_cas,
+         pte_guard.other_writes - guard_other
+         ));
   end
 
   // The plain refills survive the abort
   adtx_plain_hit(c, load_va + 64'h30, SKH_ACC_LOAD, load_pte, "plain load after ABORT");
   adtx_plain_hit(c, store_va + 64'h38, SKH_ACC_STORE, store_pte, "plain store after ABORT");
+
+  // Both rounds on one page. The transactional store's walk reads A set where
+  // the log holds the clean value, so the transaction aborts with the
+  // A/D-conflict reason and only the plain store's CAS sets D.
+  begin
+    bit [63:0] va;
+    bit [47:0] pte;
+    bit [63:0] start;
+    va = load_va + 64'h1_0000;
+    pte = adtx_page(space, va);
+    start = mem.read64(pte);
+    events = tx_cores[0].abort_events;
+    tx_cores[0].begin_tx();
+    adtx_tx_lookup(0, c, va + 64'h10, SKH_ACC_LOAD, pte, "one page, transactional load", item);
+    adtx_plain_walk(c, va + 64'h18, SKH_ACC_LOAD, pte, start | 64'(PF_A),
+                    "one page, plain load over a deferred entry");
+    expect_no_abort(0, events, "one page, plain load");
+    tx_model.ad_lookup(0, pte, cycle, 1'b1);
+    item = adtx_post(0, c, va + 64'h20, SKH_ACC_STORE, 1'b1, "one page, transactional store");
+    sd_wait_lookup(item);
+    adtx_wait_event(0, events, "a transactional store over a changed logged PTE");
+    expect_abort(0, events, ABR_AD_CONFLICT, "one page, transactional store");
+    if (!item.aborted && item.fault != FLT_NONE) begin
+      fail($sformatf(
+           "one page: transactional store answered %s: %s",
+           skh_fault_name(
+               item.fault
+           ),
+           item.describe()
+           ));
+    end
+    wait_cycles(100);
+    adtx_scan_requests();
+    if (mem.read64(pte) != (start | 64'(PF_A)) || adtx_uniques(pte, 0, 0) != 0) begin
+      fail($sformatf(
+           "one page: PTE holds %h after the A/D-conflict abort, the test wants %h",
+           mem.read64(
+               pte
+           ),
+           start | 64'(PF_A)
+           ));
+    end
+    adtx_plain_walk(c, va + 64'h28, SKH_ACC_STORE, pte, start | 64'(PF_A | PF_D),
+                    "one page, plain store");
+    adtx_plain_hit(c, va + 64'h30, SKH_ACC_LOAD, pte, "one page, plain load after the abort");
+    if (adtx_changes[pte[47:3]] != 2) begin
+      fail($sformatf("one page: PTE changed %0d times, twice wanted", adtx_changes[pte[47:3]]));
+    end
+  end
+  if (pte_guard.cas_writes != guard_cas + 4 || pte_guard.other_writes != guard_other) begin
+    fail($sformatf(
+         "PTE guard saw %0d CAS and %0d other writes in all, four CAS wanted",
+         pte_guard.cas_writes - guard_cas,
+         pte_guard.other_writes - guard_other
+         ));
+  end
   drain_and_compare();
-  min_checks = 6;
+  min_checks = 10;
 endtask
