@@ -805,6 +805,18 @@ END was taken, with a ReadUnique of its line by the core after END and no CAS.
        same updates commit after reset. This test, ``adtx_race`` and
        ``adtx_dead_walk`` also run at two cores with two walkers.
      -
+   * - ``adtx_plain_deferred``
+     - In Sv39, core 0 makes a transactional load of a clean page, which
+       leaves a deferred L1 entry, and then a plain load of the same page. The
+       plain load must miss that entry, and it is answered only after its walk
+       has set A by CAS. A transactional store and a plain store of a second
+       clean page follow, and the plain store's CAS sets A and D. After ABORT
+       both PTEs keep exactly these bits, and plain lookups of the two pages
+       hit the L1 in 2 cycles without a walk. Last, both rounds on one page:
+       the transactional store's walk reads A set where the log holds the
+       clean value, so the transaction aborts with reason 3, and the plain
+       store that follows sets D.
+     -
    * - ``adtx_random``
      - Every core runs transactions of 1 to 10 lookups on one of three spaces
        (Sv39, Sv48 and an Sv39 guest over Sv39x4), with stores to its own
