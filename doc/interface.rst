@@ -1448,7 +1448,10 @@ compare-and-set moves from the head into the register that drives the memory
 port's A/D group, and it is answered in the cycle after the memory port's
 answer. The log request of a core whose transaction is not active
 (``tx_active`` of the controller is low) is answered ``ADS_ABORTED`` and is
-neither logged nor turned into an abort.
+neither logged nor turned into an abort. The same holds for a log request that
+waited at the input or in the queue in a cycle in which its core aborted or
+had no active transaction, even when the core has begun a new transaction by
+the time the request reaches the head of the queue.
 
 Each core's transaction controller pulses ``ad_apply`` in the cycle after END
 at depth 1 is taken, and waits for ``ad_applied`` before it waits for

@@ -170,6 +170,64 @@ module skh_adupd #(
 
   assign {req_log, req_walker, req_core, req_addr, req_old, req_new} = head_q;
 
+  // Dead log requests
+  // A log request whose core aborts or has no active transaction while it
+  // waits at the input or in the queue is marked dead, because the core can
+  // begin a new transaction before the request reaches the head. A dead
+  // request is answered aborted and neither logged nor turned into an abort.
+  wire [CORES-1:0] tx_gone = tx_abort_i | ~tx_active_i;
+  wire [CORE_W-1:0] spare_core = spare_q[REQ_W-2-WK_W-:CORE_W];
+  wire spare_log = spare_q[REQ_W-1];
+  reg in_dead_q;
+  reg head_dead_q;
+  reg spare_dead_q;
+  reg in_gone;
+  reg head_gone;
+  reg spare_gone;
+
+  always @(*) begin
+    in_gone = 1'b0;
+    head_gone = 1'b0;
+    spare_gone = 1'b0;
+    for (c = 0; c < CORES; c = c + 1) begin
+      if (wk_req_core_i == c[CORE_W-1:0]) begin
+        in_gone = tx_gone[c];
+      end
+      if (req_core == c[CORE_W-1:0]) begin
+        head_gone = tx_gone[c];
+      end
+      if (spare_core == c[CORE_W-1:0]) begin
+        spare_gone = tx_gone[c];
+      end
+    end
+  end
+
+  wire in_dead = wk_req_log_i && (in_dead_q || in_gone);
+  wire head_dead = req_log && (head_dead_q || head_gone);
+  wire spare_dead = spare_log && (spare_dead_q || spare_gone);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_dead_q <= 1'b0;
+      head_dead_q <= 1'b0;
+      spare_dead_q <= 1'b0;
+    end else begin
+      in_dead_q <= wk_req_valid_i && !req_take && in_dead;
+
+      if (!head_valid_q || req_pop) begin
+        head_dead_q <= spare_valid_q ? spare_dead : in_dead;
+      end else begin
+        head_dead_q <= head_dead;
+      end
+
+      if (req_take && (spare_valid_q || (head_valid_q && !req_pop))) begin
+        spare_dead_q <= in_dead;
+      end else begin
+        spare_dead_q <= spare_dead;
+      end
+    end
+  end
+
   wire [CORES-1:0] core_sel;
   wire [CORES-1:0] cas_hold;
 
@@ -346,7 +404,7 @@ module skh_adupd #(
       ) u_log (
           .clk(clk),
           .rst_n(rst_n),
-          .log_valid_i(log_take && core_sel[gc]),
+          .log_valid_i(log_take && !head_dead && core_sel[gc]),
           .log_addr_i(req_addr),
           .log_old_i(req_old),
           .log_new_i(req_new),
@@ -404,7 +462,7 @@ module skh_adupd #(
         end
       end else if (log_take) begin
         rsp_walker_q <= req_walker;
-        rsp_status_q <= log_status_sel;
+        rsp_status_q <= head_dead ? ADS_ABORTED : log_status_sel;
       end
     end
   end

@@ -9,6 +9,7 @@ module skh_adupd_chk #(
     wk_req_ready_o,
     wk_req_log_i,
     wk_req_walker_i,
+    wk_req_core_i,
     wk_rsp_valid_o,
     wk_rsp_walker_o,
     wk_rsp_status_o,
@@ -49,6 +50,7 @@ module skh_adupd_chk #(
   input logic wk_req_ready_o;
   input logic wk_req_log_i;
   input logic [WK_W-1:0] wk_req_walker_i;
+  input logic [CORE_W-1:0] wk_req_core_i;
   input logic wk_rsp_valid_o;
   input logic [WK_W-1:0] wk_rsp_walker_o;
   input logic [ADS_W-1:0] wk_rsp_status_o;
@@ -164,6 +166,53 @@ module skh_adupd_chk #(
   assert property (wk_rsp_valid_o && is_log_q[wk_rsp_walker_o]
       |-> wk_rsp_status_o == ADS_OK || wk_rsp_status_o == ADS_ABORTED)
   else $error("deferred update answered %0d", wk_rsp_status_o);
+
+  // Log requests caught by an abort
+  // A log request whose core aborts or has no active transaction in any cycle
+  // from the one it is first shown in up to the one it is handled in belongs
+  // to a finished transaction.
+  logic [CORES-1:0] tx_gone;
+  logic in_doomed_q;
+  logic in_gone;
+  logic [WALKERS-1:0] doomed_q;
+  logic [CORE_W-1:0] log_core_q[WALKERS];
+
+  function automatic logic gone_of(logic [CORE_W-1:0] core);
+    gone_of = 1'b0;
+    for (int c = 0; c < CORES; c++) begin
+      if (core == CORE_W'(c)) gone_of = tx_gone[c];
+    end
+  endfunction
+
+  assign tx_gone = tx_abort_i | ~tx_active_i;
+  assign in_gone = wk_req_log_i && (in_doomed_q || gone_of(wk_req_core_i));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_doomed_q <= 1'b0;
+      doomed_q <= '0;
+    end else begin
+      in_doomed_q <= wk_req_valid_i && !wk_req_ready_o && in_gone;
+      for (int w = 0; w < WALKERS; w++) begin
+        if (req_take && wk_req_walker_i == WK_W'(w)) begin
+          doomed_q[w]   <= in_gone;
+          log_core_q[w] <= wk_req_core_i;
+        end else if (busy_q[w] && is_log_q[w] && gone_of(log_core_q[w])) begin
+          doomed_q[w] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_doomed_log :
+  assert property (wk_rsp_valid_o && is_log_q[wk_rsp_walker_o] && doomed_q[wk_rsp_walker_o]
+      |-> wk_rsp_status_o == ADS_ABORTED && !tx_abort_req_o[log_core_q[wk_rsp_walker_o]])
+  else
+    $error(
+        "walker %0d: finished log request answered %0d or aborting",
+        wk_rsp_walker_o,
+        wk_rsp_status_o
+    );
 
   a_cas_kind :
   assert property (cas_take |-> busy_q[mp_req_id_o[WK_W-1:0]] && !is_log_q[mp_req_id_o[WK_W-1:0]])
@@ -334,6 +383,7 @@ bind skh_adupd skh_adupd_chk #(
     .wk_req_ready_o(wk_req_ready_o),
     .wk_req_log_i(wk_req_log_i),
     .wk_req_walker_i(wk_req_walker_i),
+    .wk_req_core_i(wk_req_core_i),
     .wk_rsp_valid_o(wk_rsp_valid_o),
     .wk_rsp_walker_o(wk_rsp_walker_o),
     .wk_rsp_status_o(wk_rsp_status_o),

@@ -152,6 +152,7 @@ module tb_adupd;
   int n_conflict = 0;
   int n_late = 0;
   int n_cas_held = 0;
+  int n_doomed = 0;
   int n_ru = 0;
   int n_ru_held = 0;
 
@@ -181,6 +182,7 @@ module tb_adupd;
     logic [PTE_VALUE_W-1:0] want;
     logic sent;
     logic answered_home;
+    logic doomed;
     logic [ADS_W-1:0] expect_status;
   } walker_t;
   walker_t walker[WALKERS];
@@ -262,7 +264,9 @@ module tb_adupd;
         for (int index = 0; index < m_log[c].size(); index++)
         if (m_log[c][index].addr == walker[log_walker].addr) hit = index;
         status = ADS_ABORTED;
-        if (!open) begin
+        if (walker[log_walker].doomed) begin
+          n_doomed++;
+        end else if (!open) begin
           expect_abort  = p_active[c] && !p_abort[c] && !m_dead[c];
           expect_reason = ABR_AD_CONFLICT;
           if (expect_abort) n_late++;
@@ -395,6 +399,15 @@ module tb_adupd;
       model_reset();
     end else begin
       model_cycle();
+
+      // A log request shown or queued in a cycle with its core aborting or
+      // outside a transaction belongs to a finished transaction
+      for (int w = 0; w < WALKERS; w++) begin
+        if (walker[w].busy && walker[w].log
+            && (tx_abort[walker[w].core] || !tx_active[walker[w].core])) begin
+          walker[w].doomed = 1'b1;
+        end
+      end
 
       // CAS as sent
       if (mp_req_valid && mp_req_ready) begin
@@ -563,6 +576,7 @@ module tb_adupd;
         want: want,
         sent: 1'b0,
         answered_home: 1'b0,
+        doomed: 1'b0,
         expect_status: ADS_OK
     };
     answer_seen[w] = 1'b0;
@@ -794,6 +808,125 @@ module tb_adupd;
     ts_ready_rate = 70;
   endtask
 
+  // Abort of a core while its log request waits. Core 0 holds a CAS at the
+  // head of the queue (its line is in core 0's handed-over log), so the log
+  // request of core c stays queued across c's abort and the next BEGIN.
+  task automatic hold_queue_head(int line);
+    logic [ADS_W-1:0] status;
+    tx_begin(0);
+    handed[0].delete();
+    request(0, 1'b1, 0, pte_addr(line), mem_read(pte_addr(line)), mem_read(pte_addr(line)) | BIT_A,
+            status);
+    expect_status("update of the holding core", status, ADS_OK);
+    tx_end(0);
+    wait_applied(0, 50);
+    send(0, 1'b0, 0, pte_addr(line + 1), mem_read(pte_addr(line + 1)), mem_read(pte_addr(line + 1)
+         ) | BIT_A);
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic release_queue_head();
+    logic [ADS_W-1:0] status;
+    tx_commit(0);
+    wait_answer(0, 200, status);
+    expect_status("CAS behind the held log line", status, ADS_OK);
+  endtask
+
+  task automatic expect_empty_handover(int c, string what);
+    handed[c].delete();
+    tx_end(c);
+    wait_applied(c, 50);
+    if (handed[c].size() != 0)
+      fail($sformatf("%s: %0d entries handed over", what, handed[c].size()));
+    tx_commit(c);
+  endtask
+
+  task automatic abort_window();
+    logic [ADS_W-1:0] status;
+    logic [ADS_W-1:0] second;
+    int c;
+    c = CORES - 1;
+    mp_err_rate = 0;
+    ts_ready_rate = 100;
+
+    // Abort in the cycle the request is taken, BEGIN in the next cycle
+    hold_queue_head(0);
+    tx_begin(c);
+    repeat (2) @(posedge clk);
+    #2;
+    abort_now[c] = 1'b1;
+    @(posedge clk);
+    fork
+      send(1, 1'b1, c, pte_addr(6), mem_read(pte_addr(6)), mem_read(pte_addr(6)) | BIT_A);
+    join_none
+    #8;
+    if (!(tx_abort[c] && wk_req_valid && wk_req_ready && wk_req_walker == 1)) begin
+      fail("abort window: request not taken in the abort cycle");
+    end
+    @(posedge clk);
+    tx_begin(c);
+    repeat (5) @(posedge clk);
+    if (answer_seen[1]) fail("abort window: request not held behind the CAS");
+    release_queue_head();
+    wait_answer(1, 200, status);
+    expect_status("request taken in the abort cycle", status, ADS_ABORTED);
+    expect_empty_handover(c, "request taken in the abort cycle");
+
+    // Abort while the request waits in the queue
+    hold_queue_head(0);
+    tx_begin(c);
+    send(1, 1'b1, c, pte_addr(6), mem_read(pte_addr(6)), mem_read(pte_addr(6)) | BIT_A);
+    repeat (4) @(posedge clk);
+    tx_explicit_abort(c);
+    repeat (2) @(posedge clk);
+    tx_begin(c);
+    repeat (5) @(posedge clk);
+    release_queue_head();
+    wait_answer(1, 200, status);
+    expect_status("request queued across the abort", status, ADS_ABORTED);
+    expect_empty_handover(c, "request queued across the abort");
+
+    // Abort while one request is queued and another waits at the input
+    if (WALKERS >= 3) begin
+      hold_queue_head(0);
+      tx_begin(c);
+      send(1, 1'b1, c, pte_addr(6), mem_read(pte_addr(6)), mem_read(pte_addr(6)) | BIT_A);
+      fork
+        send(2, 1'b1, c, pte_addr(9), mem_read(pte_addr(9)), mem_read(pte_addr(9)) | BIT_A);
+      join_none
+      repeat (4) @(posedge clk);
+      #1;
+      if (!(wk_req_valid && !wk_req_ready)) fail("abort window: no request waiting at the input");
+      tx_explicit_abort(c);
+      repeat (2) @(posedge clk);
+      tx_begin(c);
+      repeat (5) @(posedge clk);
+      release_queue_head();
+      wait_answer(1, 200, status);
+      wait_answer(2, 200, second);
+      expect_status("queued request across the abort", status, ADS_ABORTED);
+      expect_status("request at the input across the abort", second, ADS_ABORTED);
+      expect_empty_handover(c, "requests waiting across the abort");
+    end
+
+    // A request of the new transaction behind the same hold is logged
+    hold_queue_head(0);
+    tx_begin(c);
+    send(1, 1'b1, c, pte_addr(6), mem_read(pte_addr(6)), mem_read(pte_addr(6)) | BIT_A);
+    repeat (5) @(posedge clk);
+    release_queue_head();
+    wait_answer(1, 200, status);
+    expect_status("request of a live transaction behind the hold", status, ADS_OK);
+    handed[c].delete();
+    tx_end(c);
+    wait_applied(c, 50);
+    if (handed[c].size() != 1) fail("live request behind the hold not handed over");
+    tx_commit(c);
+
+    mp_err_rate   = 5;
+    ts_ready_rate = 70;
+  endtask
+
   // Random phase
   task automatic walker_agent(int w);
     logic [ADS_W-1:0] status;
@@ -929,6 +1062,7 @@ module tb_adupd;
     #1 rst_n = 1'b1;
 
     directed();
+    abort_window();
     random_phase(20000);
     reset_phase();
     random_phase(10000);
@@ -944,7 +1078,8 @@ module tb_adupd;
         n_merges, n_conflict, n_cap, n_late, n_transfers, n_applied);
     if (n_cas[ADS_OK] == 0 || n_cas[ADS_CHANGED] == 0 || n_cas[ADS_ERROR] == 0)
       fail("a CAS answer never seen");
-    if (n_merges == 0 || n_conflict == 0 || n_cap == 0 || n_late == 0)
+    $display("log requests of finished transactions %0d", n_doomed);
+    if (n_merges == 0 || n_conflict == 0 || n_cap == 0 || n_late == 0 || n_doomed == 0)
       fail("a log case never seen");
     if (n_ru == 0 || n_ru_held == 0) fail("no ReadUnique taken or held");
     if (n_transfers == 0 || n_applied == 0 || n_cas_held == 0) fail("no handover or held CAS seen");
