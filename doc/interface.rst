@@ -1391,7 +1391,9 @@ entries to waiting after a cancel or a stale walk. ``walk_done_*`` (valid and
 ready) ends a walk with its result and whether it may be filled into the L2.
 While a result waits for ready, fill may fall and aborted may rise, and every
 other field holds.
-``tx_abort`` of a core kills its transactional entries and walks.
+``tx_abort`` of a core kills its transactional entries and walks, and
+``mq_rd_dead`` marks a walk started for an entry that an earlier abort killed
+while it waited, so that walk is dead from its start.
 ``walk_busy`` and ``walk_core`` show, for every walker, whether it holds a walk
 and the core whose miss it serves, for the register block's counters.
 

@@ -37,6 +37,7 @@ module skh_l2tlb #(
     mq_rd_ctx_o,
     mq_rd_accmask_o,
     mq_rd_tx_o,
+    mq_rd_dead_o,
     mq_rd_core_o,
     walk_requeue_i,
     walk_done_valid_i,
@@ -102,6 +103,7 @@ module skh_l2tlb #(
   output wire [CTX_W-1:0] mq_rd_ctx_o;
   output wire [ACC_KINDS-1:0] mq_rd_accmask_o;
   output wire mq_rd_tx_o;
+  output wire mq_rd_dead_o;
   output wire [CORE_W-1:0] mq_rd_core_o;
   input wire [MQ_ENTRIES-1:0] walk_requeue_i;
   input wire walk_done_valid_i;
@@ -672,6 +674,7 @@ module skh_l2tlb #(
       .mq_rd_ctx_o(mq_rd_ctx_o),
       .mq_rd_accmask_o(mq_rd_accmask_o),
       .mq_rd_tx_o(mq_rd_tx_o),
+      .mq_rd_dead_o(mq_rd_dead_o),
       .mq_rd_core_o(mq_rd_core_o),
       .walk_requeue_i(walk_requeue_i),
       .offer_valid_i(walk_done_valid_i),

@@ -33,6 +33,7 @@ module skh_l2tlb_mq #(
     mq_rd_ctx_o,
     mq_rd_accmask_o,
     mq_rd_tx_o,
+    mq_rd_dead_o,
     mq_rd_core_o,
     walk_requeue_i,
     offer_valid_i,
@@ -100,6 +101,7 @@ module skh_l2tlb_mq #(
   output wire [CTX_W-1:0] mq_rd_ctx_o;
   output wire [ACC_KINDS-1:0] mq_rd_accmask_o;
   output wire mq_rd_tx_o;
+  output wire mq_rd_dead_o;
   output wire [CORE_W-1:0] mq_rd_core_o;
   input wire [MQ_ENTRIES-1:0] walk_requeue_i;
 
@@ -221,6 +223,7 @@ module skh_l2tlb_mq #(
   assign mq_rd_ctx_o = ctx_q[walk_start_mq_i];
   assign mq_rd_accmask_o = acc_q[walk_start_mq_i];
   assign mq_rd_tx_o = tx_q[walk_start_mq_i];
+  assign mq_rd_dead_o = dead_q[walk_start_mq_i];
   assign mq_rd_core_o = core_q[walk_start_mq_i];
 
   // Shootdown match per entry

@@ -284,6 +284,7 @@ module skh_top #(
   wire [CTX_W-1:0] mq_rd_ctx;
   wire [2:0] mq_rd_accmask;
   wire mq_rd_tx;
+  wire mq_rd_dead;
   wire [CORE_W-1:0] mq_rd_core;
   wire [MQ_ENTRIES-1:0] walk_requeue;
   wire walk_done_valid;
@@ -643,6 +644,7 @@ module skh_top #(
       .mq_rd_ctx_o(mq_rd_ctx),
       .mq_rd_accmask_o(mq_rd_accmask),
       .mq_rd_tx_o(mq_rd_tx),
+      .mq_rd_dead_o(mq_rd_dead),
       .mq_rd_core_o(mq_rd_core),
       .walk_requeue_i(walk_requeue),
       .walk_done_valid_i(walk_done_valid),
@@ -680,6 +682,7 @@ module skh_top #(
       .mq_rd_ctx_i(mq_rd_ctx),
       .mq_rd_accmask_i(mq_rd_accmask),
       .mq_rd_tx_i(mq_rd_tx),
+      .mq_rd_dead_i(mq_rd_dead),
       .mq_rd_core_i(mq_rd_core),
       .walk_requeue_o(walk_requeue),
       .walk_done_valid_o(walk_done_valid),

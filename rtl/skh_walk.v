@@ -17,6 +17,7 @@ module skh_walk (
     mq_rd_ctx_i,
     mq_rd_accmask_i,
     mq_rd_tx_i,
+    mq_rd_dead_i,
     mq_rd_core_i,
     walk_requeue_o,
     walk_done_valid_o,
@@ -86,6 +87,7 @@ module skh_walk (
   input wire [CTX_W-1:0] mq_rd_ctx_i;
   input wire [ACCMASK_W-1:0] mq_rd_accmask_i;
   input wire mq_rd_tx_i;
+  input wire mq_rd_dead_i;
   input wire [CORE_W-1:0] mq_rd_core_i;
   output wire [MQ_ENTRIES-1:0] walk_requeue_o;
   output wire walk_done_valid_o;
@@ -256,9 +258,11 @@ module skh_walk (
   wire [CORE_W-1:0] alloc_core = mq_core_i[alloc_mq*CORE_W+:CORE_W];
   wire [PART_W-1:0] alloc_part = mq_part_i[alloc_mq*PART_W+:PART_W];
 
-  // A walk loaded now was chosen last cycle, so an abort seen then kills it too
+  // A walk loaded now was chosen last cycle, so an abort seen then kills it
+  // too. A miss that waited for a walker across an abort is dead already.
   reg  [ CORES-1:0] tx_abort_q;
-  wire [ CORES-1:0] ld_abort = tx_abort_i | tx_abort_q;
+  wire [ CORES-1:0] ld_dead = mq_rd_dead_i ? ({{(CORES - 1) {1'b0}}, 1'b1} << mq_rd_core_i) : {CORES{1'b0}};
+  wire [ CORES-1:0] ld_abort = tx_abort_i | tx_abort_q | ld_dead;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

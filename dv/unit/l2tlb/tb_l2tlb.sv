@@ -79,6 +79,7 @@ module tb_l2tlb;
   wire [CTX_W-1:0] mq_rd_ctx;
   wire [2:0] mq_rd_accmask;
   wire mq_rd_tx;
+  wire mq_rd_dead;
   wire [CORE_W-1:0] mq_rd_core;
   logic [MQ_ENTRIES-1:0] walk_requeue;
   logic walk_done_valid;
@@ -129,6 +130,7 @@ module tb_l2tlb;
       .mq_rd_ctx_o(mq_rd_ctx),
       .mq_rd_accmask_o(mq_rd_accmask),
       .mq_rd_tx_o(mq_rd_tx),
+      .mq_rd_dead_o(mq_rd_dead),
       .mq_rd_core_o(mq_rd_core),
       .walk_requeue_i(walk_requeue),
       .walk_done_valid_i(walk_done_valid),
