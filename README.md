@@ -105,8 +105,9 @@ mutated copy, and `dv/mutants/waivers.tsv` gives the reason for each waived
 row. `make model` runs the protocol models of `dv/protocol/`, and `make synth`
 synthesizes the full-size default build and times it before placement, both
 outside CI. Tests listed in `dv/tests/cases/known_fail.list` are reported as
-known failures and do not fail `make test`. `.ci/run` on a clean clone with an empty HOME, installs included,
-took 13 minutes on an eight-core machine, against an aim of ten.
+known failures and do not fail `make test`. `make ci` on a clone took 23
+minutes on an eight-core machine. That is past the aim of ten minutes for
+lint, test and elab, and within the half hour aimed at once mutants join.
 
 The simulator and synthesis tool are named only in `tools/`, whose README gives
 their versions and which tool runs each step. The other steps use Verilator
@@ -127,19 +128,21 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | ADDR_ASID and ADDR shootdown, all cores translating, 60-cycle memory | 48 cycles | 7 and 8 cycles at most | `make test T=top_sd_latency` |
 | ASID and VMID shootdown, same load | 120 cycles | 7 and 6 cycles at most | `make test T=top_sd_latency` |
 | Reads per repeated walk in one address space, walk caches on | (none) | Sv39 1 (3 uncached), Sv48 1 (4), Sv48 over Sv48x4 2 (24) | `make test T=top_sd_wcache_reads` |
-| Fairness, 8 cores on 16 lines, 200,000 cycles, token on | every core at least 60% of its equal share | lowest core at 90.8% | `make test T=top_fair_target` |
+| Stale-walk progress, four misses of one 1 GiB region, ADDR_ASID into it every 100 cycles | every miss within 2,000 cycles | 300 misses, slowest 445 cycles | `make test T=top_sd_stale_walk_progress_4` |
+| Fairness, 8 cores on 16 lines, 200,000 cycles, token on | every core at least 60% of its equal share | lowest core at 77.8% | `make test T=top_fair_target` |
 | Same workload with the token off (threshold 0) | reported only | 6 sections in all, lowest core at 0% | `make test T=top_fair_token_off` |
-| Isolation, VM B's p99 translation latency with VM A flooding | rise of at most 25%, no VM B abort from VM A | rise of 42.9% (808 to 1,155 cycles), no VM B abort | `make test T=top_iso_target` |
+| Isolation, VM B's p99 translation latency with VM A flooding | rise of at most 25%, no VM B abort from VM A | rise of 42.5% (810 to 1,155 cycles), no VM B abort | `make test T=top_iso_target` |
 | Cross-check with Spike | every access agrees | 96 of 96 accesses in 3 cases, 3 of 3 planted disagreements caught | `make isa` |
 | Lint, default build and six corners | clean | clean, Verilator and slang | `make lint` |
 | Latches, loops, drivers | none | none | `make elab` |
-| Regression | every test passes | 155 passed, 0 failed, 2 known failures (listed below) | `make test` |
-| Mutants | every one killed, proved equivalent or waived (two at most) | 46 rows: 41 killed, 3 proved equivalent (M007, M011, M017), 2 waived (M012, M038), none survive, in 6.6 minutes | `make mutants` |
-| Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -478.8 ps, 100,000 or more failing endpoints; 1,687,200 cells, 305,698 registers, 286,715 um2 | `make synth` |
+| Regression | every test passes | 201 passed, 0 failed, 1 known failure (listed below) | `make test` |
+| Mutants | every one killed, proved equivalent or waived (two at most) | 50 rows: 45 killed, 3 proved equivalent (M007, M011, M017), 2 waived (M012, M038), none survive | `make mutants` |
+| Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -459.5 ps, 99,305 failing endpoints; 1,777,781 cells, 323,016 registers, 300,121 um2 | `make synth` |
 | Protocol models | no error, under 5 minutes each | message model 23.4 M states in 149 s, walker run 2.8 M states in 241 s, pipeline model 0.7 M states in 10 s, no error (not rerun with the token unit's retry table) | `make model` |
 
-The synthesis figure was measured before the last changes to the register
-block's checkers and the walk-cache checker, which do not reach the netlist.
+The synthesis figure was measured before the last two fixes, the A/D unit's
+handling of requests that wait across an abort and the miss queue's dead flag
+to the walker pool, which add a few flops and gates.
 
 ## Known issues
 
@@ -151,7 +154,7 @@ Features not built yet:
 
 Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
 
-* The isolation target. VM B's p99 translation latency rises 42.9% when VM A
+* The isolation target. VM B's p99 translation latency rises 42.5% when VM A
   walks and shoots down its own entries every 100 cycles, against a target of
   25%. Partition masks and quotas are in place and no VM B transaction aborts.
   The breakdown that the test prints with `+ISO_TRACE` (in a build with
@@ -165,16 +168,15 @@ Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
   and to between -1.3% and 25.6% on five other seeds, in a trial build. That
   change needs the miss queue to mark such entries and is not in this build.
 * Timing. The full-size build misses 1.875 ns at the slow corner before
-  placement by 478.8 ps. The first synthesis, of the design before the
+  placement by 459.5 ps. The first synthesis, of the design before the
   shootdown, walk-cache, token and register units were added, missed by
-  442 ps. The worst paths run from the memory port's response
-  register into the walkers' re-read compare (-479 ps), from
-  `sd_req_valid_i` into the register block's counters (-452 ps), inside the
-  L2 miss queue and replay entries (-424 ps), in the L1 TLBs (-308 ps), the
-  transaction set (-223 ps) and the token unit (-184 ps). The transaction
-  set's pair-queue path, the L1's context compare and the L2's walk-result
-  path were pipelined after the first synthesis, which took the transaction
-  set from -518 ps to -223 ps, but new logic added paths of its own.
+  442 ps, and the build before A/D updating by 478.8 ps. The worst paths run
+  from one walker's state into another walker's address register (-460 ps),
+  from `sd_req_valid_i` into the register block's counters (-417 ps), from
+  the memory port's snoop slot into a write set's request line (-393 ps),
+  through the L1 CAM's registered context compare into its hit register
+  (-383 ps), and from the miss queue's core field into its context register
+  (-349 ps). skh_adupd and the memory port end no failing path.
 * Lookups under the shootdown latency test's command rate. With ASID and VMID
   commands every few cycles, each walk is made stale about nine times, and
   of 225 lookups answered 153 take more than 40 cycles (slowest 7,425).
@@ -211,3 +213,7 @@ Known weaknesses of what is built:
 * `top_pc_own_walker_cas` covers one plain load at one timing, with no store
   and no guest. `top_pc_retry_with_committed_data` covers a committed line
   that waits for WDAT credits, not one whose WriteBack the home has accepted.
+* The top-level testbench does not build under Verilator, because a task of
+  the isolation test forks processes that use its arguments (Verilator's
+  IMPURE error). The simulator runs it, so make test is unaffected, but a
+  coverage run in Verilator needs that task rewritten first.
