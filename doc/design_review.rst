@@ -129,3 +129,45 @@ First review
      - high
      - Only the block's side of a core (agent c) making that core's own write-set ReadUnique is exempt from the read-set and speculative checks. Requests of the core's data cache, walks and A/D updates are checked like any other agent's, and committed lines are checked for every requester and answered with data.
      - ``top_tx_own_load``, ``top_pc_own_cache_speculative_line``; message protocol model
+
+Isolation change review
+-----------------------
+
+The design of following entries and walker maxima was reviewed before its RTL
+was written. The top-level tests named below are written from the interface
+specification alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - IR-1
+     - Under ADUE a plain store miss followed a plain load walk of a clean page. The walk filled the L2 with D clear, and the store's replay either missed and left the entry neither answered nor waiting, so the core hung, or answered with D clear. A shootdown, an eviction or a context retirement between the fill and the replay also lost the replay.
+     - high
+     - The following entry's replay is an ordinary lookup with its own access kind, privilege, SUM and MXR. A miss, a stale result, or a hit lacking A (or D for a store, in either stage) sends it back to waiting, a store following an entry with no store waits for a walker directly, and an entry leaves the queue only when answered.
+     - ``top_follow_store_after_load_ad``, ``top_follow_leader_events``; skh_l2tlb unit bench, a store following a load leader and the bounded progress check
+   * - IR-2
+     - A flooding partition at its maximum still counted as waiting, so walks of a busy partition were cancelled for a miss that could not take the freed walker, and walkers sat idle.
+     - high
+     - A miss counts as waiting, for the round-robin, both quota rules and cancellation, only while its partition is below its maximum, and a walk is cancelled only for such a miss, which takes the freed walker in the same cycle.
+     - ``top_walk_max_share``
+   * - IR-3
+     - With maxima set equal to quotas, the host partition's quota of 0 gave it a maximum of 0, so an HS-mode miss was never walked and the core hung.
+     - high
+     - The maximum is 1 to WALKERS and a write of 0 reads back 1. The isolation example of the interface specification gives the host partition's settings.
+     - ``top_walk_max_host``
+   * - IR-4
+     - A transactional miss found the plain entry of its page waiting, not walking, and took its own entry without following. Both walked, the transactional walk logged A, the plain walk set A, and END aborted with the A/D-conflict reason.
+     - medium
+     - A miss follows the oldest entry of its context and page, waiting or walking. Duplicate L2 fills of one page overwrite the existing way.
+     - ``top_follow_tx_behind_plain``
+   * - IR-5
+     - The token holder's transactional miss followed another core's plain walk, whose compare-and-set snooped the holder's read set. The holder answered RETRY and waited on the walk until the 512-cycle limit aborted it.
+     - medium
+     - The token holder's transactional misses never follow.
+     - ``top_follow_token_holder``; skh_l2tlb unit bench, the token holder's miss walked on its own

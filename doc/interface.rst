@@ -469,9 +469,10 @@ the privilege mode and the SUM and MXR bits of the miss that took the entry, so
 with either ADUE set only misses that agree on all of them share a walk. A
 store miss never merges into an entry whose walk has already started for loads
 or fetches only, because that walk may have passed its leaf. It takes its own
-entry, and the two walks of the page run side by side. With either ADUE set,
-the same holds for a load or fetch miss and a started walk without its access
-kind, since a walk for a store that the page does not permit leaves A clear.
+entry, which follows the started walk and is walked only if that walk's result
+does not serve it (see Following entries). With either ADUE set, the same holds
+for a load or fetch miss and a started walk without its access kind, since a
+walk for a store that the page does not permit leaves A clear.
 With ADUE set, an L2 hit whose entry has A clear, or has D clear for a store,
 is treated as a miss, in the same way as in the L1.
 
@@ -619,7 +620,8 @@ the L1 and hit the L2, each is answered six cycles after the L1 sent it, even
 while the core holds its whole share of the miss queue. Only a miss that needs
 a walk is bounded by that share. A miss that finds no room is parked and
 replayed later (see Miss queue and walker pool). While a core has a replay
-ready, the replay takes the core's request slot and the L1's request waits.
+ready, the replay takes the core's request slot and the L1's request waits. A
+lookup of a following miss-queue entry takes the slot ahead of both.
 
 Transactional-use marks
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1194,7 +1196,7 @@ normally. Bits that a register does not define read 0 and ignore writes.
    * - 0x0C4 + 8p
      - PART_QUOTA[p]
      - RW
-     - walkers partition p may hold while another partition waits, 3:0, reset 8
+     - walker quota, the walkers partition p may hold while another partition waits, 3:0, reset 8; walker maximum 11:8, reset WALKERS, a write of 0 stores 1 and a write above WALKERS stores WALKERS
    * - 0x400 + 0x40c + 4k
      - COUNT[c][k]
      - RW, write clears
@@ -1264,8 +1266,10 @@ already under way see the old or the new value as follows.
      - fills that start after the write. A fill in progress keeps the masks it latched at its start, and a waiting miss fills with the masks current when its fill starts.
    * - PART_MASK walk-cache group mask
      - not used until the walk caches are built
-   * - CORE_QUOTA, PART_QUOTA
+   * - CORE_QUOTA, PART_QUOTA quota
      - every walker allocation and cancellation from the next cycle, so lowering a quota can cancel walks already running
+   * - PART_QUOTA maximum
+     - every walker allocation and cancellation from the next cycle. A maximum written below the walkers a partition holds cancels none of them, and the partition starts no walk until it holds fewer than the new maximum.
    * - CORE_WEIGHT
      - REQ arbitration from the next cycle
    * - TOKEN_THRESHOLD
@@ -1290,9 +1294,11 @@ Requests that meet
    * - a lookup and a shootdown apply in the same cycle
      - the lookup may return the old translation and counts as a use of it (a transactional lookup marks it, and the transaction aborts)
    * - misses of several cores to one page and context
-     - plain misses share one walk, and a transactional miss shares a walk only with misses of the same core and transaction
+     - plain misses share one walk, and a transactional miss shares a walk only with misses of the same core and transaction; the other misses follow the oldest entry and look up the L2 when it is filled
    * - a store miss and a walk of its page started for loads or fetches only
-     - the store takes its own miss-queue entry and walk (with ADUE set, so does any miss whose access kind the started walk lacks)
+     - the store takes its own miss-queue entry, which follows that walk and waits for a walker of its own once the walk answers (with ADUE set, any miss whose access kind the started walk lacks follows it too)
+   * - the token holder's transactional miss and a walk of its page
+     - the miss takes its own entry and walk and never follows
    * - a walk result and a matching shootdown applied between the result's first offer and its answer
      - the entry waits for a new walk, which answers its requesters
    * - shootdowns from several cores
@@ -1391,11 +1397,109 @@ entries to waiting after a cancel or a stale walk. ``walk_done_*`` (valid and
 ready) ends a walk with its result and whether it may be filled into the L2.
 While a result waits for ready, fill may fall and aborted may rise, and every
 other field holds.
+``tok_holder`` flags the core whose transaction holds the serialization
+token, for the following rule below.
 ``tx_abort`` of a core kills its transactional entries and walks, and
 ``mq_rd_dead`` marks a walk started for an entry that an earlier abort killed
 while it waited, so that walk is dead from its start.
 ``walk_busy`` and ``walk_core`` show, for every walker, whether it holds a walk
 and the core whose miss it serves, for the register block's counters.
+
+Following entries
+^^^^^^^^^^^^^^^^^
+
+A plain miss merges into a plain entry of the same context and 4 KiB page,
+waiting or walking, and a transactional miss merges only into a transactional
+entry of its own core, under the rules of Accessed and dirty bits. A miss that
+finds an entry of its context and page, waiting or walking, but cannot merge
+into it still takes an entry of its own, and that entry follows the oldest such
+entry, its leader. Here the context is the address space alone (V, the
+translation modes, the VMID, the ASID and the ADUE bits), so the miss may
+differ from the leader in privilege, SUM, MXR and access kind. Typical
+followers are a transactional miss of another core, a store behind a walk
+started for loads, and with ADUE set a miss whose privilege, SUM, MXR or access
+kind the leader lacks. A group of cores that miss on one page thus uses one
+walker.
+
+A following entry is never offered to a walker. It holds a place in its
+core's share like any other entry, and later misses merge into it under the
+usual rules, with its lookup in flight counting as a started walk. A leader is
+waiting or walking and never follows itself, so followers form no chain. A
+dead entry is never followed.
+
+A transactional miss of the core that holds the serialization token never
+follows. It takes an entry that waits for a walker at once. The walk it would
+follow may send a compare-and-set that snoops the holder's read set, and the
+holder would answer RETRY to that snoop while it waited on the same walk.
+
+What a following entry does depends on how its leader ends:
+
+.. list-table::
+   :header-rows: 1
+
+   * - leader
+     - following entry
+   * - answered with a translation that is filled into the L2
+     - makes one L2 lookup, or waits for a walker at once if it has a store among its requesters and the leader had none
+   * - answered with a fault, a deferred or an aborted result, or answered dead
+     - waits for a walker
+   * - result stale, walk cancelled, or walk returned to waiting
+     - waits for a walker
+
+The lookup is an ordinary L2 lookup with the entry's own context, including
+its privilege, SUM and MXR, and its own access kind (store when a store is
+among its requesters, else the kind of the miss that allocated it). Lookups
+of following entries are made one at a time, lowest entry first, and only
+while the fill engine is idle, so the leader's fill has been written. A lookup
+takes its core's request slot ahead of the core's replays and L1 requests,
+and goes through the bank lanes like any lookup. Its result then answers as
+follows:
+
+* A hit answers every requester of the entry with the translation, as a walk
+  result would, and frees the entry.
+* A miss, a stale result (a matching shootdown applied while the lookup is in
+  the lanes or before its answer), or a hit that lacks A, or D for a store, in
+  either stage under the relevant ADUE, sends the entry back to waiting for a
+  walker.
+* A dead entry (its transaction aborted) is answered with ``aborted`` set.
+
+So an entry leaves the queue only when its requesters have been answered. For
+example, with ADUE set a load miss of core 1 starts a walk of a clean page,
+and a store miss of core 2 to the page then follows it. The walk sets A only
+and fills the L2 with D clear. When it answers, core 2's entry has a store and
+its leader had none, so it waits for a walker, whose walk sets D.
+
+A following entry's lookup accepted by its bank in cycle t is answered on the
+done path in cycle t+5 at the earliest and reaches the L1 in cycle t+6, one
+cycle later than a core's own lookup that hits. It waits behind a walk result
+that is answering, as walk results do.
+
+Walker allocation
+^^^^^^^^^^^^^^^^^
+
+The walker pool starts at most one entry a cycle. It picks round-robin over
+the partitions with a miss counted as waiting, then over the cores of the
+chosen partition, then over that core's waiting entries. Each partition p has
+a walker maximum (PART_QUOTA[p] bits 11:8, 1 to WALKERS) and never holds more
+walkers than its maximum, even when nothing else waits. A waiting entry counts
+as waiting only while its partition holds fewer walkers than its maximum. This
+holds for the round-robin, for both quota rules and for cancellation.
+
+The quotas are shares guaranteed by cancellation. A core that holds at least
+CORE_QUOTA[c] walkers while a miss of another core counts as waiting starts no
+walk, and the same holds for a partition and PART_QUOTA[p]. When a miss may
+start and no walker is free, the youngest walk of a core or partition that
+holds more than its quota while another counts as waiting is cancelled, and
+the freed walker starts that miss in the same cycle. A walk is cancelled only
+for such a miss. The cancelled walk's miss goes back to waiting in its own
+entry, and a walker with a compare-and-set outstanding is never cancelled.
+
+For example, for two VMs in partitions 1 and 2 on six walkers, PART_QUOTA[1]
+and PART_QUOTA[2] can be written with quota 3 and maximum 3, so that neither
+VM ever holds more than three walkers. The host partition 0 keeps maximum 1 or
+more with quota 0, so HS-mode misses are still walked when a walker frees. A
+maximum cannot be 0, because a partition with no walker would never be
+answered.
 
 Walker reads and the memory port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1580,6 +1684,6 @@ Configuration bundle
 ~~~~~~~~~~~~~~~~~~~~
 
 The register block drives ``cfg`` with the partition table, the partition
-masks and quotas, the core quotas and weights and the token controls, in the
+masks, quotas and walker maxima, the core quotas and weights and the token controls, in the
 ``CFG_*`` layout of ``skh_defs.vh``. Quotas and weights of cores at or above
 ``CORES`` are 0.

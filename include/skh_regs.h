@@ -64,6 +64,13 @@
 #define SKH_PART_MASK_CTX(m)    (((m) & 0xFFu) << 16)
 #define SKH_PART_MASK_WC(m)     (((m) & 0xFFu) << 24)
 
+/* PART_QUOTA fields. The maximum is 1 to WALKERS, and a write outside that
+   range stores the nearest bound. */
+#define SKH_PART_QUOTA_QUOTA(q) ((q) & 0xFu)
+#define SKH_PART_QUOTA_MAX(m)   (((m) & 0xFu) << 8)
+#define SKH_PART_QUOTA_GET_QUOTA(v) ((v) & 0xFu)
+#define SKH_PART_QUOTA_GET_MAX(v)   (((v) >> 8) & 0xFu)
+
 /* COUNT indices */
 #define SKH_COUNT_COMMITS       0u
 #define SKH_COUNT_ABORTS(r)     (r)
