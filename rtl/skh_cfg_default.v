@@ -31,6 +31,7 @@ module skh_cfg_default #(
       assign cfg_o[CFG_PM_LSB+part*PM_W+PM_CTX_LSB+:MASK_W] = ALL_ONES;
       assign cfg_o[CFG_PM_LSB+part*PM_W+PM_WC_LSB+:MASK_W] = ALL_ONES;
       assign cfg_o[CFG_PM_LSB+part*PM_W+PM_QUOTA_LSB+:QUOTA_W] = DEF_PART_QUOTA;
+      assign cfg_o[CFG_PM_LSB+part*PM_W+PM_MAX_LSB+:QUOTA_W] = DEF_PART_MAX;
     end
   endgenerate
 

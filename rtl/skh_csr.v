@@ -64,6 +64,9 @@ module skh_csr #(
 
   localparam [APB_DATA_W-1:0] ID_VALUE = 32'h534B_4801;
   localparam [CFG_SNP_LIM_W-1:0] SNP_LIM_TOP = 10'd512;
+  localparam PART_MAX_LSB = 8;
+  localparam [QUOTA_W-1:0] PART_MAX_TOP = WALKERS;
+  localparam [QUOTA_W-1:0] PART_MAX_LOW = 1;
   localparam [31:0] CORES_WORD = CORES;
   localparam [CORE_W:0] CORES_N = CORES_WORD[CORE_W:0];
 
@@ -132,6 +135,7 @@ module skh_csr #(
   reg [PT_W-1:0] part_map_q[0:PT_ENTRIES-1];
   reg [APB_DATA_W-1:0] part_mask_q[0:PARTS-1];
   reg [QUOTA_W-1:0] part_quota_q[0:PARTS-1];
+  reg [QUOTA_W-1:0] part_max_q[0:PARTS-1];
 
   // Address decode
   wire [WORD_W-1:0] word = paddr_i[APB_ADDR_W-1:2];
@@ -167,6 +171,7 @@ module skh_csr #(
       rd_value = part_mask_q[word_part];
     end else if (sel_part_quota) begin
       rd_value[QUOTA_W-1:0] = part_quota_q[word_part];
+      rd_value[PART_MAX_LSB+:QUOTA_W] = part_max_q[word_part];
     end else if (sel_count) begin
       rd_value = count_value;
     end else begin
@@ -250,6 +255,11 @@ module skh_csr #(
   wire [CFG_SNP_LIM_W-1:0] lim_merged = (merged[CFG_SNP_LIM_W-1:0] > SNP_LIM_TOP) ? SNP_LIM_TOP
       : merged[CFG_SNP_LIM_W-1:0];
 
+  // A walker maximum of 0 would leave the partition's misses unwalked
+  wire [QUOTA_W-1:0] max_written = merged[PART_MAX_LSB+:QUOTA_W];
+  wire [QUOTA_W-1:0] max_merged = (max_written > PART_MAX_TOP) ? PART_MAX_TOP :
+      ((max_written < PART_MAX_LOW) ? PART_MAX_LOW : max_written);
+
   // Control registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -281,6 +291,7 @@ module skh_csr #(
       for (i = 0; i < PARTS; i = i + 1) begin
         part_mask_q[i]  <= {APB_DATA_W{1'b1}};
         part_quota_q[i] <= DEF_PART_QUOTA;
+        part_max_q[i]   <= PART_MAX_TOP;
       end
     end else if (write_go) begin
       if (sel_core_quota) begin
@@ -297,6 +308,7 @@ module skh_csr #(
       end
       if (sel_part_quota) begin
         part_quota_q[word_part] <= merged[QUOTA_W-1:0];
+        part_max_q[word_part]   <= max_merged;
       end
     end
   end
@@ -378,6 +390,7 @@ module skh_csr #(
     for (part = 0; part < PARTS; part = part + 1) begin : g_pm
       assign cfg_o[CFG_PM_LSB+part*PM_W+PM_WAY_LSB+:4*MASK_W]  = part_mask_q[part];
       assign cfg_o[CFG_PM_LSB+part*PM_W+PM_QUOTA_LSB+:QUOTA_W] = part_quota_q[part];
+      assign cfg_o[CFG_PM_LSB+part*PM_W+PM_MAX_LSB+:QUOTA_W]   = part_max_q[part];
     end
 
     for (core = 0; core < MAX_CORES; core = core + 1) begin : g_core

@@ -4,9 +4,11 @@
 // joins or takes a miss-queue entry, or is parked and replayed as a fresh
 // lookup once its core has room under its cap. A finished walk waits in a short
 // queue, then answers all of its requesters at once while the fill engine
-// writes it back. Shootdowns retire context numbers in their apply cycle, probe
-// one set and the superpage array, and mark every matching translation in
-// flight stale.
+// writes it back. A miss-queue entry that followed another walk looks up the
+// L2 through its core's request slot, and a hit answers it on the same path as
+// a walk. Shootdowns retire context numbers in their apply cycle, probe one set
+// and the superpage array, and mark every matching translation in flight
+// stale.
 module skh_l2tlb #(
     parameter CORES = 8,
     parameter L2TLB_ENTRIES = 2048
@@ -56,6 +58,7 @@ module skh_l2tlb #(
     inv_done_o,
     inv_done_tag_o,
     tx_abort_i,
+    tok_holder_i,
     cfg_i
 );
 
@@ -125,6 +128,7 @@ module skh_l2tlb #(
   output wire [SD_TAG_W-1:0] inv_done_tag_o;
 
   input wire [CORES-1:0] tx_abort_i;
+  input wire [CORES-1:0] tok_holder_i;
   input wire [CFG_W-1:0] cfg_i;
 
   integer c;
@@ -142,6 +146,24 @@ module skh_l2tlb #(
   wire [CORES*CTX_W-1:0] rp_ctx;
   wire [CORES-1:0] rp_dead;
 
+  // Lookup of a following miss-queue entry, shown in place of its core's
+  // port ahead of the replays
+  wire fq_valid;
+  wire [CORE_W-1:0] fq_core;
+  wire [MQ_W-1:0] fq_mq;
+  wire [ACC_W-1:0] fq_acc;
+  wire fq_tx;
+  wire [VPN_W-1:0] fq_vpn;
+  wire [CTX_W-1:0] fq_ctx;
+  wire fq_dead;
+  reg [CORES-1:0] fq_sel;
+
+  always @(*) begin
+    for (c = 0; c < CORES; c = c + 1) begin
+      fq_sel[c] = fq_valid && (fq_core == c[CORE_W-1:0]);
+    end
+  end
+
   // Per-core request view
   wire [CORES-1:0] l2_req_valid;
   wire [CORES*MISS_ID_W-1:0] l2_req_id;
@@ -158,21 +180,24 @@ module skh_l2tlb #(
   generate
     for (core = 0; core < CORES; core = core + 1) begin : g_req
       localparam CTX_LSB = core * CTX_W;
+      wire follower = fq_sel[core];
       wire replay = rp_sel[core];
-      wire [CTX_W-1:0] ctx = replay ? rp_ctx[CTX_LSB+:CTX_W] : l1_req_ctx_i[CTX_LSB+:CTX_W];
-      wire [VPN_W-1:0] vpn = replay ? rp_vpn[core*VPN_W+:VPN_W] : l1_req_vpn_i[core*VPN_W+:VPN_W];
+      wire [CTX_W-1:0] ctx = follower ? fq_ctx :
+          (replay ? rp_ctx[CTX_LSB+:CTX_W] : l1_req_ctx_i[CTX_LSB+:CTX_W]);
+      wire [VPN_W-1:0] vpn = follower ? fq_vpn :
+          (replay ? rp_vpn[core*VPN_W+:VPN_W] : l1_req_vpn_i[core*VPN_W+:VPN_W]);
       wire virt = ctx[CTX_VIRT];
       wire [VMID_W-1:0] vmid = ctx[CTX_HGATP_LSB+ATP_VMID_LSB+:VMID_W];
       wire [ASID_W-1:0] asid = ctx[CTX_SATP_LSB+ATP_ASID_LSB+:ASID_W];
       wire [ASID_W-1:0] vasid = ctx[CTX_VSATP_LSB+ATP_ASID_LSB+:ASID_W];
       wire [ATP_MODE_W-1:0] vmode = ctx[CTX_VSATP_LSB+ATP_MODE_LSB+:ATP_MODE_W];
 
-      assign l2_req_valid[core] = replay || l1_req_valid_i[core];
+      assign l2_req_valid[core] = follower || replay || l1_req_valid_i[core];
       assign l2_req_id[core*MISS_ID_W+:MISS_ID_W] = replay ?
           rp_id[core*MISS_ID_W+:MISS_ID_W] : l1_req_id_i[core*MISS_ID_W+:MISS_ID_W];
-      assign l2_req_acc[core*ACC_W+:ACC_W] = replay ?
-          rp_acc[core*ACC_W+:ACC_W] : l1_req_acc_i[core*ACC_W+:ACC_W];
-      assign l2_req_tx[core] = replay ? rp_tx[core] : l1_req_tx_i[core];
+      assign l2_req_acc[core*ACC_W+:ACC_W] = follower ? fq_acc :
+          (replay ? rp_acc[core*ACC_W+:ACC_W] : l1_req_acc_i[core*ACC_W+:ACC_W]);
+      assign l2_req_tx[core] = follower ? fq_tx : (replay ? rp_tx[core] : l1_req_tx_i[core]);
       assign l2_req_vpn[core*VPN_W+:VPN_W] = vpn;
       assign l2_req_ctx[CTX_LSB+:CTX_W] = ctx;
       assign l2_req_virt[core] = virt;
@@ -245,7 +270,8 @@ module skh_l2tlb #(
     end
   end
 
-  assign l1_req_ready_o = l2_accept & ~rp_sel;
+  assign l1_req_ready_o = l2_accept & ~rp_sel & ~fq_sel;
+  wire fq_issue = |(l2_accept & fq_sel);
 
   // Granted request per lane
   reg [LANES-1:0] s0_valid;
@@ -261,6 +287,7 @@ module skh_l2tlb #(
   reg [LANES-1:0] s0_s1en;
   reg [LANES-1:0] s0_replay;
   reg [LANES-1:0] s0_dead;
+  reg [LANES-1:0] s0_follow;
   reg [LANES-1:0] s0_hit_a;
   reg [LANES*CTXN_W-1:0] s0_num_a;
   reg [LANES-1:0] s0_hit_g;
@@ -280,6 +307,7 @@ module skh_l2tlb #(
     s0_s1en = {LANES{1'b0}};
     s0_replay = {LANES{1'b0}};
     s0_dead = {LANES{1'b0}};
+    s0_follow = {LANES{1'b0}};
     s0_hit_a = {LANES{1'b0}};
     s0_num_a = {LANES * CTXN_W{1'b0}};
     s0_hit_g = {LANES{1'b0}};
@@ -298,8 +326,9 @@ module skh_l2tlb #(
           s0_vmid[l*VMID_W+:VMID_W] = l2_req_vmid[c*VMID_W+:VMID_W];
           s0_asid[l*ASID_W+:ASID_W] = l2_req_asid[c*ASID_W+:ASID_W];
           s0_s1en[l] = l2_req_s1en[c];
-          s0_replay[l] = rp_sel[c];
-          s0_dead[l] = rp_sel[c] && rp_dead[c];
+          s0_replay[l] = rp_sel[c] && !fq_sel[c];
+          s0_dead[l] = fq_sel[c] ? fq_dead : (rp_sel[c] && rp_dead[c]);
+          s0_follow[l] = fq_sel[c];
           s0_hit_a[l] = ct_hit_a[c];
           s0_num_a[l*CTXN_W+:CTXN_W] = ct_num_a[c*CTXN_W+:CTXN_W];
           s0_hit_g[l] = ct_hit_g[c];
@@ -629,9 +658,32 @@ module skh_l2tlb #(
     end
   endgenerate
 
+  // Lanes carrying a following entry's lookup, four stages behind s0
+  reg [LANES-1:0] s1_follow_q;
+  reg [LANES-1:0] s2_follow_q;
+  reg [LANES-1:0] s3_follow_q;
+  reg [LANES-1:0] s4_follow_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_follow_q <= {LANES{1'b0}};
+      s2_follow_q <= {LANES{1'b0}};
+      s3_follow_q <= {LANES{1'b0}};
+      s4_follow_q <= {LANES{1'b0}};
+    end else begin
+      s1_follow_q <= s0_follow;
+      s2_follow_q <= s1_follow_q;
+      s3_follow_q <= s2_follow_q;
+      s4_follow_q <= s3_follow_q;
+    end
+  end
+
+  wire [LANES-1:0] s4_lane = s4_valid & ~s4_follow_q;
+  wire [LANES-1:0] s4_fq = s4_valid & s4_follow_q;
+
   // Miss queue
-  wire [LANES-1:0] s4_answer = s4_valid & (s4_hit | s4_dead);
-  wire [LANES-1:0] s4_miss = s4_valid & ~s4_hit & ~s4_dead;
+  wire [LANES-1:0] s4_answer = s4_lane & (s4_hit | s4_dead);
+  wire [LANES-1:0] s4_miss = s4_lane & ~s4_hit & ~s4_dead;
   wire [CORES-1:0] dn_cores;
   wire dn_accept;
   wire dn_answer;
@@ -646,6 +698,57 @@ module skh_l2tlb #(
   wire dn_dead;
   wire dn_fill;
   wire dn_fillable;
+
+  // A following entry's hit (or dead lookup) waits in a register and takes
+  // the done path ahead of walk results. A miss or stale lookup sends the
+  // entry back to waiting straight from s4.
+  wire fq_back = |(s4_fq & ~s4_hit & ~s4_dead);
+  wire fq_hit = |(s4_fq & (s4_hit | s4_dead));
+  reg [L1E_W-1:0] fq_lane_entry;
+  reg [GPA_W-1:0] fq_lane_gpa;
+
+  always @(*) begin
+    fq_lane_entry = {L1E_W{1'b0}};
+    fq_lane_gpa   = {GPA_W{1'b0}};
+    for (l = 0; l < LANES; l = l + 1) begin
+      if (s4_fq[l]) begin
+        fq_lane_entry = s4_entry[l*L1E_W+:L1E_W];
+        fq_lane_gpa   = s4_gpa[l*GPA_W+:GPA_W];
+      end
+    end
+  end
+
+  reg fr_valid_q;
+  reg [L1E_W-1:0] fr_entry_q;
+  reg [GPA_W-1:0] fr_gpa_q;
+  wire fr_take;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fr_valid_q <= 1'b0;
+    end else if (fq_hit) begin
+      fr_valid_q <= 1'b1;
+    end else if (fr_take) begin
+      fr_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fq_hit) begin
+      fr_entry_q <= fq_lane_entry;
+      fr_gpa_q   <= fq_lane_gpa;
+    end
+  end
+
+  // Done path source
+  wire [MQ_W-1:0] dn_mq = fr_valid_q ? fq_mq : dq_mq;
+  wire dn_fill_in = !fr_valid_q && dq_fill;
+  wire dn_deferred = !fr_valid_q && dq_deferred;
+  wire dn_aborted = !fr_valid_q && dq_aborted;
+  wire [L1E_W-1:0] dn_entry = fr_valid_q ? fr_entry_q : dq_entry;
+  wire [FLT_W-1:0] dn_fault = fr_valid_q ? FLT_NONE : dq_fault;
+  wire [GPA_W-1:0] dn_gpa = fr_valid_q ? fr_gpa_q : dq_gpa;
+  wire dn_gpa_imp = !fr_valid_q && dq_gpa_imp;
 
   skh_l2tlb_mq #(
       .CORES(CORES)
@@ -664,6 +767,7 @@ module skh_l2tlb #(
       .al_merged_o(mq_merged),
       .al_park_o(mq_park),
       .order_hold_i(rp_hold),
+      .tok_holder_i(tok_holder_i),
       .count_o(mq_count),
       .mq_wait_o(mq_wait_o),
       .mq_core_o(mq_core_o),
@@ -680,10 +784,10 @@ module skh_l2tlb #(
       .offer_valid_i(walk_done_valid_i),
       .offer_mq_i(walk_done_mq_i),
       .dn_valid_i(dn_accept),
-      .dn_mq_i(dq_mq),
-      .dn_fill_i(dq_fill),
-      .dn_deferred_i(dq_deferred),
-      .dn_aborted_i(dq_aborted),
+      .dn_mq_i(dn_mq),
+      .dn_fill_i(dn_fill_in),
+      .dn_deferred_i(dn_deferred),
+      .dn_aborted_i(dn_aborted),
       .dn_cores_o(dn_cores),
       .dn_answer_o(dn_answer),
       .dn_req_o(dn_req),
@@ -693,11 +797,22 @@ module skh_l2tlb #(
       .dn_part_o(dn_part),
       .inv_valid_i(inv_valid_i),
       .inv_cmd_i(inv_cmd_i),
-      .tx_abort_i(tx_abort_i)
+      .tx_abort_i(tx_abort_i),
+      .fill_idle_i(!fl_busy),
+      .fq_valid_o(fq_valid),
+      .fq_core_o(fq_core),
+      .fq_mq_o(fq_mq),
+      .fq_acc_o(fq_acc),
+      .fq_tx_o(fq_tx),
+      .fq_vpn_o(fq_vpn),
+      .fq_ctx_o(fq_ctx),
+      .fq_dead_o(fq_dead),
+      .fq_issue_i(fq_issue),
+      .fq_back_i(fq_back)
   );
 
   // Replay of parked misses
-  wire [CORES-1:0] rp_issue = l2_accept & rp_sel;
+  wire [CORES-1:0] rp_issue = l2_accept & rp_sel & ~fq_sel;
 
   skh_l2tlb_replay #(
       .CORES(CORES)
@@ -711,7 +826,7 @@ module skh_l2tlb #(
       .park_tx_i(s4_tx),
       .park_vpn_i(s4_vpn),
       .park_ctx_i(s4_ctx),
-      .back_valid_i(s4_valid & s4_replay),
+      .back_valid_i(s4_lane & s4_replay),
       .count_i(mq_count),
       .tx_abort_i(tx_abort_i),
       .issue_i(rp_issue),
@@ -734,7 +849,7 @@ module skh_l2tlb #(
     lane_cores = {CORES{1'b0}};
     for (c = 0; c < CORES; c = c + 1) begin
       for (l = 0; l < LANES; l = l + 1) begin
-        if (s4_valid[l] && (s4_core[l*CORE_W+:CORE_W] == c[CORE_W-1:0])) begin
+        if (s4_lane[l] && (s4_core[l*CORE_W+:CORE_W] == c[CORE_W-1:0])) begin
           lane_cores[c] = 1'b1;
         end
       end
@@ -742,16 +857,18 @@ module skh_l2tlb #(
   end
 
   wire dn_collide = |(dn_cores & lane_cores);
+  wire dn_pending = fr_valid_q || dq_valid;
 
-  assign dn_accept = dq_valid && !dn_collide && !(fl_busy && dn_fillable);
-  assign dq_take   = dn_accept;
+  assign dn_accept = dn_pending && !dn_collide && !(fl_busy && dn_fillable);
+  assign fr_take   = fr_valid_q && dn_accept;
+  assign dq_take   = !fr_valid_q && dn_accept;
   assign fl_start  = dn_accept && dn_fill;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       l2_hold_q <= {CORES{1'b0}};
     end else begin
-      l2_hold_q <= (dq_valid && dn_collide) ? dn_cores : {CORES{1'b0}};
+      l2_hold_q <= (dn_pending && dn_collide) ? dn_cores : {CORES{1'b0}};
     end
   end
 
@@ -769,12 +886,12 @@ module skh_l2tlb #(
     for (c = 0; c < CORES; c = c + 1) begin
       rsp_valid[c] = dn_answer && dn_cores[c];
       rsp_ids[c*MISS_IDS+:MISS_IDS] = dn_req[c*MISS_IDS+:MISS_IDS];
-      rsp_entry[c*L1E_W+:L1E_W] = dq_entry;
-      rsp_fault[c*FLT_W+:FLT_W] = dq_fault;
-      rsp_gpa[c*GPA_W+:GPA_W] = dq_gpa;
-      rsp_gpa_imp[c] = dq_gpa_imp;
-      rsp_deferred[c] = dq_deferred;
-      rsp_aborted[c] = dq_aborted || dn_dead;
+      rsp_entry[c*L1E_W+:L1E_W] = dn_entry;
+      rsp_fault[c*FLT_W+:FLT_W] = dn_fault;
+      rsp_gpa[c*GPA_W+:GPA_W] = dn_gpa;
+      rsp_gpa_imp[c] = dn_gpa_imp;
+      rsp_deferred[c] = dn_deferred;
+      rsp_aborted[c] = dn_aborted || dn_dead;
       for (l = 0; l < LANES; l = l + 1) begin
         if (s4_answer[l] && (s4_core[l*CORE_W+:CORE_W] == c[CORE_W-1:0])) begin
           rsp_valid[c] = 1'b1;

@@ -1,11 +1,15 @@
 // L2 TLB miss queue
 // Sixteen entries shared by the cores. An entry waits for a walker or walks,
-// and stays allocated until its walk has answered. A lane miss joins an entry
-// of the same context and page (plain with plain, transactional only with the
-// same core's transactional entry) or takes a free one while its core is under
-// its cap. A store joins a walk that has started only if a store is already
-// among its requesters, and with ADUE set the same holds for loads and
-// fetches. A miss that cannot take an entry is parked for replay instead.
+// and stays allocated until its requesters are answered. A lane miss joins an
+// entry of the same context and page (plain with plain, transactional only with
+// the same core's transactional entry) or takes a free one while its core is
+// under its cap. A store joins a walk that has started only if a store is
+// already among its requesters, and with ADUE set the same holds for loads and
+// fetches. A miss that cannot join the oldest entry of its page takes an entry
+// that follows it: that entry is never walked while its leader walks, and once
+// the leader has filled the L2 it makes one L2 lookup, which either answers it
+// or sends it back to wait for a walker. A miss that cannot take an entry is
+// parked for replay instead.
 module skh_l2tlb_mq #(
     parameter CORES = 8
 ) (
@@ -23,6 +27,7 @@ module skh_l2tlb_mq #(
     al_merged_o,
     al_park_o,
     order_hold_i,
+    tok_holder_i,
     count_o,
     mq_wait_o,
     mq_core_o,
@@ -52,7 +57,18 @@ module skh_l2tlb_mq #(
     dn_part_o,
     inv_valid_i,
     inv_cmd_i,
-    tx_abort_i
+    tx_abort_i,
+    fill_idle_i,
+    fq_valid_o,
+    fq_core_o,
+    fq_mq_o,
+    fq_acc_o,
+    fq_tx_o,
+    fq_vpn_o,
+    fq_ctx_o,
+    fq_dead_o,
+    fq_issue_i,
+    fq_back_i
 );
 
   `include "skh_defs.vh"
@@ -63,10 +79,14 @@ module skh_l2tlb_mq #(
   localparam REQ_W = CORES * MISS_IDS;
   localparam PERM_KEY_W = PRIV_W + 4;
   localparam KEY_W = 41 + PERM_KEY_W;
-  localparam ST_W = 2;
-  localparam [ST_W-1:0] ST_FREE = 2'd0;
-  localparam [ST_W-1:0] ST_WAIT = 2'd1;
-  localparam [ST_W-1:0] ST_WALK = 2'd2;
+  localparam ST_W = 3;
+  localparam [ST_W-1:0] ST_FREE = 3'd0;
+  localparam [ST_W-1:0] ST_WAIT = 3'd1;
+  localparam [ST_W-1:0] ST_WALK = 3'd2;
+  localparam [ST_W-1:0] ST_FOLLOW = 3'd3;
+  localparam [ST_W-1:0] ST_LOOK = 3'd4;
+  localparam [ST_W-1:0] ST_PROBE = 3'd5;
+  localparam PERM_LSB = 2 * ATP_MODE_W + VMID_W + ASID_W;
   localparam CNT_W = 5;
   localparam ACC_KINDS = 3;
   localparam CAP_VALUE = MQ_ENTRIES / CORES;
@@ -89,6 +109,7 @@ module skh_l2tlb_mq #(
   output wire [LANES-1:0] al_merged_o;
   output wire [LANES-1:0] al_park_o;
   input wire [CORES-1:0] order_hold_i;
+  input wire [CORES-1:0] tok_holder_i;
   output wire [CORES*CNT_W-1:0] count_o;
 
   // Walker pool
@@ -128,7 +149,21 @@ module skh_l2tlb_mq #(
   input wire [SDC_W-1:0] inv_cmd_i;
   input wire [CORES-1:0] tx_abort_i;
 
+  // Lookups of following entries
+  input wire fill_idle_i;
+  output wire fq_valid_o;
+  output wire [CORE_W-1:0] fq_core_o;
+  output wire [MQ_W-1:0] fq_mq_o;
+  output wire [ACC_W-1:0] fq_acc_o;
+  output wire fq_tx_o;
+  output wire [VPN_W-1:0] fq_vpn_o;
+  output wire [CTX_W-1:0] fq_ctx_o;
+  output wire fq_dead_o;
+  input wire fq_issue_i;
+  input wire fq_back_i;
+
   integer e;
+  integer f;
   integer l;
   integer c;
 
@@ -206,7 +241,12 @@ module skh_l2tlb_mq #(
   reg [CTX_W-1:0] ctx_q[0:MQ_ENTRIES-1];
   reg [KEY_W-1:0] key_q[0:MQ_ENTRIES-1];
   reg [ACC_KINDS-1:0] acc_q[0:MQ_ENTRIES-1];
+  reg [ACC_W-1:0] kind_q[0:MQ_ENTRIES-1];
   reg [REQ_W-1:0] req_q[0:MQ_ENTRIES-1];
+  reg [MQ_W-1:0] lead_q[0:MQ_ENTRIES-1];
+
+  // Set in older_q[e][f] when entry e was allocated before entry f
+  reg [MQ_ENTRIES-1:0] older_q[0:MQ_ENTRIES-1];
 
   // Walker view
   genvar entry;
@@ -272,12 +312,15 @@ module skh_l2tlb_mq #(
   // A result offered in a cycle with a matching command
   wire [MQ_ENTRIES-1:0] offer_hit = offered_q & inv_hit_q;
 
-  // Aborts by core number
+  // Aborts and the token holder by core number
   reg  [ MAX_CORES-1:0] abort_any;
+  reg  [ MAX_CORES-1:0] holder_any;
 
   always @(*) begin
     abort_any = {MAX_CORES{1'b0}};
     abort_any[CORES-1:0] = tx_abort_i;
+    holder_any = {MAX_CORES{1'b0}};
+    holder_any[CORES-1:0] = tok_holder_i;
   end
 
   // Walk result
@@ -301,6 +344,19 @@ module skh_l2tlb_mq #(
     end
   end
 
+  // Leader events. Entries following a leader that filled the L2 look it up;
+  // any other end of the leader's walk sends them to wait for a walker.
+  reg [MQ_ENTRIES-1:0] lead_look;
+  reg [MQ_ENTRIES-1:0] lead_wait;
+
+  always @(*) begin
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      lead_look[e] = dn_valid_i && (dn_mq_i == e[MQ_W-1:0]) && dn_answer_o && dn_fillable_o;
+      lead_wait[e] = (dn_valid_i && (dn_mq_i == e[MQ_W-1:0]) && !(dn_answer_o && dn_fillable_o)) ||
+          (walk_requeue_i[e] && (state_q[e] == ST_WALK));
+    end
+  end
+
   // Entries held per core, counted by the core of the miss that allocated them.
   // We count from the entry state rather than keep a counter, so the count has
   // no path from this cycle's walk result or allocations.
@@ -319,10 +375,63 @@ module skh_l2tlb_mq #(
 
   assign count_o = held;
 
+  // Lookups of following entries, one at a time. An entry is shown once the
+  // fill engine is idle, so the fill of its leader has been written.
+  reg sh_valid_q;
+  reg [MQ_W-1:0] sh_mq_q;
+  reg [MQ_ENTRIES-1:0] look_ready;
+  reg [MQ_ENTRIES-1:0] look_first;
+  reg [MQ_W-1:0] look_mq;
+  reg probing;
+
+  always @(*) begin
+    probing = 1'b0;
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      look_ready[e] = (state_q[e] == ST_LOOK);
+      probing = probing || (state_q[e] == ST_PROBE);
+    end
+    look_first = look_ready & (~look_ready + {{(MQ_ENTRIES - 1) {1'b0}}, 1'b1});
+    look_mq = {MQ_W{1'b0}};
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      if (look_first[e]) begin
+        look_mq = e[MQ_W-1:0];
+      end
+    end
+  end
+
+  wire show_next = !sh_valid_q && !probing && fill_idle_i && (|look_ready);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sh_valid_q <= 1'b0;
+      sh_mq_q <= {MQ_W{1'b0}};
+    end else if (fq_issue_i) begin
+      sh_valid_q <= 1'b0;
+    end else if (show_next) begin
+      sh_valid_q <= 1'b1;
+      sh_mq_q <= look_mq;
+    end
+  end
+
+  assign fq_valid_o = sh_valid_q;
+  assign fq_core_o = core_q[sh_mq_q];
+  assign fq_mq_o = sh_mq_q;
+  assign fq_acc_o = acc_q[sh_mq_q][ACC_STORE] ? ACC_STORE : kind_q[sh_mq_q];
+  assign fq_tx_o = tx_q[sh_mq_q];
+  assign fq_vpn_o = vpn_q[sh_mq_q];
+  assign fq_ctx_o = ctx_q[sh_mq_q];
+  assign fq_dead_o = dead_q[sh_mq_q];
+
   // Merge and allocation. A miss that needs an entry takes one only while its
   // core is under the cap and no older miss of that core is parked or being
   // replayed, so parked misses keep their order. Only replays pass that hold,
   // because the replay unit sends them out against room it has counted.
+  // Every miss of a page comes down the lane of its bank, so the misses of one
+  // cycle never meet at one entry or leader.
+  localparam [KEY_W-1:0] PERM_MASK = {
+    {(KEY_W - PERM_LSB - PERM_KEY_W) {1'b0}}, {PERM_KEY_W{1'b1}}, {PERM_LSB{1'b0}}
+  };
+
   reg [MQ_ENTRIES-1:0] starting;
   reg [MQ_ENTRIES-1:0] freeing;
   reg [MQ_ENTRIES-1:0] taken;
@@ -332,6 +441,12 @@ module skh_l2tlb_mq #(
   reg [LANES-1:0] merged;
   reg [LANES-1:0] park;
   reg [MQ_ENTRIES-1:0] alloc_into[0:LANES-1];
+  reg [MQ_ENTRIES-1:0] lead_cand;
+  reg [MQ_ENTRIES-1:0] lead_oldest;
+  reg [MQ_ENTRIES-1:0] lead_into[0:LANES-1];
+  reg [MQ_W-1:0] lead_mq[0:LANES-1];
+  reg [LANES-1:0] follow;
+  reg [MQ_ENTRIES-1:0] elder;
   reg [KEY_W-1:0] lane_key;
   reg [CORE_W-1:0] lane_core;
   reg [ACC_W-1:0] lane_acc;
@@ -352,7 +467,8 @@ module skh_l2tlb_mq #(
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       starting[e] = walk_start_valid_i && (walk_start_mq_i == e[MQ_W-1:0]);
       freeing[e] = dn_answer_o && (dn_mq_i == e[MQ_W-1:0]);
-      walk_begun[e] = (state_q[e] == ST_WALK) || starting[e];
+      walk_begun[e] = (state_q[e] == ST_WALK) || starting[e] || (state_q[e] == ST_PROBE) ||
+          (fq_issue_i && (sh_mq_q == e[MQ_W-1:0]));
     end
     taken = {MQ_ENTRIES{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
@@ -369,6 +485,28 @@ module skh_l2tlb_mq #(
       end
       merge_into[l] = cand & (~cand + {{(MQ_ENTRIES - 1) {1'b0}}, 1'b1});
       merged[l] = |cand;
+
+      // Leader: the oldest entry of the context and page, waiting or walking
+      for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+        lead_cand[e] = al_valid_i[l] && ((state_q[e] == ST_WAIT) || (state_q[e] == ST_WALK)) &&
+            !freeing[e] && !dead_q[e] && ((key_q[e] & ~PERM_MASK) == (lane_key & ~PERM_MASK)) &&
+            (vpn_q[e] == al_vpn_i[l*VPN_W+:VPN_W]);
+      end
+      for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+        for (f = 0; f < MQ_ENTRIES; f = f + 1) begin
+          elder[f] = older_q[f][e];
+        end
+        lead_oldest[e] = lead_cand[e] && !(|(lead_cand & elder));
+      end
+      lead_into[l] = lead_oldest & (~lead_oldest + {{(MQ_ENTRIES - 1) {1'b0}}, 1'b1});
+      lead_mq[l]   = {MQ_W{1'b0}};
+      for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+        if (lead_into[l][e]) begin
+          lead_mq[l] = e[MQ_W-1:0];
+        end
+      end
+      follow[l] = (|lead_cand) && !(al_tx_i[l] && holder_any[lane_core]);
+
       for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
         cand[e] = (state_q[e] == ST_FREE) && !taken[e];
       end
@@ -393,6 +531,8 @@ module skh_l2tlb_mq #(
         part_q[e]  <= {PART_W{1'b0}};
         req_q[e]   <= {REQ_W{1'b0}};
         acc_q[e]   <= {ACC_KINDS{1'b0}};
+        lead_q[e]  <= {MQ_W{1'b0}};
+        older_q[e] <= {MQ_ENTRIES{1'b0}};
       end
       stale_q <= {MQ_ENTRIES{1'b0}};
       watch_q <= {MQ_ENTRIES{1'b0}};
@@ -426,7 +566,32 @@ module skh_l2tlb_mq #(
           stale_q[e] <= 1'b0;
         end
 
-        // Walk result
+        // Following. A store whose leader had no store waits for a walker at
+        // once, because the leader's fill may lack D. A transactional entry of
+        // the token holder stops following, since the holder may retry the
+        // snoop of the walk it follows.
+        if (state_q[e] == ST_FOLLOW) begin
+          if (lead_look[lead_q[e]]) begin
+            state_q[e] <= (acc_q[e][ACC_STORE] && !acc_q[lead_q[e]][ACC_STORE]) ? ST_WAIT : ST_LOOK;
+          end else if (lead_wait[lead_q[e]] || (tx_q[e] && holder_any[core_q[e]])) begin
+            state_q[e] <= ST_WAIT;
+          end
+        end
+
+        // Lookup of a following entry. From the lookup on, a matching command
+        // makes its hit stale, and a miss sends it back to waiting.
+        if (fq_issue_i && (sh_mq_q == e[MQ_W-1:0]) && (state_q[e] == ST_LOOK)) begin
+          state_q[e] <= ST_PROBE;
+          stale_q[e] <= 1'b0;
+          watch_q[e] <= 1'b1;
+        end
+        if (fq_back_i && (state_q[e] == ST_PROBE)) begin
+          state_q[e] <= ST_WAIT;
+          stale_q[e] <= 1'b0;
+          watch_q[e] <= 1'b0;
+        end
+
+        // Walk result, or the hit of a following entry's lookup
         if (dn_valid_i && (dn_mq_i == e[MQ_W-1:0])) begin
           watch_q[e] <= 1'b0;
           if (dn_answer_o) begin
@@ -447,8 +612,10 @@ module skh_l2tlb_mq #(
             acc_q[e][al_acc_i[l*ACC_W+:ACC_W]] <= 1'b1;
           end
           if (alloc_into[l][e]) begin
-            state_q[e] <= ST_WAIT;
+            state_q[e] <= follow[l] ? ST_FOLLOW : ST_WAIT;
+            lead_q[e] <= lead_mq[l];
             stale_q[e] <= 1'b0;
+            watch_q[e] <= 1'b0;
             dead_q[e] <= al_tx_i[l] && abort_any[al_core_i[l*CORE_W+:CORE_W]];
             tx_q[e] <= al_tx_i[l];
             core_q[e] <= al_core_i[l*CORE_W+:CORE_W];
@@ -457,6 +624,13 @@ module skh_l2tlb_mq #(
                 (al_core_i[l*CORE_W+:CORE_W] * MISS_IDS + al_id_i[l*MISS_ID_W+:MISS_ID_W]);
             acc_q[e] <= {{(ACC_KINDS - 1) {1'b0}}, 1'b1} << al_acc_i[l*ACC_W+:ACC_W];
           end
+        end
+
+        // Age: a new entry is younger than every other
+        if (taken[e]) begin
+          older_q[e] <= {MQ_ENTRIES{1'b0}};
+        end else begin
+          older_q[e] <= older_q[e] | taken;
         end
       end
     end
@@ -467,9 +641,10 @@ module skh_l2tlb_mq #(
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       for (l = 0; l < LANES; l = l + 1) begin
         if (alloc_into[l][e]) begin
-          vpn_q[e] <= al_vpn_i[l*VPN_W+:VPN_W];
-          ctx_q[e] <= al_ctx_i[l*CTX_W+:CTX_W];
-          key_q[e] <= walk_key(al_ctx_i[l*CTX_W+:CTX_W]);
+          vpn_q[e]  <= al_vpn_i[l*VPN_W+:VPN_W];
+          ctx_q[e]  <= al_ctx_i[l*CTX_W+:CTX_W];
+          key_q[e]  <= walk_key(al_ctx_i[l*CTX_W+:CTX_W]);
+          kind_q[e] <= al_acc_i[l*ACC_W+:ACC_W];
         end
       end
     end

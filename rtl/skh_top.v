@@ -663,6 +663,7 @@ module skh_top #(
       .inv_done_o(l2_inv_done),
       .inv_done_tag_o(l2_inv_done_tag),
       .tx_abort_i(tx_abort),
+      .tok_holder_i(ts_holder),
       .cfg_i(cfg_bundle)
   );
 

@@ -151,10 +151,12 @@ module skh_walk (
   // Quotas
   wire [CORES*QUOTA_W-1:0] core_quota = cfg_i[CFG_CQ_LSB+:CORES*QUOTA_W];
   wire [PARTS*QUOTA_W-1:0] part_quota;
+  wire [PARTS*QUOTA_W-1:0] part_max;
 
   generate
     for (part = 0; part < PARTS; part = part + 1) begin : g_part_quota
       assign part_quota[part*QUOTA_W+:QUOTA_W] = cfg_i[CFG_PM_LSB+part*PM_W+PM_QUOTA_LSB+:QUOTA_W];
+      assign part_max[part*QUOTA_W+:QUOTA_W]   = cfg_i[CFG_PM_LSB+part*PM_W+PM_MAX_LSB+:QUOTA_W];
     end
   endgenerate
 
@@ -248,6 +250,7 @@ module skh_walk (
       .wk_mq_i(wk_mq),
       .core_quota_i(core_quota),
       .part_quota_i(part_quota),
+      .part_max_i(part_max),
       .alloc_valid_o(alloc_valid),
       .alloc_walker_o(alloc_walker),
       .alloc_mq_o(alloc_mq),

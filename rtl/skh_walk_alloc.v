@@ -1,9 +1,11 @@
 // Walker allocation
 // At most one waiting miss is started a cycle, chosen round-robin over
 // partitions, then over the cores of the chosen partition, and then over the
-// waiting entries of that core. A miss whose core or partition is at its
-// quota while another one waits is not eligible. With no free walker, the
-// youngest walk held beyond either quota gives its walker up.
+// waiting entries of that core. A miss counts as waiting only while its
+// partition holds fewer walkers than its maximum. A miss whose core or
+// partition is at its quota while another one waits is not eligible, and with
+// no free walker the youngest walk held beyond either quota gives its walker
+// up to the chosen miss.
 module skh_walk_alloc (
     clk,
     rst_n,
@@ -15,6 +17,7 @@ module skh_walk_alloc (
     wk_mq_i,
     core_quota_i,
     part_quota_i,
+    part_max_i,
     alloc_valid_o,
     alloc_walker_o,
     alloc_mq_o,
@@ -40,6 +43,7 @@ module skh_walk_alloc (
 
   input wire [CORES*QUOTA_W-1:0] core_quota_i;
   input wire [PARTS*QUOTA_W-1:0] part_quota_i;
+  input wire [PARTS*QUOTA_W-1:0] part_max_i;
 
   output wire alloc_valid_o;
   output wire [WALKERS-1:0] alloc_walker_o;
@@ -77,11 +81,10 @@ module skh_walk_alloc (
     end
   end
 
-  // Walks held and misses waiting, per core and partition
+  // Walks held per core and partition
   reg [COUNT_W-1:0] core_count[0:CORES-1];
   reg [COUNT_W-1:0] part_count[0:PARTS-1];
-  reg [  CORES-1:0] core_wait;
-  reg [  PARTS-1:0] part_wait;
+  reg [  PARTS-1:0] part_room;
 
   always @(*) begin
     for (c = 0; c < CORES; c = c + 1) begin
@@ -89,12 +92,6 @@ module skh_walk_alloc (
       for (w = 0; w < WALKERS; w = w + 1) begin
         if (wk_busy_i[w] && (acct_core_q[w] == c[CORE_W-1:0])) begin
           core_count[c] = core_count[c] + 1'b1;
-        end
-      end
-      core_wait[c] = 1'b0;
-      for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-        if (waiting[e] && (mq_core_i[e*CORE_W+:CORE_W] == c[CORE_W-1:0])) begin
-          core_wait[c] = 1'b1;
         end
       end
     end
@@ -105,9 +102,31 @@ module skh_walk_alloc (
           part_count[p] = part_count[p] + 1'b1;
         end
       end
+      part_room[p] = (part_count[p] < part_max_i[p*QUOTA_W+:QUOTA_W]);
+    end
+  end
+
+  // Misses counted as waiting, only those of partitions below their maximum
+  reg [MQ_ENTRIES-1:0] counted;
+  reg [     CORES-1:0] core_wait;
+  reg [     PARTS-1:0] part_wait;
+
+  always @(*) begin
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      counted[e] = waiting[e] && part_room[mq_part_i[e*PART_W+:PART_W]];
+    end
+    for (c = 0; c < CORES; c = c + 1) begin
+      core_wait[c] = 1'b0;
+      for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+        if (counted[e] && (mq_core_i[e*CORE_W+:CORE_W] == c[CORE_W-1:0])) begin
+          core_wait[c] = 1'b1;
+        end
+      end
+    end
+    for (p = 0; p < PARTS; p = p + 1) begin
       part_wait[p] = 1'b0;
       for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-        if (waiting[e] && (mq_part_i[e*PART_W+:PART_W] == p[PART_W-1:0])) begin
+        if (counted[e] && (mq_part_i[e*PART_W+:PART_W] == p[PART_W-1:0])) begin
           part_wait[p] = 1'b1;
         end
       end
@@ -152,7 +171,7 @@ module skh_walk_alloc (
       for (p = 0; p < PARTS; p = p + 1) begin
         entry_part[e*PARTS+p] = (mq_part_i[e*PART_W+:PART_W] == p[PART_W-1:0]);
       end
-      eligible[e] = waiting[e] && (|(entry_core[e*CORES+:CORES] & core_open)) &&
+      eligible[e] = counted[e] && (|(entry_core[e*CORES+:CORES] & core_open)) &&
           (|(entry_part[e*PARTS+:PARTS] & part_open));
     end
     for (p = 0; p < PARTS; p = p + 1) begin

@@ -152,6 +152,7 @@ typedef struct {
   bit [7:0] ctx_mask[PARTS];
   bit [7:0] wc_mask[PARTS];
   bit [3:0] part_quota[PARTS];
+  bit [3:0] part_max[PARTS];
   bit [3:0] core_quota[MAX_CORES];
   bit [3:0] weight[MAX_CORES];
   bit [7:0] token_threshold;
@@ -172,6 +173,7 @@ function automatic skh_cfg_t skh_cfg_reset();
     cfg.ctx_mask[p] = 8'hff;
     cfg.wc_mask[p] = 8'hff;
     cfg.part_quota[p] = DEF_PART_QUOTA;
+    cfg.part_max[p] = DEF_PART_MAX;
   end
   foreach (cfg.core_quota[c]) begin
     cfg.core_quota[c] = DEF_CORE_QUOTA;
@@ -197,6 +199,7 @@ function automatic bit [CFG_W-1:0] skh_pack_cfg(skh_cfg_t cfg);
     bits[CFG_PM_LSB+p*PM_W+PM_CTX_LSB+:8] = cfg.ctx_mask[p];
     bits[CFG_PM_LSB+p*PM_W+PM_WC_LSB+:8] = cfg.wc_mask[p];
     bits[CFG_PM_LSB+p*PM_W+PM_QUOTA_LSB+:QUOTA_W] = cfg.part_quota[p];
+    bits[CFG_PM_LSB+p*PM_W+PM_MAX_LSB+:QUOTA_W] = cfg.part_max[p];
   end
   foreach (cfg.core_quota[c]) begin
     bits[CFG_CQ_LSB+c*QUOTA_W+:QUOTA_W]   = cfg.core_quota[c];

@@ -60,6 +60,7 @@ module tb_skh_cfg_default;
       expect_field($sformatf("part[%0d].context", part), base + PM_CTX_LSB, 8, MASK_ONES);
       expect_field($sformatf("part[%0d].walkcache", part), base + PM_WC_LSB, 8, MASK_ONES);
       expect_field($sformatf("part[%0d].quota", part), base + PM_QUOTA_LSB, 4, PART_QUOTA);
+      expect_field($sformatf("part[%0d].maximum", part), base + PM_MAX_LSB, 4, 15);
     end
 
     for (int core = 0; core < MAX_CORES; core++) begin

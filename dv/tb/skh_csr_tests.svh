@@ -133,7 +133,7 @@ function automatic void build_reg_table();
   for (int e = 0; e < REG_PART_MAP_ENTRIES; e++) reg_add("PART_MAP", e, REG_RW, '0, 32'h0001_FFFF);
   for (int p = 0; p < REG_PARTITIONS; p++) begin
     reg_add("PART_MASK", p, REG_RW, '1, '1);
-    reg_add("PART_QUOTA", p, REG_RW, 32'(DEF_PART_QUOTA), 32'hF);
+    reg_add("PART_QUOTA", p, REG_RW, 32'(DEF_PART_QUOTA) | 32'(WALKERS) << 8, 32'h0000_0F0F);
   end
   for (int c = 0; c < CORES; c++) begin
     for (int k = 0; k < REG_COUNTERS; k++) reg_add("COUNT", c * REG_COUNTERS + k, REG_CLEAR, '0, '0);
@@ -162,6 +162,10 @@ function automatic bit [31:0] reg_stored(skh_reg_spec reg_spec, bit [31:0] old, 
   for (int b = 0; b < 4; b++) if (strobe[b]) value[b*8+:8] = data[b*8+:8];
   value &= reg_spec.writable;
   if (reg_spec.name == "SNOOP_LIMIT" && value > 32'(DEF_SNP_LIM)) value = 32'(DEF_SNP_LIM);
+  if (reg_spec.name == "PART_QUOTA") begin
+    if (value[11:8] == 4'd0) value[11:8] = 4'd1;
+    if (value[11:8] > 4'(WALKERS)) value[11:8] = 4'(WALKERS);
+  end
   return value;
 endfunction
 
@@ -414,8 +418,8 @@ task automatic test_reg_access();
       apb_transfer(1'b1, reg_offset("PART_QUOTA", 2), 32'h0000_0005, 4'hf, value, error, answered);
       if (!answered || error) fail("PART_QUOTA write right after reset was not taken");
       reg_read(reg_offset("PART_QUOTA", 2), value);
-      if (value != 32'h5) fail($sformatf("PART_QUOTA[2] reads %h after a write right after reset", value));
-      reg_write(reg_offset("PART_QUOTA", 2), 32'(DEF_PART_QUOTA));
+      if (value != 32'h105) fail($sformatf("PART_QUOTA[2] reads %h after a write right after reset", value));
+      reg_write(reg_offset("PART_QUOTA", 2), reg_find("PART_QUOTA", 2).reset_value);
     end
     reg_read(reg_offset("TOKEN_THRESHOLD"), value);
     if (value != 32'(DEF_TOK_THR)) fail($sformatf("TOKEN_THRESHOLD reads %h after reset in mid-write", value));

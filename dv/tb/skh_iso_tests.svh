@@ -197,7 +197,7 @@ task automatic test_quota_parts();
     guests[vm] = new_guest(ATP_SV48, 14'(vm == 0 ? 'h0a1 : 'h0b2));
     spaces[vm] = new_space(ATP_SV39);
     program_partition(vm, guests[vm].vmid, vm + 1);
-    reg_write(reg_offset("PART_QUOTA", vm + 1), 32'(part_quota), "partition quota");
+    reg_write(reg_offset("PART_QUOTA", vm + 1), 32'(part_quota) | 32'(WALKERS) << 8, "partition quota");
   end
   for (int c = 0; c < CORES; c++) begin
     reg_write(reg_offset("CORE_QUOTA", c), 32'hF, "core quota");
@@ -534,7 +534,8 @@ task automatic iso_program();
               vm == 0 ? skh_regs_part_mask(32'h0F, 32'h0F, 32'h0F, 32'h0F) :
                         skh_regs_part_mask(32'hF0, 32'hF0, 32'hF0, 32'hF0), "partition masks");
     reg_write(reg_offset("PART_QUOTA", vm + 1),
-              32'(vm == 0 ? WALKERS - iso_cores[1].size() : iso_cores[1].size()), "partition quota");
+              32'(vm == 0 ? WALKERS - iso_cores[1].size() : iso_cores[1].size()) | 32'(WALKERS) << 8,
+              "partition quota");
   end
 endtask
 

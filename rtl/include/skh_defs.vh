@@ -282,24 +282,27 @@ localparam PM_SP_LSB = 8;
 localparam PM_CTX_LSB = 16;
 localparam PM_WC_LSB = 24;
 localparam PM_QUOTA_LSB = 32;
-localparam PM_W = 36;
+localparam PM_MAX_LSB = 36;
+localparam PM_W = 40;
 localparam QUOTA_W = 4;
 localparam WEIGHT_W = 4;
 localparam CFG_PT_LSB = 0;
 localparam CFG_PM_LSB = 136;
-localparam CFG_CQ_LSB = 280;
-localparam CFG_WT_LSB = 312;
-localparam CFG_TOK_THR_LSB = 344;
+localparam CFG_CQ_LSB = 296;
+localparam CFG_WT_LSB = 328;
+localparam CFG_TOK_THR_LSB = 360;
 localparam CFG_TOK_THR_W = 8;
-localparam CFG_SNP_LIM_LSB = 352;
+localparam CFG_SNP_LIM_LSB = 368;
 localparam CFG_SNP_LIM_W = 10;
-localparam CFG_GRANT_TO_LSB = 362;
+localparam CFG_GRANT_TO_LSB = 378;
 localparam CFG_GRANT_TO_W = 16;
-localparam CFG_W = 378;
+localparam CFG_W = 394;
 
 // Configuration defaults
 localparam [QUOTA_W-1:0] DEF_CORE_QUOTA = 4'd2;
 localparam [QUOTA_W-1:0] DEF_PART_QUOTA = 4'd8;
+// Walker maximum of the bare defaults, above any WALKERS so it never caps
+localparam [QUOTA_W-1:0] DEF_PART_MAX = 4'd15;
 localparam [WEIGHT_W-1:0] DEF_WEIGHT = 4'd1;
 localparam [CFG_TOK_THR_W-1:0] DEF_TOK_THR = 8'd4;
 localparam [CFG_SNP_LIM_W-1:0] DEF_SNP_LIM = 10'd512;

@@ -46,7 +46,12 @@ module skh_l2tlb_chk #(
     dn_deferred,
     dn_cores,
     dn_tx,
-    dn_fill
+    dn_fill,
+    tok_holder_i,
+    mq_state,
+    mq_lead,
+    mq_tx,
+    mq_core
 );
 
   `include "skh_defs.vh"
@@ -112,6 +117,55 @@ module skh_l2tlb_chk #(
   input logic [CORES-1:0] dn_cores;
   input logic dn_tx;
   input logic dn_fill;
+
+  // Miss-queue entries, for the following rules
+  localparam MQ_ST_W = 3;
+  localparam [MQ_ST_W-1:0] MQ_WAIT = 3'd1;
+  localparam [MQ_ST_W-1:0] MQ_WALK = 3'd2;
+  localparam [MQ_ST_W-1:0] MQ_FOLLOW = 3'd3;
+  localparam [MQ_ST_W-1:0] MQ_PROBE = 3'd5;
+
+  input logic [CORES-1:0] tok_holder_i;
+  input logic [MQ_ST_W-1:0] mq_state[MQ_ENTRIES];
+  input logic [MQ_W-1:0] mq_lead[MQ_ENTRIES];
+  input logic [MQ_ENTRIES-1:0] mq_tx;
+  input logic [CORE_W-1:0] mq_core[MQ_ENTRIES];
+
+  // A following entry is never offered to a walker, and its leader waits or
+  // walks and follows nothing, so leaders and followers form no chain
+  for (genvar e = 0; e < MQ_ENTRIES; e++) begin : g_follow
+    a_follow_not_offered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mq_state[e] == MQ_FOLLOW |-> !mq_wait_o[e])
+    else $error("following entry %0d offered to a walker", e);
+
+    a_follow_leader :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mq_state[e] == MQ_FOLLOW |-> mq_lead[e] != MQ_W'(e) &&
+        (mq_state[mq_lead[e]] == MQ_WAIT || mq_state[mq_lead[e]] == MQ_WALK))
+    else $error("entry %0d follows entry %0d in state %0d", e, mq_lead[e], mq_state[mq_lead[e]]);
+
+    a_holder_not_following :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mq_state[e] == MQ_FOLLOW && mq_tx[e] && tok_holder_i[mq_core[e]] |=> mq_state[e] != MQ_FOLLOW)
+    else $error("transactional entry %0d of the token holder kept following", e);
+  end
+
+  a_follow_walk_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_start_valid_i |-> mq_state[walk_start_mq_i] != MQ_FOLLOW)
+  else $error("walker took following entry %0d", walk_start_mq_i);
+
+  // One following entry looks up the L2 at a time
+  logic [MQ_ENTRIES-1:0] probing;
+
+  always_comb begin
+    for (int e = 0; e < MQ_ENTRIES; e++) probing[e] = (mq_state[e] == MQ_PROBE);
+  end
+
+  a_one_probe :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(probing))
+  else $error("entries %b look up the L2 at once", probing);
 
   // Miss-queue occupancy
   logic [CNT_W:0] held_total;
@@ -379,8 +433,13 @@ bind skh_l2tlb skh_l2tlb_chk #(
     .sp_valid(u_sparray.valid_q),
     .sp_num(u_sparray.num_q),
     .dn_answer(dn_answer),
-    .dn_deferred(dq_deferred),
+    .dn_deferred(dn_deferred),
     .dn_cores(dn_cores),
-    .dn_tx(u_mq.tx_q[dq_mq]),
+    .dn_tx(u_mq.tx_q[dn_mq]),
+    .tok_holder_i(tok_holder_i),
+    .mq_state(u_mq.state_q),
+    .mq_lead(u_mq.lead_q),
+    .mq_tx(u_mq.tx_q),
+    .mq_core(u_mq.core_q),
     .dn_fill(fl_start)
 );

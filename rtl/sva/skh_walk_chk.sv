@@ -45,6 +45,10 @@ module skh_walk_chk (
     cfg_i,
     wk_busy,
     wk_mq,
+    alloc_valid,
+    alloc_walker,
+    alloc_part,
+    alloc_cancel,
     wk_req_valid,
     wk_req_grant,
     wk_req_slot,
@@ -116,6 +120,10 @@ module skh_walk_chk (
 
   input logic [WALKERS-1:0] wk_busy;
   input logic [WALKERS*MQ_W-1:0] wk_mq;
+  input logic alloc_valid;
+  input logic [WALKERS-1:0] alloc_walker;
+  input logic [PART_W-1:0] alloc_part;
+  input logic alloc_cancel;
   input logic [WALKERS-1:0] wk_req_valid;
   input logic [WALKERS-1:0] wk_req_grant;
   input logic [WALKERS*SLOT_W-1:0] wk_req_slot;
@@ -223,9 +231,45 @@ module skh_walk_chk (
   assert property ($countones(walking) <= WALKERS)
   else $error("more walks in flight than walkers");
 
+  // Walker maxima, counted on the walkers as allocated
+  logic [PART_W-1:0] walker_part[WALKERS];
+  int part_held[PARTS];
+  int alloc_held;
+  logic [PARTS-1:0] part_room;
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < WALKERS; w++) begin
+      if (alloc_valid && alloc_walker[w]) walker_part[w] <= alloc_part;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      part_held[p] = 0;
+      for (int w = 0; w < WALKERS; w++) begin
+        if (wk_busy[w] && walker_part[w] == PART_W'(p)) part_held[p]++;
+      end
+      part_room[p] = part_held[p] < int'(cfg_i[CFG_PM_LSB+p*PM_W+PM_MAX_LSB+:QUOTA_W]);
+    end
+    alloc_held = part_held[alloc_part];
+    for (int w = 0; w < WALKERS; w++) begin
+      if (alloc_cancel && alloc_walker[w] && walker_part[w] == alloc_part) alloc_held--;
+    end
+  end
+
+  a_part_max :
+  assert property (alloc_valid |->
+      alloc_held < int'(cfg_i[CFG_PM_LSB+alloc_part*PM_W+PM_MAX_LSB+:QUOTA_W]))
+  else $error("partition given a walker beyond its maximum");
+
+  a_cancel_for_start :
+  assert property (alloc_cancel && alloc_valid |-> part_room[alloc_part])
+  else $error("walk cancelled for a miss of a partition at its maximum");
+
   // Quotas
   // A start decided in the previous cycle saw at most the walks in flight
   // now, so a core or partition that had company then must be under quota.
+  // Only misses of partitions below their maximum count as company.
   logic [MQ_ENTRIES-1:0] waiting;
   logic [CORES-1:0] core_company;
   logic [PARTS-1:0] part_company;
@@ -236,6 +280,9 @@ module skh_walk_chk (
 
   always_comb begin
     waiting = mq_wait_i & ~walking & ~started;
+    for (int e = 0; e < MQ_ENTRIES; e++) begin
+      if (!part_room[mq_part_i[e*PART_W+:PART_W]]) waiting[e] = 1'b0;
+    end
     core_company = '0;
     part_company = '0;
     for (int c = 0; c < CORES; c++) begin
@@ -590,6 +637,10 @@ bind skh_walk skh_walk_chk #(
     .cfg_i(cfg_i),
     .wk_busy(wk_busy),
     .wk_mq(wk_mq),
+    .alloc_valid(alloc_valid),
+    .alloc_walker(alloc_walker),
+    .alloc_part(alloc_part),
+    .alloc_cancel(alloc_cancel),
     .wk_req_valid(wk_req_valid),
     .wk_req_grant(wk_req_grant),
     .wk_req_slot(wk_req_slot),

@@ -122,6 +122,7 @@ module tb_csr;
   logic [16:0] m_pmap[PT_ENTRIES];
   logic [31:0] m_pmask[PARTS];
   logic [3:0] m_pquota[PARTS];
+  logic [3:0] m_pmax[PARTS];
   longint m_count[MAX_CORES][16];
 
   task automatic model_reset();
@@ -142,6 +143,7 @@ module tb_csr;
     for (int p = 0; p < PARTS; p++) begin
       m_pmask[p]  = '1;
       m_pquota[p] = 4'd8;
+      m_pmax[p] = 4'(WALKERS);
     end
   endtask
 
@@ -229,7 +231,7 @@ module tb_csr;
       R_WEIGHT: return 32'(m_weight[index]);
       R_PMAP: return 32'(m_pmap[index]);
       R_PMASK: return m_pmask[index];
-      R_PQUOTA: return 32'(m_pquota[index]);
+      R_PQUOTA: return 32'(m_pquota[index]) | (32'(m_pmax[index]) << 8);
       R_COUNT: return m_count[index][sub][31:0];
       default: return 32'h0;
     endcase
@@ -268,7 +270,10 @@ module tb_csr;
       R_WEIGHT: m_weight[index] = merged[3:0];
       R_PMAP: m_pmap[index] = merged[16:0];
       R_PMASK: m_pmask[index] = merged;
-      R_PQUOTA: m_pquota[index] = merged[3:0];
+      R_PQUOTA: begin
+        m_pquota[index] = merged[3:0];
+        m_pmax[index] = merged[11:8] == 0 ? 4'd1 : merged[11:8] > WALKERS ? 4'(WALKERS) : merged[11:8];
+      end
       R_COUNT: m_count[index][sub] = m_count[index][sub] & ~longint'(mask);
       default: ;
     endcase
@@ -281,6 +286,7 @@ module tb_csr;
     for (int p = 0; p < PARTS; p++) begin
       bundle[CFG_PM_LSB+p*PM_W+:32] = m_pmask[p];
       bundle[CFG_PM_LSB+p*PM_W+PM_QUOTA_LSB+:QUOTA_W] = m_pquota[p];
+      bundle[CFG_PM_LSB+p*PM_W+PM_MAX_LSB+:QUOTA_W] = m_pmax[p];
     end
     for (int c = 0; c < CORES; c++) begin
       bundle[CFG_CQ_LSB+c*QUOTA_W+:QUOTA_W]   = m_quota[c];

@@ -98,6 +98,7 @@ module tb_l2tlb;
   wire inv_done;
   wire [SD_TAG_W-1:0] inv_done_tag;
   logic [CORES-1:0] tx_abort;
+  logic [CORES-1:0] tok_holder;
   logic [CFG_W-1:0] cfg_bits;
 
   skh_l2tlb #(
@@ -149,6 +150,7 @@ module tb_l2tlb;
       .inv_done_o(inv_done),
       .inv_done_tag_o(inv_done_tag),
       .tx_abort_i(tx_abort),
+      .tok_holder_i(tok_holder),
       .cfg_i(cfg_bits)
   );
 
@@ -218,6 +220,7 @@ module tb_l2tlb;
   longint fault_done_at[string];
   skh_entry_t deferred_sent[string];
   int walk_count[string];
+  tb_walk walk_results[string][$];
   bit [2:0] walk_masks[string][$];
   int total_walks;
   int total_responses;
@@ -1375,6 +1378,7 @@ module tb_l2tlb;
       if (walk.finish_at >= 0 && cycle >= walk.finish_at) begin
         walk.presented = 1'b1;
         read_result(walk);
+        walk_results[walk_key(walk.ctx, walk.vpn)].push_back(walk);
         done_queue.push_back(mq);
       end
     end
@@ -1466,6 +1470,18 @@ module tb_l2tlb;
 
   always @(posedge clk) sample_and_drive();
 
+  // The token moves now and then in random traffic
+  bit random_holder = 1'b0;
+
+  initial tok_holder = '0;
+
+  always @(negedge clk) begin
+    if (random_holder && $urandom_range(0, 299) == 0) begin
+      tok_holder = '0;
+      if ($urandom_range(0, 1)) tok_holder[$urandom_range(0, CORES - 1)] = 1'b1;
+    end
+  end
+
   initial begin
     repeat (WATCHDOG) @(posedge clk);
     $fatal(1, "watchdog: test did not finish in %0d cycles", WATCHDOG);
@@ -1526,6 +1542,31 @@ module tb_l2tlb;
     vpn = page_va(k, p) >> 12;
     key = walk_key(contexts[k], vpn);
     return walk_count.exists(key) ? walk_count[key] : 0;
+  endfunction
+
+  function automatic int results_of(int k, int p);
+    string key;
+    key = walk_key(contexts[k], page_va(k, p) >> 12);
+    return walk_results.exists(key) ? walk_results[key].size() : 0;
+  endfunction
+
+  // Whether the result of a page's walk, once filled into the L2, serves a
+  // following entry's lookup: the walk filled the L2, and the lookup finds A,
+  // and D for a store, wherever the following context's ADUE asks for them
+  function automatic bit fill_serves(int k, int p, int index, skh_ctx_t ctx, bit store);
+    string key;
+    tb_walk walk;
+    skh_entry_t entry;
+    bit s1_adue;
+    key = walk_key(contexts[k], page_va(k, p) >> 12);
+    if (!walk_results.exists(key) || index >= walk_results[key].size()) return 1'b0;
+    walk = walk_results[key][index];
+    if (walk.result.fault != FLT_NONE || walk.deferred || walk.dead) return 1'b0;
+    entry = walk.result.entry;
+    s1_adue = ctx.virt ? ctx.hadue : ctx.adue;
+    if (s1_adue && (!entry.s1a || (store && !entry.s1d))) return 1'b0;
+    if (ctx.adue && (!entry.ga || (store && !entry.gd))) return 1'b0;
+    return 1'b1;
   endfunction
 
   function automatic void quiet_knobs();
@@ -1596,6 +1637,8 @@ module tb_l2tlb;
   task automatic test_merging();
     tb_request requests[$];
     int walks_before;
+    int results_before;
+    int expected;
     quiet_knobs();
     hold_done = 1'b1;
 
@@ -1644,10 +1687,12 @@ module tb_l2tlb;
       end
     end
 
-    // Transactional misses of two cores: two walks
+    // Transactional misses of two cores: the second follows the first's
+    // walk, and is walked itself only if that walk's fill does not serve it
     requests.delete();
     hold_done = 1'b1;
     walks_before = walks_of(3, 6);
+    results_before = results_of(3, 6);
     requests.push_back(issue(0, 3, 6, 1'b1, 0));
     settle(3);
     requests.push_back(issue(1, 3, 6, 1'b1, 0));
@@ -1655,19 +1700,23 @@ module tb_l2tlb;
     hold_done = 1'b0;
     foreach (requests[i]) wait_answer(requests[i], "transactional merge");
     wait_idle("transactional merge");
-    if (walks_of(3, 6) - walks_before != 2) begin
+    expected = fill_serves(3, 6, results_before, requests[1].ctx, 1'b0) ? 1 : 2;
+    if (walks_of(3, 6) - walks_before != expected) begin
       fail($sformatf(
-           "transactional misses of two cores to one page took %0d walks, expected 2",
+           "transactional misses of two cores to one page took %0d walks, expected %0d",
            walks_of(
                3, 6
-           ) - walks_before
+           ) - walks_before,
+           expected
            ));
     end
 
-    // Plain and transactional of one core, and plain then transactional of two cores
+    // Plain and transactional of one core, and plain then transactional of
+    // two cores: both transactional misses follow the plain walk
     requests.delete();
     hold_done = 1'b1;
     walks_before = walks_of(1, 12);
+    results_before = results_of(1, 12);
     requests.push_back(issue(0, 1, 12, 1'b0, 1));
     settle(3);
     requests.push_back(issue(0, 1, 12, 1'b1, 1));
@@ -1677,12 +1726,15 @@ module tb_l2tlb;
     hold_done = 1'b0;
     foreach (requests[i]) wait_answer(requests[i], "mixed merge");
     wait_idle("mixed merge");
-    if (walks_of(1, 12) - walks_before != 3) begin
+    expected = 1 + (fill_serves(1, 12, results_before, requests[1].ctx, 1'b1) ? 0 : 1) +
+        (fill_serves(1, 12, results_before, requests[2].ctx, 1'b0) ? 0 : 1);
+    if (walks_of(1, 12) - walks_before != expected) begin
       fail($sformatf(
-           "plain, transactional and other-core transactional misses took %0d walks, expected 3",
+           "plain, transactional and other-core transactional misses took %0d walks, expected %0d",
            walks_of(
                1, 12
-           ) - walks_before
+           ) - walks_before,
+           expected
            ));
     end
   endtask
@@ -1722,6 +1774,8 @@ module tb_l2tlb;
   task automatic test_store_merge();
     tb_request requests[$];
     int first;
+    int first_result;
+    int expected;
     int page;
     quiet_knobs();
 
@@ -1806,12 +1860,15 @@ module tb_l2tlb;
     end
 
     // With ADUE set a load does not join a started store walk either, and
-    // misses of the same kind but another privilege never share a walk
+    // misses of the same kind but another privilege never share a walk. Both
+    // follow the first walk and are walked only if its fill does not serve
+    // them.
     contexts[0].adue = 1'b1;
     requests.delete();
     page = COLD_FIRST + 404;
     hold_done = 1'b1;
     first = walks_of(0, page);
+    first_result = results_of(0, page);
     requests.push_back(issue(0, 0, page, 1'b0, 1));
     requests[0].ctx.priv = PRIV_S;
     wait_walks(0, page, first + 1, "load after store walk, ADUE");
@@ -1823,15 +1880,17 @@ module tb_l2tlb;
     hold_done = 1'b0;
     foreach (requests[i]) wait_answer(requests[i], "load after store walk, ADUE");
     wait_idle("load after store walk, ADUE");
-    if (walks_of(0, page) - first != 2) begin
-      fail($sformatf("ADUE set, load after a started store walk: %0d walks, expected 2",
-                     walks_of(0, page) - first));
+    expected = fill_serves(0, page, first_result, requests[1].ctx, 1'b0) ? 1 : 2;
+    if (walks_of(0, page) - first != expected) begin
+      fail($sformatf("ADUE set, load after a started store walk: %0d walks, expected %0d",
+                     walks_of(0, page) - first, expected));
     end
 
     requests.delete();
     page = COLD_FIRST + 405;
     p_start = 0;
     first = walks_of(0, page);
+    first_result = results_of(0, page);
     requests.push_back(issue(0, 0, page, 1'b0, 0));
     requests[0].ctx.priv = PRIV_S;
     settle(15);
@@ -1844,9 +1903,10 @@ module tb_l2tlb;
     foreach (requests[i]) wait_answer(requests[i], "privilege, ADUE");
     wait_idle("privilege, ADUE");
     contexts[0].adue = 1'b0;
-    if (walks_of(0, page) - first != 2) begin
-      fail($sformatf("ADUE set, S and U loads of one page: %0d walks, expected 2",
-                     walks_of(0, page) - first));
+    expected = fill_serves(0, page, first_result, requests[1].ctx, 1'b0) ? 1 : 2;
+    if (walks_of(0, page) - first != expected) begin
+      fail($sformatf("ADUE set, S and U loads of one page: %0d walks, expected %0d",
+                     walks_of(0, page) - first, expected));
     end
   endtask
 
@@ -2079,6 +2139,229 @@ module tb_l2tlb;
   endtask
 
   // Transactional misses of an aborted transaction
+  // Following entries
+  localparam int FOLLOW_PAGES = COLD_FIRST + 500;
+  localparam bit [2:0] MQ_FOLLOW = 3'd3;
+  localparam bit [2:0] MQ_LOOK = 3'd4;
+
+  int follow_page_next = FOLLOW_PAGES;
+  int lookups_sent;
+  int follow_seen;
+
+  // Progress: every miss-queue entry, following or not, is answered and
+  // freed within MAX_AGE cycles of its allocation
+  longint entry_since[MQ_ENTRIES];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      lookups_sent += dut.fq_issue;
+      for (int e = 0; e < MQ_ENTRIES; e++) begin
+        if (dut.u_mq.state_q[e] == MQ_FOLLOW && entry_since[e] == cycle - 1) follow_seen++;
+        if (dut.u_mq.state_q[e] == 3'd0) begin
+          entry_since[e] = cycle;
+        end else if (cycle - entry_since[e] == MAX_AGE) begin
+          fail($sformatf("miss-queue entry %0d held for %0d cycles (state %0d)", e, MAX_AGE,
+                         dut.u_mq.state_q[e]));
+        end
+      end
+    end else begin
+      foreach (entry_since[e]) entry_since[e] = cycle;
+    end
+  end
+
+  function automatic int following_now();
+    int count = 0;
+    for (int e = 0; e < MQ_ENTRIES; e++) begin
+      if (dut.u_mq.state_q[e] == MQ_FOLLOW) count++;
+    end
+    return count;
+  endfunction
+
+  // A fresh cold page of context k whose walk needs no A or D update, or a
+  // hot page whose walk faults, since faults are never filled
+  function automatic int fresh_page(int k, bit faulting);
+    if (faulting) begin
+      for (int p = 0; p < HOT; p++) begin
+        if (expected_walk(contexts[k], page_va(k, p) >> 12).fault != FLT_NONE) return p;
+      end
+    end else begin
+      for (int p = follow_page_next; p < SPCOLD_FIRST; p++) begin
+        skh_walk_t result;
+        result = expected_walk(contexts[k], page_va(k, p) >> 12);
+        if (result.fault == FLT_NONE && !needs_update(result.entry, 3'b111)) begin
+          follow_page_next = p + 1;
+          return p;
+        end
+      end
+    end
+    fail("no fresh page left for the following cases");
+    return COLD_FIRST;
+  endfunction
+
+  task automatic wait_following(int count, string phase);
+    int waited = 0;
+    while (following_now() < count && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (following_now() != count) begin
+      fail($sformatf("%s: %0d entries follow, expected %0d", phase, following_now(), count));
+    end
+  endtask
+
+  task automatic test_follow();
+    tb_request requests[$];
+    int page;
+    int first;
+    int lookups;
+    int k;
+    quiet_knobs();
+    k = 1;
+
+    // Transactional misses of three other cores follow a plain walk and are
+    // answered by one lookup each, so the page is walked once
+    page = fresh_page(k, 1'b0);
+    hold_done = 1'b1;
+    first = walks_of(k, page);
+    lookups = lookups_sent;
+    requests.push_back(issue(0, k, page, 1'b0, 0));
+    wait_walks(k, page, first + 1, "follow, leader answers");
+    for (int core = 1; core < CORES && core < 4; core++) begin
+      requests.push_back(issue(core, k, page, 1'b1, 0));
+    end
+    wait_following(requests.size() - 1, "follow, leader answers");
+    settle(10);
+    hold_done = 1'b0;
+    foreach (requests[i]) wait_answer(requests[i], "follow, leader answers");
+    wait_idle("follow, leader answers");
+    if (walks_of(k, page) - first != 1) begin
+      fail($sformatf("follow, leader answers: %0d walks, expected 1", walks_of(k, page) - first));
+    end
+    if (lookups_sent - lookups != requests.size() - 1) begin
+      fail($sformatf("follow, leader answers: %0d lookups of following entries, expected %0d",
+                     lookups_sent - lookups, requests.size() - 1));
+    end
+
+    // A faulting leader sends its follower to wait for a walker of its own
+    requests.delete();
+    page = fresh_page(k, 1'b1);
+    hold_done = 1'b1;
+    first = walks_of(k, page);
+    lookups = lookups_sent;
+    requests.push_back(issue(0, k, page, 1'b0, 0));
+    wait_walks(k, page, first + 1, "follow, leader faults");
+    requests.push_back(issue(1, k, page, 1'b1, 0));
+    wait_following(1, "follow, leader faults");
+    hold_done = 1'b0;
+    foreach (requests[i]) wait_answer(requests[i], "follow, leader faults");
+    wait_idle("follow, leader faults");
+    if (walks_of(k, page) - first != 2 || lookups_sent != lookups) begin
+      fail($sformatf("follow, leader faults: %0d walks and %0d lookups, expected 2 and 0",
+                     walks_of(k, page) - first, lookups_sent - lookups));
+    end
+
+    // A cancelled leader sends its follower back to waiting in the same edge
+    requests.delete();
+    page = fresh_page(k, 1'b0);
+    hold_done = 1'b1;
+    latency_min = 30;
+    latency_max = 40;
+    first = walks_of(k, page);
+    requests.push_back(issue(2 % CORES, k, page, 1'b0, 0));
+    wait_walks(k, page, first + 1, "follow, leader cancelled");
+    requests.push_back(issue(3 % CORES, k, page, 1'b1, 0));
+    wait_following(1, "follow, leader cancelled");
+    p_cancel = 1000;
+    while (walk_requeue == '0) @(negedge clk);
+    p_cancel = 0;
+    @(negedge clk);
+    if (following_now() != 0) fail("follow, leader cancelled: entry still follows after the cancel");
+    hold_done = 1'b0;
+    latency_min = 3;
+    latency_max = 8;
+    foreach (requests[i]) wait_answer(requests[i], "follow, leader cancelled");
+    wait_idle("follow, leader cancelled");
+
+    // An aborted transactional leader is answered dead and its plain
+    // follower is walked
+    requests.delete();
+    page = fresh_page(k, 1'b0);
+    hold_done = 1'b1;
+    first = walks_of(k, page);
+    requests.push_back(issue(2 % CORES, k, page, 1'b1, 0));
+    wait_walks(k, page, first + 1, "follow, leader aborted");
+    requests.push_back(issue(1, k, page, 1'b0, 0));
+    wait_following(1, "follow, leader aborted");
+    directed_abort = 2 % CORES;
+    settle(3);
+    hold_done = 1'b0;
+    foreach (requests[i]) wait_answer(requests[i], "follow, leader aborted");
+    wait_idle("follow, leader aborted");
+    if (walks_of(k, page) - first != 2) begin
+      fail($sformatf("follow, leader aborted: %0d walks, expected 2", walks_of(k, page) - first));
+    end
+
+    // With ADUE set a store follows a started load walk, and once the load
+    // walk answers it waits for a walker without a lookup
+    contexts[k].adue = 1'b1;
+    requests.delete();
+    page = fresh_page(k, 1'b0);
+    hold_done = 1'b1;
+    first = walks_of(k, page);
+    lookups = lookups_sent;
+    requests.push_back(issue(0, k, page, 1'b0, 0));
+    wait_walks(k, page, first + 1, "follow, store after load");
+    requests.push_back(issue(1, k, page, 1'b0, 1));
+    wait_following(1, "follow, store after load");
+    hold_done = 1'b0;
+    foreach (requests[i]) wait_answer(requests[i], "follow, store after load");
+    wait_idle("follow, store after load");
+    contexts[k].adue = 1'b0;
+    if (walks_of(k, page) - first != 2 || lookups_sent != lookups) begin
+      fail($sformatf("follow, store after load: %0d walks and %0d lookups, expected 2 and 0",
+                     walks_of(k, page) - first, lookups_sent - lookups));
+    end else if (!mask_of_walk(k, page, first + 1)[ACC_STORE]) begin
+      fail($sformatf("follow, store after load: access kinds%s, expected the store in the second",
+                     masks_since(k, page, first)));
+    end
+
+    // The token holder's transactional miss never follows
+    requests.delete();
+    page = fresh_page(k, 1'b0);
+    hold_done = 1'b1;
+    first = walks_of(k, page);
+    tok_holder = '0;
+    tok_holder[1] = 1'b1;
+    requests.push_back(issue(0, k, page, 1'b0, 0));
+    wait_walks(k, page, first + 1, "follow, token holder");
+    requests.push_back(issue(1, k, page, 1'b1, 0));
+    wait_walks(k, page, first + 2, "follow, token holder");
+    if (following_now() != 0) fail("follow, token holder: the holder's miss follows");
+    hold_done = 1'b0;
+    foreach (requests[i]) wait_answer(requests[i], "follow, token holder");
+    wait_idle("follow, token holder");
+    tok_holder = '0;
+    if (walks_of(k, page) - first != 2) begin
+      fail($sformatf("follow, token holder: %0d walks, expected 2", walks_of(k, page) - first));
+    end
+
+    // A follower whose core takes the token stops following
+    requests.delete();
+    page = fresh_page(k, 1'b0);
+    hold_done = 1'b1;
+    first = walks_of(k, page);
+    requests.push_back(issue(0, k, page, 1'b0, 0));
+    wait_walks(k, page, first + 1, "follow, token taken");
+    requests.push_back(issue(1, k, page, 1'b1, 0));
+    wait_following(1, "follow, token taken");
+    tok_holder[1] = 1'b1;
+    wait_walks(k, page, first + 2, "follow, token taken");
+    hold_done = 1'b0;
+    foreach (requests[i]) wait_answer(requests[i], "follow, token taken");
+    wait_idle("follow, token taken");
+    tok_holder = '0;
+  endtask
+
   task automatic test_abort();
     tb_request requests[$];
     tb_request after;
@@ -2226,6 +2509,7 @@ module tb_l2tlb;
   task automatic test_random(int cycles, bit with_reset);
     quiet_knobs();
     random_traffic = 1'b1;
+    random_holder = 1'b1;
     p_request = 35;
     p_tx = 20;
     p_cold = 15;
@@ -2246,6 +2530,8 @@ module tb_l2tlb;
       end
     end
     random_traffic = 1'b0;
+    random_holder = 1'b0;
+    tok_holder = '0;
     wait_idle("random drain", 40000);
   endtask
 
@@ -2595,6 +2881,7 @@ module tb_l2tlb;
       test_retire();
       test_isolation();
       test_abort();
+      test_follow();
     end
     if (phases == "all" || phases == "replay") begin
       test_six_hits();
@@ -2620,7 +2907,10 @@ module tb_l2tlb;
         "tb_l2tlb: %0d answers checked, %0d walks, %0d requeues, %0d shootdowns (%0d with table changes), %0d stale results taken, %0d aborted answers, %0d deferred answers",
         total_responses, total_walks, total_requeues, total_shootdowns, shootdown_changes,
         stale_taken, total_aborted, total_deferred);
+    $display("tb_l2tlb: %0d entries followed another, %0d lookups of following entries",
+             follow_seen, lookups_sent);
     if (total_responses == 0) fail("no answer was checked");
+    if (lookups_sent == 0) fail("no following entry looked up the L2");
     if (errors == 0) $display("PASS tb_l2tlb CORES=%0d L2TLB_ENTRIES=%0d", CORES, ENTRIES);
     else $fatal(1, "FAIL tb_l2tlb: %0d errors", errors);
     $finish;
