@@ -524,6 +524,23 @@ value when the value read is the same, and aborts the transaction with the
 A/D-conflict reason when it differs. A walk that logged anything answers with
 ``deferred`` set and is filled into neither the L2 TLB nor the walk caches.
 
+A transactional walk that goes back to its start after it logged an update
+(a stale walk that found a PTE changed, a walk that used a walk-cache entry
+that a command cleared, or one whose lookup was answered after such a
+command) first takes back every update that it alone logged. The same holds
+for a stale walk that gives up its walker under its core's quota, whose miss
+is walked again later. The restarted walk then logs what it needs from the
+PTEs it reads again, so its update of a PTE replaces its own earlier one and
+is never compared with it. For example, if a transactional load's walk logs
+A for a leaf that holds 0x2000_0c03, and the leaf is then rewritten to
+0x2000_1003 with a shootdown, the walk restarts and logs A for 0x2000_1003.
+END compares the PTE with 0x2000_1003 only, the transaction commits, and
+memory holds 0x2000_1043. An update that a walk of another walker merged into
+the same entry is kept, because that walk may already have answered with it,
+and so is every update of a walk that has answered. Updates are taken back
+only before END, because once END is being applied an update of a restarted
+walk aborts the transaction anyway.
+
 A transaction's walk that logs D for a clean page and another core's plain
 store to the same page race as follows. If the plain walk's compare-and-set
 reaches memory first, the transaction's compare at END finds D set where it
@@ -1015,6 +1032,15 @@ cycle together with its next read, continues if all are unchanged, and
 restarts only if one differs. A stale walk of a core beyond its walker quota
 gives up its walker and returns its miss to waiting instead.
 
+A walk must re-read whatever a matching command could have changed, so a
+flood of commands that match a walk delays that walk, without bound if the
+commands never stop. Such a flood delays only the walks that the commands
+match. A command never makes a walk of another context stale, and never
+clears or blocks another context's TLB or walk-cache entries. Walks of other
+contexts share with the flooded walks only the walkers and the walkers' path
+to the memory port, and a stale walk of a core beyond its walker quota gives
+up its walker as above.
+
 We let the walk's reads in flight finish first, so the home never holds two
 reads of one PTE for a walker, and then issue every kept PTE and the next read
 back to back as one batch. If another matching command is applied before the
@@ -1443,9 +1469,17 @@ and the port counts it for the core.
 output comes from a register. A deferred update at the head of the queue is
 handled at once, unless a compare-and-set answer from the memory port takes
 the answer register in that cycle, and it is answered in the next cycle. A
-compare-and-set moves from the head into the register that drives the memory
-port's A/D group, and it is answered in the cycle after the memory port's
-answer. The log request of a core whose transaction is not active
+compare-and-set leaves the head in the cycle it gets there. It moves into the
+register that drives the memory port's A/D group when that register is free,
+no parked compare-and-set may go and its own core does not hold it (the
+holds are given below). Otherwise it is parked in a place of its walker, one
+place a walker, and the queue goes on with the next request. Parked
+compare-and-sets that their cores no longer hold take the register
+round-robin over the walkers, before the head. So a compare-and-set held for
+one core never delays a request of another core, and a compare-and-set taken
+while the queue is empty and nothing is parked is shown to the memory port
+two cycles after it was taken. It is answered in the cycle after the memory
+port's answer. The log request of a core whose transaction is not active
 (``tx_active`` of the controller is low) is answered ``ADS_ABORTED`` and is
 neither logged nor turned into an abort. The same holds for a log request that
 waited at the input or in the queue in a cycle in which its core aborted or
@@ -1454,11 +1488,13 @@ the time the request reaches the head of the queue.
 
 Each core's transaction controller pulses ``ad_apply`` in the cycle after END
 at depth 1 is taken, and waits for ``ad_applied`` before it waits for
-ownership. ``skh_adupd`` hands every entry of that core's log to the core's
-transaction set (``ad_*`` of ``skh_txset``: valid, ready, address, compare
-value, new value) in the order the entries were logged, one entry per
-transfer, and pulses ``ad_applied`` in the cycle after the last transfer, or in
-the cycle after ``ad_apply`` when the log is empty. A deferred update handled
+ownership. A new entry takes the lowest free place of the log's eight.
+``skh_adupd`` hands every entry of that core's log to the core's transaction
+set (``ad_*`` of ``skh_txset``: valid, ready, address, compare value, new
+value) from the lowest place up, one entry per transfer. That is the order
+in which the entries were logged, unless a restarted walk freed a place that
+a later entry took. It pulses ``ad_applied`` in the cycle after the last
+transfer, or in the cycle after ``ad_apply`` when the log is empty. A deferred update handled
 in the ``ad_apply`` cycle is still logged and handed over. One handled later
 can no longer be applied, so it is answered ``ADS_ABORTED`` and aborts the
 transaction with the A/D-conflict reason.
@@ -1477,9 +1513,9 @@ cleared at every abort of the core and when the transaction ends.
 The block never has a CAS and a write-set ReadUnique of one core out to the
 same line at once, because the core's set would take the CAS's snoop for the
 snoop of its own ReadUnique. ``skh_adupd`` keeps them apart for every line of
-the core. A compare-and-set of core ``c`` leaves the head of the queue only
-while core ``c``'s set shows no request to the memory port and waits for no
-ReadUnique data. While a compare-and-set of core ``c`` is shown to the memory
+the core. A compare-and-set of core ``c`` moves to the memory port's register
+only while core ``c``'s set shows no request to the memory port and waits for
+no ReadUnique data, and waits in its walker's place meanwhile. While a compare-and-set of core ``c`` is shown to the memory
 port or waits for its answer, every request of the set is held back
 (``set_req_hold`` of ``skh_adupd`` masks the set's request valid toward the
 memory port). The hold covers WriteBacks as well, so that it comes straight
@@ -1488,13 +1524,29 @@ from a register, and it never withdraws a request already shown.
 A compare-and-set to a line of the core's own write set would abort the
 transaction, so the lines of the log get one more rule. From the cycle after
 ``ad_apply`` until the transaction ends, a compare-and-set of that core to the
-line of any log entry waits at the head of the queue (one already shown to the
+line of any log entry waits in its walker's place (one already shown to the
 memory port stays shown), and an entry is not handed over while a
-compare-and-set of the core to its line is shown or waits for its answer. For
-example, if core 2's log holds the PTE at 0x8000_0048 and core 2's instruction
-fetch walks through the PTE at 0x8000_0040 while END is being applied, that
-walk's compare-and-set is sent once the transaction has committed or aborted.
-Every request behind a waiting compare-and-set in the queue waits as well.
+compare-and-set of the core to its line is shown or waits for its answer. A
+parked compare-and-set is neither shown nor out, so it does not hold the
+handover back. For example, if core 2's log holds the PTE at 0x8000_0048 and
+core 2's instruction fetch walks through the PTE at 0x8000_0040 while END is
+being applied, that walk's compare-and-set is sent once the transaction has
+committed or aborted, and requests of other cores and walkers pass it
+meanwhile.
+
+The walker pool also tells ``skh_adupd`` which walks gave up what they have
+logged (``ad_drop``, one bit a walker, a pulse in the cycle the walk goes back
+to its start or gives up its walker) and which walkers begin a new walk
+(``ad_start``, one bit a walker, a pulse in the allocation cycle). A walker
+pulses ``ad_drop`` only after its last update was answered, and only when
+its walk has logged an update since it was allocated. Each log entry keeps
+the walker that made it and whether that walk alone made it. The entry is
+shared once an update of another walker merges into it, and it is no longer
+the walk's own once its walker pulses ``ad_start``. While the log is in the
+logging phase, ``ad_drop`` removes every entry that is the walk's own, in the
+same cycle, so a deferred update handled in that cycle already finds the
+place free and no entry to merge with. Entries handed over, or in a log
+past ``ad_apply``, are never removed.
 
 Shootdown broadcast
 ~~~~~~~~~~~~~~~~~~~
