@@ -1,8 +1,10 @@
 // A/D updates of the walker pool
 // A plain walk's update goes out as a compare-and-set on the memory port's A/D
 // group with the walker index as id, and the answer compares the old value with
-// the value the walker read. A transactional walk's update goes to its core's
-// deferred log, which hands its entries to the core's transaction set at END.
+// the value the walker read. A compare-and-set that must wait for its own core
+// is parked in a place of its walker, so the queue never waits for one core. A
+// transactional walk's update goes to its core's deferred log, which hands its
+// entries to the core's transaction set at END.
 module skh_adupd #(
     parameter CORES   = 8,
     parameter WALKERS = 6
@@ -20,6 +22,8 @@ module skh_adupd #(
     wk_rsp_valid_o,
     wk_rsp_walker_o,
     wk_rsp_status_o,
+    wk_drop_i,
+    wk_start_i,
     mp_req_valid_o,
     mp_req_ready_i,
     mp_req_addr_o,
@@ -67,6 +71,8 @@ module skh_adupd #(
   output wire wk_rsp_valid_o;
   output wire [WK_W-1:0] wk_rsp_walker_o;
   output wire [ADS_W-1:0] wk_rsp_status_o;
+  input wire [WALKERS-1:0] wk_drop_i;
+  input wire [WALKERS-1:0] wk_start_i;
 
   // Memory port A/D group
   output wire mp_req_valid_o;
@@ -267,11 +273,15 @@ module skh_adupd #(
   // A CAS answer takes the answer register, so a log request waits a cycle
   wire log_take = req_valid && req_log && !mp_rsp_valid_i;
 
-  // CAS register toward the memory port
+  // Holds of a CAS
   // A CAS waits while its core's set shows a request or has a ReadUnique out,
   // and the set's requests wait while a CAS of the core is out, because the
   // set would take the CAS's snoop for that of its own ReadUnique. The hold
   // covers WriteBacks too, so that it comes from a register alone.
+  wire head_cas = req_valid && !req_log;
+  wire head_free = !(|((cas_hold | ru_busy) & core_sel));
+
+  // CAS register toward the memory port, loaded below
   reg cas_valid_q;
   reg [WK_W-1:0] cas_walker_q;
   reg [CORE_W-1:0] cas_core_q;
@@ -279,11 +289,100 @@ module skh_adupd #(
   reg [PTE_VALUE_W-1:0] cas_old_q;
   reg [PTE_VALUE_W-1:0] cas_new_q;
 
-  wire cas_take = cas_valid_q && mp_req_ready_i;
-  wire cas_move = req_valid && !req_log && !(|((cas_hold | ru_busy) & core_sel))
-      && (!cas_valid_q || mp_req_ready_i);
+  // Parked compare-and-sets, one place a walker
+  reg [WALKERS-1:0] park_valid_q;
+  reg [CORE_W-1:0] park_core_q[0:WALKERS-1];
+  reg [PA_W-1:0] park_addr_q[0:WALKERS-1];
+  reg [PTE_VALUE_W-1:0] park_old_q[0:WALKERS-1];
+  reg [PTE_VALUE_W-1:0] park_new_q[0:WALKERS-1];
 
-  assign req_pop = log_take || cas_move;
+  wire [CORES*WALKERS-1:0] park_hold;
+  reg [WALKERS-1:0] park_ready;
+  reg [WALKERS-1:0] park_line_equal;
+
+  always @(*) begin
+    for (w = 0; w < WALKERS; w = w + 1) begin
+      park_ready[w] = 1'b0;
+      for (c = 0; c < CORES; c = c + 1) begin
+        if (park_core_q[w] == c[CORE_W-1:0]) begin
+          park_ready[w] = park_valid_q[w] && !ru_busy[c] && !park_hold[c*WALKERS+w];
+        end
+      end
+      park_line_equal[w] = park_valid_q[w]
+          && (park_addr_q[w][PA_W-1:LINE_OFS_W] == req_addr[PA_W-1:LINE_OFS_W]);
+    end
+  end
+
+  wire [WALKERS-1:0] park_gnt;
+  wire cas_free = !cas_valid_q || mp_req_ready_i;
+  wire park_move = cas_free && (|park_ready);
+  wire head_move = cas_free && !(|park_ready) && head_cas && head_free;
+  wire head_park = head_cas && !head_move;
+  wire cas_move = park_move || head_move;
+
+  skh_rr_arb #(
+      .N(WALKERS)
+  ) u_park_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_i(park_ready),
+      .advance_i(park_move),
+      .gnt_o(park_gnt)
+  );
+
+  assign req_pop = log_take || head_cas;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_valid_q <= {WALKERS{1'b0}};
+    end else begin
+      for (w = 0; w < WALKERS; w = w + 1) begin
+        if (head_park && (req_walker == w[WK_W-1:0])) begin
+          park_valid_q[w] <= 1'b1;
+        end else if (park_move && park_gnt[w]) begin
+          park_valid_q[w] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (w = 0; w < WALKERS; w = w + 1) begin
+      if (head_park && (req_walker == w[WK_W-1:0])) begin
+        park_core_q[w] <= req_core;
+        park_addr_q[w] <= req_addr;
+        park_old_q[w]  <= req_old;
+        park_new_q[w]  <= req_new;
+      end
+    end
+  end
+
+  // Parked CAS chosen for the register
+  reg [WK_W-1:0] move_walker;
+  reg [CORE_W-1:0] move_core;
+  reg [PA_W-1:0] move_addr;
+  reg [PTE_VALUE_W-1:0] move_old;
+  reg [PTE_VALUE_W-1:0] move_new;
+
+  always @(*) begin
+    move_walker = req_walker;
+    move_core   = req_core;
+    move_addr   = req_addr;
+    move_old    = req_old;
+    move_new    = req_new;
+    for (w = 0; w < WALKERS; w = w + 1) begin
+      if (park_move && park_gnt[w]) begin
+        move_walker = w[WK_W-1:0];
+        move_core   = park_core_q[w];
+        move_addr   = park_addr_q[w];
+        move_old    = park_old_q[w];
+        move_new    = park_new_q[w];
+      end
+    end
+  end
+
+  // CAS register toward the memory port
+  wire cas_take = cas_valid_q && mp_req_ready_i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,11 +396,11 @@ module skh_adupd #(
 
   always @(posedge clk) begin
     if (cas_move) begin
-      cas_walker_q <= req_walker;
-      cas_core_q   <= req_core;
-      cas_addr_q   <= req_addr;
-      cas_old_q    <= req_old;
-      cas_new_q    <= req_new;
+      cas_walker_q <= move_walker;
+      cas_core_q   <= move_core;
+      cas_addr_q   <= move_addr;
+      cas_old_q    <= move_old;
+      cas_new_q    <= move_new;
     end
   end
 
@@ -366,7 +465,7 @@ module skh_adupd #(
   generate
     for (gc = 0; gc < CORES; gc = gc + 1) begin : g_cas_count
       reg [CAS_CNT_W-1:0] count_q;
-      wire up = cas_move && core_sel[gc];
+      wire up = cas_move && (move_core == gc);
       wire down = mp_rsp_valid_i && (rsp_core == gc);
 
       always @(posedge clk or negedge rst_n) begin
@@ -405,6 +504,7 @@ module skh_adupd #(
           .clk(clk),
           .rst_n(rst_n),
           .log_valid_i(log_take && !head_dead && core_sel[gc]),
+          .log_walker_i(req_walker),
           .log_addr_i(req_addr),
           .log_old_i(req_old),
           .log_new_i(req_new),
@@ -425,7 +525,12 @@ module skh_adupd #(
           .shown_valid_i(cas_valid_q && (cas_core_q == gc)),
           .shown_addr_i(cas_addr_q),
           .out_valid_i(out_mine),
-          .out_line_i(out_line_q)
+          .out_line_i(out_line_q),
+          .walk_drop_i(wk_drop_i),
+          .walk_start_i(wk_start_i),
+          .park_valid_i(head_park ? ({{(WALKERS - 1) {1'b0}}, 1'b1} << req_walker) : {WALKERS{1'b0}}),
+          .park_line_equal_i(park_line_equal),
+          .park_hold_o(park_hold[gc*WALKERS+:WALKERS])
       );
     end
   endgenerate

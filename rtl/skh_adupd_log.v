@@ -1,14 +1,16 @@
 // Deferred A/D log of one core
 // A transactional walk logs its update here instead of writing the PTE. We keep
 // eight entries in flops, merge a second update of a PTE into its entry, and at
-// END hand the entries to the core's transaction set one a transfer. An abort
-// or the end of the transaction empties the log.
+// END hand the entries to the core's transaction set one a transfer. An entry
+// made by one walk alone is dropped when that walk restarts, and an abort or
+// the end of the transaction empties the log.
 module skh_adupd_log #(
     parameter WALKERS = 6
 ) (
     clk,
     rst_n,
     log_valid_i,
+    log_walker_i,
     log_addr_i,
     log_old_i,
     log_new_i,
@@ -29,7 +31,12 @@ module skh_adupd_log #(
     shown_valid_i,
     shown_addr_i,
     out_valid_i,
-    out_line_i
+    out_line_i,
+    walk_drop_i,
+    walk_start_i,
+    park_valid_i,
+    park_line_equal_i,
+    park_hold_o
 );
 
   `include "skh_defs.vh"
@@ -43,6 +50,7 @@ module skh_adupd_log #(
 
   // Log request of this core, taken in this cycle
   input wire log_valid_i;
+  input wire [WK_W-1:0] log_walker_i;
   input wire [PA_W-1:0] log_addr_i;
   input wire [PTE_VALUE_W-1:0] log_old_i;
   input wire [PTE_VALUE_W-1:0] log_new_i;
@@ -76,6 +84,17 @@ module skh_adupd_log #(
   input wire [WALKERS-1:0] out_valid_i;
   input wire [WALKERS*LINE_W-1:0] out_line_i;
 
+  // Walks that restart or give up their walker, and walkers given a new walk
+  input wire [WALKERS-1:0] walk_drop_i;
+  input wire [WALKERS-1:0] walk_start_i;
+
+  // Compare-and-sets of any core parked by walker. A park takes the line at
+  // cas_addr_i, and park_line_equal_i compares the log request's line with
+  // every parked one.
+  input wire [WALKERS-1:0] park_valid_i;
+  input wire [WALKERS-1:0] park_line_equal_i;
+  output wire [WALKERS-1:0] park_hold_o;
+
   // Log phases
   localparam PH_W = 2;
   localparam [PH_W-1:0] PH_LOG = 2'd0;
@@ -89,6 +108,9 @@ module skh_adupd_log #(
   reg dead_q;
   reg [ADLOG_ENTRIES-1:0] valid_q;
   reg [ADLOG_ENTRIES-1:0] sent_q;
+  reg [ADLOG_ENTRIES-1:0] own_q;
+  reg [WK_W-1:0] owner_q[0:ADLOG_ENTRIES-1];
+  reg [WALKERS-1:0] park_match_q[0:ADLOG_ENTRIES-1];
   reg [ADDR_W-1:0] addr_q[0:ADLOG_ENTRIES-1];
   reg [PTE_VALUE_W-1:0] old_q[0:ADLOG_ENTRIES-1];
   reg [PTE_VALUE_W-1:0] new_q[0:ADLOG_ENTRIES-1];
@@ -97,6 +119,29 @@ module skh_adupd_log #(
   wire [LINE_W-1:0] cas_line = cas_addr_i[PA_W-1:LINE_OFS_W];
   wire [LINE_W-1:0] shown_line = shown_addr_i[PA_W-1:LINE_OFS_W];
   wire addr_unused = ^{log_addr_i[ADDR_LSB-1:0], cas_addr_i[LINE_OFS_W-1:0], shown_addr_i[LINE_OFS_W-1:0]};
+
+  // Entries dropped by a restart of their walk
+  // A restarted walk reads its PTEs again and logs what it needs then, so an
+  // entry that only it made must not stay behind to fail the compare at END.
+  // Only entries of the logging phase go, because a handed-over entry is in
+  // the write set already.
+  reg [ADLOG_ENTRIES-1:0] drop;
+  reg [ADLOG_ENTRIES-1:0] owner_start;
+
+  always @(*) begin
+    drop = {ADLOG_ENTRIES{1'b0}};
+    owner_start = {ADLOG_ENTRIES{1'b0}};
+    for (e = 0; e < ADLOG_ENTRIES; e = e + 1) begin
+      for (w = 0; w < WALKERS; w = w + 1) begin
+        if (owner_q[e] == w[WK_W-1:0]) begin
+          drop[e] = valid_q[e] && own_q[e] && walk_drop_i[w] && (phase_q == PH_LOG);
+          owner_start[e] = walk_start_i[w];
+        end
+      end
+    end
+  end
+
+  wire [ADLOG_ENTRIES-1:0] live = valid_q & ~drop;
 
   // Entry match, free entry and next entry to hand over
   reg [ADLOG_ENTRIES-1:0] hit;
@@ -109,6 +154,7 @@ module skh_adupd_log #(
   reg [PTE_VALUE_W-1:0] send_old;
   reg [PTE_VALUE_W-1:0] send_new;
   reg cas_match;
+  reg [ADLOG_ENTRIES-1:0] cas_equal;
 
   always @(*) begin
     hit = {ADLOG_ENTRIES{1'b0}};
@@ -122,10 +168,10 @@ module skh_adupd_log #(
     send_new = {PTE_VALUE_W{1'b0}};
     cas_match = 1'b0;
     for (e = 0; e < ADLOG_ENTRIES; e = e + 1) begin
-      hit[e] = valid_q[e] && (addr_q[e] == log_addr);
+      hit[e] = live[e] && (addr_q[e] == log_addr);
       old_equal[e] = old_q[e] == log_old_i;
 
-      if (!valid_q[e] && !free_found) begin
+      if (!live[e] && !free_found) begin
         free_pick[e] = 1'b1;
         free_found   = 1'b1;
       end
@@ -138,7 +184,8 @@ module skh_adupd_log #(
         send_new = new_q[e];
       end
 
-      if (valid_q[e] && (addr_q[e][ADDR_W-1:LINE_LSB] == cas_line)) begin
+      cas_equal[e] = addr_q[e][ADDR_W-1:LINE_LSB] == cas_line;
+      if (live[e] && cas_equal[e]) begin
         cas_match = 1'b1;
       end
     end
@@ -162,6 +209,19 @@ module skh_adupd_log #(
   wire send_blocked = out_match || (shown_valid_i && (shown_line == send_addr[ADDR_W-1:LINE_LSB]));
 
   assign cas_hold_o = (phase_q != PH_LOG) && cas_match;
+
+  // The same rule for parked compare-and-sets, from a match bit kept for
+  // every entry and parked walker
+  reg [WALKERS-1:0] park_match;
+
+  always @(*) begin
+    park_match = {WALKERS{1'b0}};
+    for (e = 0; e < ADLOG_ENTRIES; e = e + 1) begin
+      park_match = park_match | (valid_q[e] ? park_match_q[e] : {WALKERS{1'b0}});
+    end
+  end
+
+  assign park_hold_o = (phase_q != PH_LOG) ? park_match : {WALKERS{1'b0}};
 
   // Log request
   wire open = tx_active_i && !tx_abort_i && !dead_q && (phase_q == PH_LOG);
@@ -211,6 +271,7 @@ module skh_adupd_log #(
       dead_q <= 1'b0;
       valid_q <= {ADLOG_ENTRIES{1'b0}};
       sent_q <= {ADLOG_ENTRIES{1'b0}};
+      own_q <= {ADLOG_ENTRIES{1'b0}};
       abort_req_o <= 1'b0;
       abort_reason_o <= ABR_NONE;
     end else begin
@@ -230,7 +291,19 @@ module skh_adupd_log #(
         end
 
         if (log_valid_i && log_write) begin
-          valid_q <= valid_q | free_pick;
+          valid_q <= live | free_pick;
+        end else begin
+          valid_q <= live;
+        end
+
+        for (e = 0; e < ADLOG_ENTRIES; e = e + 1) begin
+          if (log_valid_i && log_write && free_pick[e]) begin
+            own_q[e] <= 1'b1;
+          end else if (log_valid_i && log_merge && hit[e] && (owner_q[e] != log_walker_i)) begin
+            own_q[e] <= 1'b0;
+          end else if (owner_start[e]) begin
+            own_q[e] <= 1'b0;
+          end
         end
 
         if (send_take) begin
@@ -250,11 +323,23 @@ module skh_adupd_log #(
   always @(posedge clk) begin
     for (e = 0; e < ADLOG_ENTRIES; e = e + 1) begin
       if (log_valid_i && log_write && free_pick[e]) begin
-        addr_q[e] <= log_addr;
-        old_q[e]  <= log_old_i;
-        new_q[e]  <= log_new_i;
+        addr_q[e]  <= log_addr;
+        old_q[e]   <= log_old_i;
+        new_q[e]   <= log_new_i;
+        owner_q[e] <= log_walker_i;
       end else if (log_valid_i && log_merge && hit[e]) begin
         new_q[e] <= new_q[e] | log_new_i;
+      end
+
+      // A park and a log request never come in one cycle
+      if (log_valid_i && log_write && free_pick[e]) begin
+        park_match_q[e] <= park_line_equal_i;
+      end else begin
+        for (w = 0; w < WALKERS; w = w + 1) begin
+          if (park_valid_i[w]) begin
+            park_match_q[e][w] <= cas_equal[e];
+          end
+        end
       end
     end
   end

@@ -324,6 +324,8 @@ module skh_top #(
   wire ad_rsp_valid;
   wire [WK_W-1:0] ad_rsp_walker;
   wire [ADS_W-1:0] ad_rsp_status;
+  wire [WALKERS-1:0] ad_walk_drop;
+  wire [WALKERS-1:0] ad_walk_start;
   wire ad_mp_req_valid;
   wire ad_mp_req_ready;
   wire [PA_W-1:0] ad_mp_req_addr;
@@ -718,6 +720,8 @@ module skh_top #(
       .ad_rsp_valid_i(ad_rsp_valid),
       .ad_rsp_walker_i(ad_rsp_walker),
       .ad_rsp_status_i(ad_rsp_status),
+      .ad_drop_o(ad_walk_drop),
+      .ad_start_o(ad_walk_start),
       .inv_valid_i(inv_valid),
       .inv_cmd_i(inv_cmd),
       .inv_tag_i(inv_tag),
@@ -837,6 +841,8 @@ module skh_top #(
       .wk_rsp_valid_o(ad_rsp_valid),
       .wk_rsp_walker_o(ad_rsp_walker),
       .wk_rsp_status_o(ad_rsp_status),
+      .wk_drop_i(ad_walk_drop),
+      .wk_start_i(ad_walk_start),
       .mp_req_valid_o(ad_mp_req_valid),
       .mp_req_ready_i(ad_mp_req_ready),
       .mp_req_addr_o(ad_mp_req_addr),

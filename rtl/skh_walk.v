@@ -53,6 +53,8 @@ module skh_walk (
     ad_rsp_valid_i,
     ad_rsp_walker_i,
     ad_rsp_status_i,
+    ad_drop_o,
+    ad_start_o,
     inv_valid_i,
     inv_cmd_i,
     inv_tag_i,
@@ -129,6 +131,8 @@ module skh_walk (
   input wire ad_rsp_valid_i;
   input wire [WK_W-1:0] ad_rsp_walker_i;
   input wire [ADS_W-1:0] ad_rsp_status_i;
+  output wire [WALKERS-1:0] ad_drop_o;
+  output wire [WALKERS-1:0] ad_start_o;
 
   // Shootdown
   input wire inv_valid_i;
@@ -347,6 +351,7 @@ module skh_walk (
           .ad_new_o(wk_ad_new[walker*PTE_VALUE_W+:PTE_VALUE_W]),
           .ad_rsp_valid_i(wk_ad_rsp_valid[walker]),
           .ad_rsp_status_i(ad_rsp_status_i),
+          .ad_drop_o(ad_drop_o[walker]),
           .done_valid_o(wk_done_valid[walker]),
           .present_i(wk_present[walker]),
           .done_i(wk_done[walker]),
@@ -584,6 +589,7 @@ module skh_walk (
   assign ad_req_addr_o = ad_addr_q;
   assign ad_req_old_o = ad_old_q;
   assign ad_req_new_o = ad_new_q;
+  assign ad_start_o = alloc_valid ? alloc_walker : {WALKERS{1'b0}};
 
   // Done port
   // Fill can drop and aborted can rise while a result waits, because a

@@ -75,6 +75,7 @@ module skh_walk_engine (
     ad_new_o,
     ad_rsp_valid_i,
     ad_rsp_status_i,
+    ad_drop_o,
     done_valid_o,
     present_i,
     done_i,
@@ -189,6 +190,7 @@ module skh_walk_engine (
   output wire [PTE_VALUE_W-1:0] ad_new_o;
   input wire ad_rsp_valid_i;
   input wire [ADS_W-1:0] ad_rsp_status_i;
+  output wire ad_drop_o;
 
   // Result
   output wire done_valid_o;
@@ -1332,6 +1334,7 @@ module skh_walk_engine (
   assign ad_addr_o = ad_addr_q;
   assign ad_old_o = ad_old_q;
   assign ad_new_o = ad_new_q;
+  assign ad_drop_o = logged_q && ((state_q == ST_START) || requeue);
   assign done_aborted_o = aborted;
 
 endmodule

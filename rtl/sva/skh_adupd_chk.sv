@@ -13,6 +13,7 @@ module skh_adupd_chk #(
     wk_rsp_valid_o,
     wk_rsp_walker_o,
     wk_rsp_status_o,
+    wk_drop_i,
     mp_req_valid_o,
     mp_req_ready_i,
     mp_req_addr_o,
@@ -54,6 +55,7 @@ module skh_adupd_chk #(
   input logic wk_rsp_valid_o;
   input logic [WK_W-1:0] wk_rsp_walker_o;
   input logic [ADS_W-1:0] wk_rsp_status_o;
+  input logic [WALKERS-1:0] wk_drop_i;
 
   input logic mp_req_valid_o;
   input logic mp_req_ready_i;
@@ -213,6 +215,12 @@ module skh_adupd_chk #(
         wk_rsp_walker_o,
         wk_rsp_status_o
     );
+
+  // The log drops a restarted walk's entries at once, so the restart must
+  // come after the walk's last update was answered
+  a_drop_idle :
+  assert property ((wk_drop_i & busy_q) == '0)
+  else $error("walk restart with an A/D request of its walker outstanding");
 
   a_cas_kind :
   assert property (cas_take |-> busy_q[mp_req_id_o[WK_W-1:0]] && !is_log_q[mp_req_id_o[WK_W-1:0]])
@@ -387,6 +395,7 @@ bind skh_adupd skh_adupd_chk #(
     .wk_rsp_valid_o(wk_rsp_valid_o),
     .wk_rsp_walker_o(wk_rsp_walker_o),
     .wk_rsp_status_o(wk_rsp_status_o),
+    .wk_drop_i(wk_drop_i),
     .mp_req_valid_o(mp_req_valid_o),
     .mp_req_ready_i(mp_req_ready_i),
     .mp_req_addr_o(mp_req_addr_o),

@@ -50,8 +50,12 @@ module skh_mport_chk #(
     tx_rsp_valid_o,
     snp_fan_valid_o,
     snp_fan_ready_i,
+    snp_fan_op_o,
     snp_vrd_valid_i,
+    snp_vrd_i,
     snp_res_valid_o,
+    snp_res_retry_o,
+    snp_res_line_o,
     snp_data_valid_i,
     req_credits_q,
     wdat_credits_q,
@@ -112,8 +116,12 @@ module skh_mport_chk #(
 
   input logic snp_fan_valid_o;
   input logic [CORES-1:0] snp_fan_ready_i;
+  input logic [SNPOP_W-1:0] snp_fan_op_o;
   input logic [CORES-1:0] snp_vrd_valid_i;
+  input logic [CORES*VRD_W-1:0] snp_vrd_i;
   input logic snp_res_valid_o;
+  input logic snp_res_retry_o;
+  input logic [LINE_W-1:0] snp_res_line_o;
   input logic [CORES-1:0] snp_data_valid_i;
 
   input logic [5:0] req_credits_q;
@@ -125,6 +133,7 @@ module skh_mport_chk #(
   localparam int CREDIT_MAX = (1 << CREDIT_W) - 1;
   localparam int WQ_DEPTH = 16;
   localparam int SQ_DEPTH = 16;
+  localparam int FQ_DEPTH = 16;
   localparam int CNT_W = 8;
   localparam logic [BE_W-1:0] CAS_BE = 32'h0000_ffff;
 
@@ -407,6 +416,34 @@ module skh_mport_chk #(
   assert property (snp_res_valid_o |-> fanned_q != resolved_q)
   else $error("snoop resolved that was never broadcast");
 
+  // Committed lines taken by a merged result
+  // Snoops resolve in the order they were broadcast, and each core's
+  // verdicts come in that order too, so both are kept by sequence number. A
+  // core gives up its committed line when the result is not RETRY, the snoop
+  // is a SnpShared or SnpUnique and the core answered with data.
+  logic [SNPOP_W-1:0] fan_op_q[FQ_DEPTH];
+  logic [VRD_W-1:0] vrd_q[CORES][FQ_DEPTH];
+  logic [CORES-1:0] snp_takes;
+
+  always_ff @(posedge clk) begin
+    if (snp_fan_valid_o) fan_op_q[int'(fanned_q)%FQ_DEPTH] <= snp_fan_op_o;
+    for (int c = 0; c < CORES; c++) begin
+      if (snp_vrd_valid_i[c]) vrd_q[c][int'(verdicts_q[c])%FQ_DEPTH] <= snp_vrd_i[c*VRD_W+:VRD_W];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CORES; c++) begin
+      snp_takes[c] = snp_res_valid_o && !snp_res_retry_o
+          && fan_op_q[int'(resolved_q)%FQ_DEPTH] != SNP_ONCE
+          && vrd_q[c][int'(resolved_q)%FQ_DEPTH] == VRD_DATA;
+    end
+  end
+
+  a_snp_in_flight :
+  assert property (CNT_W'(fanned_q - resolved_q) <= CNT_W'(FQ_DEPTH))
+  else $error("more snoops between broadcast and result than the checker keeps");
+
   // Valid and ready on the internal ports
   a_wk_stable :
   assert property (wk_req_valid_i && !wk_req_ready_o |=> wk_req_valid_i && $stable(
@@ -434,16 +471,59 @@ module skh_mport_chk #(
 
   generate
     for (genvar c = 0; c < CORES; c++) begin : g_tx
-      // A transaction set withdraws a waiting WriteBack whose line a snoop took
+      wire [2:0] op = tx_req_op_i[c*3+:3];
+      wire [LINE_W-1:0] line = tx_req_line_i[c*LINE_W+:LINE_W];
+      wire [7:0] id = tx_req_id_i[c*8+:8];
+      wire waiting = tx_req_valid_i[c] && !tx_req_ready_o[c];
+      wire wb_taken = op == REQ_WRITE_BACK && snp_takes[c] && snp_res_line_o == line;
+
+      // A transaction set withdraws a waiting WriteBack only in the cycle of
+      // the merged result that takes its committed line
       a_tx_stable :
-      assert property (tx_req_valid_i[c] && !tx_req_ready_o[c] && tx_req_op_i[c*3+:3] != REQ_WRITE_BACK |=> tx_req_valid_i[c] && $stable(
-          tx_req_op_i[c*3+:3]
+      assert property (waiting && !wb_taken |=> tx_req_valid_i[c] && $stable(
+          op
       ) && $stable(
-          tx_req_line_i[c*42+:42]
+          line
       ) && $stable(
-          tx_req_id_i[c*8+:8]
+          id
       ))
       else $error("transaction request of core %0d changed before it was accepted", c);
+
+      // A withdrawn WriteBack never reaches REQ, until the set shows a request
+      // with its id again
+      logic taken_q;
+      logic [2:0] taken_op_q;
+      logic [LINE_W-1:0] taken_line_q;
+      logic [7:0] taken_id_q;
+      logic withdrawn_q;
+      logic [LINE_W-1:0] withdrawn_line_q;
+      logic [7:0] withdrawn_id_q;
+      wire same = tx_req_valid_i[c] && op == taken_op_q && line == taken_line_q && id == taken_id_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          taken_q <= 1'b0;
+          withdrawn_q <= 1'b0;
+        end else begin
+          taken_q <= waiting && wb_taken;
+          taken_op_q <= op;
+          taken_line_q <= line;
+          taken_id_q <= id;
+          if (taken_q && !same && !(tx_req_valid_i[c] && id == taken_id_q)) begin
+            withdrawn_q <= 1'b1;
+            withdrawn_line_q <= taken_line_q;
+            withdrawn_id_q <= taken_id_q;
+          end else if (tx_req_valid_i[c] && id == withdrawn_id_q) begin
+            withdrawn_q <= 1'b0;
+          end
+        end
+      end
+
+      a_tx_withdrawn_wb :
+      assert property (withdrawn_q && req_valid_o |-> !(req_op_o == REQ_WRITE_BACK
+          && req_txid_o == {RID_TXSET, 3'(c), withdrawn_id_q[4:0]}
+          && req_addr_o == {withdrawn_line_q, 6'd0}))
+      else $error("WriteBack of core %0d reached REQ after it was withdrawn", c);
 
       a_tx_wdat_stable :
       assert property (tx_wdat_valid_i[c] && !tx_wdat_ready_o[c] |=> tx_wdat_valid_i[c] && $stable(
@@ -454,6 +534,7 @@ module skh_mport_chk #(
       a_tx_ready_only_valid :
       assert property (tx_req_ready_o[c] |-> tx_req_valid_i[c])
       else $error("transaction request of core %0d granted without valid", c);
+
     end
   endgenerate
 
@@ -523,8 +604,12 @@ bind skh_mport skh_mport_chk #(
     .tx_rsp_valid_o(tx_rsp_valid_o),
     .snp_fan_valid_o(snp_fan_valid_o),
     .snp_fan_ready_i(snp_fan_ready_i),
+    .snp_fan_op_o(snp_fan_op_o),
     .snp_vrd_valid_i(snp_vrd_valid_i),
+    .snp_vrd_i(snp_vrd_i),
     .snp_res_valid_o(snp_res_valid_o),
+    .snp_res_retry_o(snp_res_retry_o),
+    .snp_res_line_o(snp_res_line_o),
     .snp_data_valid_i(snp_data_valid_i),
     .req_credits_q(req_credits_q),
     .wdat_credits_q(wdat_credits_q),

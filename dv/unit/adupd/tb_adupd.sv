@@ -32,6 +32,8 @@ module tb_adupd;
   logic wk_rsp_valid;
   logic [WK_W-1:0] wk_rsp_walker;
   logic [ADS_W-1:0] wk_rsp_status;
+  logic [WALKERS-1:0] wk_drop;
+  logic [WALKERS-1:0] wk_start;
 
   // Memory port
   logic mp_req_valid;
@@ -84,6 +86,8 @@ module tb_adupd;
       .wk_rsp_valid_o(wk_rsp_valid),
       .wk_rsp_walker_o(wk_rsp_walker),
       .wk_rsp_status_o(wk_rsp_status),
+      .wk_drop_i(wk_drop),
+      .wk_start_i(wk_start),
       .mp_req_valid_o(mp_req_valid),
       .mp_req_ready_i(mp_req_ready),
       .mp_req_addr_o(mp_req_addr),
@@ -139,6 +143,7 @@ module tb_adupd;
   int log_rate = 50;
   int other_old_rate = 5;
   int set_rate = 0;
+  int restart_rate = 20;
   logic controllers_on = 1'b0;
   logic walkers_on = 1'b0;
 
@@ -155,6 +160,8 @@ module tb_adupd;
   int n_doomed = 0;
   int n_ru = 0;
   int n_ru_held = 0;
+  int n_drops = 0;
+  int n_kept = 0;
 
   // PTE addresses: three in each of four lines, so updates merge, fill a log
   // and meet compare-and-sets of the same line
@@ -189,19 +196,23 @@ module tb_adupd;
   logic [ADS_W-1:0] answer[WALKERS];
   logic answer_seen[WALKERS];
 
-  // Model of the deferred logs
+  // Model of the deferred logs, by place. A new entry takes the lowest free
+  // place and entries are handed over from the lowest place up.
   typedef struct {
+    logic valid;
     logic [PA_W-1:0] addr;
     logic [PTE_VALUE_W-1:0] old;
     logic [PTE_VALUE_W-1:0] want;
     logic sent;
+    logic own;
+    int owner;
   } entry_t;
   typedef enum {
     PH_LOG,
     PH_APPLY,
     PH_DONE
   } phase_t;
-  entry_t m_log[CORES][$];
+  entry_t m_log[CORES][ADLOG_ENTRIES];
   phase_t m_phase[CORES];
   logic m_dead[CORES];
 
@@ -218,12 +229,21 @@ module tb_adupd;
   logic [CORES*PA_W-1:0] p_ts_addr;
   logic [CORES*PTE_VALUE_W-1:0] p_ts_cmp;
   logic [CORES*PTE_VALUE_W-1:0] p_ts_new;
-  logic p_mp_take;
-  logic [PORT_ID_W-1:0] p_mp_id;
+  logic [WALKERS-1:0] p_drop;
+  logic [WALKERS-1:0] p_start;
+
+  function automatic void log_clear(int c);
+    for (int e = 0; e < ADLOG_ENTRIES; e++) m_log[c][e].valid = 1'b0;
+  endfunction
+
+  function automatic int log_count(int c);
+    log_count = 0;
+    for (int e = 0; e < ADLOG_ENTRIES; e++) if (m_log[c][e].valid) log_count++;
+  endfunction
 
   function automatic void model_reset();
     for (int c = 0; c < CORES; c++) begin
-      m_log[c].delete();
+      log_clear(c);
       m_phase[c] = PH_LOG;
       m_dead[c]  = 1'b0;
       handed[c].delete();
@@ -251,18 +271,38 @@ module tb_adupd;
       logic expect_abort;
       logic [ABR_W-1:0] expect_reason;
       logic [ADS_W-1:0] status;
+      int written;
+      int merged;
       ending = !p_active[c] || p_abort[c];
       expect_abort = 1'b0;
       expect_reason = ABR_NONE;
 
+      // Entries of restarted walks go first, in the logging phase only
+      if (m_phase[c] == PH_LOG) begin
+        for (int e = 0; e < ADLOG_ENTRIES; e++) begin
+          if (m_log[c][e].valid && m_log[c][e].own && p_drop[m_log[c][e].owner]) begin
+            m_log[c][e].valid = 1'b0;
+            n_drops++;
+          end else if (m_log[c][e].valid && p_drop[m_log[c][e].owner]) begin
+            n_kept++;
+          end
+        end
+      end
+
       // Request handled in the cycle
+      written = -1;
+      merged  = -1;
       if (log_walker >= 0 && walker[log_walker].core == CORE_W'(c)) begin
         int   hit;
+        int   free;
         logic open;
         hit  = -1;
+        free = -1;
         open = p_active[c] && !p_abort[c] && !m_dead[c] && m_phase[c] == PH_LOG;
-        for (int index = 0; index < m_log[c].size(); index++)
-        if (m_log[c][index].addr == walker[log_walker].addr) hit = index;
+        for (int e = ADLOG_ENTRIES - 1; e >= 0; e--) begin
+          if (m_log[c][e].valid && m_log[c][e].addr == walker[log_walker].addr) hit = e;
+          if (!m_log[c][e].valid) free = e;
+        end
         status = ADS_ABORTED;
         if (walker[log_walker].doomed) begin
           n_doomed++;
@@ -273,21 +313,41 @@ module tb_adupd;
         end else if (hit >= 0 && m_log[c][hit].old == walker[log_walker].old) begin
           status = ADS_OK;
           m_log[c][hit].want = m_log[c][hit].want | walker[log_walker].want;
+          merged = hit;
           n_merges++;
         end else if (hit >= 0) begin
           expect_abort  = 1'b1;
           expect_reason = ABR_AD_CONFLICT;
           n_conflict++;
-        end else if (m_log[c].size() == ADLOG_ENTRIES) begin
+        end else if (free < 0) begin
           expect_abort  = 1'b1;
           expect_reason = ABR_ADLOG_CAP;
           n_cap++;
         end else begin
           status = ADS_OK;
-          m_log[c].push_back('{addr: walker[log_walker].addr, old: walker[log_walker].old,
-                             want: walker[log_walker].want, sent: 1'b0});
+          m_log[c][free] = '{
+              valid: 1'b1,
+              addr: walker[log_walker].addr,
+              old: walker[log_walker].old,
+              want: walker[log_walker].want,
+              sent: 1'b0,
+              own: 1'b1,
+              owner: log_walker
+          };
+          written = free;
         end
         walker[log_walker].expect_status = status;
+      end
+
+      // Ownership: shared by a merge from another walker, given up when the
+      // owner starts a new walk
+      for (int e = 0; e < ADLOG_ENTRIES; e++) begin
+        if (e == written) begin
+        end else if (e == merged && m_log[c][e].owner != log_walker) begin
+          m_log[c][e].own = 1'b0;
+        end else if (p_start[m_log[c][e].owner]) begin
+          m_log[c][e].own = 1'b0;
+        end
       end
 
       if (tx_abort_req[c] !== expect_abort) begin
@@ -302,12 +362,12 @@ module tb_adupd;
              ));
       end
 
-      // Handover, in the order the entries were logged
+      // Handover, lowest place first
       if (p_ts_valid[c]) begin
         int next;
         next = -1;
-        for (int index = 0; index < m_log[c].size(); index++)
-        if (next < 0 && !m_log[c][index].sent) next = index;
+        for (int index = 0; index < ADLOG_ENTRIES; index++)
+        if (next < 0 && m_log[c][index].valid && !m_log[c][index].sent) next = index;
         if (m_phase[c] != PH_APPLY || next < 0) begin
           fail($sformatf("core %0d: entry offered with none to hand over", c));
         end else if (p_ts_addr[c*PA_W+:PA_W] !== m_log[c][next].addr
@@ -335,8 +395,8 @@ module tb_adupd;
         logic all_sent;
         logic expect_applied;
         all_sent = 1'b1;
-        for (int index = 0; index < m_log[c].size(); index++)
-        if (!m_log[c][index].sent) all_sent = 1'b0;
+        for (int index = 0; index < ADLOG_ENTRIES; index++)
+        if (m_log[c][index].valid && !m_log[c][index].sent) all_sent = 1'b0;
         if (p_ts_valid[c] && p_ts_ready[c]) all_sent = 1'b0;
         expect_applied = m_phase[c] == PH_APPLY && all_sent && !ending;
         if (p_applied[c] !== expect_applied) begin
@@ -348,7 +408,7 @@ module tb_adupd;
 
       // Phase and clears at the end of the cycle
       if (ending) begin
-        m_log[c].delete();
+        log_clear(c);
         m_phase[c] = PH_LOG;
         m_dead[c]  = 1'b0;
       end else begin
@@ -383,7 +443,12 @@ module tb_adupd;
     end
   endfunction
 
-  // Home: CAS requests wait a random time and are answered one a cycle
+  // Home: CAS requests wait a random time and are answered one a cycle.
+  // While home_hold is set nothing is answered. With home_armed set, the hold
+  // ends in the cycle after the next log request is taken, so that request
+  // waits at the head of the queue while the held answers come back to back.
+  logic home_hold = 1'b0;
+  logic home_armed = 1'b0;
   typedef struct {
     int walker;
     logic [PA_W-1:0] addr;
@@ -433,13 +498,17 @@ module tb_adupd;
     p_ts_addr  <= ts_addr;
     p_ts_cmp   <= ts_cmp;
     p_ts_new   <= ts_new;
+    p_drop     <= wk_drop;
+    p_start    <= wk_start;
   end
 
   // Home answers and port readiness, driven after the edge
   always @(posedge clk) begin
     logic  taken;
+    logic  log_taken;
     home_t sent;
     taken = mp_req_valid && mp_req_ready;
+    log_taken = wk_req_valid && wk_req_ready && wk_req_log;
     sent = '{
         walker: int'(mp_req_id),
         addr: mp_req_addr,
@@ -460,7 +529,11 @@ module tb_adupd;
     mp_rsp_err = 1'b0;
     mp_req_ready = rst_n && ($urandom_range(99) < mp_ready_rate);
     for (int c = 0; c < CORES; c++) ts_ready[c] = $urandom_range(99) < ts_ready_rate;
-    if (rst_n) begin
+    if (home_armed && log_taken) begin
+      home_armed = 1'b0;
+      home_hold  = 1'b0;
+    end
+    if (rst_n && !home_hold) begin
       foreach (home_q[index]) begin
         if (home_q[index].due <= cycle) begin
           logic [PTE_VALUE_W-1:0] old;
@@ -494,6 +567,8 @@ module tb_adupd;
     int due;
   } beat_t;
   beat_t beats_q[$];
+  logic [CORES-1:0] set_stuck = '0;
+  logic [CORES-1:0] set_stuck_q = '0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -543,18 +618,26 @@ module tb_adupd;
         end
       end
 
-      // Requests held until taken
+      // Requests held until taken. A stuck set shows a ReadUnique that the
+      // port never takes.
       for (int c = 0; c < CORES; c++) begin
-        if (!set_req_valid[c] && $urandom_range(999) < set_rate) begin
+        if (set_stuck[c]) begin
+          set_req_valid[c] = 1'b1;
+          set_req_op[c*REQOP_W+:REQOP_W] = REQ_READ_UNIQUE;
+        end else if (set_stuck_q[c]) begin
+          set_req_valid[c] = 1'b0;
+        end else if (!set_req_valid[c] && $urandom_range(999) < set_rate) begin
           set_req_valid[c] = 1'b1;
           set_req_op[c*REQOP_W+:REQOP_W] = ($urandom_range(3) == 0) ? REQ_WRITE_BACK :
               REQ_READ_UNIQUE;
         end
       end
     end
+    set_stuck_q = set_stuck;
     #1;
     for (int c = 0; c < CORES; c++) begin
-      set_req_ready[c] = set_req_valid[c] && !set_req_hold[c] && ($urandom_range(1) == 1);
+      set_req_ready[c] = set_req_valid[c] && !set_req_hold[c] && !set_stuck[c] &&
+          ($urandom_range(1) == 1);
     end
   end
 
@@ -808,28 +891,33 @@ module tb_adupd;
     ts_ready_rate = 70;
   endtask
 
-  // Abort of a core while its log request waits. Core 0 holds a CAS at the
-  // head of the queue (its line is in core 0's handed-over log), so the log
-  // request of core c stays queued across c's abort and the next BEGIN.
-  task automatic hold_queue_head(int line);
+  // Queue stall for the abort cases. Walkers 0 to count-1 leave
+  // compare-and-sets of core 0 at the home, whose answers then keep the next
+  // log request at the head of the queue for count cycles.
+  task automatic stall_head(int count);
     logic [ADS_W-1:0] status;
-    tx_begin(0);
-    handed[0].delete();
-    request(0, 1'b1, 0, pte_addr(line), mem_read(pte_addr(line)), mem_read(pte_addr(line)) | BIT_A,
-            status);
-    expect_status("update of the holding core", status, ADS_OK);
-    tx_end(0);
-    wait_applied(0, 50);
-    send(0, 1'b0, 0, pte_addr(line + 1), mem_read(pte_addr(line + 1)), mem_read(pte_addr(line + 1)
-         ) | BIT_A);
-    repeat (3) @(posedge clk);
+    home_hold = 1'b1;
+    for (int w = 0; w < count; w++) begin
+      send(w, 1'b0, 0, pte_addr(20 + w), mem_read(pte_addr(20 + w)), mem_read(pte_addr(20 + w)
+           ) | BIT_A);
+    end
+    for (int w = 0; w < count; w++) begin
+      while (!walker[w].sent) @(posedge clk);
+    end
+    repeat (31) @(posedge clk);
+    #1;
+    home_armed = 1'b1;
   endtask
 
-  task automatic release_queue_head();
+  task automatic end_stall(int count);
     logic [ADS_W-1:0] status;
-    tx_commit(0);
-    wait_answer(0, 200, status);
-    expect_status("CAS behind the held log line", status, ADS_OK);
+    for (int w = 0; w < count; w++) begin
+      wait_answer(w, 200, status);
+      expect_status("CAS of the queue stall", status, ADS_OK);
+    end
+    if (home_armed || home_hold) fail("queue stall never released");
+    home_armed = 1'b0;
+    home_hold  = 1'b0;
   endtask
 
   task automatic expect_empty_handover(int c, string what);
@@ -841,90 +929,306 @@ module tb_adupd;
     tx_commit(c);
   endtask
 
+  // Log requests that wait across an abort of their core. The cycle counts
+  // in the comments are from the cycle t in which the first log request is
+  // taken.
   task automatic abort_window();
     logic [ADS_W-1:0] status;
     logic [ADS_W-1:0] second;
+    logic [ADS_W-1:0] third;
     int c;
+    int stall;
+    int lw;
     c = CORES - 1;
     mp_err_rate = 0;
     ts_ready_rate = 100;
 
-    // Abort in the cycle the request is taken, BEGIN in the next cycle
-    hold_queue_head(0);
+    // Abort in the cycle the request is taken, BEGIN in the next cycle, and
+    // the request handled at t+1+stall
+    stall = (WALKERS > 2) ? 2 : 1;
+    lw = stall;
+    stall_head(stall);
     tx_begin(c);
     repeat (2) @(posedge clk);
     #2;
     abort_now[c] = 1'b1;
     @(posedge clk);
     fork
-      send(1, 1'b1, c, pte_addr(6), mem_read(pte_addr(6)), mem_read(pte_addr(6)) | BIT_A);
+      send(lw, 1'b1, c, pte_addr(6), mem_read(pte_addr(6)), mem_read(pte_addr(6)) | BIT_A);
     join_none
     #8;
-    if (!(tx_abort[c] && wk_req_valid && wk_req_ready && wk_req_walker == 1)) begin
+    if (!(tx_abort[c] && wk_req_valid && wk_req_ready && wk_req_walker == WK_W'(lw))) begin
       fail("abort window: request not taken in the abort cycle");
     end
     @(posedge clk);
-    tx_begin(c);
-    repeat (5) @(posedge clk);
-    if (answer_seen[1]) fail("abort window: request not held behind the CAS");
-    release_queue_head();
-    wait_answer(1, 200, status);
+    #2;
+    tx_active[c] = 1'b1;
+    tx_state[c]  = TX_RUN;
+    #1;
+    if (answer_seen[lw]) fail("abort window: request not held at the head");
+    wait_answer(lw, 200, status);
     expect_status("request taken in the abort cycle", status, ADS_ABORTED);
+    end_stall(stall);
     expect_empty_handover(c, "request taken in the abort cycle");
 
-    // Abort while the request waits in the queue
-    hold_queue_head(0);
+    // Abort at t+2 while the request waits at the head, BEGIN at t+3, and the
+    // request handled at t+1+stall
+    stall = (WALKERS > 3) ? 3 : WALKERS - 1;
+    lw = stall;
+    stall_head(stall);
     tx_begin(c);
-    send(1, 1'b1, c, pte_addr(6), mem_read(pte_addr(6)), mem_read(pte_addr(6)) | BIT_A);
-    repeat (4) @(posedge clk);
-    tx_explicit_abort(c);
+    send(lw, 1'b1, c, pte_addr(6), mem_read(pte_addr(6)), mem_read(pte_addr(6)) | BIT_A);
+    abort_now[c] = 1'b1;
     repeat (2) @(posedge clk);
-    tx_begin(c);
-    repeat (5) @(posedge clk);
-    release_queue_head();
-    wait_answer(1, 200, status);
+    #2;
+    tx_active[c] = 1'b1;
+    tx_state[c]  = TX_RUN;
+    wait_answer(lw, 200, status);
     expect_status("request queued across the abort", status, ADS_ABORTED);
+    end_stall(stall);
     expect_empty_handover(c, "request queued across the abort");
 
-    // Abort while one request is queued and another waits at the input
-    if (WALKERS >= 3) begin
-      hold_queue_head(0);
+    // Three requests: the first at the head, the second in the spare place
+    // and the third at the input when the abort comes at t+3. BEGIN at t+4,
+    // and the three are handled at t+3, t+4 and t+5.
+    if (WALKERS >= 5) begin
+      stall_head(2);
       tx_begin(c);
-      send(1, 1'b1, c, pte_addr(6), mem_read(pte_addr(6)), mem_read(pte_addr(6)) | BIT_A);
+      send(2, 1'b1, c, pte_addr(6), mem_read(pte_addr(6)), mem_read(pte_addr(6)) | BIT_A);
+      send(3, 1'b1, c, pte_addr(9), mem_read(pte_addr(9)), mem_read(pte_addr(9)) | BIT_A);
       fork
-        send(2, 1'b1, c, pte_addr(9), mem_read(pte_addr(9)), mem_read(pte_addr(9)) | BIT_A);
+        send(4, 1'b1, c, pte_addr(10), mem_read(pte_addr(10)), mem_read(pte_addr(10)) | BIT_A);
       join_none
-      repeat (4) @(posedge clk);
+      #1;
+      abort_now[c] = 1'b1;
       #1;
       if (!(wk_req_valid && !wk_req_ready)) fail("abort window: no request waiting at the input");
-      tx_explicit_abort(c);
       repeat (2) @(posedge clk);
-      tx_begin(c);
-      repeat (5) @(posedge clk);
-      release_queue_head();
-      wait_answer(1, 200, status);
-      wait_answer(2, 200, second);
-      expect_status("queued request across the abort", status, ADS_ABORTED);
-      expect_status("request at the input across the abort", second, ADS_ABORTED);
+      #2;
+      tx_active[c] = 1'b1;
+      tx_state[c]  = TX_RUN;
+      wait_answer(2, 200, status);
+      wait_answer(3, 200, second);
+      wait_answer(4, 200, third);
+      expect_status("request at the head across the abort", status, ADS_ABORTED);
+      expect_status("request in the spare place across the abort", second, ADS_ABORTED);
+      expect_status("request at the input across the abort", third, ADS_ABORTED);
+      end_stall(2);
       expect_empty_handover(c, "requests waiting across the abort");
     end
 
-    // A request of the new transaction behind the same hold is logged
-    hold_queue_head(0);
+    // A request of a live transaction that waits at the head is logged
+    stall = (WALKERS > 3) ? 3 : WALKERS - 1;
+    lw = stall;
+    stall_head(stall);
     tx_begin(c);
-    send(1, 1'b1, c, pte_addr(6), mem_read(pte_addr(6)), mem_read(pte_addr(6)) | BIT_A);
-    repeat (5) @(posedge clk);
-    release_queue_head();
-    wait_answer(1, 200, status);
-    expect_status("request of a live transaction behind the hold", status, ADS_OK);
+    send(lw, 1'b1, c, pte_addr(6), mem_read(pte_addr(6)), mem_read(pte_addr(6)) | BIT_A);
+    wait_answer(lw, 200, status);
+    expect_status("request of a live transaction at the head", status, ADS_OK);
+    end_stall(stall);
     handed[c].delete();
     tx_end(c);
     wait_applied(c, 50);
-    if (handed[c].size() != 1) fail("live request behind the hold not handed over");
+    if (handed[c].size() != 1) fail("live request at the head not handed over");
     tx_commit(c);
 
     mp_err_rate   = 5;
     ts_ready_rate = 70;
+  endtask
+
+  // A compare-and-set held for its own core never delays another core's.
+  // Core 0's set shows a ReadUnique that is never taken, so walker 0's CAS
+  // waits, and walker 1's CAS of core 1 must reach the memory port two
+  // cycles after it was taken, as it does with the queue empty.
+  task automatic cas_per_core();
+    logic [ADS_W-1:0] status;
+    int taken_at;
+    mp_err_rate   = 0;
+    mp_ready_rate = 100;
+    set_stuck[0]  = 1'b1;
+    repeat (3) @(posedge clk);
+    send(0, 1'b0, 0, pte_addr(24), mem_read(pte_addr(24)), mem_read(pte_addr(24)) | BIT_A);
+    repeat (10) @(posedge clk);
+    #1;
+    if (walker[0].sent) fail("CAS of core 0 sent while its set shows a ReadUnique");
+    else n_cas_held++;
+    for (int round = 0; round < 3; round++) begin
+      send(1, 1'b0, 1, pte_addr(25 + round), mem_read(pte_addr(25 + round)), mem_read(
+           pte_addr(25 + round)) | BIT_A);
+      taken_at = cycle - 1;
+      while (!walker[1].sent && cycle < taken_at + 10) begin
+        @(posedge clk);
+        #1;
+      end
+      if (!walker[1].sent) fail("CAS of core 1 held behind core 0's CAS");
+      else if (cycle - taken_at > 3)
+        fail($sformatf("CAS of core 1 sent %0d cycles after it was taken", cycle - taken_at - 1));
+      wait_answer(1, 200, status);
+      expect_status("CAS of core 1 beside a held CAS", status, ADS_OK);
+    end
+
+    // Log requests of another core pass the held CAS as well
+    tx_begin(CORES - 1);
+    request(1, 1'b1, CORES - 1, pte_addr(28), mem_read(pte_addr(28)), mem_read(pte_addr(28)
+            ) | BIT_A, status);
+    expect_status("log request beside a held CAS", status, ADS_OK);
+    abort_now[CORES-1] = 1'b1;
+    repeat (2) @(posedge clk);
+    if (walker[0].sent) fail("CAS of core 0 sent while its set shows a ReadUnique");
+    set_stuck[0] = 1'b0;
+    wait_answer(0, 200, status);
+    expect_status("CAS of core 0 after its set went idle", status, ADS_OK);
+    mp_err_rate   = 5;
+    mp_ready_rate = 70;
+  endtask
+
+  // One-cycle pulses of the walker pool: a walk restarted or gave up its
+  // walker, or a walker was given a new walk
+  task automatic pulse_drop(int w);
+    #1;
+    wk_drop[w] = 1'b1;
+    @(posedge clk);
+    #1;
+    wk_drop[w] = 1'b0;
+  endtask
+
+  task automatic pulse_start(int w);
+    #1;
+    wk_start[w] = 1'b1;
+    @(posedge clk);
+    #1;
+    wk_start[w] = 1'b0;
+  endtask
+
+  task automatic expect_handed(int c, int count, string what);
+    tx_end(c);
+    wait_applied(c, 50);
+    if (handed[c].size() != count)
+      fail($sformatf("%s: %0d entries handed over, expected %0d", what, handed[c].size(), count));
+  endtask
+
+  // Restarted walks and their entries
+  task automatic restart_cases();
+    logic [ADS_W-1:0] status;
+    logic [PTE_VALUE_W-1:0] v0;
+    logic [PTE_VALUE_W-1:0] v1;
+    int c;
+    c = CORES - 1;
+    mp_err_rate = 0;
+    ts_ready_rate = 100;
+    v0 = mem_read(pte_addr(3));
+    v1 = v0 ^ BIT_D;
+
+    // The restarted walk reads another value of the PTE, and its update
+    // replaces the earlier one instead of aborting
+    tx_begin(c);
+    handed[c].delete();
+    request(0, 1'b1, c, pte_addr(3), v0, v0 | BIT_A, status);
+    expect_status("update before the restart", status, ADS_OK);
+    pulse_drop(0);
+    request(0, 1'b1, c, pte_addr(3), v1, v1 | BIT_A, status);
+    expect_status("update of the restarted walk", status, ADS_OK);
+    expect_handed(c, 1, "restart with another value read");
+    if (handed[c].size() == 1 && (handed[c][0].old !== v1 || handed[c][0].want !== (v1 | BIT_A)))
+      fail("restarted walk's update not the one handed over");
+    tx_commit(c);
+
+    // The restarted walk logs nothing, and neither update is handed over
+    tx_begin(c);
+    handed[c].delete();
+    request(0, 1'b1, c, pte_addr(3), v0, v0 | BIT_A, status);
+    request(0, 1'b1, c, pte_addr(4), mem_read(pte_addr(4)), mem_read(pte_addr(4)) | BIT_D, status);
+    pulse_drop(0);
+    expect_handed(c, 0, "restart that logs nothing");
+    tx_commit(c);
+
+    // An entry shared with another walk stays, as does one of a finished walk
+    tx_begin(c);
+    handed[c].delete();
+    request(0, 1'b1, c, pte_addr(3), v0, v0 | BIT_A, status);
+    request(1, 1'b1, c, pte_addr(3), v0, v0 | BIT_D, status);
+    request(0, 1'b1, c, pte_addr(5), mem_read(pte_addr(5)), mem_read(pte_addr(5)) | BIT_A, status);
+    pulse_start(0);
+    pulse_drop(0);
+    expect_handed(c, 2, "shared entry and entry of a finished walk");
+    tx_commit(c);
+
+    // A place freed by a restart is taken by the next entry, which is then
+    // handed over first
+    tx_begin(c);
+    handed[c].delete();
+    request(0, 1'b1, c, pte_addr(3), v0, v0 | BIT_A, status);
+    request(1, 1'b1, c, pte_addr(6), mem_read(pte_addr(6)), mem_read(pte_addr(6)) | BIT_A, status);
+    pulse_drop(0);
+    request(0, 1'b1, c, pte_addr(7), mem_read(pte_addr(7)), mem_read(pte_addr(7)) | BIT_A, status);
+    expect_handed(c, 2, "place freed by a restart");
+    if (handed[c].size() == 2 && (handed[c][0].addr !== pte_addr(
+            7
+        ) || handed[c][1].addr !== pte_addr(
+            6
+        )))
+      fail("entries not handed over from the lowest place");
+    tx_commit(c);
+
+    // A restart after the apply leaves the handed-over entry alone
+    tx_begin(c);
+    handed[c].delete();
+    request(0, 1'b1, c, pte_addr(3), v0, v0 | BIT_A, status);
+    tx_end(c);
+    @(posedge clk);
+    pulse_drop(0);
+    wait_applied(c, 50);
+    if (handed[c].size() != 1) fail("entry dropped by a restart after the apply");
+    tx_commit(c);
+
+    mp_err_rate   = 5;
+    ts_ready_rate = 70;
+  endtask
+
+  // A parked CAS of the core to a line of its log waits once the log is
+  // handed over, whether it parked before or after the entry was logged,
+  // and a parked CAS to another line goes once the set is idle.
+  task automatic parked_log_line(logic entry_first);
+    logic [ADS_W-1:0] status;
+    int c;
+    c = CORES - 1;
+    mp_err_rate = 0;
+    ts_ready_rate = 100;
+    mp_ready_rate = 100;
+    tx_begin(c);
+    handed[c].delete();
+    if (entry_first) begin
+      request(0, 1'b1, c, pte_addr(6), mem_read(pte_addr(6)), mem_read(pte_addr(6)) | BIT_A,
+              status);
+    end
+    set_stuck[c] = 1'b1;
+    repeat (2) @(posedge clk);
+    send(1, 1'b0, c, pte_addr(7), mem_read(pte_addr(7)), mem_read(pte_addr(7)) | BIT_A);
+    if (WALKERS >= 3) begin
+      send(2, 1'b0, c, pte_addr(0), mem_read(pte_addr(0)), mem_read(pte_addr(0)) | BIT_A);
+    end
+    if (!entry_first) begin
+      request(0, 1'b1, c, pte_addr(6), mem_read(pte_addr(6)), mem_read(pte_addr(6)) | BIT_A,
+              status);
+    end
+    expect_status("update beside parked compare-and-sets", status, ADS_OK);
+    tx_end(c);
+    wait_applied(c, 50);
+    set_stuck[c] = 1'b0;
+    if (WALKERS >= 3) begin
+      wait_answer(2, 200, status);
+      expect_status("parked CAS to another line", status, ADS_OK);
+    end
+    repeat (20) @(posedge clk);
+    #1;
+    if (walker[1].sent) fail("parked CAS to a handed-over line sent before the transaction ended");
+    else n_cas_held++;
+    tx_commit(c);
+    wait_answer(1, 200, status);
+    expect_status("parked CAS after the commit", status, ADS_OK);
+    mp_err_rate   = 5;
+    ts_ready_rate = 70;
+    mp_ready_rate = 70;
   endtask
 
   // Random phase
@@ -938,6 +1242,7 @@ module tb_adupd;
       logic [PTE_VALUE_W-1:0] old;
       logic [PTE_VALUE_W-1:0] want;
       repeat ($urandom_range(6)) @(posedge clk);
+      if ($urandom_range(2) == 0) pulse_start(w);
       index = $urandom_range(ADDRS - 1);
       core  = $urandom_range(CORES - 1);
       log   = $urandom_range(99) < log_rate;
@@ -947,6 +1252,7 @@ module tb_adupd;
       if (log && $urandom_range(99) < other_old_rate) old = old ^ BIT_D;
       want = old | BIT_A | (($urandom_range(1) == 1) ? BIT_D : '0);
       request(w, log, core, addr, old, want, status);
+      if (log && status == ADS_OK && $urandom_range(99) < restart_rate) pulse_drop(w);
     end
   endtask
 
@@ -1031,6 +1337,8 @@ module tb_adupd;
     disable fork;
     wk_req_valid = 1'b0;
     port = new(1);
+    wk_drop = '0;
+    wk_start = '0;
     repeat (4) @(posedge clk);
     #1;
     for (int w = 0; w < WALKERS; w++) begin
@@ -1050,6 +1358,8 @@ module tb_adupd;
     wk_req_addr = '0;
     wk_req_old = '0;
     wk_req_new = '0;
+    wk_drop = '0;
+    wk_start = '0;
     tx_active = '0;
     tx_apply = '0;
     tx_abort = '0;
@@ -1063,6 +1373,10 @@ module tb_adupd;
 
     directed();
     abort_window();
+    cas_per_core();
+    restart_cases();
+    parked_log_line(1'b1);
+    parked_log_line(1'b0);
     random_phase(20000);
     reset_phase();
     random_phase(10000);
@@ -1079,6 +1393,8 @@ module tb_adupd;
     if (n_cas[ADS_OK] == 0 || n_cas[ADS_CHANGED] == 0 || n_cas[ADS_ERROR] == 0)
       fail("a CAS answer never seen");
     $display("log requests of finished transactions %0d", n_doomed);
+    $display("entries dropped by restarts %0d, kept as shared or finished %0d", n_drops, n_kept);
+    if (n_drops == 0 || n_kept == 0) fail("no entry dropped or kept at a restart");
     if (n_merges == 0 || n_conflict == 0 || n_cap == 0 || n_late == 0 || n_doomed == 0)
       fail("a log case never seen");
     if (n_ru == 0 || n_ru_held == 0) fail("no ReadUnique taken or held");

@@ -194,22 +194,16 @@ Known weaknesses of what is built:
   memory limit of the layout flow. `make synth` raises its limit to 8,192 bits
   for them, because both lookup lanes and the snoop check read them in one
   cycle and the PDK macros have one port.
-* The transaction set withdraws a WriteBack that is still waiting for WDAT
-  credits when a snoop takes its committed line, so the memory port's checker
-  does not hold WriteBack requests stable.
 * A compare-and-set of a core waits while that core's transaction set has a
   request shown or ReadUnique data to come, and the set's requests wait while
   a compare-and-set of the core is out. This keeps a CAS and a write-set
   ReadUnique of one line apart, but it holds them per core, not per line. A
-  held CAS also stalls skh_adupd's two-place request queue for every core.
+  held CAS waits in a place of its walker, so it delays no other core.
 * With ADUE set, misses of different privilege, SUM or MXR never share a walk,
   and no miss joins a started walk that lacks its access kind, so more walks
   are made than with ADUE clear.
 * A G-stage walk-cache leaf hit whose A, or D for a store, is clear is walked
   again from the G-stage root, without the G-stage table hits.
-* A transactional walk that logged an update and then restarts leaves its
-  entry in the log, and the transaction can then abort with the A/D-conflict
-  reason at END.
 * `top_pc_own_walker_cas` covers one plain load at one timing, with no store
   and no guest. `top_pc_retry_with_committed_data` covers a committed line
   that waits for WDAT credits, not one whose WriteBack the home has accepted.
