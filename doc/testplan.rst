@@ -362,6 +362,18 @@ that uses the table.
        up the token, and core 1 then commits.
      -
 
+   * - ``sd_flood_other_ctx``
+     - ASID and VMID commands for one guest context, posted by every core
+       with a chance of 1% a cycle while it has none outstanding, as in
+       ``sd_latency``, while two cores walk in that context. Three cores in
+       another VMID replay the same lookups without commands and under ASID
+       and VMID commands, and their 99th-percentile latency may rise by at
+       most 25%. Then three cores in another ASID of the same VMID join them
+       and replay theirs without commands and under ASID commands alone, since
+       the VMID commands would match them, with the same limit. The flooded
+       context's own walks are not waited for while commands match them.
+     -
+
 Protocol cases
 --------------
 
@@ -612,16 +624,133 @@ quota was then never put to work.
      -
    * - ``iso_target``
      - VM A (cores 0 to 3) and VM B (cores 4 to 7) are Sv39 guests over
-       Sv48x4 in partitions 1 and 2, with split way and group masks and
-       partition quotas of two and four walkers, all written over APB. VM B
-       replays the same list of lookups in both phases (85% on 24 hot pages,
-       one outstanding a core) and runs small transactions with one
-       transactional lookup each. In the second phase VM A keeps six lookups
-       a core outstanding on fresh pages and shoots down one of its pages
-       every 100 cycles. VM B's 99th-percentile latency may rise by at most
-       25% over the first phase, and no VM B transaction may abort. The test
-       needs the shootdown driver of the core models and fails at once
-       without it.
+       Sv48x4 in partitions 1 and 2, with split way and group masks, all
+       written over APB. The partition quotas are two walkers for VM A, four
+       for VM B and 0 for the host partition 0, and every partition's walker
+       maximum is written equal to its quota, as a host that wants its tenants
+       isolated would program it. The host partition so reads back quota 0
+       and maximum 1, with its masks at reset, and partition 3 keeps quota 8
+       and maximum WALKERS. The test prints these settings. Both phases use
+       the same partition map and settings. VM B replays the same list of
+       lookups in both phases (85% on 24 hot pages, one outstanding a core)
+       and runs small transactions with one transactional lookup each. In the
+       second phase VM A keeps six lookups a core outstanding on fresh pages
+       and shoots down one of its pages every 100 cycles. VM B's
+       99th-percentile latency may rise by at most 25% over the first phase,
+       and no VM B transaction may abort. The test needs the shootdown driver
+       of the core models and fails at once without it.
+     - DR-10, DR-11
+   * - ``iso_shared``
+     - The same workload and settings with every walker maximum left at
+       WALKERS, so the VMs share the walkers. The rise is printed but not
+       judged. The test still fails on any model or data error and on a VM B
+       abort.
+     -
+   * - ``walk_max_share``
+     - Partition 1 (two cores) floods with maximum 2, partition 2 (four
+       cores) floods with maximum WALKERS, and partition 3 (two cores) stays
+       idle, then floods too. Core quotas are 15 and partition quotas 8.
+       Partition 1 never holds more than two walkers, and no walker stays idle
+       for longer than a home round trip while partition 2 or 3 has more
+       misses that can hold an entry than walkers. Partition 1 must reach its
+       maximum, partition 2 must reach WALKERS - 2, and partition 3 must get a
+       walker.
+     - IR-2
+   * - ``walk_max_host``
+     - VM A and VM B in partitions 1 and 2 with quota and maximum 2 and 4, so
+       the tenants together may take every walker, and the host partition 0
+       with quota 0 and its maximum written as 0. Both VMs flood. Every host
+       miss must be answered within twice its latency alone plus 100 cycles,
+       and neither VM may hold more walkers than its maximum.
+     - IR-3
+   * - ``walk_max_lowered``
+     - Partition 1 floods alone and takes the walkers, then its maximum is
+       written down to 2 while partition 2 starts. Partition 1 never gains a
+       walker while it holds more than the new maximum and settles at two,
+       partition 2 takes the rest, and partition 1 grows again once its
+       maximum is raised back to WALKERS.
+     -
+
+Following entries
+-----------------
+
+A miss that finds an entry of its address space and page but cannot merge
+into it follows that entry, and is answered by an L2 lookup once the leader
+has been filled. These tests count the walker's ReadOnce requests at the
+home with a request log of their own. A group's leader goes alone, and the
+other misses are posted once its walk has sent its first read, so each joins
+the walk or follows it. Each group uses a new address space, so the walk caches
+hold nothing of it and one walk makes the reads that the translation model
+gives for the page. The PTE check of the A/D tests runs in all of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - test
+     - what it checks
+     - review case
+   * - ``follow_plain``
+     - Six cores miss on one Sv39 page: a load leader with a fetch, loads
+       with SUM, with MXR and in U-mode (a page fault) and a plain load, and
+       a store leader with loads, stores with SUM and a fetch. With ADUE set
+       on a clean page the followers are answered from the L2 after the
+       leader's walk, which makes the model's one CAS (A, or A and D). With
+       ADUE clear on a page with A and D the misses merge. Each group makes
+       exactly one walk's reads.
+     - IR-1
+   * - ``follow_tx``
+     - Five cores' transactional misses and one plain miss of a page with A
+       and D set, under a load leader and under a store leader, with and
+       without ADUE. One walk's reads, no CAS, every answer right and every
+       transaction commits.
+     - DR-2
+   * - ``follow_store_after_load_ad``
+     - Under ADUE a store follows a load walk of a clean page, on another
+       core or on the other lane of the leader's core, 0 to 200 cycles after
+       the load's first read. The load's CAS sets A, the store's walk reads
+       the leaf once more after that CAS and its CAS sets D, no CAS fails, and
+       the page ends with A and D. A guest round with both stages clean ends
+       with A and D in the VS-stage and G-stage leaves.
+     - IR-1
+   * - ``follow_leader_events``
+     - The home holds the leader's leaf read while three followers queue,
+       then lets it go and 0 to 15 cycles later applies an ADDR_ASID command
+       with the page remapped, an ASID command that retires the context, or
+       the fill of a page 16 MiB away in the one way that the host partition
+       is given. Every answer is checked against the model. A round with no
+       event must read the leaf once, and each event must make the leaf be
+       read again in some round.
+     - IR-1
+   * - ``follow_leader_fault_stale_cancel``
+     - The leader faults (a W-only leaf), and each follower walks again and
+       gets its page fault. The leader's leaf is remapped and shot down while
+       its read waits at the home, the leaf is read again, and a lookup after
+       the acknowledge gets the new page. CORE_QUOTA of the leader's core is
+       written to 0 while four other cores flood, which cancels its walk. The
+       core must hold no walker for most of the next 600 cycles, and every
+       follower is answered.
+     -
+   * - ``follow_tx_behind_plain``
+     - A transactional load or store of core 1 behind a plain load or store
+       of core 0 on a clean page under ADUE. The transaction commits without
+       an abort. Behind a plain store, or a load behind a load, one walk is
+       made and the plain CAS is the only write. A transactional store behind
+       a plain load walks for D itself, and D lands at the commit.
+     - IR-4
+   * - ``follow_token_holder``
+     - With the walk caches warm, core 1's plain store walk of a clean page
+       reads the leaf behind a 200-cycle home, and the token holder's
+       transactional load of the page is posted after that read. The holder
+       must be answered before the plain store. Its END commits or aborts
+       with the A/D-conflict reason, in which case its retry commits, and the
+       page ends with A and D.
+     - IR-5
+   * - ``follow_reset``
+     - Reset while four followers (one transactional) wait behind a leader
+       whose leaf read the home holds. Nothing outstanding is answered after
+       the reset, lookups posted during reset are presented in the first cycle
+       after it and answered right, and a later group makes one walk.
      -
 
 A/D updating tests
@@ -713,6 +842,14 @@ flags after each step are also compared with the test's own figures.
        D alone or A alone), G-stage leaves of data and table pages cleaned
        in guests, and each ADUE set in 80% of the contexts. It runs on the
        default build and at 2 cores, 512 L2 TLB entries, 2 and 8 walkers.
+
+   * - ``ad_cas_per_core``
+     - Core 0's plain walk has read a clean PTE, and core 0's transaction has
+       stored beside it, so the walk's CAS waits for the ReadUnique of that
+       line, which the home holds. Core 1's plain store walk of another clean
+       page in a new address space must take no more than its latency alone
+       in the same test plus a tenth and 20 cycles. Core 0's CAS then aborts
+       its transaction with reason 1 and sets A.
 
 Deferred A/D tests
 ------------------
@@ -826,4 +963,14 @@ END was taken, with a ReadUnique of its line by the core after END and no CAS.
        store did, and otherwise as it started. Some deferred update must land.
        Runs at every corner, and a longer run of 60 sections a core
        (``top_adtx_random_long``) on another seed.
+     - 2R-4
+   * - ``adtx_restart_log``
+     - A transactional load or store walk of a guest page logs A of its clean
+       VS-stage leaf while the home holds the G-stage leaf read of the final
+       address. The VS leaf is remapped to another guest page and an ADDR_ASID
+       command is acknowledged before the read is let go, so the walk re-reads
+       the leaf, restarts and logs the new value. The lookup gets no fault,
+       END commits with no abort event, and the VS leaf ends as the new value
+       with A, and D for the store, written through the write set and never by
+       CAS.
      - 2R-4

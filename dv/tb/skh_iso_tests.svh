@@ -17,7 +17,8 @@ task automatic run_iso_test(string name);
     "quota_parts": test_quota_parts();
     "quota_change": test_quota_change();
     "mask_change": test_mask_change();
-    "iso_target": test_iso_target();
+    "iso_target": test_iso_target(1'b1);
+    "iso_shared": test_iso_target(1'b0);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -178,6 +179,12 @@ function automatic skh_va_list_t guest_pages(skh_guest guest, skh_space space, b
   return vas;
 endfunction
 
+// PART_QUOTA with its walker maximum in bits 11:8. A maximum of 0 would be
+// stored as 1, so every write here names the maximum it wants.
+function automatic bit [31:0] part_quota_value(int quota, int maximum);
+  return 32'(quota) & 32'hF | (32'(maximum) & 32'hF) << 8;
+endfunction
+
 task automatic program_partition(int entry, bit [13:0] vmid, int partition);
   reg_write(reg_offset("PART_MAP", entry), skh_regs_part_map(int'(vmid), partition), "partition map");
 endtask
@@ -197,7 +204,8 @@ task automatic test_quota_parts();
     guests[vm] = new_guest(ATP_SV48, 14'(vm == 0 ? 'h0a1 : 'h0b2));
     spaces[vm] = new_space(ATP_SV39);
     program_partition(vm, guests[vm].vmid, vm + 1);
-    reg_write(reg_offset("PART_QUOTA", vm + 1), 32'(part_quota), "partition quota");
+    reg_write(reg_offset("PART_QUOTA", vm + 1), part_quota_value(part_quota, WALKERS),
+              "partition quota");
   end
   for (int c = 0; c < CORES; c++) begin
     reg_write(reg_offset("CORE_QUOTA", c), 32'hF, "core quota");
@@ -414,6 +422,7 @@ bit iso_trace_on;
 skh_iso_trace iso_traced[$];
 int iso_reads_by_vm[2];
 int iso_trace_phase;
+int iso_trace_running;
 
 // The breakdown reads the design's miss queue and walker pool, so it is
 // compiled only with +define+ISO_TRACE and stays out of normal builds.
@@ -470,8 +479,9 @@ task automatic iso_trace_start(int phase);
   iso_traced.delete();
   iso_reads_by_vm = '{0, 0};
   iso_trace_phase = phase;
+  iso_trace_running = phase;
   fork
-    while (iso_trace_phase == phase) begin
+    while (iso_trace_phase == iso_trace_running) begin
       @(posedge clk);
       foreach (iso_traced[i]) begin
         skh_lookup item;
@@ -527,71 +537,104 @@ function automatic void iso_trace_report(int phase);
   end
 endfunction
 
-task automatic iso_program();
+// Partition settings, the same in both phases. The host partition 0 gets
+// quota 0, so the VMs' quotas share every walker, and partition 3 keeps its
+// reset values. With capped set, every partition's walker maximum equals its
+// quota, as a host that wants its tenants isolated would program it, and the
+// host's maximum of 0 is stored as 1. Otherwise the maxima stay at WALKERS and
+// the walkers are shared.
+int iso_quota[REG_PARTITIONS];
+int iso_maximum[REG_PARTITIONS];
+
+task automatic iso_program(bit capped);
+  bit [31:0] value;
+  for (int p = 0; p < REG_PARTITIONS; p++) begin
+    iso_quota[p]   = int'(DEF_PART_QUOTA);
+    iso_maximum[p] = WALKERS;
+  end
+  iso_quota[0] = 0;
+  iso_quota[1] = WALKERS - iso_cores[1].size();
+  iso_quota[2] = iso_cores[1].size();
   for (int vm = 0; vm < 2; vm++) begin
     program_partition(vm, iso_guests[vm].vmid, vm + 1);
     reg_write(reg_offset("PART_MASK", vm + 1),
               vm == 0 ? skh_regs_part_mask(32'h0F, 32'h0F, 32'h0F, 32'h0F) :
                         skh_regs_part_mask(32'hF0, 32'hF0, 32'hF0, 32'hF0), "partition masks");
-    reg_write(reg_offset("PART_QUOTA", vm + 1),
-              32'(vm == 0 ? WALKERS - iso_cores[1].size() : iso_cores[1].size()), "partition quota");
   end
+  for (int p = 0; p < REG_PARTITIONS; p++) begin
+    if (capped) iso_maximum[p] = iso_quota[p] < 1 ? 1 : iso_quota[p] < WALKERS ? iso_quota[p] : WALKERS;
+    reg_write(reg_offset("PART_QUOTA", p), part_quota_value(iso_quota[p], iso_maximum[p]),
+              "partition quota and walker maximum");
+  end
+
+  // The host partition keeps its reset masks
+  reg_read(reg_offset("PART_QUOTA", 0), value);
+  $display("isolation: host partition 0 PART_QUOTA %h (quota %0d, walker maximum %0d), VM A partition 1 quota %0d maximum %0d, VM B partition 2 quota %0d maximum %0d",
+           value, value[3:0], value[11:8], iso_quota[1], iso_maximum[1], iso_quota[2],
+           iso_maximum[2]);
 endtask
 
 // VM B's lookups and transactions, the same in both phases. Each VM B core
 // has one lookup out at a time, and VM B's partition quota covers one walker
-// for each of its cores.
-task automatic iso_vm_b(skh_iso_lookup_t stream[$], ref int latencies[$], ref int aborts);
-  int finished;
+// for each of its cores. The forked processes use module variables only.
+skh_iso_lookup_t iso_stream[$];
+skh_lookup iso_measured[$];
+int iso_finished;
+
+task automatic iso_vm_b_lookups(int core);
+  skh_lookup items[$];
+  foreach (iso_stream[s]) begin
+    if (iso_stream[s].core != core) continue;
+    if (items.size() >= 1) begin
+      while (!items[0].answered) @(posedge clk);
+      void'(items.pop_front());
+    end
+    items.push_back(cores[core].lookup(iso_stream[s].lane, iso_guests[1].ctx(iso_spaces[1]),
+                                       iso_stream[s].va,
+                                       iso_stream[s].lane == LANE_ITLB ? SKH_ACC_FETCH : SKH_ACC_LOAD));
+    iso_measured.push_back(items[$]);
+    if (iso_trace_on) begin
+      skh_iso_trace record;
+      record = new();
+      record.item = items[$];
+      iso_traced.push_back(record);
+    end
+  end
+  iso_finished++;
+endtask
+
+task automatic iso_vm_b_transactions(int core);
+  for (int n = 0; n < 12; n++) begin
+    bit [1:0] status;
+    skh_lookup item;
+    tx_cores[core].begin_tx();
+    item = cores[core].lookup(LANE_DTLB0, iso_guests[1].ctx(iso_spaces[1]), iso_stream[n].va,
+                              SKH_ACC_LOAD);
+    item.tx = 1'b1;
+    while (!item.answered) @(posedge clk);
+    void'(tx_cores[core].post(1'b0, iso_lines[core] + 48'(n % 4) * 64, 3));
+    void'(tx_cores[core].post(1'b1, iso_lines[core] + 48'(n % 4) * 64 + 8, 3, 64'(n)));
+    tx_cores[core].end_tx(status);
+    wait_cycles(60);
+  end
+  iso_finished++;
+endtask
+
+task automatic iso_vm_b(ref int latencies[$], ref int aborts);
   int events[MAX_CORES];
-  skh_lookup measured[$];
-  finished = 0;
-  foreach (iso_cores[1][i]) events[iso_cores[1][i]] = int'(tx_cores[iso_cores[1][i]].abort_events);
+  iso_finished = 0;
+  iso_measured.delete();
+  for (int i = 0; i < iso_cores[1].size(); i++) events[iso_cores[1][i]] = int'(tx_cores[iso_cores[1][i]].abort_events);
   for (int i = 0; i < iso_cores[1].size(); i++) begin
     fork
       automatic int core = iso_cores[1][i];
-      begin
-        skh_lookup items[$];
-        foreach (stream[s]) begin
-          if (stream[s].core != core) continue;
-          if (items.size() >= 1) begin
-            while (!items[0].answered) @(posedge clk);
-            void'(items.pop_front());
-          end
-          items.push_back(cores[core].lookup(stream[s].lane, iso_guests[1].ctx(iso_spaces[1]),
-                                             stream[s].va,
-                                             stream[s].lane == LANE_ITLB ? SKH_ACC_FETCH : SKH_ACC_LOAD));
-          measured.push_back(items[$]);
-          if (iso_trace_on) begin
-            skh_iso_trace record;
-            record = new();
-            record.item = items[$];
-            iso_traced.push_back(record);
-          end
-        end
-        finished++;
-      end
-      begin
-        for (int n = 0; n < 12; n++) begin
-          bit [1:0] status;
-          skh_lookup item;
-          tx_cores[core].begin_tx();
-          item = cores[core].lookup(LANE_DTLB0, iso_guests[1].ctx(iso_spaces[1]),
-                                    stream[n].va, SKH_ACC_LOAD);
-          item.tx = 1'b1;
-          while (!item.answered) @(posedge clk);
-          void'(tx_cores[core].post(1'b0, iso_lines[core] + 48'(n % 4) * 64, 3));
-          void'(tx_cores[core].post(1'b1, iso_lines[core] + 48'(n % 4) * 64 + 8, 3, 64'(n)));
-          tx_cores[core].end_tx(status);
-          wait_cycles(60);
-        end
-        finished++;
-      end
+      iso_vm_b_lookups(core);
+      iso_vm_b_transactions(core);
     join_none
   end
-  while (finished < 2 * iso_cores[1].size()) @(posedge clk);
-  foreach (measured[i]) latencies.push_back(measured[i].latency);
-  foreach (iso_cores[1][i]) begin
+  while (iso_finished < 2 * iso_cores[1].size()) @(posedge clk);
+  foreach (iso_measured[i]) latencies.push_back(iso_measured[i].latency);
+  for (int i = 0; i < iso_cores[1].size(); i++) begin
     aborts += int'(tx_cores[iso_cores[1][i]].abort_events) - events[iso_cores[1][i]];
   end
 endtask
@@ -646,14 +689,16 @@ function automatic int percentile_99(int values[$]);
   return values[index];
 endfunction
 
-task automatic test_iso_target();
-  skh_iso_lookup_t stream[$];
+// With capped clear the maxima stay at reset and the rise is only reported
+task automatic test_iso_target(bit capped);
   bit [63:0] b_pages[$];
   int latencies[2][$];
   int aborts[2];
   int p99[2];
   int rise_permille;
   int lookups;
+  string name;
+  name = capped ? "isolation" : "isolation, walkers shared";
   if (!$value$plusargs("ISO_LOOKUPS=%d", lookups)) lookups = 300;
   iso_trace_on = $test$plusargs("ISO_TRACE");
   for (int c = 0; c < CORES; c++) begin
@@ -671,7 +716,8 @@ task automatic test_iso_target();
   for (int vm = 0; vm < 2; vm++) iso_guests[vm].identity(DATA_BASE, next_data_pa - DATA_BASE);
 
   // VM B's stream, drawn once: hot pages often, the rest now and then
-  foreach (iso_cores[1][i]) begin
+  iso_stream.delete();
+  for (int i = 0; i < iso_cores[1].size(); i++) begin
     for (int n = 0; n < lookups; n++) begin
       skh_iso_lookup_t item;
       int pick;
@@ -680,21 +726,21 @@ task automatic test_iso_target();
       item.lane = n % 3 == 0 ? LANE_ITLB : n % 3 == 1 ? LANE_DTLB0 : LANE_DTLB1;
       item.va = b_pages[pick] + 64'($urandom_range(511) * 8);
       item.tx = 1'b0;
-      stream.push_back(item);
+      iso_stream.push_back(item);
     end
   end
 
   for (int phase = 0; phase < 2; phase++) begin
     pulse_reset(3);
     wait_cycles(10);
-    iso_program();
+    iso_program(capped);
     iso_stop = 1'b0;
     if (iso_trace_on) iso_trace_start(phase);
     if (phase == 1) begin
       iso_vm_a();
       wait_cycles(300);
     end
-    iso_vm_b(stream, latencies[phase], aborts[phase]);
+    iso_vm_b(latencies[phase], aborts[phase]);
     iso_stop = 1'b1;
     wait_all_idle();
     p99[phase] = percentile_99(latencies[phase]);
@@ -702,12 +748,17 @@ task automatic test_iso_target();
   end
 
   rise_permille = p99[0] == 0 ? 0 : (p99[1] - p99[0]) * 1000 / p99[0];
-  $display("isolation: VM B p99 %0d cycles with VM A idle, %0d cycles with VM A active, rise %0d.%0d%% (target 25%%)",
-           p99[0], p99[1], rise_permille / 10, (rise_permille < 0 ? -rise_permille : rise_permille) % 10);
-  $display("isolation: %0d VM B lookups a phase, %0d VM A shootdowns, VM B aborts %0d then %0d",
+  $display("%s: VM B p99 %0d cycles with VM A idle, %0d cycles with VM A active, rise %0s%0d.%0d%% (target 25%%%0s)",
+           name, p99[0], p99[1], rise_permille < 0 ? "-" : "",
+           (rise_permille < 0 ? -rise_permille : rise_permille) / 10,
+           (rise_permille < 0 ? -rise_permille : rise_permille) % 10,
+           capped ? "" : ", reported only");
+  $display("%s: %0d VM B lookups a phase, %0d VM A shootdowns, VM B aborts %0d then %0d", name,
            latencies[0].size(), iso_shootdowns, aborts[0], aborts[1]);
   if (iso_shootdowns == 0) fail("VM A issued no shootdown");
-  if (rise_permille > 250) fail($sformatf("VM B's p99 rose by %0d.%0d%%, above 25%%", rise_permille / 10, rise_permille % 10));
+  if (capped && rise_permille > 250) begin
+    fail($sformatf("VM B's p99 rose by %0d.%0d%%, above 25%%", rise_permille / 10, rise_permille % 10));
+  end
   if (aborts[1] != 0) fail($sformatf("%0d VM B transactions aborted while VM A ran", aborts[1]));
   if (aborts[0] != 0) fail($sformatf("%0d VM B transactions aborted with VM A idle", aborts[0]));
   min_checks = latencies[0].size() + latencies[1].size();

@@ -471,7 +471,8 @@ module tb_top;
     repeat (6) @(posedge clk);
     #3 rst_n = 1'b1;
 
-    if (test.substr(0, 2) == "sd_") run_sd_test(test);
+    if (is_follow_test(test)) run_follow_test(test);
+    else if (test.substr(0, 2) == "sd_") run_sd_test(test);
     else if (is_pc_test(test)) run_pc_test(test);
     else if (is_fix_test(test)) run_fix_test(test);
     else if (is_ad_test(test)) run_ad_test(test);
@@ -509,4 +510,5 @@ module tb_top;
   `include "skh_fair_tests.svh"
   `include "skh_iso_tests.svh"
   `include "skh_pc_tests.svh"
+  `include "skh_follow_tests.svh"
 endmodule
