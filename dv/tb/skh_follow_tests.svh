@@ -159,7 +159,7 @@ endfunction
 // The leader goes alone, and the others are posted once its walk has sent
 // its first read, so each of them joins that walk or follows it
 task automatic follow_group(bit [63:0] va, follow_req_t requests[$], string label, int delay,
-                            ref skh_lookup items[$]);
+                            output skh_lookup items[$]);
   int first;
   bit seen;
   first = follow_log.size();

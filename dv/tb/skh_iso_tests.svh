@@ -620,9 +620,14 @@ task automatic iso_vm_b_transactions(int core);
   iso_finished++;
 endtask
 
-task automatic iso_vm_b(ref int latencies[$], ref int aborts);
+int iso_latencies[$];
+int iso_aborts;
+
+task automatic iso_vm_b();
   int events[MAX_CORES];
   iso_finished = 0;
+  iso_latencies.delete();
+  iso_aborts = 0;
   iso_measured.delete();
   for (int i = 0; i < iso_cores[1].size(); i++) events[iso_cores[1][i]] = int'(tx_cores[iso_cores[1][i]].abort_events);
   for (int i = 0; i < iso_cores[1].size(); i++) begin
@@ -633,9 +638,9 @@ task automatic iso_vm_b(ref int latencies[$], ref int aborts);
     join_none
   end
   while (iso_finished < 2 * iso_cores[1].size()) @(posedge clk);
-  foreach (iso_measured[i]) latencies.push_back(iso_measured[i].latency);
+  foreach (iso_measured[i]) iso_latencies.push_back(iso_measured[i].latency);
   for (int i = 0; i < iso_cores[1].size(); i++) begin
-    aborts += int'(tx_cores[iso_cores[1][i]].abort_events) - events[iso_cores[1][i]];
+    iso_aborts += int'(tx_cores[iso_cores[1][i]].abort_events) - events[iso_cores[1][i]];
   end
 endtask
 
@@ -740,7 +745,9 @@ task automatic test_iso_target(bit capped);
       iso_vm_a();
       wait_cycles(300);
     end
-    iso_vm_b(latencies[phase], aborts[phase]);
+    iso_vm_b();
+    latencies[phase] = iso_latencies;
+    aborts[phase] = iso_aborts;
     iso_stop = 1'b1;
     wait_all_idle();
     p99[phase] = percentile_99(latencies[phase]);
