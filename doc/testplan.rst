@@ -365,13 +365,13 @@ that uses the table.
    * - ``sd_flood_other_ctx``
      - ASID and VMID commands for one guest context, posted by every core
        with a chance of 1% a cycle while it has none outstanding, as in
-       ``sd_latency``, while two cores walk in that context. Three cores in
+       ``sd_latency``. The flooded context makes no lookups, so no walker is
+       held by a walk that the commands match. Three cores in
        another VMID replay the same lookups without commands and under ASID
        and VMID commands, and their 99th-percentile latency may rise by at
        most 25%. Then three cores in another ASID of the same VMID join them
        and replay theirs without commands and under ASID commands alone, since
-       the VMID commands would match them, with the same limit. The flooded
-       context's own walks are not waited for while commands match them.
+       the VMID commands would match them, with the same limit.
      -
 
 Protocol cases
