@@ -1318,7 +1318,7 @@ task automatic test_sd_flood_other_ctx();
   int p99[4][2];
   int commands;
   int lookups;
-  if (!$value$plusargs("FLOOD_LOOKUPS=%d", lookups)) lookups = 150;
+  if (!$value$plusargs("FLOOD_LOOKUPS=%d", lookups)) lookups = 300;
   home.latency = 60;
   home.rsp_gap_percent = 0;
   home.credit_gap = 0;
