@@ -622,6 +622,14 @@ quota was then never put to work.
        the write, does not. A first round under one mask shows that the same
        fills evict every page.
      -
+   * - ``reg_walk_max``
+     - The walker maximum in PART_QUOTA bits 11:8 of every partition: reset
+       value WALKERS beside quota 8, every value from 0 to 15 written with a
+       quota beside it (0 reads back 1, above WALKERS reads back WALKERS), and
+       byte strobes that write the maximum or the quota alone. The header's
+       PART_QUOTA field macros are checked in ``reg_map``. At 6, 8 and 2
+       walkers.
+     - IR-3
    * - ``iso_target``
      - VM A (cores 0 to 3) and VM B (cores 4 to 7) are Sv39 guests over
        Sv48x4 in partitions 1 and 2, with split way and group masks, all

@@ -14,6 +14,9 @@ import "DPI-C" function int unsigned skh_regs_part_map(int vmid, int partition);
 import "DPI-C" function int unsigned skh_regs_part_mask(int unsigned way, int unsigned superpage,
                                                          int unsigned context_group,
                                                          int unsigned walk_cache);
+import "DPI-C" function int unsigned skh_regs_part_quota(int unsigned quota, int unsigned maximum);
+import "DPI-C" function int skh_regs_part_quota_max(int unsigned value);
+import "DPI-C" function int skh_regs_part_quota_quota(int unsigned value);
 import "DPI-C" function int skh_regs_count_commits();
 import "DPI-C" function int skh_regs_count_aborts(int reason);
 import "DPI-C" function int skh_regs_count_walks();
@@ -184,6 +187,7 @@ task automatic run_csr_test(string name);
     "reg_access": test_reg_access();
     "reg_counters": test_reg_counters();
     "reg_errors": test_reg_errors();
+    "reg_walk_max": test_reg_walk_max();
     default: run_fair_test(name);
   endcase
 endtask
@@ -251,6 +255,10 @@ task automatic test_reg_map();
   end
   if (skh_regs_part_mask(32'h01, 32'h02, 32'h04, 32'h08) != 32'h0804_0201) begin
     fail($sformatf("the header's PART_MASK fields give %h", skh_regs_part_mask(1, 2, 4, 8)));
+  end
+  if (skh_regs_part_quota(32'h3, 32'h5) != 32'h0000_0503 || skh_regs_part_quota_max(32'h0000_0A07) != 10 ||
+      skh_regs_part_quota_quota(32'h0000_0A07) != 7) begin
+    fail($sformatf("the header's PART_QUOTA fields give %h", skh_regs_part_quota(3, 5)));
   end
 
   // Reset values
@@ -727,4 +735,55 @@ task automatic test_reg_errors();
   reg_write(reg_offset("IRQ_ENABLE"), '0);
   min_checks = 1;
   drain_and_compare();
+endtask
+
+// The walker maximum in PART_QUOTA bits 11:8: its reset value, every value
+// written, and byte strobes that keep the quota and the maximum apart
+task automatic test_reg_walk_max();
+  bit [31:0] value;
+  bit error;
+  int checks;
+  min_checks = 0;
+  checks = 0;
+  for (int p = 0; p < REG_PARTITIONS; p++) begin
+    skh_reg_spec reg_spec;
+    reg_spec = reg_find("PART_QUOTA", p);
+    reg_read(reg_spec.offset, value, reg_spec.describe());
+    if (value != (32'(DEF_PART_QUOTA) | 32'(WALKERS) << 8)) begin
+      fail($sformatf("%s reads %h after reset, quota %0d and maximum %0d wanted", reg_spec.describe(), value,
+                     DEF_PART_QUOTA, WALKERS));
+    end
+
+    // Every maximum with a quota beside it
+    for (int maximum = 0; maximum < 16; maximum++) begin
+      int quota;
+      int want;
+      quota = (maximum + p) % 16;
+      want = maximum == 0 ? 1 : maximum > WALKERS ? WALKERS : maximum;
+      reg_write(reg_spec.offset, skh_regs_part_quota(32'(quota), 32'(maximum)), reg_spec.describe());
+      reg_read(reg_spec.offset, value, reg_spec.describe());
+      checks++;
+      if (skh_regs_part_quota_max(value) != want || skh_regs_part_quota_quota(value) != quota ||
+          value[31:12] != 0 || value[7:4] != 0) begin
+        fail($sformatf("%s reads %h after a write of quota %0d and maximum %0d, maximum %0d wanted",
+                       reg_spec.describe(), value, quota, maximum, want));
+      end
+    end
+
+    // Byte 1 alone writes the maximum, byte 0 alone the quota
+    reg_write(reg_spec.offset, skh_regs_part_quota(32'd5, 32'd2), reg_spec.describe());
+    apb_write(reg_spec.offset, 32'h0000_0000, error, 4'b0010);
+    reg_read(reg_spec.offset, value, reg_spec.describe());
+    if (error || value != 32'h0000_0105) begin
+      fail($sformatf("%s reads %h after a byte-1 write of 0 over 0x205, 0x105 wanted", reg_spec.describe(), value));
+    end
+    apb_write(reg_spec.offset, 32'h0000_0F09, error, 4'b0001);
+    reg_read(reg_spec.offset, value, reg_spec.describe());
+    if (error || value != 32'h0000_0109) begin
+      fail($sformatf("%s reads %h after a byte-0 write of 0xF09 over 0x105, 0x109 wanted", reg_spec.describe(), value));
+    end
+    reg_write(reg_spec.offset, reg_spec.reset_value, reg_spec.describe());
+    checks += 2;
+  end
+  $display("walker maximum: %0d PART_QUOTA writes checked at %0d walkers", checks, WALKERS);
 endtask

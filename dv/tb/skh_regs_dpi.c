@@ -100,6 +100,11 @@ unsigned skh_regs_part_mask(unsigned way, unsigned superpage, unsigned context, 
   return SKH_PART_MASK_WAY(way) | SKH_PART_MASK_SP(superpage) | SKH_PART_MASK_CTX(context) |
          SKH_PART_MASK_WC(walk_cache);
 }
+unsigned skh_regs_part_quota(unsigned quota, unsigned maximum) {
+  return SKH_PART_QUOTA_QUOTA(quota) | SKH_PART_QUOTA_MAX(maximum);
+}
+int skh_regs_part_quota_max(unsigned value) { return (int)SKH_PART_QUOTA_GET_MAX(value); }
+int skh_regs_part_quota_quota(unsigned value) { return (int)SKH_PART_QUOTA_GET_QUOTA(value); }
 int skh_regs_count_commits(void) { return (int)SKH_COUNT_COMMITS; }
 int skh_regs_count_aborts(int reason) { return (int)SKH_COUNT_ABORTS(reason); }
 int skh_regs_count_walks(void) { return (int)SKH_COUNT_WALKS; }
