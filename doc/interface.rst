@@ -1209,9 +1209,12 @@ Counters
 ~~~~~~~~
 
 Each core has sixteen 32-bit counters. A counter adds its events of every
-cycle and stops at 0xFFFFFFFF. A write to a counter clears the bytes whose
-strobe is set, whatever the write data, and the counter's events of that cycle
-are not counted.
+cycle and stops at 0xFFFFFFFF. Events are registered where they enter the
+register block and counted one cycle later, so a read returns every event up
+to the cycle before its setup phase, and the events of the setup phase itself
+are left to the next read. A write to a counter clears the bytes whose strobe
+is set, whatever the write data, and the counter's events of the cycle in which
+the write takes effect are not counted.
 
 .. list-table::
    :header-rows: 1

@@ -1,7 +1,7 @@
 // APB register block
-// Every APB access takes one wait state: the first access cycle decodes the
-// address and registers the read data and the error, and the second completes
-// the transfer and applies a write. The registers drive the configuration
+// Every APB access takes one wait state: the setup phase registers the
+// address, the first access cycle decodes it and registers the read data and
+// the error, and the second completes the transfer and applies a write. The registers drive the configuration
 // bundle, the counter bank counts per-core events, and the error log keeps the
 // first memory-port error until software clears it.
 module skh_csr #(
@@ -132,9 +132,10 @@ module skh_csr #(
   reg [PT_W-1:0] part_map_q[0:PT_ENTRIES-1];
   reg [APB_DATA_W-1:0] part_mask_q[0:PARTS-1];
   reg [QUOTA_W-1:0] part_quota_q[0:PARTS-1];
+  reg [WORD_W-1:0] word_q;
 
   // Address decode
-  wire [WORD_W-1:0] word = paddr_i[APB_ADDR_W-1:2];
+  wire [WORD_W-1:0] word = word_q;
   wire [CORE_W-1:0] word_core = word[CORE_W-1:0];
   wire [2:0] word_entry = word[2:0];
   wire [PART_W-1:0] word_part = word[PART_W:1];
@@ -213,20 +214,51 @@ module skh_csr #(
   reg done_q;
   reg err_q;
   reg [APB_DATA_W-1:0] rdata_q;
+  reg write_q;
+  reg [APB_DATA_W-1:0] wdata_q;
+  reg [APB_STRB_W-1:0] strb_q;
+  reg [APB_DATA_W-1:0] merged_q;
 
   wire access = psel_i && penable_i;
-  wire decode_err = !mapped || (pwrite_i && read_only);
+  wire decode_err = !mapped || (write_q && read_only);
+
+  // The address, direction and write data are taken in the setup phase, so
+  // the decode, the read mux and the write start from registers instead of
+  // the late APB inputs. These registers have no reset, because a setup phase
+  // in the last cycle of reset must still be seen by an access phase in the
+  // first cycle after it.
+  always @(posedge clk) begin
+    if (psel_i && !penable_i) begin
+      word_q  <= paddr_i[APB_ADDR_W-1:2];
+      write_q <= pwrite_i;
+      wdata_q <= pwdata_i;
+      strb_q  <= pstrb_i;
+    end
+  end
+
+  // Write data merged with the old value by byte strobes
+  reg [APB_DATA_W-1:0] strobe_mask;
+
+  always @(*) begin
+    for (i = 0; i < APB_STRB_W; i = i + 1) begin
+      strobe_mask[i*8+:8] = {8{strb_q[i]}};
+    end
+  end
+
+  wire [APB_DATA_W-1:0] write_ones = wdata_q & strobe_mask;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_q  <= 1'b0;
-      err_q   <= 1'b0;
-      rdata_q <= {APB_DATA_W{1'b0}};
+      done_q   <= 1'b0;
+      err_q    <= 1'b0;
+      rdata_q  <= {APB_DATA_W{1'b0}};
+      merged_q <= {APB_DATA_W{1'b0}};
     end else begin
       done_q <= access && !done_q;
       if (access && !done_q) begin
-        err_q   <= decode_err;
-        rdata_q <= (pwrite_i || decode_err) ? {APB_DATA_W{1'b0}} : rd_value;
+        err_q    <= decode_err;
+        rdata_q  <= (write_q || decode_err) ? {APB_DATA_W{1'b0}} : rd_value;
+        merged_q <= (rd_value & ~strobe_mask) | write_ones;
       end
     end
   end
@@ -235,18 +267,11 @@ module skh_csr #(
   assign pslverr_o = done_q && err_q;
   assign prdata_o  = rdata_q;
 
-  // Write data merged with the old value by byte strobes
-  reg [APB_DATA_W-1:0] strobe_mask;
-
-  always @(*) begin
-    for (i = 0; i < APB_STRB_W; i = i + 1) begin
-      strobe_mask[i*8+:8] = {8{pstrb_i[i]}};
-    end
-  end
-
-  wire write_go = done_q && access && pwrite_i && !err_q;
-  wire [APB_DATA_W-1:0] write_ones = pwdata_i & strobe_mask;
-  wire [APB_DATA_W-1:0] merged = (rd_value & ~strobe_mask) | write_ones;
+  // The second access cycle writes the value merged in the first. Only APB
+  // writes change these registers, so that value is still current.
+  // ERR_STATUS and the counters take the strobes instead.
+  wire write_go = done_q && write_q && !err_q;
+  wire [APB_DATA_W-1:0] merged = merged_q;
   wire [CFG_SNP_LIM_W-1:0] lim_merged = (merged[CFG_SNP_LIM_W-1:0] > SNP_LIM_TOP) ? SNP_LIM_TOP
       : merged[CFG_SNP_LIM_W-1:0];
 

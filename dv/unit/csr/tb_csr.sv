@@ -123,6 +123,7 @@ module tb_csr;
   logic [31:0] m_pmask[PARTS];
   logic [3:0] m_pquota[PARTS];
   longint m_count[MAX_CORES][16];
+  longint m_count_setup[MAX_CORES][16];
 
   task automatic model_reset();
     m_thr = 8'd4;
@@ -311,11 +312,17 @@ module tb_csr;
       if (irq !== (|(m_err & m_irq_en))) fail($sformatf("irq %b, status %b enable %b", irq, m_err, m_irq_en));
       if (irq) irqs_seen++;
 
-      // Transfer
+      // Transfer. A counter read returns the events before the setup phase.
       write_done = 1'b0;
+      if (psel && !penable) m_count_setup = m_count;
       if (psel && penable && !in_wait) begin
+        int count_core;
+        int count_index;
         if (pready) fail("no wait state");
         expect_rdata = pwrite ? 32'h0 : model_read(paddr);
+        if (!pwrite && decode(paddr, count_core, count_index) == R_COUNT) begin
+          expect_rdata = m_count_setup[count_core][count_index][31:0];
+        end
         expect_err = model_error(paddr, pwrite);
         if (expect_err) expect_rdata = 32'h0;
         in_wait <= 1'b1;
@@ -505,6 +512,11 @@ module tb_csr;
     // Counters: traffic, saturation and the clear rule
     events_on = 1'b1;
     repeat (200) @(posedge clk);
+
+    // Events are counted a cycle after they happen, so they stop for two
+    // cycles around the deposit of the near-full values.
+    events_on = 1'b0;
+    repeat (2) @(posedge clk);
     #1;
     for (int c = 0; c < CORES; c++) begin
       for (int k = 0; k < 16; k++) begin
@@ -512,6 +524,7 @@ module tb_csr;
         m_count[c][k] = 64'hFFFF_FFF0;
       end
     end
+    events_on = 1'b1;
     repeat (300) @(posedge clk);
     #1;
     for (int c = 0; c < CORES; c++) apb(1'b0, 12'(12'h400 + c * 64 + 15 * 4), 32'h0, 4'h0, rdata, error);
