@@ -900,7 +900,7 @@ cycles. A request that the block answers RETRY gets a response other than
 RETRY no later than L + S + P cycles after its first RETRY, where L is
 SNOOP_LIMIT, S is the home's re-snoop interval (the most cycles from a RETRY on
 SRSP to the home's next snoop for the same request on SNP) and P is the
-block's snoop latency for that snoop (from SNP to SRSP, 5 cycles when no other
+block's snoop latency for that snoop (from SNP to SRSP, 6 cycles when no other
 snoop is in the snoop path and no core holds its snoop check).
 
 Shootdowns
@@ -1551,6 +1551,15 @@ verdict from each core, in order: none, conflict, retry, or data for a
 committed line. It then pulses the merged result to every core (retry if any
 core said retry) and sends the SRSP, with the data of the core that has the
 committed line unless the result is retry.
+
+The broadcast and the merged result both leave the memory port from
+registers. A snoop that leaves the SNP buffer in cycle 0 is broadcast in
+cycle 1 and judged by every core that does not hold its check in cycle 2. The
+verdicts arrive in cycle 3, the snoop resolves in cycle 4, and the merged
+result reaches the cores in cycle 5, the cycle of the SRSP (or of the wait
+for the owner's data). The port has at most two snoops between the broadcast
+and the merged result, and each core can hold two snoops that it has not yet
+judged, so the broadcast needs no ready from the cores.
 
 A transaction set holds every request to the memory port until it is
 accepted, except a WriteBack whose line a merged result has just freed, which

@@ -74,7 +74,6 @@ module skh_mport #(
     tx_rsp_beat_o,
     tx_rsp_err_o,
     snp_fan_valid_o,
-    snp_fan_ready_i,
     snp_fan_op_o,
     snp_fan_line_o,
     snp_fan_src_o,
@@ -199,7 +198,6 @@ module skh_mport #(
 
   // Snoop fan-out and verdicts
   output wire snp_fan_valid_o;
-  input wire [CORES-1:0] snp_fan_ready_i;
   output wire [SNPOP_W-1:0] snp_fan_op_o;
   output wire [LINE_W-1:0] snp_fan_line_o;
   output wire [AGENT_W-1:0] snp_fan_src_o;
@@ -643,7 +641,6 @@ module skh_mport #(
       .srsp_data_o(srsp_data_o),
       .srsp_beat_o(srsp_beat_o),
       .snp_fan_valid_o(snp_fan_valid_o),
-      .snp_fan_ready_i(snp_fan_ready_i),
       .snp_fan_op_o(snp_fan_op_o),
       .snp_fan_line_o(snp_fan_line_o),
       .snp_fan_src_o(snp_fan_src_o),

@@ -1,9 +1,11 @@
 // Snoop path of the memory port
-// Snoops wait in a buffer that we credit, and the head goes out to every core
-// once all of them are ready. Up to two broadcast snoops wait in a ring while
-// each core returns its verdicts in order. The oldest snoop resolves once every
-// verdict is in, so the cores hear one merged result, and its snoop response
-// follows in order with the owner's two data beats for ACK_DATA.
+// Snoops wait in a buffer that we credit, and the head takes a place in a ring
+// of two and goes out to every core from a register in the next cycle. Each
+// core can hold two snoops, so the ring is the only flow control. The cores
+// return their verdicts in order, the oldest snoop resolves once every verdict
+// is in, and the merged result reaches the cores from a register a cycle
+// later, together with the snoop response. ACK_DATA then waits for the
+// owner's two data beats.
 module skh_mport_snp #(
     parameter CORES = 8
 ) (
@@ -22,7 +24,6 @@ module skh_mport_snp #(
     srsp_data_o,
     srsp_beat_o,
     snp_fan_valid_o,
-    snp_fan_ready_i,
     snp_fan_op_o,
     snp_fan_line_o,
     snp_fan_src_o,
@@ -59,7 +60,6 @@ module skh_mport_snp #(
 
   // Fan-out and verdicts
   output wire snp_fan_valid_o;
-  input wire [CORES-1:0] snp_fan_ready_i;
   output wire [SNPOP_W-1:0] snp_fan_op_o;
   output wire [LINE_W-1:0] snp_fan_line_o;
   output wire [AGENT_W-1:0] snp_fan_src_o;
@@ -149,12 +149,39 @@ module skh_mport_snp #(
   reg [SLOT_W:0] slot_count_q;
   reg [CORES*SLOT_W-1:0] vrd_slot_q;
 
-  // Fan-out
+  // Fan-out register
+  wire [SNPOP_W-1:0] head_op;
+  wire [LINE_W-1:0] head_line;
+  wire [AGENT_W-1:0] head_src;
   wire [SNP_ID_W-1:0] head_id;
+  reg fan_valid_q;
+  reg [SNPOP_W-1:0] fan_op_q;
+  reg [LINE_W-1:0] fan_line_q;
+  reg [AGENT_W-1:0] fan_src_q;
 
-  assign fan_fire = snpq_out_valid & (&snp_fan_ready_i) & (slot_count_q != SLOTS_FULL);
-  assign snp_fan_valid_o = fan_fire;
-  assign {snp_fan_op_o, snp_fan_line_o, snp_fan_src_o, head_id} = snpq_out_data;
+  assign fan_fire = snpq_out_valid & (slot_count_q != SLOTS_FULL);
+  assign {head_op, head_line, head_src, head_id} = snpq_out_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fan_valid_q <= 1'b0;
+      fan_op_q <= SNP_ONCE;
+      fan_line_q <= {LINE_W{1'b0}};
+      fan_src_q <= {AGENT_W{1'b0}};
+    end else begin
+      fan_valid_q <= fan_fire;
+      if (fan_fire) begin
+        fan_op_q   <= head_op;
+        fan_line_q <= head_line;
+        fan_src_q  <= head_src;
+      end
+    end
+  end
+
+  assign snp_fan_valid_o = fan_valid_q;
+  assign snp_fan_op_o = fan_op_q;
+  assign snp_fan_line_o = fan_line_q;
+  assign snp_fan_src_o = fan_src_q;
 
   // Verdicts sorted by slot
   reg [SNP_SLOTS*CORES-1:0] vrd_hit;
@@ -211,10 +238,32 @@ module skh_mport_snp #(
 
   assign resolve = head_done & (ds_state_q == DS_IDLE);
 
-  assign snp_res_valid_o = resolve;
-  assign snp_res_retry_o = resolve & head_retry;
-  assign snp_res_line_o = res_line;
-  assign snp_res_src_o = res_src;
+  // Merged result register
+  reg res_valid_q;
+  reg res_retry_q;
+  reg [LINE_W-1:0] res_line_q;
+  reg [AGENT_W-1:0] res_src_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_valid_q <= 1'b0;
+      res_retry_q <= 1'b0;
+      res_line_q  <= {LINE_W{1'b0}};
+      res_src_q   <= {AGENT_W{1'b0}};
+    end else begin
+      res_valid_q <= resolve;
+      res_retry_q <= resolve & head_retry;
+      if (resolve) begin
+        res_line_q <= res_line;
+        res_src_q  <= res_src;
+      end
+    end
+  end
+
+  assign snp_res_valid_o = res_valid_q;
+  assign snp_res_retry_o = res_retry_q;
+  assign snp_res_line_o  = res_line_q;
+  assign snp_res_src_o   = res_src_q;
 
   // Ring update
   always @(posedge clk or negedge rst_n) begin
@@ -235,8 +284,8 @@ module skh_mport_snp #(
         if (fan_fire && wr_slot_q == r[SLOT_W-1:0]) begin
           slot_valid_q[r] <= 1'b1;
           slot_id_q[r*SNP_ID_W+:SNP_ID_W] <= head_id;
-          slot_line_q[r*LINE_W+:LINE_W] <= snp_fan_line_o;
-          slot_src_q[r*AGENT_W+:AGENT_W] <= snp_fan_src_o;
+          slot_line_q[r*LINE_W+:LINE_W] <= head_line;
+          slot_src_q[r*AGENT_W+:AGENT_W] <= head_src;
           slot_got_q[r*CORES+:CORES] <= vrd_hit[r*CORES+:CORES];
           slot_retry_q[r] <= vrd_retry[r];
           slot_data_q[r] <= vrd_data[r];

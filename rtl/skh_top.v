@@ -395,7 +395,6 @@ module skh_top #(
 
   // Snoop fan-out and verdicts
   wire snp_fan_valid;
-  wire [CORES-1:0] snp_fan_ready;
   wire [SNPOP_W-1:0] snp_fan_op;
   wire [LINE_W-1:0] snp_fan_line;
   wire [AGENT_W-1:0] snp_fan_src;
@@ -596,7 +595,6 @@ module skh_top #(
           .mp_rsp_beat_i(ts_rsp_beat[core]),
           .mp_rsp_err_i(ts_rsp_err[core]),
           .snp_valid_i(snp_fan_valid),
-          .snp_ready_o(snp_fan_ready[core]),
           .snp_op_i(snp_fan_op),
           .snp_line_i(snp_fan_line),
           .snp_src_i(snp_fan_src),
@@ -799,7 +797,6 @@ module skh_top #(
       .tx_rsp_beat_o(ts_rsp_beat),
       .tx_rsp_err_o(ts_rsp_err),
       .snp_fan_valid_o(snp_fan_valid),
-      .snp_fan_ready_i(snp_fan_ready),
       .snp_fan_op_o(snp_fan_op),
       .snp_fan_line_o(snp_fan_line),
       .snp_fan_src_o(snp_fan_src),

@@ -56,7 +56,6 @@ module skh_txset #(
     mp_rsp_beat_i,
     mp_rsp_err_i,
     snp_valid_i,
-    snp_ready_o,
     snp_op_i,
     snp_line_i,
     snp_src_i,
@@ -133,7 +132,6 @@ module skh_txset #(
 
   // Snoops
   input wire snp_valid_i;
-  output wire snp_ready_o;
   input wire [SNPOP_W-1:0] snp_op_i;
   input wire [LINE_W-1:0] snp_line_i;
   input wire [AGENT_W-1:0] snp_src_i;
@@ -733,7 +731,6 @@ module skh_txset #(
       .clk(clk),
       .rst_n(rst_n),
       .snp_valid_i(snp_valid_i),
-      .snp_ready_o(snp_ready_o),
       .snp_op_i(snp_op_i),
       .snp_line_i(snp_line_i),
       .snp_src_i(snp_src_i),

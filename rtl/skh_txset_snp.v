@@ -1,17 +1,19 @@
 // Snoop check
 // Each snoop from the fan-out is registered and judged against the read set
 // and the write set in the next cycle, unless the controller holds the check
-// around its commit point. The verdict leaves from a register and waits in a
-// two-deep queue for the merged result, which is the only thing we act on: a
-// conflict then asks for an abort, and a committed line gives its two beats
-// and is freed for SnpShared and SnpUnique unless the result was retry.
+// around its commit point. A snoop that arrives while the check register is
+// held waits in a skid register, and the memory port never has more than two
+// snoops out to us, so the fan-out needs no ready. The verdict leaves from a
+// register and waits in a two-deep queue for the merged result, which is the
+// only thing we act on: a conflict then asks for an abort, and a committed
+// line gives its two beats and is freed for SnpShared and SnpUnique unless
+// the result was retry.
 module skh_txset_snp #(
     parameter CORE_ID = 0
 ) (
     clk,
     rst_n,
     snp_valid_i,
-    snp_ready_o,
     snp_op_i,
     snp_line_i,
     snp_src_i,
@@ -53,7 +55,6 @@ module skh_txset_snp #(
 
   // Fan-out and verdict
   input wire snp_valid_i;
-  output wire snp_ready_o;
   input wire [SNPOP_W-1:0] snp_op_i;
   input wire [LINE_W-1:0] snp_line_i;
   input wire [AGENT_W-1:0] snp_src_i;
@@ -90,15 +91,23 @@ module skh_txset_snp #(
 
   integer q;
 
-  // Snoop register
+  // Snoop register and skid register
   reg s1_valid_q;
   reg [SNPOP_W-1:0] s1_op_q;
   reg [LINE_W-1:0] s1_line_q;
   reg [AGENT_W-1:0] s1_src_q;
+  reg sk_valid_q;
+  reg [SNPOP_W-1:0] sk_op_q;
+  reg [LINE_W-1:0] sk_line_q;
+  reg [AGENT_W-1:0] sk_src_q;
 
   wire judge = s1_valid_q & ~ctl_hold_i;
+  wire s1_free = ~s1_valid_q | judge;
 
-  assign snp_ready_o = ~s1_valid_q | judge;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire room = ~sk_valid_q | s1_free;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,12 +115,32 @@ module skh_txset_snp #(
       s1_op_q <= SNP_ONCE;
       s1_line_q <= {LINE_W{1'b0}};
       s1_src_q <= {AGENT_W{1'b0}};
-    end else if (snp_ready_o) begin
-      s1_valid_q <= snp_valid_i;
-      if (snp_valid_i) begin
+    end else if (s1_free) begin
+      s1_valid_q <= sk_valid_q | snp_valid_i;
+      if (sk_valid_q) begin
+        s1_op_q   <= sk_op_q;
+        s1_line_q <= sk_line_q;
+        s1_src_q  <= sk_src_q;
+      end else if (snp_valid_i) begin
         s1_op_q   <= snp_op_i;
         s1_line_q <= snp_line_i;
         s1_src_q  <= snp_src_i;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sk_valid_q <= 1'b0;
+      sk_op_q <= SNP_ONCE;
+      sk_line_q <= {LINE_W{1'b0}};
+      sk_src_q <= {AGENT_W{1'b0}};
+    end else begin
+      sk_valid_q <= snp_valid_i ? (sk_valid_q | ~s1_free) : (sk_valid_q & ~s1_free);
+      if (snp_valid_i) begin
+        sk_op_q   <= snp_op_i;
+        sk_line_q <= snp_line_i;
+        sk_src_q  <= snp_src_i;
       end
     end
   end

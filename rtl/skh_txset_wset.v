@@ -292,7 +292,11 @@ module skh_txset_wset (
     end
   end
 
-  assign snp_spec_o   = |(snp_match & is_spec);
+  // A speculative line whose ReadUnique has not left the block is not a
+  // conflict, because the home orders that ReadUnique after the snooping
+  // request. The fan-out register makes this race common, when a store takes
+  // a line in the cycles between a drain's completion and the next snoop.
+  assign snp_spec_o   = |(snp_match & is_spec & ~ru_need_q);
   assign snp_commit_o = |(snp_match & snp_owner);
   assign snp_unique_o = |(snp_match & ru_out_q & ~is_free);
 

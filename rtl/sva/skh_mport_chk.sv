@@ -49,7 +49,6 @@ module skh_mport_chk #(
     tx_wdat_data_i,
     tx_rsp_valid_o,
     snp_fan_valid_o,
-    snp_fan_ready_i,
     snp_vrd_valid_i,
     snp_res_valid_o,
     snp_data_valid_i,
@@ -111,7 +110,6 @@ module skh_mport_chk #(
   input logic [CORES-1:0] tx_rsp_valid_o;
 
   input logic snp_fan_valid_o;
-  input logic [CORES-1:0] snp_fan_ready_i;
   input logic [CORES-1:0] snp_vrd_valid_i;
   input logic snp_res_valid_o;
   input logic [CORES-1:0] snp_data_valid_i;
@@ -382,10 +380,6 @@ module skh_mport_chk #(
     end
   end
 
-  a_fan_ready :
-  assert property (snp_fan_valid_o |-> &snp_fan_ready_i)
-  else $error("snoop broadcast while a core is not ready");
-
   a_data_one_owner :
   assert property ($onehot0(snp_data_valid_i))
   else $error("snoop data from more than one core in a cycle");
@@ -522,7 +516,6 @@ bind skh_mport skh_mport_chk #(
     .tx_wdat_data_i(tx_wdat_data_i),
     .tx_rsp_valid_o(tx_rsp_valid_o),
     .snp_fan_valid_o(snp_fan_valid_o),
-    .snp_fan_ready_i(snp_fan_ready_i),
     .snp_vrd_valid_i(snp_vrd_valid_i),
     .snp_res_valid_o(snp_res_valid_o),
     .snp_data_valid_i(snp_data_valid_i),

@@ -32,7 +32,7 @@ module skh_txset_chk #(
     mp_rsp_id_i,
     mp_rsp_beat_i,
     snp_valid_i,
-    snp_ready_o,
+    snp_room,
     snp_vrd_valid_o,
     snp_vrd_o,
     snp_res_valid_i,
@@ -104,7 +104,7 @@ module skh_txset_chk #(
   input logic mp_rsp_beat_i;
 
   input logic snp_valid_i;
-  input logic snp_ready_o;
+  input logic snp_room;
   input logic snp_vrd_valid_o;
   input logic [VRD_W-1:0] snp_vrd_o;
   input logic snp_res_valid_i;
@@ -231,9 +231,9 @@ module skh_txset_chk #(
   ))
   else $error("core %0d: WriteBack beat changed while waiting", CORE_ID);
 
-  a_snp_ready :
-  assert property (snp_valid_i |-> snp_ready_o)
-  else $error("core %0d: snoop sent while not ready", CORE_ID);
+  a_snp_room :
+  assert property (snp_valid_i |-> snp_room)
+  else $error("core %0d: snoop sent with both snoop registers full", CORE_ID);
 
   // One verdict per snoop, in order, and data only after a result
   int snoops;
@@ -250,7 +250,7 @@ module skh_txset_chk #(
       data_owed <= 0;
       vrd_fifo.delete();
     end else begin
-      snoops   <= snoops + int'(snp_valid_i && snp_ready_o);
+      snoops   <= snoops + int'(snp_valid_i);
       verdicts <= verdicts + int'(snp_vrd_valid_o);
       results  <= results + int'(snp_res_valid_i);
       if (snp_vrd_valid_o) vrd_fifo.push_back(snp_vrd_o);
@@ -484,7 +484,7 @@ bind skh_txset skh_txset_chk #(
     .mp_rsp_id_i(mp_rsp_id_i),
     .mp_rsp_beat_i(mp_rsp_beat_i),
     .snp_valid_i(snp_valid_i),
-    .snp_ready_o(snp_ready_o),
+    .snp_room(u_snp.room),
     .snp_vrd_valid_o(snp_vrd_valid_o),
     .snp_vrd_o(snp_vrd_o),
     .snp_res_valid_i(snp_res_valid_i),

@@ -52,7 +52,6 @@ module tb_txset;
   logic mp_rsp_beat;
   logic mp_rsp_err;
   logic snp_valid;
-  logic snp_ready;
   logic [SNPOP_W-1:0] snp_op;
   logic [LINE_W-1:0] snp_line;
   logic [AGENT_W-1:0] snp_src;
@@ -113,7 +112,6 @@ module tb_txset;
       .mp_rsp_beat_i(mp_rsp_beat),
       .mp_rsp_err_i(mp_rsp_err),
       .snp_valid_i(snp_valid),
-      .snp_ready_o(snp_ready),
       .snp_op_i(snp_op),
       .snp_line_i(snp_line),
       .snp_src_i(snp_src),
@@ -769,7 +767,7 @@ module tb_txset;
   endtask
 
   // One snoop from another core's data cache, and its merged result once
-  // the verdict is in
+  // the verdict is in. The set always has room for one snoop.
   task automatic snoop(input logic [SNPOP_W-1:0] op, input logic [LINE_W-1:0] line,
                        output logic [VRD_W-1:0] verdict);
     int waited = 0;
@@ -777,14 +775,8 @@ module tb_txset;
     snp_op = op;
     snp_line = line;
     snp_src = AGENT_W'(AGENT_DCACHE_BASE + 1);
-    #1;
-    while (!snp_ready && waited < TIMEOUT) begin
-      tick();
-      waited++;
-    end
     tick();
     snp_valid = 1'b0;
-    waited = 0;
     while (!snp_vrd_valid && waited < TIMEOUT) begin
       tick();
       waited++;
