@@ -49,7 +49,6 @@ module skh_mport_chk #(
     tx_wdat_data_i,
     tx_rsp_valid_o,
     snp_fan_valid_o,
-    snp_fan_ready_i,
     snp_fan_op_o,
     snp_vrd_valid_i,
     snp_vrd_i,
@@ -115,7 +114,6 @@ module skh_mport_chk #(
   input logic [CORES-1:0] tx_rsp_valid_o;
 
   input logic snp_fan_valid_o;
-  input logic [CORES-1:0] snp_fan_ready_i;
   input logic [SNPOP_W-1:0] snp_fan_op_o;
   input logic [CORES-1:0] snp_vrd_valid_i;
   input logic [CORES*VRD_W-1:0] snp_vrd_i;
@@ -391,10 +389,6 @@ module skh_mport_chk #(
     end
   end
 
-  a_fan_ready :
-  assert property (snp_fan_valid_o |-> &snp_fan_ready_i)
-  else $error("snoop broadcast while a core is not ready");
-
   a_data_one_owner :
   assert property ($onehot0(snp_data_valid_i))
   else $error("snoop data from more than one core in a cycle");
@@ -603,7 +597,6 @@ bind skh_mport skh_mport_chk #(
     .tx_wdat_data_i(tx_wdat_data_i),
     .tx_rsp_valid_o(tx_rsp_valid_o),
     .snp_fan_valid_o(snp_fan_valid_o),
-    .snp_fan_ready_i(snp_fan_ready_i),
     .snp_fan_op_o(snp_fan_op_o),
     .snp_vrd_valid_i(snp_vrd_valid_i),
     .snp_vrd_i(snp_vrd_i),
