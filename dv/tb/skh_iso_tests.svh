@@ -694,7 +694,16 @@ task automatic test_iso_target();
       iso_vm_a();
       wait_cycles(300);
     end
-    iso_vm_b(stream, latencies[phase], aborts[phase]);
+    // Plain locals as the ref arguments, because an array element there
+    // stops Verilator from inlining the task (its IMPURE error)
+    begin
+      int phase_latencies[$];
+      int phase_aborts;
+      phase_aborts = 0;
+      iso_vm_b(stream, phase_latencies, phase_aborts);
+      latencies[phase] = phase_latencies;
+      aborts[phase] = phase_aborts;
+    end
     iso_stop = 1'b1;
     wait_all_idle();
     p99[phase] = percentile_99(latencies[phase]);
