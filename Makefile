@@ -44,9 +44,14 @@ MODELS = $(wildcard $(MODEL_DIR)/*.m)
 
 export SIM_CHECK SIM_RUN
 
-.PHONY: ci lint test isa elab synth model mutants tools-check clean
+# Coverage build in Verilator, one a testbench configuration
+COVERAGE_BUILD = verilator --binary --timing --assert --coverage-line --coverage-user \
+  -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique
+export COVERAGE_BUILD
 
-ci: lint test elab mutants
+.PHONY: ci lint test isa elab coverage synth model mutants tools-check clean
+
+ci: lint test elab mutants coverage
 
 # Lint
 lint: $(foreach run,$(LINT_RUNS),lint-verilator.$(run) lint-slang.$(run))
@@ -73,6 +78,10 @@ test:
 # Single-stage translation of the reference model against Spike
 isa:
 	@SIM_MODEL='$(SIM_MODEL)' ISA_OUT=$(BUILD)/isa dv/isa/run.sh
+
+# Line, branch and user coverage of the regression, by unit
+coverage:
+	@COVERAGE_OUT=$(BUILD)/coverage dv/coverage/run.sh
 
 # Synthesis lint of the whole design
 elab:
