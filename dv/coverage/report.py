@@ -164,8 +164,6 @@ def main():
             failed = True
 
     for unit in UNITS + LEAVES:
-        if unit in LEAVES or unit == "skh_top":
-            continue
         if totals[(unit, "line")][1] == 0:
             print(f"coverage: unit {unit} has no line points, so it never ran")
             failed = True
