@@ -63,6 +63,12 @@ module skh_fair_chk #(
       tok_holder_i
   ) && (tok_holder_i & ~tok_grant_o) == '0));
 
+  // A holder gives the token up only by its release, in the cycle after
+  // its commit or abort
+  a_kept_until_release :
+  assert property (($past(tok_holder_i) & ~tok_holder_i & ~tok_release_i) == '0)
+  else $error("holder %b dropped without a release", $past(tok_holder_i) & ~tok_holder_i);
+
   // Grants and releases
   a_grant_requested :
   assert property ((tok_grant_o & ~tok_req_i & ~tok_holder_i & ~tok_release_i) == '0)

@@ -17,5 +17,7 @@ rtl/sva/skh_rr_arb_chk.sv
 rtl/sva/skh_fifo_chk.sv
 rtl/sva/skh_l2tlb_chk.sv
 rtl/sva/skh_l2tlb_replay_chk.sv
+rtl/sva/skh_l2tlb_ctxtab_chk.sv
+rtl/sva/skh_l2tlb_sparray_chk.sv
 dv/env/skh_tb_pkg.sv
 dv/unit/l2tlb/tb_l2tlb.sv

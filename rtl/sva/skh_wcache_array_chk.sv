@@ -1,0 +1,116 @@
+// Shootdown checks of a walk-cache array
+module skh_wcache_array_chk #(
+    parameter G_STAGE = 0,
+    parameter ENTRIES = 64
+) (
+    clk,
+    rst_n,
+    inv_valid_i,
+    inv_cmd_i,
+    valid_q,
+    virt_q,
+    vmid_q,
+    asid_q,
+    key_q,
+    level_q,
+    wr_target_q,
+    rsp_hit_o
+);
+
+  `include "skh_defs.vh"
+
+  localparam LVL_W = 2;
+
+  input logic clk;
+  input logic rst_n;
+  input logic inv_valid_i;
+  input logic [SDC_W-1:0] inv_cmd_i;
+  input logic [ENTRIES-1:0] valid_q;
+  input logic [ENTRIES-1:0] virt_q;
+  input logic [VMID_W-1:0] vmid_q[ENTRIES];
+  input logic [ASID_W-1:0] asid_q[ENTRIES];
+  input logic [VPN_W-1:0] key_q[ENTRIES];
+  input logic [LVL_W-1:0] level_q[ENTRIES];
+  input logic [ENTRIES-1:0] wr_target_q;
+  input logic rsp_hit_o;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  // Assertions sample the asynchronous reset, which is harmless here
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  logic [SDC_W-1:0] cmd_q;
+
+  always_ff @(posedge clk) cmd_q <= inv_cmd_i;
+
+  // Scope of the last command by the table of the interface specification.
+  // An entry of level L keys the page number above its low 9*L bits.
+  function automatic logic covered(input int e);
+    logic same_context;
+    logic holds_page;
+    int shift;
+    logic [SDT_W-1:0] kind;
+    logic [VMID_W-1:0] vmid;
+    kind = cmd_q[SDC_TYPE_LSB+:SDT_W];
+    vmid = cmd_q[SDC_VMID_LSB+:VMID_W];
+    shift = 9 * level_q[e];
+    same_context = virt_q[e] == cmd_q[SDC_VIRT] && (!cmd_q[SDC_VIRT] || vmid_q[e] == vmid);
+    holds_page = (key_q[e] >> shift) == (cmd_q[SDC_ADDR_LSB+12+:VPN_W] >> shift);
+    if (G_STAGE != 0) begin
+      case (kind)
+        SDT_VMID: return cmd_q[SDC_VIRT] && vmid_q[e] == vmid;
+        SDT_GPA: return vmid_q[e] == vmid && holds_page;
+        SDT_GLOBAL: return 1'b1;
+        default: return 1'b0;
+      endcase
+    end
+    case (kind)
+      SDT_ADDR_ASID: return same_context && asid_q[e] == cmd_q[SDC_ASID_LSB+:ASID_W] && holds_page;
+      SDT_ADDR: return same_context && holds_page;
+      SDT_ASID: return same_context && asid_q[e] == cmd_q[SDC_ASID_LSB+:ASID_W];
+      SDT_VMID: return same_context;
+      SDT_GLOBAL: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  logic [ENTRIES-1:0] left_over;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) left_over[e] = valid_q[e] && covered(e);
+  end
+
+  a_cleared_in_apply :
+  assert property (inv_valid_i |=> left_over == '0)
+  else $error("entries %h still in scope after the apply cycle", left_over);
+
+  // A fill requested up to the apply cycle never lands after it
+  a_no_late_write :
+  assert property (inv_valid_i |=> wr_target_q == '0 ##1 wr_target_q == '0)
+  else $error("walk-cache write landed after the apply cycle");
+
+  a_miss_over_apply :
+  assert property (inv_valid_i |=> !rsp_hit_o ##1 !rsp_hit_o)
+  else $error("walk-cache hit answered over an apply cycle");
+
+endmodule
+
+bind skh_wcache_array skh_wcache_array_chk #(
+    .G_STAGE(G_STAGE),
+    .ENTRIES(ENTRIES)
+) u_skh_wcache_array_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .inv_valid_i(inv_valid_i),
+    .inv_cmd_i(inv_cmd_i),
+    .valid_q(valid_q),
+    .virt_q(virt_q),
+    .vmid_q(vmid_q),
+    .asid_q(asid_q),
+    .key_q(key_q),
+    .level_q(level_q),
+    .wr_target_q(wr_target_q),
+    .rsp_hit_o(rsp_hit_o)
+);
