@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
 # Summary of the synthesis reports of tools/syn.tcl
 #   tools/syn_report.sh DIR
-# Fails on a missing report, a line it cannot read, or negative setup slack.
+# Fails on a missing report, a line it cannot read, units that do not add up
+# to the totals, or negative setup slack.
 set -euo pipefail
 
 dir=$1
-for report in results worst_slack worst_paths failing area; do
+for report in results worst_slack worst_paths failing area units; do
   [ -s "$dir/$report.rpt" ] || {
     echo "synth report: $dir/$report.rpt is missing or empty"
     exit 1
@@ -17,20 +18,6 @@ awk -v dir="$dir" '
     printf "synth report: cannot read %s: %s\n", file, text
     failed = 1
     exit 1
-  }
-
-  # Unit of an instance path: the first u_ level below the core and bank
-  # generates, or top for ports and top-level flops
-  function unit_of(name, parts, count, i) {
-    count = split(name, parts, ".")
-    for (i = 1; i < count; i++) {
-      if (parts[i] ~ /^u_/) {
-        sub(/^u_/, "", parts[i])
-        sub(/\[.*$/, "", parts[i])
-        return parts[i]
-      }
-    }
-    return "top"
   }
 
   /^# generated-by: / { next }
@@ -72,11 +59,25 @@ awk -v dir="$dir" '
       path_start[paths] = start_point
       path_end[paths] = end_point
     } else {
-      unit = unit_of(end_point)
-      failing[unit]++
-      if (!(unit in unit_worst) || slack < unit_worst[unit]) unit_worst[unit] = slack
       failing_count++
     }
+    next
+  }
+
+  # One line a unit, the first level below the top, and one for the ports
+  FILENAME ~ /units.rpt$/ {
+    if ($0 !~ /^unit [^ ]+ cells [0-9]+ registers [0-9]+ area [0-9.]+ endpoints [0-9]+ failing [0-9]+ worst (-?[0-9.]+|none)$/) bad(FILENAME, $0)
+    units++
+    unit_name[units] = $2
+    unit_cells[units] = $4
+    unit_registers[units] = $6
+    unit_area[units] = $8
+    unit_endpoints[units] = $10
+    unit_failing[units] = $12
+    unit_worst[units] = $14
+    cell_sum += $4
+    register_sum += $6
+    area_sum += $8
     next
   }
 
@@ -90,13 +91,18 @@ awk -v dir="$dir" '
     printf "synth: %d cells, %d of them registers, area %.1f um2\n", cells, registers, area
     print "synth: worst paths (slack in ps, start, end)"
     for (i = 1; i <= paths; i++) printf "  %9.1f  %s  ->  %s\n", path_slack[i], path_start[i], path_end[i]
-    if (failing_count > 0) {
-      print "synth: failing endpoints by unit (count, worst slack in ps)"
-      for (unit in failing) printf "  %-12s %7d %9.1f\n", unit, failing[unit], unit_worst[unit]
+    if (cell_sum != cells || register_sum != registers || area_sum < area * 0.999 || area_sum > area * 1.001) {
+      printf "synth report: units add up to %d cells, %d registers and %.1f um2, not the totals\n", cell_sum, register_sum, area_sum
+      exit 1
     }
+    print "synth: by unit (worst setup slack in ps, failing endpoints, cells, registers, area in um2)"
+    for (i = 1; i <= units; i++) {
+      printf "  %-20s %9s %7d %9d %8d %10.1f\n", unit_name[i], unit_worst[i], unit_failing[i], unit_cells[i], unit_registers[i], unit_area[i]
+    }
+    printf "  %-20s %9.1f %7d %9d %8d %10.1f\n", "total", worst_given, failing_count, cells, registers, area
     exit worst_given < 0 ? 2 : 0
   }
-' "$dir/results.rpt" "$dir/worst_slack.rpt" "$dir/area.rpt" "$dir/worst_paths.rpt" "$dir/failing.rpt" || {
+' "$dir/results.rpt" "$dir/worst_slack.rpt" "$dir/area.rpt" "$dir/worst_paths.rpt" "$dir/failing.rpt" "$dir/units.rpt" || {
   status=$?
   [ "$status" -eq 2 ] && echo "synth: FAILED, setup slack is negative"
   exit 1
