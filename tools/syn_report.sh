@@ -58,7 +58,7 @@ awk -v dir="$dir" '
       path_slack[paths] = slack
       path_start[paths] = start_point
       path_end[paths] = end_point
-    } else {
+    } else if (slack < 0) {
       failing_count++
     }
     next
@@ -75,6 +75,7 @@ awk -v dir="$dir" '
     unit_endpoints[units] = $10
     unit_failing[units] = $12
     unit_worst[units] = $14
+    failing_sum += $12
     cell_sum += $4
     register_sum += $6
     area_sum += $8
@@ -87,10 +88,14 @@ awk -v dir="$dir" '
       print "synth report: results incomplete"
       exit 1
     }
-    printf "synth: worst setup slack %.1f ps, %d failing endpoints\n", worst_given, failing_count
+    printf "synth: worst setup slack %.1f ps, %d failing endpoints\n", worst_given, failing_sum
     printf "synth: %d cells, %d of them registers, area %.1f um2\n", cells, registers, area
     print "synth: worst paths (slack in ps, start, end)"
     for (i = 1; i <= paths; i++) printf "  %9.1f  %s  ->  %s\n", path_slack[i], path_start[i], path_end[i]
+    if (failing_count > failing_sum) {
+      printf "synth report: failing.rpt lists %d failing endpoints, the units only %d\n", failing_count, failing_sum
+      exit 1
+    }
     if (cell_sum != cells || register_sum != registers || area_sum < area * 0.999 || area_sum > area * 1.001) {
       printf "synth report: units add up to %d cells, %d registers and %.1f um2, not the totals\n", cell_sum, register_sum, area_sum
       exit 1
@@ -99,7 +104,7 @@ awk -v dir="$dir" '
     for (i = 1; i <= units; i++) {
       printf "  %-20s %9s %7d %9d %8d %10.1f\n", unit_name[i], unit_worst[i], unit_failing[i], unit_cells[i], unit_registers[i], unit_area[i]
     }
-    printf "  %-20s %9.1f %7d %9d %8d %10.1f\n", "total", worst_given, failing_count, cells, registers, area
+    printf "  %-20s %9.1f %7d %9d %8d %10.1f\n", "total", worst_given, failing_sum, cells, registers, area
     exit worst_given < 0 ? 2 : 0
   }
 ' "$dir/results.rpt" "$dir/worst_slack.rpt" "$dir/area.rpt" "$dir/worst_paths.rpt" "$dir/failing.rpt" "$dir/units.rpt" || {
