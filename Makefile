@@ -1,5 +1,6 @@
 # Skomer-HTM checks
 include tools/tools.mk
+include tools/backend.mk
 
 # Lint, called as $(call NAME,file lists,top,NAME=VALUE parameters,waiver file)
 verilator_lint = verilator --lint-only -Wall $(4) $(addprefix -f ,$(1)) --top-module $(2) $(addprefix -G,$(3))
@@ -44,7 +45,7 @@ MODELS = $(wildcard $(MODEL_DIR)/*.m)
 
 export SIM_CHECK SIM_RUN
 
-.PHONY: ci lint test isa elab synth model mutants tools-check clean
+.PHONY: ci lint test isa elab synth pnr model mutants tools-check clean
 
 ci: lint test elab mutants
 
@@ -112,6 +113,63 @@ synth:
 	then echo "synth $(SYN_TOP): netlist written"; \
 	else tail -n 20 $$log; echo "synth $(SYN_TOP): FAILED, see $$log"; exit 1; fi
 	@$(SYN_REPORT) $(SYN_DIR)
+
+# Layout of units at 533 MHz on ASAP7, outside CI. The whole block is far
+# past what the flow takes in one piece, so each unit is synthesized and laid
+# out alone, under syn/pnr/skh_unit.sdc. Units past 40,000 cells at full size
+# are built with fewer cores.
+PNR_DIR = $(BUILD)/pnr
+PNR_UNITS ?= skh_adupd skh_mport skh_fair skh_shoot
+PNR_CONFIG := syn/pnr/config.mk
+PNR_SDC := syn/pnr/skh_unit.sdc
+PNR_THREADS ?= 4
+PNR_EQ_BUDGET ?= 1800
+PNR_PARAMS.skh_adupd := CORES=4 WALKERS=6
+PNR_PARAMS.skh_mport := CORES=8
+PNR_PARAMS.skh_fair := CORES=8
+PNR_PARAMS.skh_shoot := CORES=8
+PNR_PARAMS.skh_txctl := CORE_ID=0
+PNR_PARAMS.skh_l2tlb_bank := CORES=8 SETS=64
+
+# The memory port has some 8,800 pins, which need a larger die than its cells
+PNR_FLOW.skh_mport := CORE_UTILIZATION=30
+
+pnr: $(addprefix pnr.,$(PNR_UNITS))
+
+pnr-eq.%: export EQ_JOB = $(call eq_job,$*,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(PNR_EQ_BUDGET))
+
+pnr.%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(PNR_PARAMS.$*)" || { echo "pnr $*: no parameters in PNR_PARAMS.$*"; exit 1; }
+	@dir=$(abspath $(PNR_DIR))/$*; rm -rf $$dir; mkdir -p $$dir/synth $$dir/eq/in; \
+	start=$$(date +%s); \
+	if $(call syn_run_stages,$$dir/synth,$*,$(SYN_LIST),$(PNR_PARAMS.$*),$(PNR_SDC) syn/skh_top_synth.sdc,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_DONT_USE),$(SYN_MEMORY_BITS),$(PNR_THREADS),$$dir/eq/in/stages) >$$dir/synth/synth.log 2>&1; \
+	then echo "pnr $*: synthesized with $(PNR_PARAMS.$*)"; \
+	else tail -n 20 $$dir/synth/synth.log; echo "pnr $*: FAILED in synthesis"; exit 1; fi; \
+	$(SYN_REPORT) $$dir/synth | head -n 2 || true; \
+	results=$$dir/flow/results/asap7/$*/base; mkdir -p $$results; \
+	cp $$dir/synth/$*.v $$results/1_2_yosys.v; cp $(PNR_SDC) $$results/1_2_yosys.sdc; \
+	if $(call pnr_flow,$(abspath $(PNR_CONFIG)),$$dir/flow,$$results,$*,$$dir/synth/$*.v,$(PNR_THREADS),$(PNR_FLOW.$*)) >$$dir/flow.log 2>&1; \
+	then echo "pnr $*: routed in $$(( ($$(date +%s) - start) / 60 )) min"; \
+	else tail -n 30 $$dir/flow.log; echo "pnr $*: FAILED in the flow, see $$dir/flow.log"; exit 1; fi; \
+	status=0; syn/pnr/pnr_report.sh $* $$dir/flow/reports/asap7/$*/base || status=1; \
+	$(MAKE) --no-print-directory pnr-eq.$* || status=1; \
+	echo "pnr $*: $$(( ($$(date +%s) - start) / 60 )) min in all"; \
+	exit $$status
+
+# Equivalence of a routed unit with its RTL, on the results of make pnr
+pnr-eq.%:
+	@dir=$(abspath $(PNR_DIR))/$*; routed=$$dir/flow/results/asap7/$*/base/6_final.v; \
+	test -f $$routed || { echo "pnr $*: no routed netlist, run make pnr"; exit 1; }; \
+	test -d $$dir/eq/in/stages || { echo "pnr $*: no synthesis stages, run make pnr"; exit 1; }; \
+	rm -f $$dir/eq/in/ref.v $$dir/eq/in/ref.v.boxes $$dir/eq/in/routed.v $$dir/eq/report.json $$dir/eq/eqcheck.log; \
+	$(call eq_ref,$(SYN_LIST),$*,$(PNR_PARAMS.$*),$$dir/eq/in/ref.v) >$$dir/eq/ref.log 2>&1 \
+	  || { cat $$dir/eq/ref.log; echo "pnr $*: FAILED to write the reference"; exit 1; }; \
+	cp $$routed $$dir/eq/in/routed.v; \
+	printf '%s\n' "$$EQ_JOB" >$$dir/eq/job.yaml; \
+	start=$$(date +%s); status=0; ( $(call eq_run,$$dir/eq,job.yaml) ) >$$dir/eq/run.log 2>&1 || status=$$?; \
+	if [ $$status -eq 0 ]; then echo "pnr $*: routed netlist proved equal to the RTL in $$(( $$(date +%s) - start )) s"; \
+	else tail -n 5 $$dir/eq/run.log; echo "pnr $*: equivalence FAILED with exit $$status"; exit 1; fi
 
 # Protocol models, outside CI. The message model runs a second time at two
 # cores with its walker and progress checks on, which three cores cannot fit.

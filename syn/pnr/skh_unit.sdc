@@ -1,0 +1,75 @@
+# Skomer-HTM unit constraints for layout, in picoseconds
+
+# Clock and budgets of the top (skh_top.sdc)
+set clock_period 1875
+set io_min_fraction 0.2
+set io_max_fraction 0.6
+
+# A port between two units is crossed by logic of both sides within one cycle,
+# and some ports pass straight through a unit into a third (the memory port's
+# arbitration from tx_req_op_i to wk_req_ready_o, for example). So we give
+# each side of such a port 30% of the period outside the unit, which leaves
+# 40% for a path through it. With the top's 60% on both sides a path through
+# a unit could never meet timing.
+set unit_max_fraction 0.3
+
+# Ports of the unit that are ports of skh_top keep the top's budgets. Other
+# units use some of the same names inside (skh_fair has snp_line_i, for
+# example), so we list them by unit.
+set chip_ports [dict create \
+  skh_mport {
+    req_valid_o req_credit_i req_op_o req_addr_o req_src_o req_txid_o
+    wdat_valid_o wdat_credit_i wdat_data_o wdat_be_o wdat_last_o
+    rsp_valid_i rsp_op_i rsp_txid_i rsp_data_i rsp_beat_i rsp_err_i
+    snp_valid_i snp_credit_o snp_op_i snp_line_i snp_src_i snp_id_i
+    srsp_valid_o srsp_id_o srsp_resp_o srsp_data_o srsp_beat_o link_active_o
+  } \
+  skh_shoot {
+    sd_req_valid_i sd_req_ready_o sd_req_type_i sd_req_virt_i sd_req_vmid_i
+    sd_req_asid_i sd_req_addr_i sd_ack_valid_o sd_ack_err_o
+  } \
+  skh_csr {
+    psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i
+    prdata_o pready_o pslverr_o irq_o
+  }]
+# Synthesis gives the design as an object and the router as its name
+set unit [current_design]
+if {![dict exists $chip_ports $unit]} {
+  catch {set unit [get_name $unit]}
+}
+set unit_chip_ports {}
+if {[dict exists $chip_ports $unit]} {
+  set unit_chip_ports [dict get $chip_ports $unit]
+}
+
+set io_min_delay [expr {$clock_period * $io_min_fraction}]
+set chip_max_delay [expr {$clock_period * $io_max_fraction}]
+set unit_max_delay [expr {$clock_period * $unit_max_fraction}]
+
+# Clock
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# Port delays
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -clock clk -min $io_min_delay $data_inputs
+set_input_delay -clock clk -max $unit_max_delay $data_inputs
+set_output_delay -clock clk -min $io_min_delay [all_outputs]
+set_output_delay -clock clk -max $unit_max_delay [all_outputs]
+
+foreach name $unit_chip_ports {
+  set chip_port [get_ports -quiet $name]
+  if {[llength $chip_port] == 0} {
+    continue
+  }
+  if {[string match *_i $name]} {
+    set_input_delay -clock clk -max $chip_max_delay $chip_port
+  } else {
+    set_output_delay -clock clk -max $chip_max_delay $chip_port
+  }
+}
+
+# Reset
+# rst_n comes from the top's synchronizer, whose last flop is outside the
+# unit, so we leave the port untimed as the top does. Recovery into the unit
+# is timed only in a layout of the whole block.
+set_false_path -from [get_ports rst_n]
