@@ -15,10 +15,11 @@ pnr_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS make -f $(FLOW_HOME)/Makefile
   -o $(3)/1_2_yosys.v -o $(3)/1_2_yosys.sdc
 
 # Equivalence of the routed netlist with the RTL. The reference is written
-# from the RTL, called as $(call eq_ref,file list,top,parameters,output),
+# from the RTL with the macros as boxes from their Liberty files, called as
+# $(call eq_ref,file list,top,parameters,output,macro libraries),
 # and eqcheck runs in the folder of the job, whose inputs lie one folder
 # below it, called as $(call eq_run,folder,job file).
-eq_ref = gatesyn ref --top $(2) $(addprefix -G,$(3)) -f $(1) -o $(4)
+eq_ref = gatesyn ref --top $(2) $(addprefix -G,$(3)) $(addprefix --lib ,$(5)) -f $(1) -o $(4)
 eq_run = cd $(1) && eqcheck --config $(2)
 
 eq_empty :=
