@@ -163,7 +163,7 @@ pnr-eq.%:
 	test -f $$routed || { echo "pnr $*: no routed netlist, run make pnr"; exit 1; }; \
 	test -d $$dir/eq/in/stages || { echo "pnr $*: no synthesis stages, run make pnr"; exit 1; }; \
 	rm -f $$dir/eq/in/ref.v $$dir/eq/in/ref.v.boxes $$dir/eq/in/routed.v $$dir/eq/report.json $$dir/eq/eqcheck.log; \
-	$(call eq_ref,$(SYN_LIST),$*,$(PNR_PARAMS.$*),$$dir/eq/in/ref.v) >$$dir/eq/ref.log 2>&1 \
+	$(call eq_ref,$(SYN_LIST),$*,$(PNR_PARAMS.$*),$$dir/eq/in/ref.v,$(SYN_MACRO_LIBS)) >$$dir/eq/ref.log 2>&1 \
 	  || { cat $$dir/eq/ref.log; echo "pnr $*: FAILED to write the reference"; exit 1; }; \
 	cp $$routed $$dir/eq/in/routed.v; \
 	printf '%s\n' "$$EQ_JOB" >$$dir/eq/job.yaml; \

@@ -25,7 +25,7 @@ awk -v unit="$unit" '
 
   FILENAME ~ /skh_signoff.rpt$/ {
     if ($0 ~ /^(setup|hold)_slack (WC|BC) -?[0-9.]+$/) slack[$1 " " $2] = $3
-    else if ($0 ~ /^(cells|nets|routed_nets) [0-9]+$/) figure[$1] = $2
+    else if ($0 ~ /^(cells|nets|routed_nets|drc_markers) [0-9]+$/) figure[$1] = $2
     else if ($0 ~ /^area [0-9.]+$/) figure[$1] = $2
     else bad(FILENAME, $0)
     next
@@ -47,9 +47,13 @@ awk -v unit="$unit" '
       printf "pnr %s: no %s in the sign-off report\n", unit, keys[i]
       exit 1
     }
-    split("cells area nets routed_nets", names, " ")
-    for (i = 1; i <= 4; i++) if (!(names[i] in figure)) {
+    split("cells area nets routed_nets drc_markers", names, " ")
+    for (i = 1; i <= 5; i++) if (!(names[i] in figure)) {
       printf "pnr %s: no %s in the sign-off report\n", unit, names[i]
+      exit 1
+    }
+    if (figure["drc_markers"] != violations + 0) {
+      printf "pnr %s: the DRC report lists %d violations and the layout holds %d markers\n", unit, violations, figure["drc_markers"]
       exit 1
     }
     unrouted = figure["nets"] - figure["routed_nets"]

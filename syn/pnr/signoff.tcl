@@ -46,4 +46,11 @@ foreach net [$block getNets] {
 puts $report "nets $nets"
 puts $report "routed_nets $routed"
 
+# Violations that the router left as markers
+foreach category [$block getMarkerCategories] {
+  if {[$category getName] eq "DRC"} {
+    puts $report "drc_markers [$category getMarkerCount]"
+  }
+}
+
 close $report
