@@ -46,7 +46,8 @@ budget_wall_s: $(3)
 endef
 
 # Simulator for the synthesized netlist with the kit's cell models, with
-# specify blocks off. The functional test starts from the same random
-# two-state values as in make test, the reset check from x.
-GATES_RUN = poppy sim -nospecify -f {files} --top {top} --seed {seed} --two-state=random:{seed} --two-state-scope {top}.dut
+# specify blocks off. The functional test starts its flops from random values
+# drawn from the seed, as make test does, and the reset check from x. The
+# two-state mode of make test took more than 7 GB on this netlist.
+GATES_RUN = poppy sim -nospecify -f {files} --top {top} --seed {seed} -initreg random:{seed} --build-threads 2
 GATES_RUN_X = poppy sim -nospecify -f {files} --top {top} --seed {seed}
