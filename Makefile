@@ -45,7 +45,7 @@ MODELS = $(wildcard $(MODEL_DIR)/*.m)
 
 export SIM_CHECK SIM_RUN
 
-.PHONY: ci lint test isa elab synth pnr model mutants tools-check clean
+.PHONY: ci lint test isa elab synth pnr gates gates-sim model mutants tools-check clean
 
 ci: lint test elab mutants
 
@@ -119,7 +119,7 @@ synth:
 # out alone, under syn/pnr/skh_unit.sdc. Units past 40,000 cells at full size
 # are built with fewer cores.
 PNR_DIR = $(BUILD)/pnr
-PNR_UNITS ?= skh_adupd skh_mport skh_fair skh_shoot
+PNR_UNITS ?= skh_adupd skh_mport skh_fair skh_shoot skh_txctl skh_l2tlb_bank
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC := syn/pnr/skh_unit.sdc
 PNR_THREADS ?= 4
@@ -170,6 +170,55 @@ pnr-eq.%:
 	start=$$(date +%s); status=0; ( $(call eq_run,$$dir/eq,job.yaml) ) >$$dir/eq/run.log 2>&1 || status=$$?; \
 	if [ $$status -eq 0 ]; then echo "pnr $*: routed netlist proved equal to the RTL in $$(( $$(date +%s) - start )) s"; \
 	else tail -n 5 $$dir/eq/run.log; echo "pnr $*: equivalence FAILED with exit $$status"; exit 1; fi
+
+# Gate-level simulation of the synthesized top at reduced sizes, outside CI:
+# one top-level test of the regression list, and the reset from x
+GATES_DIR = $(BUILD)/gates
+GATES_CORES := 2
+GATES_L2TLB_ENTRIES := 512
+GATES_WALKERS := 2
+GATES_PARAMS = CORES=$(GATES_CORES) L2TLB_ENTRIES=$(GATES_L2TLB_ENTRIES) WALKERS=$(GATES_WALKERS)
+GATES_DEFINES = +define+TB_CORES=$(GATES_CORES) +define+TB_L2TLB_ENTRIES=$(GATES_L2TLB_ENTRIES) +define+TB_WALKERS=$(GATES_WALKERS)
+GATES_TEST ?= top_random
+GATES_CELL_MODELS = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v)) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GATES_SEED := 7
+
+gates:
+	@test -n "$(FLOW_HOME)" || { echo "gates: FLOW_HOME is not set"; exit 1; }
+	@for model in $(GATES_CELL_MODELS); do test -f $$model || { echo "gates: missing cell model $$model"; exit 1; }; done
+	@test "$(words $(GATES_CELL_MODELS))" -eq 6 || { echo "gates: expected five cell model files and empty.v"; exit 1; }
+	@dir=$(GATES_DIR); rm -rf $$dir; mkdir -p $$dir/synth; \
+	if $(call syn_run,$$dir/synth,$(TOP),$(RTL_LIST),$(GATES_PARAMS),$(SYN_SDC),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_DONT_USE),$(SYN_MEMORY_BITS),$(SYN_THREADS)) >$$dir/synth/synth.log 2>&1; \
+	then echo "gates: synthesized $(TOP) with $(GATES_PARAMS)"; \
+	else tail -n 20 $$dir/synth/synth.log; echo "gates: FAILED in synthesis"; exit 1; fi
+	@$(MAKE) --no-print-directory gates-sim
+
+# The simulation alone, on the netlist of the last make gates
+gates-sim:
+	@dir=$(GATES_DIR); netlist=$$dir/synth/$(TOP).v; \
+	test -f $$netlist || { echo "gates: no netlist, run make gates"; exit 1; }; \
+	rm -rf $$dir/test $$dir/reset; mkdir -p $$dir/test $$dir/reset; \
+	sed -e 's/^module $(TOP)(/module $(TOP) #(parameter CORES = $(GATES_CORES), parameter L2TLB_ENTRIES = $(GATES_L2TLB_ENTRIES), parameter WALKERS = $(GATES_WALKERS)) (/' \
+	  $$netlist >$$dir/$(TOP)_gates.v; \
+	test "$$(grep -c '^module $(TOP) #(parameter CORES = ' $$dir/$(TOP)_gates.v)" -eq 1 \
+	  || { echo "gates: could not find the module header of $(TOP) in the netlist"; exit 1; }; \
+	{ printf '%s\n' $(GATES_CELL_MODELS) $$dir/$(TOP)_gates.v; grep -v '^-f rtl/' dv/tb/tb.f; } >$$dir/test/tb.f; \
+	{ printf '%s\n' +incdir+rtl/include $(GATES_CELL_MODELS) $$dir/$(TOP)_gates.v; cat $(MACRO_MODELS); echo dv/gates/tb_gates_reset.sv; } >$$dir/reset/tb.f; \
+	test_line=$$(awk -v name=$(GATES_TEST) '$$1 == name' dv/tests/cases/regress.list); \
+	test -n "$$test_line" || { echo "gates: $(GATES_TEST) is not in the regression list"; exit 1; }; \
+	read -r _ _ test_top test_seed test_args <<<"$$test_line"; \
+	run='$(GATES_RUN)'; run=$${run//\{files\}/$$dir/test/tb.f}; run=$${run//\{top\}/$$test_top}; run=$${run//\{seed\}/$$test_seed}; \
+	echo "$$run $$test_args $(GATES_DEFINES)" >$$dir/test/command; \
+	status=0; \
+	if $$run $$test_args $(GATES_DEFINES) >$$dir/test/sim.log 2>&1 && grep -q '^PASS' $$dir/test/sim.log; \
+	then echo "gates $(GATES_TEST): $$(grep '^PASS' $$dir/test/sim.log | head -n 1)"; \
+	else tail -n 20 $$dir/test/sim.log; echo "gates $(GATES_TEST): FAILED, see $$dir/test/sim.log"; status=1; fi; \
+	run='$(GATES_RUN_X)'; run=$${run//\{files\}/$$dir/reset/tb.f}; run=$${run//\{top\}/tb_gates_reset}; run=$${run//\{seed\}/$(GATES_SEED)}; \
+	echo "$$run +define+GATES_CORES=$(GATES_CORES)" >$$dir/reset/command; \
+	if $$run +define+GATES_CORES=$(GATES_CORES) >$$dir/reset/sim.log 2>&1 && grep -q '^PASS' $$dir/reset/sim.log; \
+	then echo "gates reset: $$(grep '^PASS' $$dir/reset/sim.log | head -n 1)"; \
+	else tail -n 20 $$dir/reset/sim.log; echo "gates reset: FAILED, see $$dir/reset/sim.log"; status=1; fi; \
+	exit $$status
 
 # Protocol models, outside CI. The message model runs a second time at two
 # cores with its walker and progress checks on, which three cores cannot fit.
