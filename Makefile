@@ -1,5 +1,6 @@
 # Skomer-HTM checks
 include tools/tools.mk
+include tools/backend.mk
 
 # Lint, called as $(call NAME,file lists,top,NAME=VALUE parameters,waiver file)
 verilator_lint = verilator --lint-only -Wall $(4) $(addprefix -f ,$(1)) --top-module $(2) $(addprefix -G,$(3))
@@ -49,7 +50,7 @@ COVERAGE_BUILD = verilator --binary --timing --assert --coverage-line --coverage
   -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique
 export COVERAGE_BUILD
 
-.PHONY: ci lint test isa elab coverage synth model mutants tools-check clean
+.PHONY: ci lint test isa elab coverage synth pnr gates gates-sim model mutants tools-check clean
 
 ci: lint test elab mutants coverage
 
@@ -121,6 +122,112 @@ synth:
 	then echo "synth $(SYN_TOP): netlist written"; \
 	else tail -n 20 $$log; echo "synth $(SYN_TOP): FAILED, see $$log"; exit 1; fi
 	@$(SYN_REPORT) $(SYN_DIR)
+
+# Layout of units at 533 MHz on ASAP7, outside CI. The whole block is far
+# past what the flow takes in one piece, so each unit is synthesized and laid
+# out alone, under syn/pnr/skh_unit.sdc. Units past 40,000 cells at full size
+# are built with fewer cores.
+PNR_DIR = $(BUILD)/pnr
+PNR_UNITS ?= skh_adupd skh_mport skh_fair skh_shoot skh_txctl skh_l2tlb_bank
+PNR_CONFIG := syn/pnr/config.mk
+PNR_SDC := syn/pnr/skh_unit.sdc
+PNR_THREADS ?= 4
+PNR_EQ_BUDGET ?= 1800
+PNR_PARAMS.skh_adupd := CORES=4 WALKERS=6
+PNR_PARAMS.skh_mport := CORES=8
+PNR_PARAMS.skh_fair := CORES=8
+PNR_PARAMS.skh_shoot := CORES=8
+PNR_PARAMS.skh_txctl := CORE_ID=0
+PNR_PARAMS.skh_l2tlb_bank := CORES=8 SETS=64
+
+# The memory port has some 8,800 pins, which need a larger die than its cells
+PNR_FLOW.skh_mport := CORE_UTILIZATION=30
+
+pnr: $(addprefix pnr.,$(PNR_UNITS))
+
+pnr-eq.%: export EQ_JOB = $(call eq_job,$*,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(PNR_EQ_BUDGET))
+
+pnr.%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(PNR_PARAMS.$*)" || { echo "pnr $*: no parameters in PNR_PARAMS.$*"; exit 1; }
+	@dir=$(abspath $(PNR_DIR))/$*; rm -rf $$dir; mkdir -p $$dir/synth $$dir/eq/in; \
+	start=$$(date +%s); \
+	if $(call syn_run_stages,$$dir/synth,$*,$(SYN_LIST),$(PNR_PARAMS.$*),$(PNR_SDC) syn/skh_top_synth.sdc,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_DONT_USE),$(SYN_MEMORY_BITS),$(PNR_THREADS),$$dir/eq/in/stages) >$$dir/synth/synth.log 2>&1; \
+	then echo "pnr $*: synthesized with $(PNR_PARAMS.$*)"; \
+	else tail -n 20 $$dir/synth/synth.log; echo "pnr $*: FAILED in synthesis"; exit 1; fi; \
+	$(SYN_REPORT) $$dir/synth | head -n 2 || true; \
+	results=$$dir/flow/results/asap7/$*/base; mkdir -p $$results; \
+	cp $$dir/synth/$*.v $$results/1_2_yosys.v; cp $(PNR_SDC) $$results/1_2_yosys.sdc; \
+	if $(call pnr_flow,$(abspath $(PNR_CONFIG)),$$dir/flow,$$results,$*,$$dir/synth/$*.v,$(PNR_THREADS),$(PNR_FLOW.$*)) >$$dir/flow.log 2>&1; \
+	then echo "pnr $*: routed in $$(( ($$(date +%s) - start) / 60 )) min"; \
+	else tail -n 30 $$dir/flow.log; echo "pnr $*: FAILED in the flow, see $$dir/flow.log"; exit 1; fi; \
+	status=0; syn/pnr/pnr_report.sh $* $$dir/flow/reports/asap7/$*/base || status=1; \
+	$(MAKE) --no-print-directory pnr-eq.$* || status=1; \
+	echo "pnr $*: $$(( ($$(date +%s) - start) / 60 )) min in all"; \
+	exit $$status
+
+# Equivalence of a routed unit with its RTL, on the results of make pnr
+pnr-eq.%:
+	@dir=$(abspath $(PNR_DIR))/$*; routed=$$dir/flow/results/asap7/$*/base/6_final.v; \
+	test -f $$routed || { echo "pnr $*: no routed netlist, run make pnr"; exit 1; }; \
+	test -d $$dir/eq/in/stages || { echo "pnr $*: no synthesis stages, run make pnr"; exit 1; }; \
+	rm -f $$dir/eq/in/ref.v $$dir/eq/in/ref.v.boxes $$dir/eq/in/routed.v $$dir/eq/report.json $$dir/eq/eqcheck.log; \
+	$(call eq_ref,$(SYN_LIST),$*,$(PNR_PARAMS.$*),$$dir/eq/in/ref.v,$(SYN_MACRO_LIBS)) >$$dir/eq/ref.log 2>&1 \
+	  || { cat $$dir/eq/ref.log; echo "pnr $*: FAILED to write the reference"; exit 1; }; \
+	cp $$routed $$dir/eq/in/routed.v; \
+	printf '%s\n' "$$EQ_JOB" >$$dir/eq/job.yaml; \
+	start=$$(date +%s); status=0; ( $(call eq_run,$$dir/eq,job.yaml) ) >$$dir/eq/run.log 2>&1 || status=$$?; \
+	if [ $$status -eq 0 ]; then echo "pnr $*: routed netlist proved equal to the RTL in $$(( $$(date +%s) - start )) s"; \
+	else tail -n 5 $$dir/eq/run.log; echo "pnr $*: equivalence FAILED with exit $$status"; exit 1; fi
+
+# Gate-level simulation of the synthesized top at reduced sizes, outside CI:
+# one top-level test of the regression list, and the reset from x
+GATES_DIR = $(BUILD)/gates
+GATES_CORES := 2
+GATES_L2TLB_ENTRIES := 512
+GATES_WALKERS := 2
+GATES_PARAMS = CORES=$(GATES_CORES) L2TLB_ENTRIES=$(GATES_L2TLB_ENTRIES) WALKERS=$(GATES_WALKERS)
+GATES_DEFINES = +define+TB_CORES=$(GATES_CORES) +define+TB_L2TLB_ENTRIES=$(GATES_L2TLB_ENTRIES) +define+TB_WALKERS=$(GATES_WALKERS)
+GATES_TEST ?= top_random
+GATES_CELL_MODELS = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v)) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GATES_SEED := 7
+
+gates:
+	@test -n "$(FLOW_HOME)" || { echo "gates: FLOW_HOME is not set"; exit 1; }
+	@for model in $(GATES_CELL_MODELS); do test -f $$model || { echo "gates: missing cell model $$model"; exit 1; }; done
+	@test "$(words $(GATES_CELL_MODELS))" -eq 6 || { echo "gates: expected five cell model files and empty.v"; exit 1; }
+	@dir=$(GATES_DIR); rm -rf $$dir; mkdir -p $$dir/synth; \
+	if $(call syn_run,$$dir/synth,$(TOP),$(RTL_LIST),$(GATES_PARAMS),$(SYN_SDC),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_DONT_USE),$(SYN_MEMORY_BITS),$(SYN_THREADS)) >$$dir/synth/synth.log 2>&1; \
+	then echo "gates: synthesized $(TOP) with $(GATES_PARAMS)"; \
+	else tail -n 20 $$dir/synth/synth.log; echo "gates: FAILED in synthesis"; exit 1; fi
+	@$(MAKE) --no-print-directory gates-sim
+
+# The simulation alone, on the netlist of the last make gates
+gates-sim:
+	@dir=$(GATES_DIR); netlist=$$dir/synth/$(TOP).v; \
+	test -f $$netlist || { echo "gates: no netlist, run make gates"; exit 1; }; \
+	rm -rf $$dir/test $$dir/reset; mkdir -p $$dir/test $$dir/reset; \
+	sed -e 's/^module $(TOP)(/module $(TOP) #(parameter CORES = $(GATES_CORES), parameter L2TLB_ENTRIES = $(GATES_L2TLB_ENTRIES), parameter WALKERS = $(GATES_WALKERS)) (/' \
+	  $$netlist >$$dir/$(TOP)_gates.v; \
+	test "$$(grep -c '^module $(TOP) #(parameter CORES = ' $$dir/$(TOP)_gates.v)" -eq 1 \
+	  || { echo "gates: could not find the module header of $(TOP) in the netlist"; exit 1; }; \
+	{ printf '%s\n' $(GATES_CELL_MODELS) $$dir/$(TOP)_gates.v; grep -v '^-f rtl/' dv/tb/tb.f; } >$$dir/test/tb.f; \
+	{ printf '%s\n' +incdir+rtl/include $(GATES_CELL_MODELS) $$dir/$(TOP)_gates.v; cat $(MACRO_MODELS); echo dv/gates/tb_gates_reset.sv; } >$$dir/reset/tb.f; \
+	test_line=$$(awk -v name=$(GATES_TEST) '$$1 == name' dv/tests/cases/regress.list); \
+	test -n "$$test_line" || { echo "gates: $(GATES_TEST) is not in the regression list"; exit 1; }; \
+	read -r _ _ test_top test_seed test_args <<<"$$test_line"; \
+	run='$(GATES_RUN)'; run=$${run//\{files\}/$$dir/test/tb.f}; run=$${run//\{top\}/$$test_top}; run=$${run//\{seed\}/$$test_seed}; \
+	echo "$$run $$test_args $(GATES_DEFINES)" >$$dir/test/command; \
+	status=0; \
+	if $$run $$test_args $(GATES_DEFINES) >$$dir/test/sim.log 2>&1 && grep -q '^PASS' $$dir/test/sim.log; \
+	then echo "gates $(GATES_TEST): $$(grep '^PASS' $$dir/test/sim.log | head -n 1)"; \
+	else tail -n 20 $$dir/test/sim.log; echo "gates $(GATES_TEST): FAILED, see $$dir/test/sim.log"; status=1; fi; \
+	run='$(GATES_RUN_X)'; run=$${run//\{files\}/$$dir/reset/tb.f}; run=$${run//\{top\}/tb_gates_reset}; run=$${run//\{seed\}/$(GATES_SEED)}; \
+	echo "$$run +define+GATES_CORES=$(GATES_CORES)" >$$dir/reset/command; \
+	if $$run +define+GATES_CORES=$(GATES_CORES) >$$dir/reset/sim.log 2>&1 && grep -q '^PASS' $$dir/reset/sim.log; \
+	then echo "gates reset: $$(grep '^PASS' $$dir/reset/sim.log | head -n 1)"; \
+	else tail -n 20 $$dir/reset/sim.log; echo "gates reset: FAILED, see $$dir/reset/sim.log"; status=1; fi; \
+	exit $$status
 
 # Protocol models, outside CI. The message model runs a second time at two
 # cores with its walker and progress checks on, which three cores cannot fit.
