@@ -570,10 +570,11 @@ address) is looked up in the G-stage cache first. A leaf hit takes the place of
 that G-stage walk, and a table hit starts it at the next table. A leaf hit wins
 over any table hit, and among table hits the lowest level wins. A hit is
 checked like the PTE it stands for, so an implicit access still needs R and A
-in the G-stage leaf. Each cache takes one lookup a cycle, granted round-robin
-over the walkers, and answers three cycles after the grant. Lookups search
-every entry. A nested walk that misses everywhere still makes at most 24
-reads.
+in the G-stage leaf. Each cache takes one lookup a cycle, round-robin over the
+walkers, and answers three cycles after taking it. The walker sees its grant
+one cycle after the take, so a lookup taken in cycle 0 is granted in cycle 1
+and answered in cycle 3. Lookups search every entry. A nested walk that
+misses everywhere still makes at most 24 reads.
 
 For example, a walk for a new 4 KiB page next to pages already walked makes
 one read in Sv39 or Sv48, its leaf. Over Sv48x4 it makes two. The level-1
@@ -595,9 +596,10 @@ moves past it. A fill whose partition has no group is dropped.
 
 Shootdowns clear entries as the walk-cache column of the shootdown table says,
 in the apply cycle. A lookup whose compare or select falls in an apply cycle
-answers a miss, and a fill granted or written in an apply cycle is dropped, so
-no walk that starts after the apply cycle can hit an old entry. Reset clears
-every entry.
+(cycle 1 or 2 after its take) answers a miss, and a fill that is taken,
+compared or written in an apply cycle (cycle 0, 1 or 2 after its take) is
+dropped, so no walk that starts after the apply cycle can hit an old entry.
+Reset clears every entry.
 
 Timing
 ~~~~~~
@@ -605,9 +607,14 @@ Timing
 A lookup accepted in cycle 0 that hits the L1 is answered in cycle 2. A lookup
 that misses the L1 and hits the L2 TLB is answered in cycle 8, six cycles after
 the L1 found the miss, when no other lookup competes for its L2 bank. These
-are the figures the testbench measures. Walk latency depends on memory.
-Lookups that translate without an entry, and non-canonical addresses, are
-answered in cycle 2.
+are the figures the testbench measures. Lookups that translate without an
+entry, and non-canonical addresses, are answered in cycle 2.
+
+Walk latency depends on memory. On top of the memory's latency, a walk spends
+two cycles between the choice of its miss and ``walk_start_valid``, two
+between issuing each PTE read and showing it to the memory port, four between
+the last beat of each read and its check, and one before its result is offered
+(see Walker reads and the memory port).
 
 The DTLB accepts two lookups a cycle and the ITLB one. A lookup that misses
 waits in a miss buffer (four in the DTLB, two in the ITLB). When every miss
@@ -1403,6 +1410,20 @@ Walker reads and the memory port
 The walker pool asks for the PTE at an address with the core it serves and an
 8-bit id. The memory port sends a ReadOnce for the line and returns both beats
 with the id and the error flag.
+
+Every port that the walkers share is registered on both sides, so that no
+path runs from one walker's state into another's. Each walker puts its reads
+into a queue of two places, and the pool's read register takes one queued
+read a cycle, round-robin over the walkers. A read that a walker issues in
+cycle 0 is shown to the memory port in cycle 2 at the earliest. The pool
+registers every response beat before a walker sees it, the walker finds the
+read's slot and PTE word in the next cycle and compares or keeps the PTE in
+the cycle after, so a PTE whose last beat comes back in cycle r is checked in
+cycle r+4. A walker sees the grant of its A/D request, and of its walk-cache
+lookup or fill, one cycle after the request was taken. A walk that ends in
+cycle 0 is offered on the done port from cycle 1. The allocator's choice of a
+miss in cycle 0 reaches the walker in cycle 1, and ``walk_start_valid`` for
+that miss is shown in cycle 2.
 
 A/D updates
 ~~~~~~~~~~~

@@ -1,10 +1,11 @@
 // Walker pool
 // WALKERS page walkers are shared by every core, together with the two walk
-// caches. The allocator starts at most one waiting miss a cycle and may take a
-// walker over from a walk held beyond its quota. PTE reads leave through one
-// registered request port with the id {slot, walker}, A/D updates through a
-// second registered port, and finished walks are offered one at a time on the
-// done port, where the offered walker stays locked until the transfer.
+// caches. The allocator starts at most one waiting miss a cycle, and its
+// choice reaches the walker one cycle later from a register. Every port that
+// the walkers share is registered on both sides: PTE reads queue in a small
+// FIFO per walker ahead of the read register, responses are registered before
+// any walker looks at them, A/D grants and the done port's choice come from
+// registers, so no path runs from one walker's state into another's.
 module skh_walk (
     clk,
     rst_n,
@@ -166,7 +167,7 @@ module skh_walk (
   wire [WALKERS*CORE_W-1:0] wk_core;
   wire [WALKERS-1:0] wk_requeue;
   wire [WALKERS-1:0] wk_req_valid;
-  wire [WALKERS-1:0] wk_req_grant;
+  wire [WALKERS-1:0] wk_req_ready;
   wire [WALKERS*PA_W-1:0] wk_req_addr;
   wire [WALKERS*CORE_W-1:0] wk_req_core;
   wire [WALKERS*SLOT_W-1:0] wk_req_slot;
@@ -233,6 +234,30 @@ module skh_walk (
   wire [WALKERS-1:0] alloc_walker;
   wire [MQ_W-1:0] alloc_mq;
   wire alloc_cancel;
+  wire [WALKERS-1:0] alloc_over;
+
+  // Choice registered for the walkers
+  reg alloc_valid_q;
+  reg [WALKERS-1:0] alloc_walker_q;
+  reg [MQ_W-1:0] alloc_mq_q;
+  reg alloc_cancel_q;
+  reg [WALKERS-1:0] over_q;
+
+  // The allocator sees a chosen walker as busy with its new entry until the
+  // walker has loaded it, and never offers it for cancelling twice.
+  wire [WALKERS-1:0] pend_walker = alloc_valid_q ? alloc_walker_q : {WALKERS{1'b0}};
+  wire [WALKERS-1:0] view_busy = wk_busy | pend_walker;
+  wire [WALKERS-1:0] view_cancel_ok = wk_cancel_ok & ~pend_walker;
+  reg [WALKERS*MQ_W-1:0] view_mq;
+
+  always @(*) begin
+    view_mq = wk_mq;
+    for (w = 0; w < WALKERS; w = w + 1) begin
+      if (pend_walker[w]) begin
+        view_mq[w*MQ_W+:MQ_W] = alloc_mq_q;
+      end
+    end
+  end
 
   skh_walk_alloc #(
       .CORES  (CORES),
@@ -243,39 +268,92 @@ module skh_walk (
       .mq_wait_i(mq_wait_i),
       .mq_core_i(mq_core_i),
       .mq_part_i(mq_part_i),
-      .wk_busy_i(wk_busy),
-      .wk_cancel_ok_i(wk_cancel_ok),
-      .wk_mq_i(wk_mq),
+      .wk_busy_i(view_busy),
+      .wk_cancel_ok_i(view_cancel_ok),
+      .wk_mq_i(view_mq),
       .core_quota_i(core_quota),
       .part_quota_i(part_quota),
       .alloc_valid_o(alloc_valid),
       .alloc_walker_o(alloc_walker),
       .alloc_mq_o(alloc_mq),
       .alloc_cancel_o(alloc_cancel),
-      .wk_over_o(wk_over)
+      .wk_over_o(alloc_over)
   );
-
-  wire [CORE_W-1:0] alloc_core = mq_core_i[alloc_mq*CORE_W+:CORE_W];
-  wire [PART_W-1:0] alloc_part = mq_part_i[alloc_mq*PART_W+:PART_W];
-
-  // A walk loaded now was chosen last cycle, so an abort seen then kills it
-  // too. A miss that waited for a walker across an abort is dead already.
-  reg  [ CORES-1:0] tx_abort_q;
-  wire [ CORES-1:0] ld_dead = mq_rd_dead_i ? ({{(CORES - 1) {1'b0}}, 1'b1} << mq_rd_core_i) : {CORES{1'b0}};
-  wire [ CORES-1:0] ld_abort = tx_abort_i | tx_abort_q | ld_dead;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tx_abort_q <= {CORES{1'b0}};
+      alloc_valid_q <= 1'b0;
+      alloc_walker_q <= {WALKERS{1'b0}};
+      alloc_mq_q <= {MQ_W{1'b0}};
+      alloc_cancel_q <= 1'b0;
+      over_q <= {WALKERS{1'b0}};
     end else begin
-      tx_abort_q <= tx_abort_i;
+      alloc_valid_q <= alloc_valid;
+      alloc_walker_q <= alloc_walker;
+      alloc_mq_q <= alloc_mq;
+      alloc_cancel_q <= alloc_cancel;
+      over_q <= alloc_over;
+    end
+  end
+
+  assign wk_over = over_q;
+
+  wire [CORE_W-1:0] alloc_core = mq_core_i[alloc_mq_q*CORE_W+:CORE_W];
+  wire [PART_W-1:0] alloc_part = mq_part_i[alloc_mq_q*PART_W+:PART_W];
+
+  // A walk loaded now was chosen two cycles ago, so an abort seen since then
+  // kills it too. A miss that waited for a walker across an abort is dead already.
+  reg [CORES-1:0] tx_abort_q;
+  reg [CORES-1:0] tx_abort_qq;
+  wire [ CORES-1:0] ld_dead = mq_rd_dead_i ? ({{(CORES - 1) {1'b0}}, 1'b1} << mq_rd_core_i) : {CORES{1'b0}};
+  wire [CORES-1:0] ld_abort = tx_abort_i | tx_abort_q | tx_abort_qq | ld_dead;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_abort_q  <= {CORES{1'b0}};
+      tx_abort_qq <= {CORES{1'b0}};
+    end else begin
+      tx_abort_q  <= tx_abort_i;
+      tx_abort_qq <= tx_abort_q;
+    end
+  end
+
+  // Response register
+  reg [WALKERS-1:0] rsp_hit_q;
+  reg [SLOT_W-1:0] rsp_slot_q;
+  reg [BEAT_W-1:0] rsp_data_q;
+  reg rsp_beat_q;
+  reg rsp_err_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_hit_q  <= {WALKERS{1'b0}};
+      rsp_slot_q <= {SLOT_W{1'b0}};
+      rsp_beat_q <= 1'b0;
+      rsp_err_q  <= 1'b0;
+    end else begin
+      for (w = 0; w < WALKERS; w = w + 1) begin
+        rsp_hit_q[w] <= mem_rsp_valid_i && (mem_rsp_id_i[ID_WK_W-1:0] == w[ID_WK_W-1:0]);
+      end
+      if (mem_rsp_valid_i) begin
+        rsp_slot_q <= mem_rsp_id_i[PORT_ID_W-1:ID_WK_W];
+        rsp_beat_q <= mem_rsp_beat_i;
+        rsp_err_q  <= mem_rsp_err_i;
+      end
+    end
+  end
+
+  // Response data is read only under its valid
+  always @(posedge clk) begin
+    if (mem_rsp_valid_i) begin
+      rsp_data_q <= mem_rsp_data_i;
     end
   end
 
   // Walkers
   generate
     for (walker = 0; walker < WALKERS; walker = walker + 1) begin : g_walker
-      assign wk_rsp_valid[walker] = mem_rsp_valid_i && (mem_rsp_id_i[ID_WK_W-1:0] == walker);
+      assign wk_rsp_valid[walker] = rsp_hit_q[walker];
       assign wk_ad_rsp_valid[walker] = ad_rsp_valid_i && (ad_rsp_walker_i == walker);
 
       skh_walk_engine #(
@@ -283,8 +361,8 @@ module skh_walk (
       ) u_engine (
           .clk(clk),
           .rst_n(rst_n),
-          .alloc_i(alloc_valid && alloc_walker[walker]),
-          .alloc_mq_i(alloc_mq),
+          .alloc_i(alloc_valid_q && alloc_walker_q[walker]),
+          .alloc_mq_i(alloc_mq_q),
           .alloc_core_i(alloc_core),
           .alloc_part_i(alloc_part),
           .ld_vpn_i(mq_rd_vpn_i),
@@ -301,15 +379,15 @@ module skh_walk (
           .over_i(wk_over[walker]),
           .requeue_o(wk_requeue[walker]),
           .req_valid_o(wk_req_valid[walker]),
-          .req_grant_i(wk_req_grant[walker]),
+          .req_ready_i(wk_req_ready[walker]),
           .req_addr_o(wk_req_addr[walker*PA_W+:PA_W]),
           .req_core_o(wk_req_core[walker*CORE_W+:CORE_W]),
           .req_slot_o(wk_req_slot[walker*SLOT_W+:SLOT_W]),
           .rsp_valid_i(wk_rsp_valid[walker]),
-          .rsp_slot_i(mem_rsp_id_i[PORT_ID_W-1:ID_WK_W]),
-          .rsp_data_i(mem_rsp_data_i),
-          .rsp_beat_i(mem_rsp_beat_i),
-          .rsp_err_i(mem_rsp_err_i),
+          .rsp_slot_i(rsp_slot_q),
+          .rsp_data_i(rsp_data_q),
+          .rsp_beat_i(rsp_beat_q),
+          .rsp_err_i(rsp_err_q),
           .lk_valid_o(wk_lk_valid[walker]),
           .lk_gstage_o(wk_lk_gstage[walker]),
           .lk_virt_o(wk_lk_virt[walker]),
@@ -416,6 +494,8 @@ module skh_walk (
   );
 
   // Start and requeue
+  // A walker given up to a new walk returns its old entry, unless it has
+  // already freed itself since the choice.
   reg start_valid_q;
   reg [MQ_W-1:0] start_mq_q;
   reg [MQ_ENTRIES-1:0] requeue_q;
@@ -424,7 +504,7 @@ module skh_walk (
   always @(*) begin
     requeue_next = {MQ_ENTRIES{1'b0}};
     for (w = 0; w < WALKERS; w = w + 1) begin
-      if (wk_requeue[w] || (alloc_valid && alloc_cancel && alloc_walker[w])) begin
+      if (wk_requeue[w] || (alloc_valid_q && alloc_cancel_q && alloc_walker_q[w] && wk_busy[w])) begin
         requeue_next[wk_mq[w*MQ_W+:MQ_W]] = 1'b1;
       end
     end
@@ -436,8 +516,8 @@ module skh_walk (
       start_mq_q <= {MQ_W{1'b0}};
       requeue_q <= {MQ_ENTRIES{1'b0}};
     end else begin
-      start_valid_q <= alloc_valid;
-      start_mq_q <= alloc_mq;
+      start_valid_q <= alloc_valid_q;
+      start_mq_q <= alloc_mq_q;
       requeue_q <= requeue_next;
     end
   end
@@ -448,10 +528,48 @@ module skh_walk (
   assign walk_busy_o = wk_busy;
   assign walk_core_o = wk_core;
 
+  // Read queues
+  // Two places a walker keep one read a cycle going, because a walker sees
+  // the place freed by a pop only one cycle later.
+  localparam READ_W = PA_W + CORE_W + SLOT_W;
+  localparam READ_DEPTH = 2;
+
+  wire [WALKERS-1:0] rq_valid;
+  wire [WALKERS-1:0] rq_pop;
+  wire [WALKERS*READ_W-1:0] rq_head;
+
+  generate
+    for (walker = 0; walker < WALKERS; walker = walker + 1) begin : g_read_queue
+      // verilator lint_off UNUSEDSIGNAL
+      // The fill level is not needed, the walker pushes by the ready output.
+      wire [1:0] rq_count;
+      // verilator lint_on UNUSEDSIGNAL
+
+      skh_fifo #(
+          .WIDTH(READ_W),
+          .DEPTH(READ_DEPTH)
+      ) u_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid_i(wk_req_valid[walker]),
+          .in_ready_o(wk_req_ready[walker]),
+          .in_data_i({
+            wk_req_slot[walker*SLOT_W+:SLOT_W],
+            wk_req_core[walker*CORE_W+:CORE_W],
+            wk_req_addr[walker*PA_W+:PA_W]
+          }),
+          .out_valid_o(rq_valid[walker]),
+          .out_ready_i(rq_pop[walker]),
+          .out_data_o(rq_head[walker*READ_W+:READ_W]),
+          .count_o(rq_count)
+      );
+    end
+  endgenerate
+
   // Read request register
   wire [WALKERS-1:0] req_gnt;
   wire req_slot_free = !mem_req_valid_o || mem_req_ready_i;
-  wire req_load = req_slot_free && (|wk_req_valid);
+  wire req_load = req_slot_free && (|rq_valid);
   reg req_valid_q;
   reg [PA_W-1:0] req_addr_q;
   reg [CORE_W-1:0] req_core_q;
@@ -465,12 +583,12 @@ module skh_walk (
   ) u_req_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req_i(wk_req_valid),
+      .req_i(rq_valid),
       .advance_i(req_load),
       .gnt_o(req_gnt)
   );
 
-  assign wk_req_grant = req_gnt & {WALKERS{req_load}};
+  assign rq_pop = req_gnt & {WALKERS{req_load}};
 
   always @(*) begin
     req_addr_next = {PA_W{1'b0}};
@@ -478,9 +596,9 @@ module skh_walk (
     req_id_next   = {PORT_ID_W{1'b0}};
     for (w = 0; w < WALKERS; w = w + 1) begin
       if (req_gnt[w]) begin
-        req_addr_next = wk_req_addr[w*PA_W+:PA_W];
-        req_core_next = wk_req_core[w*CORE_W+:CORE_W];
-        req_id_next   = {wk_req_slot[w*SLOT_W+:SLOT_W], w[ID_WK_W-1:0]};
+        req_addr_next = rq_head[w*READ_W+:PA_W];
+        req_core_next = rq_head[w*READ_W+PA_W+:CORE_W];
+        req_id_next   = {rq_head[w*READ_W+PA_W+CORE_W+:SLOT_W], w[ID_WK_W-1:0]};
       end
     end
   end
@@ -507,9 +625,14 @@ module skh_walk (
   assign mem_req_id_o = req_id_q;
 
   // A/D request register
+  // The grant reaches the walker one cycle after its request was taken, and
+  // the walker is passed over in that cycle.
   wire [WALKERS-1:0] ad_gnt;
+  wire [WALKERS-1:0] ad_req;
+  wire [WALKERS-1:0] ad_take;
   wire ad_slot_free = !ad_req_valid_o || ad_req_ready_i;
-  wire ad_load = ad_slot_free && (|wk_ad_valid);
+  wire ad_load;
+  reg [WALKERS-1:0] ad_grant_q;
   reg ad_valid_q;
   reg ad_log_q;
   reg [WK_W-1:0] ad_walker_q;
@@ -524,17 +647,21 @@ module skh_walk (
   reg [PTE_VALUE_W-1:0] ad_old_next;
   reg [PTE_VALUE_W-1:0] ad_new_next;
 
+  assign ad_req  = wk_ad_valid & ~ad_grant_q;
+  assign ad_load = ad_slot_free && (|ad_req);
+
   skh_rr_arb #(
       .N(WALKERS)
   ) u_ad_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req_i(wk_ad_valid),
+      .req_i(ad_req),
       .advance_i(ad_load),
       .gnt_o(ad_gnt)
   );
 
-  assign wk_ad_grant = ad_gnt & wk_ad_valid & {WALKERS{ad_load}};
+  assign ad_take = ad_gnt & ad_req & {WALKERS{ad_load}};
+  assign wk_ad_grant = ad_grant_q;
 
   always @(*) begin
     ad_log_next = 1'b0;
@@ -557,6 +684,7 @@ module skh_walk (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ad_grant_q <= {WALKERS{1'b0}};
       ad_valid_q <= 1'b0;
       ad_log_q <= 1'b0;
       ad_walker_q <= {WK_W{1'b0}};
@@ -564,15 +692,18 @@ module skh_walk (
       ad_addr_q <= {PA_W{1'b0}};
       ad_old_q <= {PTE_VALUE_W{1'b0}};
       ad_new_q <= {PTE_VALUE_W{1'b0}};
-    end else if (ad_slot_free) begin
-      ad_valid_q <= ad_load;
-      if (ad_load) begin
-        ad_log_q <= ad_log_next;
-        ad_walker_q <= ad_walker_next;
-        ad_core_q <= ad_core_next;
-        ad_addr_q <= ad_addr_next;
-        ad_old_q <= ad_old_next;
-        ad_new_q <= ad_new_next;
+    end else begin
+      ad_grant_q <= ad_take;
+      if (ad_slot_free) begin
+        ad_valid_q <= ad_load;
+        if (ad_load) begin
+          ad_log_q <= ad_log_next;
+          ad_walker_q <= ad_walker_next;
+          ad_core_q <= ad_core_next;
+          ad_addr_q <= ad_addr_next;
+          ad_old_q <= ad_old_next;
+          ad_new_q <= ad_new_next;
+        end
       end
     end
   end
@@ -586,35 +717,36 @@ module skh_walk (
   assign ad_req_new_o = ad_new_q;
 
   // Done port
-  // Fill can drop and aborted can rise while a result waits, because a
-  // shootdown or an abort that reaches the offered walk must still reach the L2.
+  // The walker to offer is chosen one cycle ahead into a register, and a
+  // walker offered stays in its done state until the transfer. Fill can drop
+  // and aborted can rise while a result waits, because a shootdown or an
+  // abort that reaches the offered walk must still reach the L2.
   wire [WALKERS-1:0] done_gnt;
-  reg lock_q;
-  reg [WALKERS-1:0] lock_sel_q;
-  wire [WALKERS-1:0] done_sel = lock_q ? lock_sel_q : done_gnt;
-  wire done_any = lock_q || (|wk_done_valid);
+  reg [WALKERS-1:0] done_sel_q;
+  wire [WALKERS-1:0] done_offer = done_sel_q & wk_done_valid;
+  wire done_any = |done_offer;
   wire done_xfer = done_any && walk_done_ready_i;
+  wire done_hold = done_any && !walk_done_ready_i;
+  wire [WALKERS-1:0] done_req = wk_done_valid & ~(done_xfer ? done_sel_q : {WALKERS{1'b0}});
 
   skh_rr_arb #(
       .N(WALKERS)
   ) u_done_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req_i(wk_done_valid),
-      .advance_i(done_xfer && !lock_q),
+      .req_i(done_req),
+      .advance_i(!done_hold),
       .gnt_o(done_gnt)
   );
 
-  assign wk_present = done_sel & {WALKERS{done_any}};
-  assign wk_done = wk_present & {WALKERS{walk_done_ready_i}};
+  assign wk_present = done_offer;
+  assign wk_done = done_offer & {WALKERS{walk_done_ready_i}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_q <= 1'b0;
-      lock_sel_q <= {WALKERS{1'b0}};
-    end else begin
-      lock_q <= done_any && !walk_done_ready_i;
-      lock_sel_q <= done_sel;
+      done_sel_q <= {WALKERS{1'b0}};
+    end else if (!done_hold) begin
+      done_sel_q <= done_gnt & done_req;
     end
   end
 
@@ -637,7 +769,7 @@ module skh_walk (
     done_deferred = 1'b0;
     done_aborted = 1'b0;
     for (w = 0; w < WALKERS; w = w + 1) begin
-      if (done_sel[w]) begin
+      if (done_sel_q[w]) begin
         done_mq = wk_mq[w*MQ_W+:MQ_W];
         done_entry = wk_done_entry[w*L1E_W+:L1E_W];
         done_fault = wk_done_fault[w*FLT_W+:FLT_W];

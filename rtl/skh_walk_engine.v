@@ -7,7 +7,8 @@
 // its reads in flight are back, and restarts only when one changed or when it
 // used a walk-cache entry of a kind that the command covers. A leaf whose A,
 // or D for a store, must be set goes out on the A/D port first, and the walk
-// holds its walker until the answer.
+// holds its walker until the answer. A read response takes two cycles here:
+// the first finds its slot and word, the second compares and updates the walk.
 module skh_walk_engine (
     clk,
     rst_n,
@@ -29,7 +30,7 @@ module skh_walk_engine (
     over_i,
     requeue_o,
     req_valid_o,
-    req_grant_i,
+    req_ready_i,
     req_addr_o,
     req_core_o,
     req_slot_o,
@@ -137,7 +138,7 @@ module skh_walk_engine (
 
   // PTE reads
   output wire req_valid_o;
-  input wire req_grant_i;
+  input wire req_ready_i;
   output wire [PA_W-1:0] req_addr_o;
   output wire [CORE_W-1:0] req_core_o;
   output wire [SLOT_W-1:0] req_slot_o;
@@ -299,6 +300,15 @@ module skh_walk_engine (
   reg     [      SLOTS-1:0] slot_got1_q;
   reg     [      SLOTS-1:0] slot_err_q;
   reg     [      POS_W-1:0] slot_pos_q                  [0:SLOTS-1];
+  reg     [            2:0] slot_word_q                 [0:SLOTS-1];
+
+  // Response on its way to the compare
+  reg                       chk_valid_q;
+  reg                       chk_last_q;
+  reg                       chk_err_q;
+  reg                       chk_beat_q;
+  reg     [      POS_W-1:0] chk_pos_q;
+  reg     [PTE_VALUE_W-1:0] chk_word_q;
 
   // Result
   reg     [            5:0] s1_leaf_q;
@@ -319,6 +329,7 @@ module skh_walk_engine (
   reg     [     GPPN_W-1:0] fl_ppn_q;
   reg                       fl_global_q;
   reg     [     PERM_W-1:0] fl_perm_q;
+  reg                       fl_fresh_q;
 
   // A/D update in flight. imp_* is the G-stage leaf that translated the
   // address of the stage-1 PTE under check, with its place in the trail.
@@ -656,6 +667,7 @@ module skh_walk_engine (
   end
 
   wire issuing = (state_q == ST_ISSUE) && batch_open_q;
+  wire push = req_valid_o && req_ready_i;
   wire issue_current = (issue_pos_q == count_q);
   wire batch_done = (state_q == ST_WAIT) && (out_q == {OUT_W{1'b0}});
 
@@ -743,7 +755,7 @@ module skh_walk_engine (
     end else if (dies) begin
       // A sent update is always answered, and the walk waits for it
       dead_q <= 1'b1;
-      if (!((state_q == ST_UPDATE) && ad_sent_q && !ad_rsp_valid_i)) begin
+      if (!((state_q == ST_UPDATE) && (ad_sent_q || ad_grant_i) && !ad_rsp_valid_i)) begin
         state_q <= ST_DONE;
       end
     end else if (stale_restart) begin
@@ -938,7 +950,7 @@ module skh_walk_engine (
           if (!batch_open_q) begin
             batch_open_q <= 1'b1;
             issue_pos_q  <= stale_q ? {POS_W{1'b0}} : count_q;
-          end else if (req_grant_i) begin
+          end else if (push) begin
             issue_pos_q <= issue_pos_q + 1'b1;
             if (issue_current && (phase_q == PHASE_S1)) begin
               s1_issued_q <= 1'b1;
@@ -1122,10 +1134,13 @@ module skh_walk_engine (
       fl_ppn_q <= {GPPN_W{1'b0}};
       fl_global_q <= 1'b0;
       fl_perm_q <= {PERM_W{1'b0}};
+      fl_fresh_q <= 1'b0;
     end else if (alloc_i || inv_hit || dies || (state_q == ST_START) || (ad_ok && ad_log_q)) begin
       fl_valid_q <= 1'b0;
+      fl_fresh_q <= 1'b0;
     end else if (s1_fill) begin
       fl_valid_q <= 1'b1;
+      fl_fresh_q <= 1'b1;
       fl_gstage_q <= 1'b0;
       fl_key_q <= vpn_q;
       fl_level_q <= s1_level_q;
@@ -1135,6 +1150,7 @@ module skh_walk_engine (
       fl_perm_q <= {PERM_W{1'b0}};
     end else if (g_fill) begin
       fl_valid_q <= 1'b1;
+      fl_fresh_q <= 1'b1;
       fl_gstage_q <= 1'b1;
       fl_key_q <= gpa_q[GPA_W-1:12];
       fl_level_q <= g_level_q;
@@ -1142,24 +1158,35 @@ module skh_walk_engine (
       fl_ppn_q <= {{(GPPN_W - PPN_W) {1'b0}}, pte_ppn[PPN_W-1:0]};
       fl_global_q <= 1'b0;
       fl_perm_q <= pte_perm;
-    end else if (fl_grant_i) begin
-      fl_valid_q <= 1'b0;
+    end else begin
+      // A grant seen now took the fill shown last cycle, so a fill loaded
+      // in that cycle is still to go.
+      fl_fresh_q <= 1'b0;
+      if (fl_grant_i && !fl_fresh_q) begin
+        fl_valid_q <= 1'b0;
+      end
     end
   end
 
-  // Read slots and batch results
-  wire [POS_W-1:0] rsp_pos = slot_pos_q[rsp_slot_i];
-  wire [LINE_OFS_W-1:3] rsp_offset = trail_addr_q[rsp_pos][LINE_OFS_W-1:3];
-  wire [PTE_VALUE_W-1:0] rsp_word = rsp_data_i[rsp_offset[4:3]*PTE_VALUE_W+:PTE_VALUE_W];
+  // Read slots
   wire abandon = alloc_i || stale_restart || (state_q == ST_START);
+  wire push_live = push && !abandon;
+  wire [PA_W-1:0] push_addr = issue_current ? addr_q : trail_addr_q[issue_pos_q];
+
+  // Response, first cycle: slot and word
+  wire [POS_W-1:0] rsp_pos = slot_pos_q[rsp_slot_i];
+  wire [2:0] rsp_offset = slot_word_q[rsp_slot_i];
+  wire [PTE_VALUE_W-1:0] rsp_word = rsp_data_i[rsp_offset[1:0]*PTE_VALUE_W+:PTE_VALUE_W];
   wire rsp_live = rsp_valid_i && slot_live_q[rsp_slot_i] && !abandon;
   wire rsp_last = rsp_valid_i && (rsp_beat_i ? slot_got0_q[rsp_slot_i] : slot_got1_q[rsp_slot_i]);
   wire rsp_error = slot_err_q[rsp_slot_i] || rsp_err_i;
-  wire rsp_current = (rsp_pos == count_q);
-  wire rsp_word_beat = (rsp_beat_i == rsp_offset[5]);
-  wire grant_live = req_grant_i && !abandon;
-  wire [OUT_W-1:0] out_add = grant_live ? {{(OUT_W - 1) {1'b0}}, 1'b1} : {OUT_W{1'b0}};
-  wire [OUT_W-1:0] out_sub = (rsp_live && rsp_last) ? {{(OUT_W - 1) {1'b0}}, 1'b1} : {OUT_W{1'b0}};
+  wire rsp_word_beat = (rsp_beat_i == rsp_offset[2]);
+
+  // Response, second cycle: compare and batch results
+  wire chk_live = chk_valid_q && !abandon;
+  wire chk_current = (chk_pos_q == count_q);
+  wire [OUT_W-1:0] out_add = push_live ? {{(OUT_W - 1) {1'b0}}, 1'b1} : {OUT_W{1'b0}};
+  wire [OUT_W-1:0] out_sub = (chk_live && chk_last_q) ? {{(OUT_W - 1) {1'b0}}, 1'b1} : {OUT_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1168,12 +1195,18 @@ module skh_walk_engine (
       slot_got0_q <= {SLOTS{1'b0}};
       slot_got1_q <= {SLOTS{1'b0}};
       slot_err_q <= {SLOTS{1'b0}};
+      chk_valid_q <= 1'b0;
+      chk_last_q <= 1'b0;
+      chk_err_q <= 1'b0;
+      chk_beat_q <= 1'b0;
+      chk_pos_q <= {POS_W{1'b0}};
       out_q <= {OUT_W{1'b0}};
       differ_q <= 1'b0;
       err_q <= 1'b0;
       pte_q <= {PTE_VALUE_W{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) begin
-        slot_pos_q[s] <= {POS_W{1'b0}};
+        slot_pos_q[s]  <= {POS_W{1'b0}};
+        slot_word_q[s] <= 3'd0;
       end
     end else begin
       // Physical state of every slot, whoever owns the read
@@ -1193,10 +1226,17 @@ module skh_walk_engine (
           slot_err_q[rsp_slot_i] <= rsp_error;
         end
       end
-      if (req_grant_i) begin
+      if (push) begin
         slot_pend_q[free_slot] <= 1'b1;
         slot_pos_q[free_slot]  <= issue_pos_q;
+        slot_word_q[free_slot] <= push_addr[LINE_OFS_W-1:3];
       end
+
+      chk_valid_q <= rsp_live;
+      chk_last_q  <= rsp_last;
+      chk_err_q   <= rsp_error;
+      chk_beat_q  <= rsp_word_beat;
+      chk_pos_q   <= rsp_pos;
 
       // Reads of the current batch
       if (abandon) begin
@@ -1204,7 +1244,7 @@ module skh_walk_engine (
         out_q <= {OUT_W{1'b0}};
         differ_q <= 1'b0;
       end else begin
-        if (grant_live) begin
+        if (push_live) begin
           slot_live_q[free_slot] <= 1'b1;
         end
         out_q <= out_q + out_add - out_sub;
@@ -1214,19 +1254,19 @@ module skh_walk_engine (
         if ((state_q == ST_ISSUE) && !batch_open_q) begin
           differ_q <= 1'b0;
           err_q <= 1'b0;
-        end else if (rsp_live) begin
-          if (rsp_current) begin
-            if (rsp_word_beat) begin
-              pte_q <= rsp_word;
+        end else if (chk_live) begin
+          if (chk_current) begin
+            if (chk_beat_q) begin
+              pte_q <= chk_word_q;
             end
-            if (rsp_last && rsp_error) begin
+            if (chk_last_q && chk_err_q) begin
               err_q <= 1'b1;
             end
           end else begin
-            if (rsp_word_beat && (rsp_word != trail_pte_q[rsp_pos])) begin
+            if (chk_beat_q && (chk_word_q != trail_pte_q[chk_pos_q])) begin
               differ_q <= 1'b1;
             end
-            if (rsp_last && rsp_error) begin
+            if (chk_last_q && chk_err_q) begin
               differ_q <= 1'b1;
             end
           end
@@ -1239,14 +1279,17 @@ module skh_walk_engine (
   // goes into the trail, so a later re-read expects the new value, while a
   // logged one leaves memory and the trail as they were.
   always @(posedge clk) begin
+    if (rsp_live && rsp_word_beat) begin
+      chk_word_q <= rsp_word;
+    end
     if (ad_ok && !ad_log_q) begin
       trail_pte_q[ad_pos_q] <= ad_new_q;
     end
-    if (grant_live && issue_current) begin
+    if (push_live && issue_current) begin
       trail_addr_q[count_q] <= addr_q;
     end
-    if (rsp_live && rsp_current && rsp_word_beat) begin
-      trail_pte_q[count_q] <= rsp_word;
+    if (chk_live && chk_current && chk_beat_q) begin
+      trail_pte_q[count_q] <= chk_word_q;
     end
   end
 
@@ -1299,7 +1342,7 @@ module skh_walk_engine (
   assign dead_o = dead_q;
   assign requeue_o = requeue;
   assign req_valid_o = issuing && slot_free_any && !inv_hit;
-  assign req_addr_o = issue_current ? addr_q : trail_addr_q[issue_pos_q];
+  assign req_addr_o = push_addr;
   assign req_core_o = core_q;
   assign req_slot_o = free_slot;
   assign lk_valid_o = looking && !lk_sent_q && !dead_q;
@@ -1326,8 +1369,10 @@ module skh_walk_engine (
   assign done_fill_o = (fault_q == FLT_NONE) && !aborted && !stale_q && !inv_hit && !logged_q;
   assign done_deferred_o = logged_q;
 
-  // A dead walk sends no update, so the request drops in the cycle of the abort
-  assign ad_valid_o = (state_q == ST_UPDATE) && !ad_sent_q && !dead_q && !abort_hit;
+  // A dead walk sends no update, so the request drops in the cycle of the
+  // abort. Nor does a walker being given a new walk, so a cancel chosen a cycle
+  // earlier never leaves an update without its walk.
+  assign ad_valid_o = (state_q == ST_UPDATE) && !ad_sent_q && !dead_q && !abort_hit && !alloc_i;
   assign ad_log_o = ad_log_q;
   assign ad_addr_o = ad_addr_q;
   assign ad_old_o = ad_old_q;

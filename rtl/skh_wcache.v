@@ -1,9 +1,10 @@
 // Walk caches
 // A stage-1 non-leaf cache and a G-stage cache, shared by every walker.
-// Each cache takes one lookup and one fill a cycle, granted round-robin over
-// the walkers, and answers a lookup three cycles after its grant. Fills pick
-// their victim inside the walk-cache groups of the walk's partition, and a
-// shootdown clears its entries in the apply cycle.
+// Each cache takes one lookup and one fill a cycle, round-robin over the
+// walkers, and answers a lookup three cycles after taking it. The walker sees
+// its grant from a register one cycle after the take and is passed over in
+// that cycle. Fills pick their victim inside the walk-cache groups of the
+// walk's partition, and a shootdown clears its entries in the apply cycle.
 module skh_wcache (
     clk,
     rst_n,
@@ -117,10 +118,12 @@ module skh_wcache (
   integer w;
 
   // Round-robin grants, one walker a cycle for each cache
-  wire [WALKERS-1:0] s1_lk_req = lk_valid_i & ~lk_gstage_i;
-  wire [WALKERS-1:0] g_lk_req = lk_valid_i & lk_gstage_i;
-  wire [WALKERS-1:0] s1_fl_req = fl_valid_i & ~fl_gstage_i;
-  wire [WALKERS-1:0] g_fl_req = fl_valid_i & fl_gstage_i;
+  reg [WALKERS-1:0] lk_grant_q;
+  reg [WALKERS-1:0] fl_grant_q;
+  wire [WALKERS-1:0] s1_lk_req = lk_valid_i & ~lk_gstage_i & ~lk_grant_q;
+  wire [WALKERS-1:0] g_lk_req = lk_valid_i & lk_gstage_i & ~lk_grant_q;
+  wire [WALKERS-1:0] s1_fl_req = fl_valid_i & ~fl_gstage_i & ~fl_grant_q;
+  wire [WALKERS-1:0] g_fl_req = fl_valid_i & fl_gstage_i & ~fl_grant_q;
   wire [WALKERS-1:0] s1_lk_gnt;
   wire [WALKERS-1:0] g_lk_gnt;
   wire [WALKERS-1:0] s1_fl_gnt;
@@ -166,8 +169,23 @@ module skh_wcache (
       .gnt_o(g_fl_gnt)
   );
 
-  assign lk_grant_o = (s1_lk_gnt & s1_lk_req) | (g_lk_gnt & g_lk_req);
-  assign fl_grant_o = (s1_fl_gnt & s1_fl_req) | (g_fl_gnt & g_fl_req);
+  wire [WALKERS-1:0] s1_lk_take = s1_lk_gnt & s1_lk_req;
+  wire [WALKERS-1:0] g_lk_take = g_lk_gnt & g_lk_req;
+  wire [WALKERS-1:0] s1_fl_take = s1_fl_gnt & s1_fl_req;
+  wire [WALKERS-1:0] g_fl_take = g_fl_gnt & g_fl_req;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_grant_q <= {WALKERS{1'b0}};
+      fl_grant_q <= {WALKERS{1'b0}};
+    end else begin
+      lk_grant_q <= s1_lk_take | g_lk_take;
+      fl_grant_q <= s1_fl_take | g_fl_take;
+    end
+  end
+
+  assign lk_grant_o = lk_grant_q;
+  assign fl_grant_o = fl_grant_q;
 
   // Granted requests
   reg [WALKER_W-1:0] s1_lk_walker;
@@ -359,7 +377,9 @@ module skh_wcache (
       s1_fl_groups_q <= s1_fl_groups;
       g_fl_groups_q <= g_fl_groups;
     end
-  end  // Stage-1 non-leaf cache
+  end
+
+  // Stage-1 non-leaf cache
   wire s1_rsp_valid;
   // verilator lint_off UNUSEDSIGNAL
   // Stage-1 fills are never leaves, so this is always clear.
@@ -403,7 +423,9 @@ module skh_wcache (
   );
 
   assign s1_rsp_ppn_o = s1_rsp_data[GPPN_W-1:0];
-  assign s1_rsp_global_o = s1_rsp_data[GPPN_W];  // G-stage cache of leaves and tables, where every entry is a guest one
+  assign s1_rsp_global_o = s1_rsp_data[GPPN_W];
+
+  // G-stage cache of leaves and tables, where every entry is a guest one
   // without an ASID
   wire g_rsp_valid;
   wire [WALKER_W-1:0] g_rsp_walker;

@@ -46,14 +46,17 @@ module skh_walk_chk (
     wk_busy,
     wk_mq,
     wk_req_valid,
-    wk_req_grant,
-    wk_req_slot,
+    rq_pop,
+    rq_head,
+    alloc_valid_q,
+    alloc_mq_q,
     wk_cancel_ok,
     wk_core,
     wk_tx,
     wk_dead,
     wk_ad_valid,
     wk_ad_grant,
+    ad_take,
     wk_fl_valid,
     wk_done_deferred
 );
@@ -66,6 +69,7 @@ module skh_walk_chk (
   localparam int IDS = 1 << PORT_ID_W;
   localparam int ID_WALKER_W = 3;
   localparam int SLOT_W = PORT_ID_W - ID_WALKER_W;
+  localparam int READ_W = PA_W + CORE_W + SLOT_W;
   localparam logic [PTE_VALUE_W-1:0] AD_MASK = (PTE_VALUE_W'(1) << PTE_A) |
       (PTE_VALUE_W'(1) << PTE_D);
 
@@ -117,18 +121,19 @@ module skh_walk_chk (
   input logic [WALKERS-1:0] wk_busy;
   input logic [WALKERS*MQ_W-1:0] wk_mq;
   input logic [WALKERS-1:0] wk_req_valid;
-  input logic [WALKERS-1:0] wk_req_grant;
-  input logic [WALKERS*SLOT_W-1:0] wk_req_slot;
+  input logic [WALKERS-1:0] rq_pop;
+  input logic [WALKERS*READ_W-1:0] rq_head;
+  input logic alloc_valid_q;
+  input logic [MQ_W-1:0] alloc_mq_q;
   input logic [WALKERS-1:0] wk_cancel_ok;
   input logic [WALKERS*CORE_W-1:0] wk_core;
   input logic [WALKERS-1:0] wk_tx;
   input logic [WALKERS-1:0] wk_dead;
   input logic [WALKERS-1:0] wk_ad_valid;
   input logic [WALKERS-1:0] wk_ad_grant;
+  input logic [WALKERS-1:0] ad_take;
   input logic [WALKERS-1:0] wk_fl_valid;
   input logic [WALKERS-1:0] wk_done_deferred;
-
-
 
   default clocking cb @(posedge clk);
   endclocking
@@ -224,18 +229,27 @@ module skh_walk_chk (
   else $error("more walks in flight than walkers");
 
   // Quotas
-  // A start decided in the previous cycle saw at most the walks in flight
-  // now, so a core or partition that had company then must be under quota.
+  // A start was decided two cycles before it shows, and the allocator then
+  // saw the walks that are in flight now, counting one decided a cycle
+  // earlier. So a core or partition that had company at the decision must be
+  // under quota.
   logic [MQ_ENTRIES-1:0] waiting;
+  logic [MQ_ENTRIES-1:0] pending;
   logic [CORES-1:0] core_company;
   logic [PARTS-1:0] part_company;
-  logic [CORES-1:0] core_company_q;
-  logic [PARTS-1:0] part_company_q;
+  logic [CORES-1:0] core_company_q[2];
+  logic [PARTS-1:0] part_company_q[2];
+  logic [MQ_ENTRIES*CORE_W-1:0] mq_core_qq;
+  logic [MQ_ENTRIES*PART_W-1:0] mq_part_qq;
   int core_walks[CORES];
   int part_walks[PARTS];
 
   always_comb begin
-    waiting = mq_wait_i & ~walking & ~started;
+    pending = '0;
+    if (alloc_valid_q) begin
+      pending[alloc_mq_q] = 1'b1;
+    end
+    waiting = mq_wait_i & ~walking & ~started & ~pending;
     core_company = '0;
     part_company = '0;
     for (int c = 0; c < CORES; c++) begin
@@ -264,27 +278,31 @@ module skh_walk_chk (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      core_company_q <= '0;
-      part_company_q <= '0;
+      core_company_q <= '{default: '0};
+      part_company_q <= '{default: '0};
+      mq_core_qq <= '0;
+      mq_part_qq <= '0;
     end else begin
-      core_company_q <= core_company;
-      part_company_q <= part_company;
+      core_company_q <= '{core_company, core_company_q[0]};
+      part_company_q <= '{part_company, part_company_q[0]};
+      mq_core_qq <= mq_core_q;
+      mq_part_qq <= mq_part_q;
     end
   end
 
   logic [CORE_W-1:0] start_core;
   logic [PART_W-1:0] start_part;
 
-  assign start_core = mq_core_q[walk_start_mq_o*CORE_W+:CORE_W];
-  assign start_part = mq_part_q[walk_start_mq_o*PART_W+:PART_W];
+  assign start_core = mq_core_qq[walk_start_mq_o*CORE_W+:CORE_W];
+  assign start_part = mq_part_qq[walk_start_mq_o*PART_W+:PART_W];
 
   a_core_quota :
-  assert property (walk_start_valid_o && core_company_q[start_core] |->
+  assert property (walk_start_valid_o && core_company_q[1][start_core] |->
       core_walks[start_core] < int'(cfg_i[CFG_CQ_LSB+start_core*QUOTA_W+:QUOTA_W]))
   else $error("core started a walk beyond its quota while another core waited");
 
   a_part_quota :
-  assert property (walk_start_valid_o && part_company_q[start_part] |->
+  assert property (walk_start_valid_o && part_company_q[1][start_part] |->
       part_walks[start_part] <
       int'(cfg_i[CFG_PM_LSB+start_part*PM_W+PM_QUOTA_LSB+:QUOTA_W]))
   else $error("partition started a walk beyond its quota while another waited");
@@ -300,15 +318,15 @@ module skh_walk_chk (
   ))
   else $error("PTE read changed or dropped before it was taken");
 
-  // Walker granted for the read in the request register
+  // Walker whose queue head went into the request register
   logic [WALKERS-1:0] req_owner_q;
   logic [ SLOT_W-1:0] req_slot_q;
-  logic [ SLOT_W-1:0] grant_slot;
+  logic [ SLOT_W-1:0] pop_slot;
 
   always_comb begin
-    grant_slot = '0;
+    pop_slot = '0;
     for (int w = 0; w < WALKERS; w++) begin
-      if (wk_req_grant[w]) grant_slot = wk_req_slot[w*SLOT_W+:SLOT_W];
+      if (rq_pop[w]) pop_slot = rq_head[w*READ_W+PA_W+CORE_W+:SLOT_W];
     end
   end
 
@@ -317,16 +335,20 @@ module skh_walk_chk (
       req_owner_q <= '0;
       req_slot_q  <= '0;
     end else if (!mem_req_valid_o || mem_req_ready_i) begin
-      req_owner_q <= wk_req_grant & wk_req_valid;
-      req_slot_q  <= grant_slot;
+      req_owner_q <= rq_pop;
+      req_slot_q  <= pop_slot;
     end
   end
+
+  a_req_pop_one :
+  assert property ($onehot0(rq_pop))
+  else $error("two read queues popped in one cycle");
 
   a_req_granted :
   assert property (mem_req_valid_o |->
       req_owner_q == (WALKERS'(1) << mem_req_id_o[ID_WALKER_W-1:0]) &&
       mem_req_id_o[PORT_ID_W-1:ID_WALKER_W] == req_slot_q)
-  else $error("PTE read presented that no waiting walker was granted");
+  else $error("PTE read presented that no read queue gave");
 
   a_req_kept :
   assert property (req_owner_q != '0 |-> mem_req_valid_o)
@@ -422,12 +444,16 @@ module skh_walk_chk (
   else $error("compare-and-set from a transactional walk, or a log from a plain one");
 
   a_ad_no_dead_log :
-  assert property ((wk_ad_grant & wk_dead) == '0)
+  assert property ((ad_take & wk_dead) == '0)
   else $error("A/D request taken from a dead walk");
 
   a_ad_grant_valid :
-  assert property ((wk_ad_grant & ~wk_ad_valid) == '0)
-  else $error("A/D request granted to a walker that asked for none");
+  assert property ((ad_take & ~wk_ad_valid) == '0)
+  else $error("A/D request taken from a walker that asked for none");
+
+  a_ad_grant_late :
+  assert property (wk_ad_grant == $past(ad_take))
+  else $error("A/D grant not shown one cycle after the take");
 
   // One request a walker, from its grant until the answer
   logic [WALKERS-1:0] ad_open;
@@ -444,12 +470,12 @@ module skh_walk_chk (
     if (!rst_n) begin
       ad_open <= '0;
     end else begin
-      ad_open <= (ad_open & ~ad_answer) | wk_ad_grant;
+      ad_open <= (ad_open & ~ad_answer) | ad_take;
     end
   end
 
   a_ad_one_open :
-  assert property ((wk_ad_grant & ad_open) == '0 && (wk_ad_valid & ad_open) == '0)
+  assert property ((ad_take & ad_open) == '0 && (wk_ad_valid & ad_open & ~wk_ad_grant) == '0)
   else $error("second A/D request from a walker before its answer");
 
   a_ad_answer_known :
@@ -591,14 +617,17 @@ bind skh_walk skh_walk_chk #(
     .wk_busy(wk_busy),
     .wk_mq(wk_mq),
     .wk_req_valid(wk_req_valid),
-    .wk_req_grant(wk_req_grant),
-    .wk_req_slot(wk_req_slot),
+    .rq_pop(rq_pop),
+    .rq_head(rq_head),
+    .alloc_valid_q(alloc_valid_q),
+    .alloc_mq_q(alloc_mq_q),
     .wk_cancel_ok(wk_cancel_ok),
     .wk_core(wk_core),
     .wk_tx(wk_tx),
     .wk_dead(wk_dead),
     .wk_ad_valid(wk_ad_valid),
     .wk_ad_grant(wk_ad_grant),
+    .ad_take(ad_take),
     .wk_fl_valid(wk_fl_valid),
     .wk_done_deferred(wk_done_deferred)
 );

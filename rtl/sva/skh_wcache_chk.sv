@@ -10,6 +10,14 @@ module skh_wcache_chk (
     fl_valid_i,
     fl_gstage_i,
     fl_grant_o,
+    s1_lk_req,
+    g_lk_req,
+    s1_fl_req,
+    g_fl_req,
+    s1_lk_take,
+    g_lk_take,
+    s1_fl_take,
+    g_fl_take,
     inv_valid_i,
     inv_tag_i,
     inv_done_o,
@@ -32,6 +40,14 @@ module skh_wcache_chk (
   input logic [WALKERS-1:0] fl_valid_i;
   input logic [WALKERS-1:0] fl_gstage_i;
   input logic [WALKERS-1:0] fl_grant_o;
+  input logic [WALKERS-1:0] s1_lk_req;
+  input logic [WALKERS-1:0] g_lk_req;
+  input logic [WALKERS-1:0] s1_fl_req;
+  input logic [WALKERS-1:0] g_fl_req;
+  input logic [WALKERS-1:0] s1_lk_take;
+  input logic [WALKERS-1:0] g_lk_take;
+  input logic [WALKERS-1:0] s1_fl_take;
+  input logic [WALKERS-1:0] g_fl_take;
   input logic inv_valid_i;
   input logic [SD_TAG_W-1:0] inv_tag_i;
   input logic inv_done_o;
@@ -44,42 +60,51 @@ module skh_wcache_chk (
   default disable iff (!rst_n);
   // verilator lint_on SYNCASYNCNET
 
-  // Grants
-  logic [WALKERS-1:0] s1_lk_grant;
-  logic [WALKERS-1:0] g_lk_grant;
-  logic [WALKERS-1:0] s1_fl_grant;
-  logic [WALKERS-1:0] g_fl_grant;
+  // Takes
+  a_lk_take_requested :
+  assert property (((s1_lk_take & ~(lk_valid_i & ~lk_gstage_i)) |
+      (g_lk_take & ~(lk_valid_i & lk_gstage_i))) == '0)
+  else $error("lookup taken from a walker that did not ask");
 
-  assign s1_lk_grant = lk_grant_o & ~lk_gstage_i;
-  assign g_lk_grant  = lk_grant_o & lk_gstage_i;
-  assign s1_fl_grant = fl_grant_o & ~fl_gstage_i;
-  assign g_fl_grant  = fl_grant_o & fl_gstage_i;
+  a_fl_take_requested :
+  assert property (((s1_fl_take & ~(fl_valid_i & ~fl_gstage_i)) |
+      (g_fl_take & ~(fl_valid_i & fl_gstage_i))) == '0)
+  else $error("fill taken from a walker that did not ask");
 
-  a_lk_grant_requested :
-  assert property ((lk_grant_o & ~lk_valid_i) == '0)
-  else $error("lookup granted to a walker that did not ask");
+  a_lk_take_one :
+  assert property ($onehot0(s1_lk_take) && $onehot0(g_lk_take))
+  else $error("more than one lookup taken by a cache in a cycle");
 
-  a_fl_grant_requested :
-  assert property ((fl_grant_o & ~fl_valid_i) == '0)
-  else $error("fill granted to a walker that did not ask");
-
-  a_lk_grant_one :
-  assert property ($onehot0(s1_lk_grant) && $onehot0(g_lk_grant))
-  else $error("more than one lookup granted to a cache in a cycle");
-
-  a_fl_grant_one :
-  assert property ($onehot0(s1_fl_grant) && $onehot0(g_fl_grant))
-  else $error("more than one fill granted to a cache in a cycle");
+  a_fl_take_one :
+  assert property ($onehot0(s1_fl_take) && $onehot0(g_fl_take))
+  else $error("more than one fill taken by a cache in a cycle");
 
   a_lk_served :
-  assert property ((|(lk_valid_i & ~lk_gstage_i)) |-> (|s1_lk_grant))
-  else $error("stage-1 lookups waiting and none granted");
+  assert property ((|s1_lk_req) |-> (|s1_lk_take))
+  else $error("stage-1 lookups waiting and none taken");
 
   a_lk_g_served :
-  assert property ((|(lk_valid_i & lk_gstage_i)) |-> (|g_lk_grant))
-  else $error("G-stage lookups waiting and none granted");
+  assert property ((|g_lk_req) |-> (|g_lk_take))
+  else $error("G-stage lookups waiting and none taken");
 
-  // Cycles out of reset. A lookup granted before a reset is never answered,
+  a_fl_served :
+  assert property ((|s1_fl_req) |-> (|s1_fl_take))
+  else $error("stage-1 fills waiting and none taken");
+
+  a_fl_g_served :
+  assert property ((|g_fl_req) |-> (|g_fl_take))
+  else $error("G-stage fills waiting and none taken");
+
+  // A walker is passed over in the cycle its grant shows
+  a_lk_passed_over :
+  assert property (((s1_lk_req | g_lk_req) & lk_grant_o) == '0)
+  else $error("lookup of a walker asked again while its grant shows");
+
+  a_fl_passed_over :
+  assert property (((s1_fl_req | g_fl_req) & fl_grant_o) == '0)
+  else $error("fill of a walker asked again while its grant shows");
+
+  // Cycles out of reset. A lookup taken before a reset is never answered,
   // and nothing is answered in the first cycles after it.
   logic [RSP_DELAY-1:0] run_q;
 
@@ -88,14 +113,22 @@ module skh_wcache_chk (
     else run_q <= {run_q[RSP_DELAY-2:0], 1'b1};
   end
 
-  // Every granted lookup is answered to its walker, and only those
+  a_lk_grant :
+  assert property (run_q[0] |-> lk_grant_o == $past(s1_lk_take | g_lk_take))
+  else $error("lookup grant not shown one cycle after the take");
+
+  a_fl_grant :
+  assert property (run_q[0] |-> fl_grant_o == $past(s1_fl_take | g_fl_take))
+  else $error("fill grant not shown one cycle after the take");
+
+  // Every lookup taken is answered to its walker, and only those
   a_s1_answer :
-  assert property (s1_rsp_valid_o == ({WALKERS{run_q[RSP_DELAY-1]}} & $past(s1_lk_grant, RSP_DELAY)))
-  else $error("stage-1 answer does not match the lookup granted three cycles before");
+  assert property (s1_rsp_valid_o == ({WALKERS{run_q[RSP_DELAY-1]}} & $past(s1_lk_take, RSP_DELAY)))
+  else $error("stage-1 answer does not match the lookup taken three cycles before");
 
   a_g_answer :
-  assert property (g_rsp_valid_o == ({WALKERS{run_q[RSP_DELAY-1]}} & $past(g_lk_grant, RSP_DELAY)))
-  else $error("G-stage answer does not match the lookup granted three cycles before");
+  assert property (g_rsp_valid_o == ({WALKERS{run_q[RSP_DELAY-1]}} & $past(g_lk_take, RSP_DELAY)))
+  else $error("G-stage answer does not match the lookup taken three cycles before");
 
   // Shootdown answer
   a_inv_done :
@@ -121,6 +154,14 @@ bind skh_wcache skh_wcache_chk #(
     .fl_valid_i(fl_valid_i),
     .fl_gstage_i(fl_gstage_i),
     .fl_grant_o(fl_grant_o),
+    .s1_lk_req(s1_lk_req),
+    .g_lk_req(g_lk_req),
+    .s1_fl_req(s1_fl_req),
+    .g_fl_req(g_fl_req),
+    .s1_lk_take(s1_lk_take),
+    .g_lk_take(g_lk_take),
+    .s1_fl_take(s1_fl_take),
+    .g_fl_take(g_fl_take),
     .inv_valid_i(inv_valid_i),
     .inv_tag_i(inv_tag_i),
     .inv_done_o(inv_done_o),

@@ -15,7 +15,10 @@ module tb_wcache;
   localparam int GROUP_SIZE = ENTRIES / GROUPS;
   localparam int LVL_W = 2;
   localparam int PERM_W = 5;
+  // A lookup is answered three cycles after the cache takes it, and its
+  // grant shows one cycle after the take.
   localparam int RSP_DELAY = 3;
+  localparam int GRANT_DELAY = 1;
   localparam int WATCHDOG = 2000000;
 
   // Walk-cache group masks of the four partitions
@@ -389,7 +392,9 @@ module tb_wcache;
       fail($sformatf("%s: lookup of walker %0d never answered", what, w));
       return;
     end
-    if (waited != RSP_DELAY) fail($sformatf("%s: answer %0d cycles after the grant", what, waited));
+    if (waited != RSP_DELAY - GRANT_DELAY) begin
+      fail($sformatf("%s: answer %0d cycles after the grant", what, waited));
+    end
     got = dut_answer(r.gstage);
     if (!same_answer(got, want)) begin
       fail($sformatf(
@@ -591,17 +596,6 @@ module tb_wcache;
 
   // A lookup that meets an apply cycle misses, and so does a fill that does.
   // The command matches no entry, so only the race can make the difference.
-  task automatic apply_after(int delay, bit [SDC_W-1:0] cmd);
-    repeat (delay - 1) begin
-      @(posedge clk);
-      #1;
-    end
-    inv_valid = 1'b1;
-    inv_cmd   = cmd;
-    @(posedge clk);
-    #1 inv_valid = 1'b0;
-  endtask
-
   bit race_seen;
   answer_t race_answer;
 
@@ -612,9 +606,29 @@ module tb_wcache;
     end
   end
 
+  // Cycle c of a race is the take for c = 0, then the compare, the select and
+  // the answer for a lookup, or the array's compare and the write for a fill.
+  task automatic race_cycles(int delay, bit [SDC_W-1:0] cmd, bit lookup, int w);
+    inv_cmd = cmd;
+    for (int c = 0; c < RSP_DELAY + 2; c++) begin
+      inv_valid = (c == delay);
+      @(posedge clk);
+      #1;
+      if (c == 0) begin
+        if (lookup) lk_valid[w] = 1'b0;
+        else fl_valid[w] = 1'b0;
+      end
+      if (c == GRANT_DELAY - 1 && !(lookup ? lk_grant[w] : fl_grant[w])) begin
+        fail($sformatf(
+             "race %s not granted %0d cycle after its take", lookup ? "lookup" : "fill", GRANT_DELAY
+             ));
+      end
+    end
+    inv_valid = 1'b0;
+  endtask
+
   task automatic phase_apply_races();
     req_t r;
-    bit granted;
     bit [SDC_W-1:0] other;
     other = make_cmd(SDT_ASID, 1'b1, 14'h3FFF, 16'hBEEF, '0);
     for (int delay = 0; delay < 5; delay++) begin
@@ -625,21 +639,15 @@ module tb_wcache;
       @(negedge clk);
       race_seen = 1'b0;
       drive_lookup(1, r);
-      if (delay == 0) begin
-        inv_valid = 1'b1;
-        inv_cmd   = other;
-      end
-      wait_lookup_grant(1, granted);
-      inv_valid = 1'b0;
-      if (delay > 0) apply_after(delay, other);
-      repeat (RSP_DELAY + 1) @(negedge clk);
+      race_cycles(delay, other, 1'b1, 1);
+      @(negedge clk);
       if (!race_seen) fail("race lookup never answered");
       got = race_answer;
       if ((delay == 1 || delay == 2) && got.hit) begin
-        fail($sformatf("hit across an apply %0d cycles after grant", delay));
+        fail($sformatf("hit across an apply %0d cycles after the take", delay));
       end
       if ((delay == 0 || delay >= 3) && !got.hit) begin
-        fail($sformatf("miss with an apply %0d cycles after grant", delay));
+        fail($sformatf("miss with an apply %0d cycles after the take", delay));
       end
       repeat (3) @(negedge clk);
     end
@@ -649,18 +657,12 @@ module tb_wcache;
       r = random_req(1'b1);
       @(negedge clk);
       drive_fill(2 % WALKERS, r);
-      if (delay == 0) begin
-        inv_valid = 1'b1;
-        inv_cmd   = other;
-      end
-      wait_fill_grant(2 % WALKERS, granted);
-      inv_valid = 1'b0;
-      if (delay > 0) apply_after(delay, other);
-      repeat (4) @(negedge clk);
+      race_cycles(delay, other, 1'b0, 2 % WALKERS);
+      repeat (2) @(negedge clk);
       if (delay >= 3) model_fill(r);
       want = model_lookup(r);
       if (delay <= 2 && want.hit) fail("model holds a dropped fill");
-      lookup_check(0, r, $sformatf("fill with an apply %0d cycles after grant", delay));
+      lookup_check(0, r, $sformatf("fill with an apply %0d cycles after the take", delay));
     end
   endtask
 
