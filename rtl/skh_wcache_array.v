@@ -98,6 +98,38 @@ module skh_wcache_array (
     end
   endfunction
 
+  // Lowest set bit of an entry vector, as {found, index}. Each group of eight
+  // is searched on its own and the lowest group with a bit picks the result,
+  // which keeps the search to a few gate levels instead of a carry chain.
+  localparam GROUP_W = 3;
+
+  function [INDEX_W:0] lowest;
+    input [ENTRIES-1:0] bits;
+    reg [GROUPS-1:0] group_any;
+    reg [GROUPS*GROUP_W-1:0] group_low;
+    reg [GROUP_W-1:0] group;
+    integer g;
+    integer b;
+    begin
+      for (g = 0; g < GROUPS; g = g + 1) begin
+        group_any[g] = |bits[g*GROUP_SIZE+:GROUP_SIZE];
+        group_low[g*GROUP_W+:GROUP_W] = {GROUP_W{1'b0}};
+        for (b = GROUP_SIZE - 1; b >= 0; b = b - 1) begin
+          if (bits[g*GROUP_SIZE+b]) begin
+            group_low[g*GROUP_W+:GROUP_W] = b[GROUP_W-1:0];
+          end
+        end
+      end
+      group = {GROUP_W{1'b0}};
+      for (g = GROUPS - 1; g >= 0; g = g - 1) begin
+        if (group_any[g]) begin
+          group = g[GROUP_W-1:0];
+        end
+      end
+      lowest = {|group_any, group, group_low[group*GROUP_W+:GROUP_W]};
+    end
+  endfunction
+
   // Entries
   reg [ENTRIES-1:0] valid_q;
   reg [ENTRIES-1:0] virt_q;
@@ -161,6 +193,7 @@ module skh_wcache_array (
   reg [LVL_W-1:0] sel_level;
   reg sel_leaf;
   reg [ENTRIES-1:0] sel_deep;
+  reg [INDEX_W:0] sel_pick;
   reg [DATA_W-1:0] sel_data;
   reg sel_hit;
 
@@ -182,17 +215,11 @@ module skh_wcache_array (
     for (e = 0; e < ENTRIES; e = e + 1) begin
       sel_deep[e] = sel_match_q[e] && (rank[e] == sel_rank);
     end
-    sel_data  = {DATA_W{1'b0}};
-    sel_level = {LVL_W{1'b0}};
-    sel_leaf  = 1'b0;
-    for (e = ENTRIES - 1; e >= 0; e = e - 1) begin
-      if (sel_deep[e]) begin
-        sel_data  = data_q[e];
-        sel_level = level_q[e];
-        sel_leaf  = leaf_q[e];
-      end
-    end
-    sel_hit = (|sel_match_q) && !sel_kill_q && !inv_valid_i;
+    sel_pick  = lowest(sel_deep);
+    sel_data  = data_q[sel_pick[INDEX_W-1:0]];
+    sel_level = level_q[sel_pick[INDEX_W-1:0]];
+    sel_leaf  = leaf_q[sel_pick[INDEX_W-1:0]];
+    sel_hit   = sel_pick[INDEX_W] && !sel_kill_q && !inv_valid_i;
   end
 
   reg rsp_valid_q;
@@ -237,7 +264,7 @@ module skh_wcache_array (
   reg [LVL_W-1:0] wr_level_q;
   reg wr_leaf_q;
   reg [DATA_W-1:0] wr_data_q;
-  reg [INDEX_W-1:0] next_victim_q;
+  reg [ENTRIES-1:0] pointer_mask_q;
 
   // Fill compare against the entries and the write in flight
   wire [VPN_W-1:0] fl_key = fl_key_i & level_mask(fl_level_i);
@@ -257,27 +284,20 @@ module skh_wcache_array (
       (wr_asid_q == fl_asid_i) && (wr_sv48_q == fl_sv48_i) && (wr_level_q == fl_level_i) &&
       (wr_leaf_q == fl_leaf_i) && (wr_key_q == fl_key);
 
-  // Victim: a free allowed entry, else the next allowed one from the pointer
+  // Victim: a free allowed entry, else the next allowed one from the pointer.
+  // The pointer is kept as a mask of the entries at or above it as well.
   wire [ENTRIES-1:0] free = allowed & ~valid_q;
-  wire [ENTRIES-1:0] from_pointer = allowed & ~((({{(ENTRIES - 1) {1'b0}}, 1'b1}) << next_victim_q) - 1'b1);
-  wire [ENTRIES-1:0] free_pick = free & (~free + 1'b1);
-  wire [ENTRIES-1:0] pointer_pick = from_pointer & (~from_pointer + 1'b1);
-  wire [ENTRIES-1:0] wrap_pick = allowed & (~allowed + 1'b1);
-  wire [ENTRIES-1:0] same_pick = fl_same & (~fl_same + 1'b1);
-  wire [ENTRIES-1:0] victim = (|free) ? free_pick : (|from_pointer) ? pointer_pick : wrap_pick;
-  wire [ENTRIES-1:0] target = (|fl_same) ? same_pick : victim;
-  wire fl_take = fl_valid_i && !inv_valid_i && !fl_in_flight && (|target);
-
-  reg [INDEX_W-1:0] target_index;
-
-  always @(*) begin
-    target_index = {INDEX_W{1'b0}};
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      if (target[e]) begin
-        target_index = e[INDEX_W-1:0];
-      end
-    end
-  end
+  wire [ENTRIES-1:0] from_pointer = allowed & pointer_mask_q;
+  wire [INDEX_W:0] same_pick = lowest(fl_same);
+  wire [INDEX_W:0] free_pick = lowest(free);
+  wire [INDEX_W:0] pointer_pick = lowest(from_pointer);
+  wire [INDEX_W:0] wrap_pick = lowest(allowed);
+  wire [INDEX_W:0] target_pick = same_pick[INDEX_W] ? same_pick :
+      free_pick[INDEX_W] ? free_pick : pointer_pick[INDEX_W] ? pointer_pick : wrap_pick;
+  wire [INDEX_W-1:0] target_index = target_pick[INDEX_W-1:0];
+  wire [ENTRIES-1:0] target = {{(ENTRIES - 1) {1'b0}}, target_pick[INDEX_W]} << target_index;
+  wire fl_take = fl_valid_i && !inv_valid_i && !fl_in_flight && target_pick[INDEX_W];
+  wire [INDEX_W-1:0] next_pointer = target_index + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -291,7 +311,7 @@ module skh_wcache_array (
       wr_level_q <= {LVL_W{1'b0}};
       wr_leaf_q <= 1'b0;
       wr_data_q <= {DATA_W{1'b0}};
-      next_victim_q <= {INDEX_W{1'b0}};
+      pointer_mask_q <= {ENTRIES{1'b1}};
     end else begin
       wr_valid_q  <= fl_take;
       wr_target_q <= fl_take ? target : {ENTRIES{1'b0}};
@@ -305,8 +325,8 @@ module skh_wcache_array (
         wr_leaf_q  <= fl_leaf_i;
         wr_data_q  <= fl_data_i;
       end
-      if (fl_take && !(|fl_same) && !(|free)) begin
-        next_victim_q <= target_index + 1'b1;
+      if (fl_take && !same_pick[INDEX_W] && !free_pick[INDEX_W]) begin
+        pointer_mask_q <= {ENTRIES{1'b1}} << next_pointer;
       end
     end
   end
