@@ -130,6 +130,20 @@ module skh_wcache_array (
     end
   endfunction
 
+  // Entries above the lowest set bit, by a prefix OR in log steps
+  function [ENTRIES-1:0] above_lowest;
+    input [ENTRIES-1:0] bits;
+    reg [ENTRIES-1:0] seen;
+    integer step;
+    begin
+      seen = bits << 1;
+      for (step = 1; step < ENTRIES; step = step * 2) begin
+        seen = seen | (seen << step);
+      end
+      above_lowest = seen;
+    end
+  endfunction
+
   // Entries
   reg [ENTRIES-1:0] valid_q;
   reg [ENTRIES-1:0] virt_q;
@@ -168,54 +182,54 @@ module skh_wcache_array (
   // A lookup whose compare or select meets an apply cycle answers a miss,
   // because it may have matched an entry that the command clears. An entry
   // rewritten at the end of the compare cycle is dropped from the hits too.
+  // The lowest hit of each rank is found in the compare cycle, so the select
+  // only picks the deepest rank and reads that entry.
+  localparam PICK_W = INDEX_W + 1;
+
   reg sel_valid_q;
   reg [WALKER_W-1:0] sel_walker_q;
-  reg [ENTRIES-1:0] sel_match_q;
+  reg [LEVELS*PICK_W-1:0] sel_match_q;
   reg sel_kill_q;
+  reg [ENTRIES-1:0] lk_rank_match;
+  reg [LEVELS*PICK_W-1:0] lk_rank_pick;
+
+  always @(*) begin
+    for (l = 0; l < LEVELS; l = l + 1) begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        lk_rank_match[e] = lk_match[e] && !wr_target_q[e] && (rank[e] == l[LVL_W-1:0]);
+      end
+      lk_rank_pick[l*PICK_W+:PICK_W] = lowest(lk_rank_match);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sel_valid_q  <= 1'b0;
       sel_walker_q <= {WALKER_W{1'b0}};
-      sel_match_q  <= {ENTRIES{1'b0}};
+      sel_match_q  <= {(LEVELS * PICK_W) {1'b0}};
       sel_kill_q   <= 1'b0;
     end else begin
       sel_valid_q  <= lk_valid_i;
       sel_walker_q <= lk_walker_i;
-      sel_match_q  <= lk_valid_i ? (lk_match & ~wr_target_q) : {ENTRIES{1'b0}};
+      sel_match_q  <= lk_valid_i ? lk_rank_pick : {(LEVELS * PICK_W) {1'b0}};
       sel_kill_q   <= inv_valid_i;
     end
   end
 
   // Deepest hit
-  reg [LEVELS-1:0] level_any;
-  reg [LVL_W-1:0] sel_rank;
+  reg [INDEX_W:0] sel_pick;
   reg [LVL_W-1:0] sel_level;
   reg sel_leaf;
-  reg [ENTRIES-1:0] sel_deep;
-  reg [INDEX_W:0] sel_pick;
   reg [DATA_W-1:0] sel_data;
   reg sel_hit;
 
   always @(*) begin
-    level_any = {LEVELS{1'b0}};
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      for (l = 0; l < LEVELS; l = l + 1) begin
-        if (sel_match_q[e] && (rank[e] == l[LVL_W-1:0])) begin
-          level_any[l] = 1'b1;
-        end
-      end
-    end
-    sel_rank = {LVL_W{1'b0}};
+    sel_pick = {PICK_W{1'b0}};
     for (l = LEVELS - 1; l >= 0; l = l - 1) begin
-      if (level_any[l]) begin
-        sel_rank = l[LVL_W-1:0];
+      if (sel_match_q[l*PICK_W+INDEX_W]) begin
+        sel_pick = sel_match_q[l*PICK_W+:PICK_W];
       end
     end
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      sel_deep[e] = sel_match_q[e] && (rank[e] == sel_rank);
-    end
-    sel_pick  = lowest(sel_deep);
     sel_data  = data_q[sel_pick[INDEX_W-1:0]];
     sel_level = level_q[sel_pick[INDEX_W-1:0]];
     sel_leaf  = leaf_q[sel_pick[INDEX_W-1:0]];
@@ -297,7 +311,14 @@ module skh_wcache_array (
   wire [INDEX_W-1:0] target_index = target_pick[INDEX_W-1:0];
   wire [ENTRIES-1:0] target = {{(ENTRIES - 1) {1'b0}}, target_pick[INDEX_W]} << target_index;
   wire fl_take = fl_valid_i && !inv_valid_i && !fl_in_flight && target_pick[INDEX_W];
-  wire [INDEX_W-1:0] next_pointer = target_index + 1'b1;
+
+  // The pointer moves past the victim, to every entry above the lowest one
+  // of its candidates, and wraps to all entries past the last. Both masks
+  // come from the candidates alone, off the path of the key compare.
+  wire [ENTRIES-1:0] pointer_above = above_lowest(from_pointer);
+  wire [ENTRIES-1:0] wrap_above = above_lowest(allowed);
+  wire [ENTRIES-1:0] victim_above = (|from_pointer) ? pointer_above : wrap_above;
+  wire [ENTRIES-1:0] next_pointer_mask = (|victim_above) ? victim_above : {ENTRIES{1'b1}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,7 +347,7 @@ module skh_wcache_array (
         wr_data_q  <= fl_data_i;
       end
       if (fl_take && !same_pick[INDEX_W] && !free_pick[INDEX_W]) begin
-        pointer_mask_q <= {ENTRIES{1'b1}} << next_pointer;
+        pointer_mask_q <= next_pointer_mask;
       end
     end
   end
