@@ -1574,8 +1574,10 @@ or abort. Its ``ts_holder`` output tells the token unit that the grant has
 been taken. Each transaction set shows the line and requesting agent of the
 snoop in its check register, and the token unit answers in the same cycle with
 ``tok_retry_ok``, which is set only for the holder and only when the holder may
-answer RETRY to that snoop. The set pulses ``tok_retry_take`` when it judges a
-RETRY, so the unit can start the delay timer and fill its retry table. The
+answer RETRY to that snoop. The set pulses ``tok_retry_take`` from its verdict
+register, in the cycle after it judges a RETRY. The unit keeps the line, agent
+and table lookup of each cycle's check for one cycle, so it starts the delay
+timer and fills its retry table as if in the judging cycle. The
 memory port gives the line and agent of every merged result, from which the
 unit frees table entries.
 

@@ -147,16 +147,36 @@ module skh_fair #(
 
   // Retried snoops. An entry is old once the holder that retried it has
   // released the token, and a snoop to the line of an old entry gets no RETRY.
+  // The holder's set reports a RETRY a cycle after it judged it, so we keep
+  // the line, agent and lookup of every cycle's check for one cycle. The
+  // RETRY then takes its entry and starts the delay timer, and lookups of
+  // that cycle see both as if they had been updated at once.
   reg [RETRY_ENTRIES-1:0] ent_valid_q;
   reg [RETRY_ENTRIES-1:0] ent_old_q;
   reg [RETRY_ENTRIES*LINE_W-1:0] ent_line_q;
   reg [RETRY_ENTRIES*AGENT_W-1:0] ent_src_q;
+
+  reg take_start_q;
+  reg take_hit_q;
+  reg take_old_q;
+  reg [LINE_W-1:0] take_line_q;
+  reg [AGENT_W-1:0] take_src_q;
+  reg [RETRY_ENTRIES-1:0] take_pick_q;
 
   reg [RETRY_ENTRIES-1:0] old_hit;
   reg [RETRY_ENTRIES-1:0] cur_hit;
   reg [RETRY_ENTRIES-1:0] res_hit;
   reg [RETRY_ENTRIES-1:0] free_pick;
   reg free_found;
+
+  // Entries held and the one pending
+  wire retry_take = |snp_retry_take_i;
+  wire pend = retry_take && !take_hit_q;
+  wire [RETRY_ENTRIES-1:0] pend_slot = pend ? take_pick_q : {RETRY_ENTRIES{1'b0}};
+  wire [RETRY_ENTRIES-1:0] ent_busy = ent_valid_q | pend_slot;
+  wire pend_line = pend && take_line_q == chk_line;
+  wire pend_old_hit = pend_line && take_old_q;
+  wire pend_cur_hit = pend_line && !take_old_q && take_src_q == chk_src;
 
   always @(*) begin
     old_hit = {RETRY_ENTRIES{1'b0}};
@@ -173,25 +193,48 @@ module skh_fair #(
           && ent_src_q[e*AGENT_W+:AGENT_W] == snp_res_src_i) begin
         res_hit[e] = 1'b1;
       end
-      if (!ent_valid_q[e] && !free_found) begin
+      if (!ent_busy[e] && !free_found) begin
         free_pick[e] = 1'b1;
         free_found   = 1'b1;
       end
     end
   end
 
-  // Delay timer, started by the holder's first RETRY
+  // Delay timer, started by the holder's first RETRY. In the cycle after that
+  // RETRY the timer reads as started at one.
   reg delay_run_q;
   reg [CFG_SNP_LIM_W-1:0] delay_q;
 
-  wire budget = delay_run_q ? (delay_q < cfg_snp_lim_i) : (cfg_snp_lim_i != {CFG_SNP_LIM_W{1'b0}});
-  wire retry_ok = budget && !(|old_hit) && ((|cur_hit) || free_found);
+  wire take_start = retry_take && take_start_q;
+  wire delay_run = delay_run_q | take_start;
+  wire [CFG_SNP_LIM_W-1:0] delay_now = delay_run_q ? delay_q : {{(CFG_SNP_LIM_W - 1) {1'b0}}, 1'b1};
+  wire budget = delay_run ? (delay_now < cfg_snp_lim_i) : (cfg_snp_lim_i != {CFG_SNP_LIM_W{1'b0}});
+  wire any_old_hit = (|old_hit) | pend_old_hit;
+  wire any_cur_hit = (|cur_hit) | pend_cur_hit;
+  wire retry_ok = budget && !any_old_hit && (any_cur_hit || free_found);
 
   assign snp_retry_ok_o = retry_ok ? grantee_onehot_q : {CORES{1'b0}};
 
-  wire retry_take = |(grantee_onehot_q & snp_retry_take_i);
-  wire retry_new = retry_take && !(|cur_hit);
   wire res_done = snp_res_valid_i && !snp_res_retry_i;
+
+  // This cycle's check, for a RETRY reported in the next
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_start_q <= 1'b0;
+      take_hit_q   <= 1'b0;
+      take_old_q   <= 1'b0;
+      take_line_q  <= {LINE_W{1'b0}};
+      take_src_q   <= {AGENT_W{1'b0}};
+      take_pick_q  <= {RETRY_ENTRIES{1'b0}};
+    end else begin
+      take_start_q <= grant_q && !released && !delay_run;
+      take_hit_q   <= any_cur_hit;
+      take_old_q   <= released;
+      take_line_q  <= chk_line;
+      take_src_q   <= chk_src;
+      take_pick_q  <= free_pick;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,16 +243,18 @@ module skh_fair #(
     end else if (released || !grant_q) begin
       delay_run_q <= 1'b0;
       delay_q     <= {CFG_SNP_LIM_W{1'b0}};
-    end else if (retry_take && !delay_run_q) begin
+    end else if (take_start && !delay_run_q) begin
       delay_run_q <= 1'b1;
-      delay_q     <= {{(CFG_SNP_LIM_W - 1) {1'b0}}, 1'b1};
+      delay_q     <= {{(CFG_SNP_LIM_W - 2) {1'b0}}, 2'b10};
     end else if (delay_run_q && delay_q != DELAY_MAX) begin
       delay_q <= delay_q + 1'b1;
     end
   end
 
-  // Table update: a finished snoop frees its entry, a new RETRY takes the
-  // first free one, and a release ages every entry
+  // Table update: a finished snoop frees its entry, a pending RETRY takes
+  // the entry it picked, and a release ages every entry. A finished snoop
+  // never meets a RETRY of its own line and agent, because the home sends
+  // the next snoop for a line only after the previous one was answered.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ent_valid_q <= {RETRY_ENTRIES{1'b0}};
@@ -218,13 +263,13 @@ module skh_fair #(
       ent_src_q   <= {RETRY_ENTRIES * AGENT_W{1'b0}};
     end else begin
       for (e = 0; e < RETRY_ENTRIES; e = e + 1) begin
-        if (retry_new && free_pick[e]) begin
+        if (pend_slot[e]) begin
           ent_valid_q[e] <= 1'b1;
-          ent_old_q[e] <= released;
-          ent_line_q[e*LINE_W+:LINE_W] <= chk_line;
-          ent_src_q[e*AGENT_W+:AGENT_W] <= chk_src;
+          ent_old_q[e] <= take_old_q | released;
+          ent_line_q[e*LINE_W+:LINE_W] <= take_line_q;
+          ent_src_q[e*AGENT_W+:AGENT_W] <= take_src_q;
         end else begin
-          if (res_done && res_hit[e] && !(retry_take && cur_hit[e])) begin
+          if (res_done && res_hit[e]) begin
             ent_valid_q[e] <= 1'b0;
           end
           if (released) begin

@@ -348,7 +348,8 @@ module skh_txset #(
   wire [1:0] ln_killed = {2{ctl_gone | pair_stale}};
 
   // Read set
-  wire [1:0] rs_look = ln_valid & ~ln_store & ~ln_killed;
+  wire [1:0] rs_early = ln_valid & ~ln_store;
+  wire [1:0] rs_look = rs_early & ~ln_killed;
   wire [1:0] rs_ok;
   wire [1:0] rs_ins;
   wire rs_snp_hit;
@@ -364,6 +365,7 @@ module skh_txset #(
       .next_load_i(next_load),
       .next_line_i(next_line),
       .look_valid_i(rs_look),
+      .look_early_i(rs_early),
       .look_line_i(ln_line),
       .look_ok_o(rs_ok),
       .ins_go_i(rs_ins),

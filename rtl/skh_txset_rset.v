@@ -1,14 +1,17 @@
 // Transactional read set
 // Sixteen sets of eight line tags in flops, indexed by the low line bits. Two
 // loads a cycle look up and insert, the second one seeing the way taken by
-// the first, with the tags compared a cycle ahead. A commit or abort drops the
-// set from the snoop check at once and clears the valid bits one cycle later.
+// the first, with the tags compared a cycle ahead. A load writes its tag into
+// the way it would take whether or not it goes, and only the valid bit waits
+// for the access stage's decision. A commit or abort drops the set from the
+// snoop check at once and clears the valid bits one cycle later.
 module skh_txset_rset (
     clk,
     rst_n,
     next_load_i,
     next_line_i,
     look_valid_i,
+    look_early_i,
     look_line_i,
     look_ok_o,
     ins_go_i,
@@ -33,8 +36,9 @@ module skh_txset_rset (
   input wire next_load_i;
   input wire [2*LINE_W-1:0] next_line_i;
 
-  // Loads of both lanes
+  // Loads of both lanes, and the same loads before the transaction's kill
   input wire [1:0] look_valid_i;
+  input wire [1:0] look_early_i;
   input wire [2*LINE_W-1:0] look_line_i;
   output wire [1:0] look_ok_o;
   input wire [1:0] ins_go_i;
@@ -67,7 +71,7 @@ module skh_txset_rset (
   wire [RTAG_W-1:0] rtag0 = line0[LINE_W-1:SET_W];
   wire [RTAG_W-1:0] rtag1 = line1[LINE_W-1:SET_W];
   wire lines_equal = line0 == line1;
-  wire same_line = look_valid_i[0] & lines_equal;
+  wire same_line = look_early_i[0] & lines_equal;
 
   // Tag compare of the next pair, registered
   reg [2*RSET_WAYS-1:0] tag_match_q;
@@ -92,10 +96,10 @@ module skh_txset_rset (
   wire hit0 = |match0;
   wire hit1 = (|match1) | same_line;
   wire [RSET_WAYS-1:0] pick0 = free0 & (~free0 + {{(RSET_WAYS - 1) {1'b0}}, 1'b1});
-  wire take0 = look_valid_i[0] & ~hit0 & (|free0);
+  wire take0 = look_early_i[0] & ~hit0 & (|free0);
   wire [RSET_WAYS-1:0] free1_left = (take0 && set0 == set1) ? (free1 & ~pick0) : free1;
   wire [RSET_WAYS-1:0] pick1 = free1_left & (~free1_left + {{(RSET_WAYS - 1) {1'b0}}, 1'b1});
-  wire take1 = look_valid_i[1] & ~hit1 & (|free1_left);
+  wire take1 = look_early_i[1] & ~hit1 & (|free1_left);
 
   assign look_ok_o[0] = hit0 | (|free0);
   assign look_ok_o[1] = same_line ? look_ok_o[0] : (hit1 | (|free1_left));
@@ -172,12 +176,15 @@ module skh_txset_rset (
     end
   end
 
+  // Tags. A way is picked only while free, so a tag written for a load that
+  // does not go is never read, and the lane decisions stay off some 4,800
+  // flop enables. When both lanes pick in one set, lane 1 avoids lane 0's way.
   always @(posedge clk) begin
     for (i = 0; i < RSET_WAYS; i = i + 1) begin
-      if (ins_go_i[0] && take0 && pick0[i]) begin
+      if (take0 && pick0[i]) begin
         tag_q[set0*RSET_WAYS+i] <= rtag0;
       end
-      if (ins_go_i[1] && take1 && pick1[i]) begin
+      if (take1 && pick1[i]) begin
         tag_q[set1*RSET_WAYS+i] <= rtag1;
       end
     end

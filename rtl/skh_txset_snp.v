@@ -174,7 +174,6 @@ module skh_txset_snp #(
   reg vrd_valid_q;
   reg [VRD_W-1:0] vrd_q;
 
-  assign retry_take_o = judge & (verdict == VRD_RETRY);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,6 +189,10 @@ module skh_txset_snp #(
 
   assign snp_vrd_valid_o = vrd_valid_q;
   assign snp_vrd_o = vrd_q;
+
+  // The token unit hears of a RETRY from the verdict register, a cycle after
+  // the judgement, and keeps the line and agent of that cycle's check itself.
+  assign retry_take_o = vrd_valid_q & (vrd_q == VRD_RETRY);
 
   // Verdicts waiting for their merged result, oldest in slot 0
   reg [QDEPTH-1:0] q_valid_q;

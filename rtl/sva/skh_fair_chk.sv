@@ -14,7 +14,9 @@ module skh_fair_chk #(
     tok_held_o,
     grant_q,
     delay_run_q,
-    delay_q
+    delay_q,
+    res_hits_checked,
+    res_meets_pending
 );
 
   `include "skh_defs.vh"
@@ -34,6 +36,8 @@ module skh_fair_chk #(
   input logic grant_q;
   input logic delay_run_q;
   input logic [CFG_SNP_LIM_W-1:0] delay_q;
+  input logic res_hits_checked;
+  input logic res_meets_pending;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -78,16 +82,23 @@ module skh_fair_chk #(
 
   // Snoop delay
   a_retry_holder_only :
-  assert property ((snp_retry_take_i & ~tok_holder_i) == '0)
+  assert property ((snp_retry_take_i & ~$past(tok_holder_i)) == '0)
   else $error("RETRY from a core that does not hold the token");
 
   a_retry_allowed :
-  assert property ((snp_retry_take_i & ~snp_retry_ok_o) == '0)
+  assert property ((snp_retry_take_i & ~$past(snp_retry_ok_o)) == '0)
   else $error("RETRY without budget");
 
   a_retry_within_limit :
-  assert property ((|snp_retry_take_i) && delay_run_q |-> delay_q < cfg_snp_lim_i)
-  else $error("RETRY at delay %0d with limit %0d", delay_q, cfg_snp_lim_i);
+  assert property ((|snp_retry_take_i) && $past(delay_run_q) |-> $past(delay_q) < $past(cfg_snp_lim_i))
+  else $error("RETRY at delay %0d with limit %0d", $past(delay_q), $past(cfg_snp_lim_i));
+
+  // A finished snoop frees its table entry. The table relies on the home
+  // never sending a snoop for a line before the previous one is answered, so
+  // the result of a request never meets a RETRY of the same request.
+  a_result_not_retried :
+  assert property (!((|snp_retry_take_i) && $past(res_hits_checked)) && !res_meets_pending)
+  else $error("snoop result for a request retried in the same or the previous cycle");
 
   a_timer_idle_without_grant :
   assert property (!grant_q |=> !delay_run_q)
@@ -110,5 +121,8 @@ bind skh_fair skh_fair_chk #(
     .tok_held_o(tok_held_o),
     .grant_q(grant_q),
     .delay_run_q(delay_run_q),
-    .delay_q(delay_q)
+    .delay_q(delay_q),
+    .res_hits_checked(res_done && (|(res_hit & cur_hit))),
+    .res_meets_pending(res_done && pend && take_line_q == snp_res_line_i
+        && take_src_q == snp_res_src_i)
 );

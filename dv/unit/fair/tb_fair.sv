@@ -39,6 +39,7 @@ module tb_fair;
   // Snoops under check and merged results
   logic [CORES*LINE_W-1:0] snp_line;
   logic [CORES*AGENT_W-1:0] snp_src;
+  logic [CORES-1:0] retry_judge;
   logic [CORES-1:0] retry_take;
   logic [CORES-1:0] retry_ok;
   logic res_valid;
@@ -240,7 +241,7 @@ module tb_fair;
           if (m_table[index].line == res_line && m_table[index].src == res_src) m_table.delete(index);
         end
       end
-      if (m_grant && retry_take[m_grantee]) begin
+      if (m_grant && retry_judge[m_grantee]) begin
         logic known;
         if (window_first < 0) window_first = cycle;
         window_last = cycle;
@@ -362,10 +363,10 @@ module tb_fair;
       pending_due.delete();
     end else begin
       for (int index = 0; index < CORES; index++) begin
-        if (retry_take[index] || (snoops_on && holder[index] && !retry_ok[index] && retry_take_want[index])) begin
+        if (retry_judge[index] || (snoops_on && holder[index] && !retry_ok[index] && retry_take_want[index])) begin
           pending_line.push_back(snp_line[index*LINE_W+:LINE_W]);
           pending_src.push_back(snp_src[index*AGENT_W+:AGENT_W]);
-          pending_retry.push_back(retry_take[index]);
+          pending_retry.push_back(retry_judge[index]);
           pending_due.push_back(cycle + 3);
         end
       end
@@ -381,10 +382,17 @@ module tb_fair;
     end
   end
 
+  // The holder judges a RETRY in the cycle its check allows it and reports
+  // it from its verdict register in the next
   always @(*) begin
     for (int index = 0; index < CORES; index++) begin
-      retry_take[index] = snoops_on && holder[index] && retry_take_want[index] && retry_ok[index];
+      retry_judge[index] = snoops_on && holder[index] && retry_take_want[index] && retry_ok[index];
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) retry_take <= '0;
+    else retry_take <= retry_judge;
   end
 
   // A refused conflict at the holder aborts it through the merged result
