@@ -667,16 +667,22 @@ quota was then never put to work.
    * - ``walk_max_host``
      - VM A and VM B in partitions 1 and 2 with quota and maximum 2 and 4, so
        the tenants together may take every walker, and the host partition 0
-       with quota 0 and its maximum written as 0. Both VMs flood. Every host
-       miss must be answered within twice its latency alone plus 100 cycles,
-       and neither VM may hold more walkers than its maximum.
+       at its reset quota and maximum. Both VMs flood. From 3,000 cycles on,
+       when the tenants' walk caches are warm, every host miss must be
+       answered within twice its latency alone plus 100 cycles, and neither
+       VM may hold more walkers than its maximum. Then the host's quota and
+       maximum are written as 0, which stores maximum 1, and two more host
+       misses must be answered. With quota 0 the host starts no walk while a
+       tenant below its quota waits, so their latency is printed, not judged.
      - IR-3
    * - ``walk_max_lowered``
      - Partition 1 floods alone and takes the walkers, then its maximum is
-       written down to 2 while partition 2 starts. Partition 1 never gains a
-       walker while it holds more than the new maximum and settles at two,
-       partition 2 takes the rest, and partition 1 grows again once its
-       maximum is raised back to WALKERS.
+       written down to 2 while partition 2 starts. Nothing is cancelled, so
+       reads out at the home never exceed the walkers held. Partition 1's
+       reads never pass what it held at the write and stay at two or below
+       over the last 1,000 of 4,000 cycles while it still floods. Partition 2
+       reaches WALKERS - 2, and partition 1 grows past two once its maximum is
+       raised back to WALKERS.
      -
 
 Following entries
@@ -724,9 +730,10 @@ gives for the page. The PTE check of the A/D tests runs in all of them.
    * - ``follow_leader_events``
      - The home holds the leader's leaf read while three followers queue,
        then lets it go and 0 to 15 cycles later applies an ADDR_ASID command
-       with the page remapped, an ASID command that retires the context, or
-       the fill of a page 16 MiB away in the one way that the host partition
-       is given. Every answer is checked against the model. A round with no
+       with the page remapped or an ASID command that retires the context.
+       For an eviction, the read of a page 16 MiB away, whose fill takes the
+       one way that the host partition is given, is let go 48 to 33 cycles
+       before the leader's. Every answer is checked against the model. A round with no
        event must read the leaf once, and each event must make the leaf be
        read again in some round.
      - IR-1

@@ -456,7 +456,8 @@ task automatic test_follow_leader_events();
       leaf = space.leaf_addr(va);
       other_leaf = space.leaf_addr(other_va);
       c = with_adue(space.ctx(PRIV_S), 1'b1, 1'b0);
-      label = $sformatf("%s, %0d cycles after the leaf read is let go", names[kind], offset);
+      label = kind == 2 ? $sformatf("%s, other page's read let go %0d cycles before the leaf read", names[kind], 48 - offset) :
+          $sformatf("%s, %0d cycles after the leaf read is let go", names[kind], offset);
       first = follow_log.size();
       home.hold_lines[leaf[47:6]] = 1'b1;
       if (kind == 2) home.hold_lines[other_leaf[47:6]] = 1'b1;
@@ -477,12 +478,17 @@ task automatic test_follow_leader_events();
       follow_wait_held(leaf, label);
       wait_cycles(20);
 
+      // For the eviction the other page's read is let go 48 to 33 cycles
+      // before the leaf read, so that its fill comes close after the leader's
+      if (kind == 2) begin
+        home.hold_lines.delete(other_leaf[47:6]);
+        wait_cycles(48 - offset);
+      end
       home.hold_lines.delete(leaf[47:6]);
-      wait_cycles(offset);
+      if (kind != 2) wait_cycles(offset);
       case (kind)
         0: command = sd_cover(5, SDT_ADDR_ASID, c, va, sd_remap(space, va, 12, ppn), label);
         1: command = sd_cover(5, SDT_ASID, c, va, null, label);
-        2: home.hold_lines.delete(other_leaf[47:6]);
         default: ;
       endcase
       foreach (items[i]) sd_wait_lookup(items[i]);
@@ -952,8 +958,11 @@ task automatic test_walk_max_share();
 endtask
 
 // Tenants at maxima equal to their quotas, which together take every walker,
-// and the host partition at quota 0 with its maximum written as 0. The host's
-// misses still get a walker within one tenant walk.
+// and the host partition at its reset quota and maximum. The host's misses
+// still get a walker within one tenant walk. Then the host's quota and
+// maximum are written as 0, which stores maximum 1, and its next misses must
+// still be answered. With quota 0 the host starts no walk while a tenant
+// below its quota waits, so only their answer is checked, not its time.
 task automatic test_walk_max_host();
   int vm_cores[3][$];
   skh_space host;
@@ -964,13 +973,12 @@ task automatic test_walk_max_host();
   int top[2];
   int quota[2];
   bit done;
+  skh_lookup host_zero[$];
   vm_cores[0] = '{0, 1, 2};
   vm_cores[1] = '{3, 4, 5};
   walk_max_setup(vm_cores);
   quota = '{WALKERS - 4, 4};
 
-  // The host's quota of 0 with its maximum written equal gives a maximum of 1
-  reg_write(reg_offset("PART_QUOTA", 0), part_quota_value(0, 0), "host quota 0 and maximum 0");
   for (int vm = 0; vm < 2; vm++) begin
     reg_write(reg_offset("PART_QUOTA", vm + 1), part_quota_value(quota[vm], quota[vm]),
               "tenant quota and maximum");
@@ -1009,7 +1017,9 @@ task automatic test_walk_max_host();
       end
     end
     begin
-      wait_cycles(400);
+      // The tenants' first walks are cold nested walks of over a thousand
+      // cycles, so the host is measured once their walk caches are warm
+      wait_cycles(3000);
       worst = 0;
       for (int i = 4; i < 16; i++) begin
         skh_lookup item;
@@ -1023,25 +1033,42 @@ task automatic test_walk_max_host();
         if (item.latency > worst) worst = item.latency;
       end
       if (!walk_max_busy(0) || !walk_max_busy(1)) fail("the tenants' floods ended before the host was measured");
+      reg_write(reg_offset("PART_QUOTA", 0), part_quota_value(0, 0), "host quota 0 and maximum 0");
+      for (int i = 16; i < 18; i++) begin
+        bit [63:0] va;
+        va = 64'h0000_0070_0000_0000 + 64'(i) * 64'h4000_0000;
+        host.map(va, data_ppn(12), 12, PF_RWXAD);
+        host_zero.push_back(expect_fault(6 + i % 2, LANE_DTLB0, host.ctx(), va, SKH_ACC_LOAD, FLT_NONE,
+                                         "host at quota 0"));
+      end
       wait_all_idle();
       done = 1'b1;
     end
   join
   $display("walker maxima, host: host miss %0d cycles alone, at most %0d with the tenants at their maxima (bound %0d), tenants held up to %0d and %0d",
            baseline, worst, bound, top[0], top[1]);
+  foreach (host_zero[i]) begin
+    $display("walker maxima, host at quota 0: miss answered %0d after %0d cycles", host_zero[i].answered, host_zero[i].latency);
+    if (!host_zero[i].answered) fail("a host miss at quota 0 was never answered");
+  end
   if (top[0] < quota[0] || top[1] < quota[1]) fail("a tenant never reached its maximum, so the host did not compete for the last walker");
-  min_checks = 16 + 6 * 40;
+  min_checks = 18 + 6 * 40;
 endtask
 
 // Partition 1 floods alone and takes the walkers, then its maximum is
-// written down to two while partition 2 starts. Partition 1 gets no new
-// walker until it is below two, and partition 2 takes the freed ones. The
-// maximum is then written back up and partition 1 grows again.
+// written down to two while partition 2 starts. Reads out at the home never
+// exceed the walkers held, since nothing is cancelled here, so partition 1's
+// reads must never pass what it held at the write, and must stay at two or
+// below over the last 1,000 of 4,000 cycles while it still floods. Partition
+// 2 takes the freed walkers, and partition 1 grows again once its maximum is
+// raised back to WALKERS. A walker can be between two reads for a while in a
+// nested walk, so what a partition holds is taken as the most reads it had out
+// in the last 64 cycles.
 task automatic test_walk_max_lowered();
   int vm_cores[3][$];
   int window[$];
-  int ceiling;
   int at_write;
+  int settled;
   int top_after;
   int top_other;
   int regrow;
@@ -1049,34 +1076,30 @@ task automatic test_walk_max_lowered();
   vm_cores[1] = '{4, 5, 6, 7};
   walk_max_setup(vm_cores);
   walk_max_flood(0, 60);
-  wait_cycles(600);
+  at_write = 0;
+  repeat (600) begin
+    @(posedge clk);
+    window.push_back(walk_max_held(0));
+    if (window.size() > 64) void'(window.pop_front());
+  end
+  foreach (window[i]) if (window[i] > at_write) at_write = window[i];
   walk_max_flood(1, 30);
-  at_write = walk_max_held(0);
   reg_write(reg_offset("PART_QUOTA", 1), part_quota_value(8, 2), "partition 1 maximum lowered to 2");
   if (at_write <= 2) fail($sformatf("partition 1 held only %0d walkers when its maximum was lowered", at_write));
 
-  // Reads out dip for a few cycles between two reads of a walker, so the
-  // count is taken as the largest of the last eight cycles
-  ceiling = WALKERS;
+  settled = 0;
   top_after = 0;
   top_other = 0;
   for (int n = 0; n < 4000; n++) begin
     int held;
     @(posedge clk);
-    window.push_back(walk_max_held(0));
-    if (window.size() > 8) void'(window.pop_front());
-    held = 0;
-    foreach (window[i]) if (window[i] > held) held = window[i];
-    if (walk_max_held(1) > top_other) top_other = walk_max_held(1);
-    if (n < 24) continue;
-    if (n == 24) ceiling = held > 2 ? held : 2;
-    if (held > ceiling) begin
-      fail($sformatf("partition 1 went from %0d to %0d walkers after its maximum was lowered to 2", ceiling, held));
-      ceiling = held;
-    end
-    if (held < ceiling) ceiling = held > 2 ? held : 2;
+    held = walk_max_held(0);
     if (held > top_after) top_after = held;
+    if (walk_max_held(1) > top_other) top_other = walk_max_held(1);
+    if (held > at_write) fail($sformatf("partition 1 went up to %0d walkers after its maximum was lowered below the %0d it held", held, at_write));
+    if (n >= 3000 && held > settled) settled = held;
   end
+  if (!walk_max_busy(0)) fail("partition 1's flood ended before it had settled under its new maximum");
   regrow = 0;
   reg_write(reg_offset("PART_QUOTA", 1), part_quota_value(8, WALKERS), "partition 1 maximum raised");
   repeat (2000) begin
@@ -1084,11 +1107,11 @@ task automatic test_walk_max_lowered();
     if (walk_max_held(0) > regrow) regrow = walk_max_held(0);
   end
   wait_all_idle();
-  $display("walker maximum lowered: partition 1 held %0d at the write, settled at most %0d, partition 2 up to %0d, partition 1 up to %0d after raising it again",
-           at_write, ceiling, top_other, regrow);
-  if (ceiling > 2) fail($sformatf("partition 1 still held %0d walkers 4,000 cycles after its maximum was lowered to 2", ceiling));
+  $display("walker maximum lowered: partition 1 held %0d at the write, at most %0d after it and %0d over its last 1,000 cycles, partition 2 up to %0d, partition 1 up to %0d after raising it again",
+           at_write, top_after, settled, top_other, regrow);
+  if (settled > 2) fail($sformatf("partition 1 still had %0d reads out 3,000 cycles after its maximum was lowered to 2", settled));
   if (top_other < WALKERS - 2) fail($sformatf("partition 2 held at most %0d walkers beside partition 1's two", top_other));
-  if (regrow <= 2 && walk_max_busy(0)) fail("partition 1 did not grow past two walkers after its maximum was raised");
+  if (regrow <= 2) fail("partition 1 did not grow past two walkers after its maximum was raised");
   min_checks = 4 * 60 + 4 * 30;
 endtask
 
