@@ -164,7 +164,7 @@ specification alone.
    * - IR-4
      - A transactional miss found the plain entry of its page waiting, not walking, and took its own entry without following. Both walked, the transactional walk logged A, the plain walk set A, and END aborted with the A/D-conflict reason.
      - medium
-     - A miss follows the oldest entry of its context and page, waiting or walking. Duplicate L2 fills of one page overwrite the existing way.
+     - A miss follows the oldest entry of its context and page, waiting or walking. A second L2 fill of a page clears the older copy in its set as it writes, so one copy remains.
      - ``top_follow_tx_behind_plain``
    * - IR-5
      - The token holder's transactional miss followed another core's plain walk, whose compare-and-set snooped the holder's read set. The holder answered RETRY and waited on the walk until the 512-cycle limit aborted it.

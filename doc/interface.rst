@@ -1371,7 +1371,9 @@ lane as a fresh lookup. We send a core's oldest parked miss only while the
 entries the core holds plus its replays still in the lanes are fewer than its
 share, and a new miss of a core waits behind the core's parked misses. So a
 replay that misses again always gets an entry, and a core's parked misses get
-entries in the order they parked. For example, at eight cores a core that sends
+entries in the order they parked. A parked miss is held in a register for one
+cycle before it joins the replay queue, so its replay enters the lanes two
+cycles after it parked at the earliest. For example, at eight cores a core that sends
 six misses to pages that are not in the L2 takes two entries and parks four.
 When one of its walks has answered, its oldest parked miss is replayed, and it
 hits if another walk has filled its page meanwhile, merges with a matching
@@ -1430,7 +1432,9 @@ dead entry is never followed.
 A transactional miss of the core that holds the serialization token never
 follows. It takes an entry that waits for a walker at once. The walk it would
 follow may send a compare-and-set that snoops the holder's read set, and the
-holder would answer RETRY to that snoop while it waited on the same walk.
+holder would answer RETRY to that snoop while it waited on the same walk. A
+transactional entry that is following when its core takes the token waits for
+a walker from the next cycle.
 
 What a following entry does depends on how its leader ends:
 

@@ -92,6 +92,7 @@ module skh_l2tlb_mq #(
   localparam CAP_VALUE = MQ_ENTRIES / CORES;
   localparam [CNT_W-1:0] CORE_CAP = CAP_VALUE[CNT_W-1:0];
   localparam [CNT_W-1:0] CNT_ONE = 1;
+  localparam LOWER_W = 2;
 
   input wire clk;
   input wire rst_n;
@@ -357,23 +358,12 @@ module skh_l2tlb_mq #(
     end
   end
 
-  // Entries held per core, counted by the core of the miss that allocated them.
-  // We count from the entry state rather than keep a counter, so the count has
-  // no path from this cycle's walk result or allocations.
-  reg [CORES*CNT_W-1:0] held;
+  // Entries held per core, counted by the core of the miss that allocated
+  // them. The count is a register that follows every allocation and answer,
+  // so the cap check has no path from the entry fields.
+  reg [CORES*CNT_W-1:0] held_q;
 
-  always @(*) begin
-    held = {CORES * CNT_W{1'b0}};
-    for (c = 0; c < CORES; c = c + 1) begin
-      for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-        if ((state_q[e] != ST_FREE) && (core_q[e] == c[CORE_W-1:0])) begin
-          held[c*CNT_W+:CNT_W] = held[c*CNT_W+:CNT_W] + CNT_ONE;
-        end
-      end
-    end
-  end
-
-  assign count_o = held;
+  assign count_o = held_q;
 
   // Lookups of following entries, one at a time. An entry is shown once the
   // fill engine is idle, so the fill of its leader has been written.
@@ -436,7 +426,12 @@ module skh_l2tlb_mq #(
   reg [MQ_ENTRIES-1:0] freeing;
   reg [MQ_ENTRIES-1:0] taken;
   reg [MQ_ENTRIES-1:0] cand;
-  reg [MQ_ENTRIES-1:0] first;
+  reg [MQ_ENTRIES-1:0] free_left;
+  reg [MQ_ENTRIES-1:0] free_pick[0:LANES-1];
+  reg [LANES-1:0] free_any;
+  reg [LANES-1:0] allocs;
+  reg [LOWER_W-1:0] lower;
+  reg [CORES*CNT_W-1:0] held_next;
   reg [MQ_ENTRIES-1:0] merge_into[0:LANES-1];
   reg [LANES-1:0] merged;
   reg [LANES-1:0] park;
@@ -457,11 +452,25 @@ module skh_l2tlb_mq #(
   reg [MAX_CORES-1:0] order_hold;
   reg room;
 
+  // Free entries in order, from the registered state alone. A lane that
+  // allocates takes the first free entry that no lower lane took, so lane l
+  // takes free_pick[n] after n lower lanes allocated.
+  always @(*) begin
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      free_left[e] = (state_q[e] == ST_FREE);
+    end
+    for (l = 0; l < LANES; l = l + 1) begin
+      free_pick[l] = free_left & (~free_left + {{(MQ_ENTRIES - 1) {1'b0}}, 1'b1});
+      free_any[l] = |free_left;
+      free_left = free_left & ~free_pick[l];
+    end
+  end
+
   always @(*) begin
     under_cap  = {MAX_CORES{1'b0}};
     order_hold = {MAX_CORES{1'b0}};
     for (c = 0; c < CORES; c = c + 1) begin
-      under_cap[c]  = (held[c*CNT_W+:CNT_W] < CORE_CAP);
+      under_cap[c]  = (held_q[c*CNT_W+:CNT_W] < CORE_CAP);
       order_hold[c] = order_hold_i[c];
     end
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
@@ -470,7 +479,9 @@ module skh_l2tlb_mq #(
       walk_begun[e] = (state_q[e] == ST_WALK) || starting[e] || (state_q[e] == ST_PROBE) ||
           (fq_issue_i && (sh_mq_q == e[MQ_W-1:0]));
     end
-    taken = {MQ_ENTRIES{1'b0}};
+    taken  = {MQ_ENTRIES{1'b0}};
+    allocs = {LANES{1'b0}};
+    lower  = {LOWER_W{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
       lane_key = walk_key(al_ctx_i[l*CTX_W+:CTX_W]);
       lane_core = al_core_i[l*CORE_W+:CORE_W];
@@ -507,14 +518,36 @@ module skh_l2tlb_mq #(
       end
       follow[l] = (|lead_cand) && !(al_tx_i[l] && holder_any[lane_core]);
 
-      for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-        cand[e] = (state_q[e] == ST_FREE) && !taken[e];
-      end
-      first = cand & (~cand + {{(MQ_ENTRIES - 1) {1'b0}}, 1'b1});
-      room = (|cand) && under_cap[lane_core] && (al_replay_i[l] || !order_hold[lane_core]);
+      room = free_any[lower] && under_cap[lane_core] && (al_replay_i[l] || !order_hold[lane_core]);
       park[l] = al_valid_i[l] && !merged[l] && !room;
-      alloc_into[l] = (al_valid_i[l] && !merged[l] && room) ? first : {MQ_ENTRIES{1'b0}};
+      allocs[l] = al_valid_i[l] && !merged[l] && room;
+      alloc_into[l] = allocs[l] ? free_pick[lower] : {MQ_ENTRIES{1'b0}};
       taken = taken | alloc_into[l];
+      lower = lower + {{(LOWER_W - 1) {1'b0}}, allocs[l]};
+    end
+  end
+
+  // Held count after this cycle's allocations and answer. A core enters at
+  // most one lane a cycle, and the done port frees at most one entry.
+  always @(*) begin
+    held_next = held_q;
+    for (c = 0; c < CORES; c = c + 1) begin
+      for (l = 0; l < LANES; l = l + 1) begin
+        if (allocs[l] && (al_core_i[l*CORE_W+:CORE_W] == c[CORE_W-1:0])) begin
+          held_next[c*CNT_W+:CNT_W] = held_next[c*CNT_W+:CNT_W] + CNT_ONE;
+        end
+      end
+      if (dn_answer_o && (dn_core == c[CORE_W-1:0])) begin
+        held_next[c*CNT_W+:CNT_W] = held_next[c*CNT_W+:CNT_W] - CNT_ONE;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= {CORES * CNT_W{1'b0}};
+    end else begin
+      held_q <= held_next;
     end
   end
 

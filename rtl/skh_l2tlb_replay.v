@@ -4,6 +4,8 @@
 // lane as a fresh lookup. We send a core's head out only while the entries the
 // core holds plus its replays in flight stay under its cap, so a replay that
 // misses again always finds room. The queue is as deep as a core has miss ids.
+// A parked miss is registered for a cycle before it joins the queue, so the
+// miss queue's allocation does not reach the slots in one cycle.
 module skh_l2tlb_replay #(
     parameter CORES = 8
 ) (
@@ -85,36 +87,60 @@ module skh_l2tlb_replay #(
       reg [CTX_W-1:0] ctx_q[0:SLOTS-1];
 
       // This core's lane at S4, at most one a cycle
-      reg push;
+      reg park;
       reg back;
+      reg [MISS_ID_W-1:0] park_id;
+      reg [ACC_W-1:0] park_acc;
+      reg park_tx;
+      reg [VPN_W-1:0] park_vpn;
+      reg [CTX_W-1:0] park_ctx;
+      integer l;
+
+      always @(*) begin
+        park = 1'b0;
+        back = 1'b0;
+        park_id = {MISS_ID_W{1'b0}};
+        park_acc = {ACC_W{1'b0}};
+        park_tx = 1'b0;
+        park_vpn = {VPN_W{1'b0}};
+        park_ctx = {CTX_W{1'b0}};
+        for (l = 0; l < LANES; l = l + 1) begin
+          if (lane_core_i[l*CORE_W+:CORE_W] == CORE_ID) begin
+            back = back | back_valid_i[l];
+            if (park_valid_i[l]) begin
+              park = 1'b1;
+              park_id = park_id | park_id_i[l*MISS_ID_W+:MISS_ID_W];
+              park_acc = park_acc | park_acc_i[l*ACC_W+:ACC_W];
+              park_tx = park_tx | park_tx_i[l];
+              park_vpn = park_vpn | park_vpn_i[l*VPN_W+:VPN_W];
+              park_ctx = park_ctx | park_ctx_i[l*CTX_W+:CTX_W];
+            end
+          end
+        end
+      end
+
+      // Park stage
+      reg push;
       reg [MISS_ID_W-1:0] push_id;
       reg [ACC_W-1:0] push_acc;
       reg push_tx;
       reg [VPN_W-1:0] push_vpn;
       reg [CTX_W-1:0] push_ctx;
-      integer l;
 
-      always @(*) begin
-        push = 1'b0;
-        back = 1'b0;
-        push_id = {MISS_ID_W{1'b0}};
-        push_acc = {ACC_W{1'b0}};
-        push_tx = 1'b0;
-        push_vpn = {VPN_W{1'b0}};
-        push_ctx = {CTX_W{1'b0}};
-        for (l = 0; l < LANES; l = l + 1) begin
-          if (lane_core_i[l*CORE_W+:CORE_W] == CORE_ID) begin
-            back = back | back_valid_i[l];
-            if (park_valid_i[l]) begin
-              push = 1'b1;
-              push_id = push_id | park_id_i[l*MISS_ID_W+:MISS_ID_W];
-              push_acc = push_acc | park_acc_i[l*ACC_W+:ACC_W];
-              push_tx = push_tx | park_tx_i[l];
-              push_vpn = push_vpn | park_vpn_i[l*VPN_W+:VPN_W];
-              push_ctx = push_ctx | park_ctx_i[l*CTX_W+:CTX_W];
-            end
-          end
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          push <= 1'b0;
+        end else begin
+          push <= park;
         end
+      end
+
+      always @(posedge clk) begin
+        push_id  <= park_id;
+        push_acc <= park_acc;
+        push_tx  <= park_tx;
+        push_vpn <= park_vpn;
+        push_ctx <= park_ctx;
       end
 
       // Pop shifts every slot down by one, and a push lands behind the last
@@ -141,7 +167,7 @@ module skh_l2tlb_replay #(
           end
           dead_next[k] = dead_next[k] || (tx_next[k] && tx_abort_i[core]);
           if (push && (kept == k[SLOT_CNT_W-1:0])) begin
-            dead_next[k] = 1'b0;
+            dead_next[k] = push_tx && tx_abort_i[core];
             tx_next[k]   = push_tx;
           end
         end
@@ -190,7 +216,7 @@ module skh_l2tlb_replay #(
       end
 
       assign sel_o[core] = sel_q;
-      assign hold_o[core] = (count_q != {SLOT_CNT_W{1'b0}}) || (flight_q != {SLOT_CNT_W{1'b0}});
+      assign hold_o[core] = push || (count_q != {SLOT_CNT_W{1'b0}}) || (flight_q != {SLOT_CNT_W{1'b0}});
       assign head_id_o[core*MISS_ID_W+:MISS_ID_W] = id_q[0];
       assign head_acc_o[core*ACC_W+:ACC_W] = acc_q[0];
       assign head_tx_o[core] = tx_q[0];

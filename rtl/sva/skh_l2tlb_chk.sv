@@ -163,6 +163,22 @@ module skh_l2tlb_chk #(
     for (int e = 0; e < MQ_ENTRIES; e++) probing[e] = (mq_state[e] == MQ_PROBE);
   end
 
+  // The held counts, kept as registers, match the entries
+  for (genvar c = 0; c < CORES; c++) begin : g_held
+    logic [CNT_W-1:0] entries;
+
+    always_comb begin
+      entries = '0;
+      for (int e = 0; e < MQ_ENTRIES; e++) begin
+        if (mq_state[e] != '0 && mq_core[e] == CORE_W'(c)) entries++;
+      end
+    end
+
+    a_held_count :
+    assert property (@(posedge clk) disable iff (!rst_n) mq_count[c*CNT_W+:CNT_W] == entries)
+    else $error("core %0d held count %0d, entries %0d", c, mq_count[c*CNT_W+:CNT_W], entries);
+  end
+
   a_one_probe :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(probing))
   else $error("entries %b look up the L2 at once", probing);

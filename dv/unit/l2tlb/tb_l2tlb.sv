@@ -2282,6 +2282,36 @@ module tb_l2tlb;
     foreach (requests[i]) wait_answer(requests[i], "follow, leader cancelled");
     wait_idle("follow, leader cancelled");
 
+    // A leader whose result meets a shootdown of its page goes back to
+    // waiting, and so does its follower
+    requests.delete();
+    k = 0;
+    page = fresh_page(k, 1'b0);
+    hold_done = 1'b1;
+    first = stale_taken;
+    requests.push_back(issue(0, k, page, 1'b0, 0));
+    wait_walks(k, page, walks_of(k, page) + 1, "follow, leader stale");
+    requests.push_back(issue(1, k, page, 1'b1, 0));
+    wait_following(1, "follow, leader stale");
+    @(negedge clk);
+    change_kind = SDT_ADDR_ASID;
+    change_k = k;
+    change_p = page;
+    begin
+      skh_sdcmd_t cmd;
+      cmd = '0;
+      cmd.kind = SDT_ADDR_ASID;
+      cmd.asid = contexts[k].satp[59:44];
+      cmd.addr = page_va(k, page);
+      stale_cmd = cmd;
+      stale_pending = 1'b1;
+      hold_done = 1'b0;
+    end
+    foreach (requests[i]) wait_answer(requests[i], "follow, leader stale");
+    wait_idle("follow, leader stale");
+    if (stale_taken == first) fail("follow, leader stale: the old result was not taken stale");
+    k = 1;
+
     // An aborted transactional leader is answered dead and its plain
     // follower is walked
     requests.delete();
