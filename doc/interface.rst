@@ -1425,9 +1425,12 @@ walker.
 
 A following entry is never offered to a walker. It holds a place in its
 core's share like any other entry, and later misses merge into it under the
-usual rules, with its lookup in flight counting as a started walk. A leader is
-waiting or walking and never follows itself, so followers form no chain. A
-dead entry is never followed.
+usual rules, with its lookup in flight counting as a started walk from the
+cycle it is offered to its bank. An entry whose result waits at the head of
+the done path takes no more requesters and is not followed, so a miss that
+arrives then takes an entry of its own. A leader waits or walks and never
+follows another entry, so followers form no chains. A dead entry is never
+followed.
 
 A transactional miss of the core that holds the serialization token never
 follows. It takes an entry that waits for a walker at once. The walk it would

@@ -741,6 +741,7 @@ module skh_l2tlb #(
   end
 
   // Done path source
+  wire dn_pending = fr_valid_q || dq_valid;
   wire [MQ_W-1:0] dn_mq = fr_valid_q ? fq_mq : dq_mq;
   wire dn_fill_in = !fr_valid_q && dq_fill;
   wire dn_deferred = !fr_valid_q && dq_deferred;
@@ -783,6 +784,7 @@ module skh_l2tlb #(
       .walk_requeue_i(walk_requeue_i),
       .offer_valid_i(walk_done_valid_i),
       .offer_mq_i(walk_done_mq_i),
+      .dn_head_i(dn_pending),
       .dn_valid_i(dn_accept),
       .dn_mq_i(dn_mq),
       .dn_fill_i(dn_fill_in),
@@ -857,7 +859,6 @@ module skh_l2tlb #(
   end
 
   wire dn_collide = |(dn_cores & lane_cores);
-  wire dn_pending = fr_valid_q || dq_valid;
 
   assign dn_accept = dn_pending && !dn_collide && !(fl_busy && dn_fillable);
   assign fr_take   = fr_valid_q && dn_accept;

@@ -43,6 +43,7 @@ module skh_l2tlb_mq #(
     walk_requeue_i,
     offer_valid_i,
     offer_mq_i,
+    dn_head_i,
     dn_valid_i,
     dn_mq_i,
     dn_fill_i,
@@ -131,7 +132,8 @@ module skh_l2tlb_mq #(
   input wire offer_valid_i;
   input wire [MQ_W-1:0] offer_mq_i;
 
-  // Walk result, accepted this cycle
+  // Walk result at the head of the done path, and accepted this cycle
+  input wire dn_head_i;
   input wire dn_valid_i;
   input wire [MQ_W-1:0] dn_mq_i;
   input wire dn_fill_i;
@@ -417,13 +419,16 @@ module skh_l2tlb_mq #(
   // replayed, so parked misses keep their order. Only replays pass that hold,
   // because the replay unit sends them out against room it has counted.
   // Every miss of a page comes down the lane of its bank, so the misses of one
-  // cycle never meet at one entry or leader.
+  // cycle never meet at one entry or leader. A miss neither joins nor follows
+  // an entry whose result is at the head of the done path, taken this cycle
+  // or not, and an entry shown for its lookup counts as looking up. Both keep
+  // the answer decision and the lane grant off the allocation path.
   localparam [KEY_W-1:0] PERM_MASK = {
     {(KEY_W - PERM_LSB - PERM_KEY_W) {1'b0}}, {PERM_KEY_W{1'b1}}, {PERM_LSB{1'b0}}
   };
 
   reg [MQ_ENTRIES-1:0] starting;
-  reg [MQ_ENTRIES-1:0] freeing;
+  reg [MQ_ENTRIES-1:0] at_head;
   reg [MQ_ENTRIES-1:0] taken;
   reg [MQ_ENTRIES-1:0] cand;
   reg [MQ_ENTRIES-1:0] free_left;
@@ -475,9 +480,9 @@ module skh_l2tlb_mq #(
     end
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       starting[e] = walk_start_valid_i && (walk_start_mq_i == e[MQ_W-1:0]);
-      freeing[e] = dn_answer_o && (dn_mq_i == e[MQ_W-1:0]);
+      at_head[e] = dn_head_i && (dn_mq_i == e[MQ_W-1:0]);
       walk_begun[e] = (state_q[e] == ST_WALK) || starting[e] || (state_q[e] == ST_PROBE) ||
-          (fq_issue_i && (sh_mq_q == e[MQ_W-1:0]));
+          (sh_valid_q && (sh_mq_q == e[MQ_W-1:0]));
     end
     taken  = {MQ_ENTRIES{1'b0}};
     allocs = {LANES{1'b0}};
@@ -489,7 +494,7 @@ module skh_l2tlb_mq #(
       lane_store = (lane_acc == ACC_STORE);
       lane_ad = al_ctx_i[l*CTX_W+CTX_ADUE] || al_ctx_i[l*CTX_W+CTX_HADUE];
       for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-        cand[e] = al_valid_i[l] && (state_q[e] != ST_FREE) && !freeing[e] && !dead_q[e] &&
+        cand[e] = al_valid_i[l] && (state_q[e] != ST_FREE) && !at_head[e] && !dead_q[e] &&
             (key_q[e] == lane_key) && (vpn_q[e] == al_vpn_i[l*VPN_W+:VPN_W]) &&
             (al_tx_i[l] ? (tx_q[e] && (core_q[e] == lane_core)) : !tx_q[e]) &&
             !(walk_begun[e] && !acc_q[e][lane_acc] && (lane_store || lane_ad));
@@ -500,7 +505,7 @@ module skh_l2tlb_mq #(
       // Leader: the oldest entry of the context and page, waiting or walking
       for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
         lead_cand[e] = al_valid_i[l] && ((state_q[e] == ST_WAIT) || (state_q[e] == ST_WALK)) &&
-            !freeing[e] && !dead_q[e] && ((key_q[e] & ~PERM_MASK) == (lane_key & ~PERM_MASK)) &&
+            !at_head[e] && !dead_q[e] && ((key_q[e] & ~PERM_MASK) == (lane_key & ~PERM_MASK)) &&
             (vpn_q[e] == al_vpn_i[l*VPN_W+:VPN_W]);
       end
       for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
