@@ -138,11 +138,16 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Regression | every test passes | 201 passed, 0 failed, 1 known failure (listed below) | `make test` |
 | Mutants | every one killed, proved equivalent or waived (two at most) | 50 rows: 45 killed, 3 proved equivalent (M007, M011, M017), 2 waived (M012, M038), none survive | `make mutants` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -459.5 ps, 99,305 failing endpoints; 1,777,781 cells, 323,016 registers, 300,121 um2 | `make synth` |
+| Setup slack of the L1 TLB alone (skh_l1tlb), full size, 533 MHz at the slow corner, before placement, register to register | no negative slack | worst +64.4 ps (+1.3 ps before the L1 changes below); 86,519 cells, 15,531 registers | `make synth SYN_TOP=skh_l1tlb SYN_PARAMS=CORE_ID=0 SYN_SDC="syn/skh_top.sdc syn/skh_top_synth.sdc syn/skh_unit_reg2reg.sdc"` |
 | Protocol models | no error, under 5 minutes each | message model 23.4 M states in 149 s, walker run 2.8 M states in 241 s, pipeline model 0.7 M states in 10 s, no error (not rerun with the token unit's retry table) | `make model` |
 
-The synthesis figure was measured before the last two fixes, the A/D unit's
-handling of requests that wait across an abort and the miss queue's dead flag
-to the walker pool, which add a few flops and gates.
+The full-size synthesis figure was measured before the last fixes: the A/D
+unit's handling of requests that wait across an abort, the miss queue's dead
+flag to the walker pool, the A/D unit's parked compare-and-sets and log
+entries taken back at a walk restart, and the L1 TLB's context register and
+moved compare. The L1 figure comes from a synthesis of skh_l1tlb alone with
+port paths left untimed (`syn/skh_unit_reg2reg.sdc`), because a unit's ports
+carry the full chip's 60% port delays.
 
 ## Known issues
 
@@ -176,7 +181,17 @@ Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
   the memory port's snoop slot into a write set's request line (-393 ps),
   through the L1 CAM's registered context compare into its hit register
   (-383 ps), and from the miss queue's core field into its context register
-  (-349 ps). skh_adupd and the memory port end no failing path.
+  (-349 ps). skh_adupd and the memory port end no failing path. The L1 now
+  registers `ctx_i`, compares the context beside the page number in cycle 0
+  and checks every entry's permissions beside the pick in cycle 1. Alone, with
+  the full chip's port delays, it still fails from ports: `tx_hold_i` to the
+  lookup ready outputs (-427.9 ps, -456.0 ps before, a path straight through
+  the block), the L2 answer ports into the victim pointer and the answer
+  registers (-168.4 ps, -222.1 ps before), `tx_active_i` (-75.1 ps, -191.3 ps
+  before), and the lookup address into the cycle 0 hit register (-25.1 ps,
+  which passed before). With the constraints as they are, the run reports
+  -427.9 ps and 2,858 failing endpoints, against -456.0 ps and 1,988 before.
+  The full chip has not been synthesized again with these changes.
 * Lookups under the shootdown latency test's command rate. With ASID and VMID
   commands every few cycles, each walk is made stale about nine times, and
   of 225 lookups answered 153 take more than 40 cycles (slowest 7,425).
