@@ -127,16 +127,22 @@ Translation lookups
    * - ``ctx_i``
      - in
      - 201 a core
-     - translation context, sampled with every accepted lookup
+     - translation context, taken one cycle before each accepted lookup
 
 The context bundle holds, from bit 0: effective privilege (2 bits, U=0, S=1,
 M=3, with MPRV already applied by the core for data accesses), V, sstatus.SUM,
 sstatus.MXR, vsstatus.SUM, vsstatus.MXR, menvcfg.ADUE, henvcfg.ADUE, then satp,
 vsatp and hgatp of 64 bits each in the layout of the privileged architecture.
-The block keeps no other copy of these registers, so a core can change them
-in any cycle and each lookup is translated with the value it was accepted
-with. As usual, a core must issue a shootdown when it changes a page table or
-reuses an ASID or VMID.
+The block registers ``ctx_i`` at its input, and a lookup accepted in cycle
+n is translated with the value ``ctx_i`` had in cycle n-1. So a core that
+changes its context in cycle n can present a lookup under the new context
+from cycle n+1 on, and a lookup accepted in cycle n itself still gets the old
+one. For example, a core that drops from S to U in cycle 10 gets a U-mode
+check for a lookup accepted in cycle 11 and an S-mode check for one accepted
+in cycle 10. The register loads in reset as well, so a lookup accepted in the
+first cycle after reset gets the context driven in the last cycle of reset.
+The block keeps no other copy of these registers. As usual, a core must issue
+a shootdown when it changes a page table or reuses an ASID or VMID.
 
 Tags must be unique among a core's outstanding ITLB lookups, and among its
 outstanding DTLB lookups over both lanes. Each answer comes back on the lane
@@ -622,11 +628,13 @@ Reset clears every entry.
 Timing
 ~~~~~~
 
-A lookup accepted in cycle 0 that hits the L1 is answered in cycle 2. A lookup
-that misses the L1 and hits the L2 TLB is answered in cycle 8, six cycles after
-the L1 found the miss, when no other lookup competes for its L2 bank. These
-are the figures the testbench measures. Lookups that translate without an
-entry, and non-canonical addresses, are answered in cycle 2.
+A lookup accepted in cycle 0 that hits the L1 is answered in cycle 2. The L1
+compares the page number and the context in cycle 0, and in cycle 1 picks the
+first entry that hit, reads it and checks the permissions and A and D. A
+lookup that misses the L1 and hits the L2 TLB is answered in cycle 8, six
+cycles after the L1 found the miss, when no other lookup competes for its L2
+bank. These are the figures the testbench measures. Lookups that translate
+without an entry, and non-canonical addresses, are answered in cycle 2.
 
 Walk latency depends on memory. On top of the memory's latency, a walk spends
 two cycles between the choice of its miss and ``walk_start_valid``, two
@@ -1407,7 +1415,9 @@ lane as a fresh lookup. We send a core's oldest parked miss only while the
 entries the core holds plus its replays still in the lanes are fewer than its
 share, and a new miss of a core waits behind the core's parked misses. So a
 replay that misses again always gets an entry, and a core's parked misses get
-entries in the order they parked. For example, at eight cores a core that sends
+entries in the order they parked. A parked miss is held in a register for one
+cycle before it joins the replay queue, so its replay enters the lanes two
+cycles after it parked at the earliest. For example, at eight cores a core that sends
 six misses to pages that are not in the L2 takes two entries and parks four.
 When one of its walks has answered, its oldest parked miss is replayed, and it
 hits if another walk has filled its page meanwhile, merges with a matching
@@ -1459,14 +1469,19 @@ walker.
 
 A following entry is never offered to a walker. It holds a place in its
 core's share like any other entry, and later misses merge into it under the
-usual rules, with its lookup in flight counting as a started walk. A leader is
-waiting or walking and never follows itself, so followers form no chain. A
-dead entry is never followed.
+usual rules, with its lookup in flight counting as a started walk from the
+cycle it is offered to its bank. An entry whose result waits at the head of
+the done path takes no more requesters and is not followed, so a miss that
+arrives then takes an entry of its own. A leader waits or walks and never
+follows another entry, so followers form no chains. A dead entry is never
+followed.
 
 A transactional miss of the core that holds the serialization token never
 follows. It takes an entry that waits for a walker at once. The walk it would
 follow may send a compare-and-set that snoops the holder's read set, and the
-holder would answer RETRY to that snoop while it waited on the same walk.
+holder would answer RETRY to that snoop while it waited on the same walk. A
+transactional entry that is following when its core takes the token waits for
+a walker from the next cycle.
 
 What a following entry does depends on how its leader ends:
 
