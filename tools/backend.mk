@@ -41,7 +41,7 @@ coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
 report_json: 'report.json'
-log_file: 'eqcheck.log'
+log_file: 'proof.log'
 budget_wall_s: $(3)
 endef
 
