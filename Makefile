@@ -162,7 +162,7 @@ pnr-eq.%:
 	@dir=$(abspath $(PNR_DIR))/$*; routed=$$dir/flow/results/asap7/$*/base/6_final.v; \
 	test -f $$routed || { echo "pnr $*: no routed netlist, run make pnr"; exit 1; }; \
 	test -d $$dir/eq/in/stages || { echo "pnr $*: no synthesis stages, run make pnr"; exit 1; }; \
-	rm -f $$dir/eq/in/ref.v $$dir/eq/in/ref.v.boxes $$dir/eq/in/routed.v $$dir/eq/report.json $$dir/eq/eqcheck.log; \
+	rm -f $$dir/eq/in/ref.v $$dir/eq/in/ref.v.boxes $$dir/eq/in/routed.v $$dir/eq/report.json $$dir/eq/proof.log; \
 	$(call eq_ref,$(SYN_LIST),$*,$(PNR_PARAMS.$*),$$dir/eq/in/ref.v,$(SYN_MACRO_LIBS)) >$$dir/eq/ref.log 2>&1 \
 	  || { cat $$dir/eq/ref.log; echo "pnr $*: FAILED to write the reference"; exit 1; }; \
 	cp $$routed $$dir/eq/in/routed.v; \
