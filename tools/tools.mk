@@ -6,6 +6,13 @@
 SIM_CHECK = poppy sim --lint-only -f {files} --top {top}
 SIM_RUN = poppy sim -f {files} --top {top} --seed {seed} --two-state=random:{seed} --two-state-scope {top}.dut
 
+# The same runs as rows of a batch over one file list and top ({rows} holds a
+# row a test, results go to {out}). The batch builds each distinct set of
+# compile options once, and the start-state seed is one of them, so the
+# runner gives every test of a configuration the same {state}.
+SIM_BATCH = poppy batch --plain -f {files} --top {top} --lanes {rows} --out {out} -j {jobs}
+SIM_ROW = --two-state=random:{state} --two-state-scope {top}.dut --seed {seed}
+
 # Synthesis lint, called as $(call syn_lint,file list,top,parameters,black boxes).
 # It refuses latches, loops, undriven and multiply driven nets, and reads
 # macros from their port-only views.
