@@ -42,7 +42,7 @@ ELAB_LIST := $(RTL_LIST)
 MODEL_DIR := dv/protocol
 MODELS = $(wildcard $(MODEL_DIR)/*.m)
 
-export SIM_CHECK SIM_RUN
+export SIM_CHECK SIM_RUN SIM_BATCH SIM_ROW
 
 # Coverage build in Verilator, one a testbench configuration
 COVERAGE_BUILD = verilator --binary --timing --assert --coverage-line --coverage-user \
