@@ -95,9 +95,21 @@ These parts are built and run at the top level for every core, with
 `make ci` is the test command. It runs `lint` (Verilator and slang on the
 default build and the parameter corners), `test` (the self-checking unit and
 top-level tests listed in `dv/tests/cases/regress.list`, then `make isa`),
-`elab` (the synthesis tool's structural checks) and `mutants`. `make isa`
+`elab` (the synthesis tool's structural checks), `mutants` and `coverage`.
+The test runner builds each testbench configuration (file list, top and
+defines of a list line) once and runs all of its tests from that build, so
+the tests of one configuration start the design from the same random state.
+`make isa`
 checks the translation reference model against Spike on the cases of
 `dv/tests/cases/isa` (see [doc/isa_crosscheck.rst](doc/isa_crosscheck.rst)).
+`make coverage` builds each configuration once in Verilator with line, branch
+and user coverage, runs every listed test from it and reports the RTL's line
+and branch coverage by unit and in total from the passing runs. It fails
+below 90% of lines or branches, on a user cover point never hit, and on a
+test that fails under Verilator and is not a known failure. The checkers and
+every other exclusion are listed with their reasons in
+`dv/coverage/exclusions.tsv`, and `build/coverage/missed.txt` lists the missed
+lines and branches by unit.
 `make mutants` applies the one-line faults of `dv/mutants/mutants.tsv` to
 copies of the RTL and runs the test named for each. A survivor counts as
 equivalent only when its proof in `dv/mutants/equiv` passes on the same
@@ -106,8 +118,10 @@ row. `make model` runs the protocol models of `dv/protocol/`, and `make synth`
 synthesizes the full-size default build and times it before placement, both
 outside CI. Tests listed in `dv/tests/cases/known_fail.list` are reported as
 known failures and do not fail `make test`. `make ci` on a clone took 23
-minutes on an eight-core machine. That is past the aim of ten minutes for
-lint, test and elab, and within the half hour aimed at once mutants join.
+minutes on an eight-core machine before coverage joined it. That is past the
+aim of ten minutes for lint, test and elab, and within the half hour aimed at
+once mutants join. With coverage it must stay within 30 minutes on eight cores
+and 100 minutes on two, which has not been measured yet.
 
 The simulator and synthesis tool are named only in `tools/`, whose README gives
 their versions and which tool runs each step. The other steps use Verilator
@@ -136,6 +150,7 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Lint, default build and six corners | clean | clean, Verilator and slang | `make lint` |
 | Latches, loops, drivers | none | none | `make elab` |
 | Regression | every test passes | 201 passed, 0 failed, 1 known failure (listed below) | `make test` |
+| Line and branch coverage of the RTL, every unit | 90% of lines and of branches, every cover point hit | not measured: the full run has not been made (see known issues) | `make coverage` |
 | Mutants | every one killed, proved equivalent or waived (two at most) | 50 rows: 45 killed, 3 proved equivalent (M007, M011, M017), 2 waived (M012, M038), none survive | `make mutants` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -459.5 ps, 99,305 failing endpoints; 1,777,781 cells, 323,016 registers, 300,121 um2 | `make synth` |
 | Protocol models | no error, under 5 minutes each | message model 23.4 M states in 149 s, walker run 2.8 M states in 241 s, pipeline model 0.7 M states in 10 s, no error (not rerun with the token unit's retry table) | `make model` |
@@ -148,9 +163,16 @@ to the walker pool, which add a few flops and gates.
 
 Features not built yet:
 
-* The coverage, formal and layout targets (`make coverage`, `make formal`,
-  `make pnr`). The token's exclusivity is written as a clocked assertion for a
-  proof at two cores but has not been proved.
+* The formal and layout targets (`make formal`, `make pnr`). The token's
+  exclusivity is written as a clocked assertion for a proof at two cores but
+  has not been proved.
+* The coverage figures. `make coverage` has run end to end only on the leaf
+  tests of the FIFO and arbiter. Its first full run, and the time that it adds
+  to `make ci`, are still to be measured, and the figures may fall short of
+  the 90% target. The top-level testbench passes Verilator's lint but has not
+  yet been built and run in Verilator. The test plan names no cover points,
+  and the testbench has no covergroups, so the user coverage check has
+  nothing to check yet.
 
 Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
 
@@ -213,7 +235,3 @@ Known weaknesses of what is built:
 * `top_pc_own_walker_cas` covers one plain load at one timing, with no store
   and no guest. `top_pc_retry_with_committed_data` covers a committed line
   that waits for WDAT credits, not one whose WriteBack the home has accepted.
-* The top-level testbench does not build under Verilator, because a task of
-  the isolation test forks processes that use its arguments (Verilator's
-  IMPURE error). The simulator runs it, so make test is unaffected, but a
-  coverage run in Verilator needs that task rewritten first.
