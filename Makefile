@@ -12,8 +12,9 @@ model_cc = cc -O2 -mcx16 -o $(2) $(1) -lpthread
 MODEL_TIMEOUT = 300
 MODEL_PASS_TEXT = No error found
 
-# Open tools that CI needs on PATH as well, the last three for the mutant proofs
-CI_TOOLS += verilator slang yosys sby yices
+# Open tools that CI needs on PATH as well: Yosys, SymbiYosys and its
+# solvers for the mutant proofs and make formal
+CI_TOOLS += verilator slang yosys sby yices yices-smt2 yosys-abc
 
 SHELL := /bin/bash
 .SHELLFLAGS := -euo pipefail -c
@@ -44,9 +45,9 @@ MODELS = $(wildcard $(MODEL_DIR)/*.m)
 
 export SIM_CHECK SIM_RUN
 
-.PHONY: ci lint test isa elab synth model mutants tools-check clean
+.PHONY: ci lint test isa elab formal synth model mutants tools-check clean
 
-ci: lint test elab mutants
+ci: lint test elab formal mutants
 
 # Lint
 lint: $(foreach run,$(LINT_RUNS),lint-verilator.$(run) lint-slang.$(run))
@@ -83,6 +84,14 @@ elab:
 	if $(call syn_lint,$(ELAB_LIST),$(ELAB_TOP),$(ELAB_PARAMS),$(MACRO_VIEWS)) >$$log 2>&1; \
 	then echo "elab $(ELAB_TOP): clean"; \
 	else cat $$log; echo "elab $(ELAB_TOP): FAILED"; exit 1; fi
+
+# Unit proofs of the shootdown invariant and the token, two at a time.
+# P=NAME runs the tasks of one proof.
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 600
+
+formal:
+	@P='$(P)' FORMAL_OUT=$(BUILD)/formal FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) dv/formal/run.sh
 
 # Full-size synthesis and timing at the slow corner, outside CI
 SYN_DIR = $(BUILD)/synth

@@ -1,0 +1,28 @@
+# L2 context table retirement, two lookup ports, eight entries (one in each
+# partition group) and 16 context numbers
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 1
+cover: mode cover
+cover: depth 4
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc yices
+
+[script]
+!mkdir -p small && sed -e 's/^localparam CTXT_ENTRIES = 64;/localparam CTXT_ENTRIES = 8;/' -e 's/^localparam CTXN_W = 7;/localparam CTXN_W = 4;/' include/skh_defs.vh >small/skh_defs.vh && grep -q '^localparam CTXT_ENTRIES = 8;' small/skh_defs.vh && grep -q '^localparam CTXN_W = 4;' small/skh_defs.vh
+read_slang -I small -G PORTS=2 skh_l2tlb_ctxtab.v ctxtab_prop.sv --top skh_l2tlb_ctxtab
+prep -top skh_l2tlb_ctxtab
+memory_map
+opt -fast
+
+[files]
+include ../../rtl/include
+../../rtl/skh_l2tlb_ctxtab.v
+ctxtab_prop.sv
