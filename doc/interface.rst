@@ -1059,6 +1059,83 @@ An ADDR_ASID or ADDR command completes within 48 cycles of acceptance, and an
 ASID or VMID command within 120 cycles, while every core translates at full
 rate against a 60-cycle memory.
 
+How the acknowledge is proved
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The acknowledge rule above is too large to prove on the whole block, so we
+split it into properties of single units. Each is stated on its own unit with
+every input free except for the assumptions in the table, at two cores and
+at sizes cut down as far as the logic allows (``make formal``). Each property
+also appears as a concurrent assertion in the unit's bound checker, so every
+simulation checks it as well. The shootdown unit's and the L1's properties are
+proved. The proofs of the context table and the walk caches have not finished,
+the superpage array's proof does not run, and the walker pool's property has
+neither a proof nor an assertion yet. The README gives the state of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - unit
+     - property
+     - assumes of its neighbours
+   * - shootdown unit
+     - A command is acknowledged only in the cycle after the L1 of every core,
+       the L2 and the walker pool have answered it, and an error ack goes only
+       to a command that was never broadcast.
+     - Each target answers each broadcast command once, with its tag, at any
+       time after the broadcast.
+   * - L1 TLB
+     - The answer comes exactly three cycles after the broadcast, with its tag.
+       After the apply cycle no valid entry is in the command's scope, except a
+       refill written at the apply edge. A valid marked entry in scope,
+       including one marked in the apply cycle, raises the abort request with
+       the shootdown reason in the next cycle, one cycle before the answer.
+     - Refills carry pages of 4 KiB, 2 MiB or 1 GiB. The L2 answers no refill
+       that a command applied up to the refill's answer cycle covers.
+   * - L2 context table
+     - After the apply cycle of an ASID, VMID, GPA or GLOBAL command, no number
+       of an entry in its scope is live, and after GLOBAL no entry is valid. A
+       lookup resolves only to a live number, a fill never to a retired one,
+       and a fill's number stays live unless a command applied in the fill's
+       cycle retired it. A valid entry has a live number of its own, and no two
+       valid entries share a key.
+     - None.
+   * - L2 superpage array
+     - After a probe no valid entry of a number in the probe's scope maps the
+       probed address, after a scrub no valid entry has the scrubbed number, and
+       after a global clear no entry is valid, except a fill written at that
+       edge.
+     - The fill engine writes only live numbers, and drops a fill whose
+       context a command matched from its search to its write.
+   * - walk caches
+     - After the apply cycle no valid entry is in the command's scope. No fill
+       presented up to the apply cycle is written after it, and a lookup whose
+       compare or select meets the apply cycle answers a miss.
+     - The walkers present no fill of a walk that a command made stale.
+   * - walker pool
+     - A walk in the command's scope is stale from the apply cycle, and neither
+       fills nor offers a fillable result until it has re-read its PTEs after
+       the apply cycle.
+     - Walk-cache answers after the apply cycle, as the walk-cache property
+       gives.
+
+Together these give the rule. When the issuer sees the acknowledge, every L1
+has cleared the entries in scope two cycles earlier, and any refill it took
+since was answered by the L2 after the L2's apply cycle. A retired context
+number can no longer be reached by a lookup, so the L2 banks and the superpage
+array cannot hit an entry of the command's contexts, and the number is handed
+out again only after the scrubber has cleared its entries. An address command
+reaches the superpage array through the probe and the banks through their
+probe of one row. The walk caches hold nothing in scope, and no stale walk
+fills them or the L2. Every marked entry in scope raised the abort one cycle
+before the L1's answer, and the transaction controller takes it at that edge
+unless the transaction has already passed its commit decision, which is the
+case described under Service and acknowledge.
+
+The banks' probe and scrub, the L2 pipeline's stale marks, the fill engine
+and the walker pool are checked by simulation only.
+
 Cluster channels
 ----------------
 
