@@ -123,15 +123,17 @@ synth:
 	@$(SYN_REPORT) $(SYN_DIR)
 
 # Protocol models, outside CI. The message model runs a second time at two
-# cores with its walker and progress checks on, which three cores cannot fit.
+# cores with its walker, A/D, one-retrier and progress checks on, which three
+# cores cannot fit.
 model: $(patsubst $(MODEL_DIR)/%.m,model.%,$(MODELS)) model.skh_msg_walker
 	@test -n "$(MODELS)" || { echo "model: no models in $(MODEL_DIR)"; exit 1; }
 
 $(BUILD)/model/skh_msg_walker.m: $(MODEL_DIR)/skh_msg.m
 	@mkdir -p $(@D)
 	@sed -e 's/^  CORES: 3;/  CORES: 2;/' -e 's/^  WALKER: false;/  WALKER: true;/' \
-	  -e 's/^  PROGRESS: false;/  PROGRESS: true;/' $< >$@
+	  -e 's/^  PROGRESS: false;/  PROGRESS: true;/' -e 's/^  RETRIER_CHECK: false;/  RETRIER_CHECK: true;/' $< >$@
 	@grep -q '^  WALKER: true;' $@ && grep -q '^  CORES: 2;' $@ && grep -q '^  PROGRESS: true;' $@ \
+	  && grep -q '^  RETRIER_CHECK: true;' $@ && grep -q '^  AD_UPDATE: true;' $@ \
 	  || { echo "model: could not set the walker run's constants"; exit 1; }
 
 model.skh_msg_walker: $(BUILD)/model/skh_msg_walker.m

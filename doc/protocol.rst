@@ -29,8 +29,10 @@ Running the models
 
 The generated program uses every hardware thread and exits non-zero when it
 finds an error, printing the trace that leads to it. The walker run is the
-message model with ``CORES`` set to 2 and ``WALKER`` and ``PROGRESS`` set to
-``true``.
+message model with ``CORES`` set to 2 and ``WALKER``, ``PROGRESS`` and
+``RETRIER_CHECK`` set to ``true``. Keeping the retrier of every request adds to
+the states of the three-core run, the longest of the three, so that run
+leaves the one-retrier check out.
 
 .. list-table::
    :header-rows: 1
@@ -39,25 +41,35 @@ message model with ``CORES`` set to 2 and ``WALKER`` and ``PROGRESS`` set to
      - size
      - states
      - time
-     - memory
+     - result
    * - message model
-     - three cores, one line, no walker
-     - 23,358,124
-     - 154 s
-     - 1.9 GB
+     - three cores, one line, no walker, retry table of one entry
+     - more than 23,960,000
+     - not finished in 2,400 s (17 min of processor time)
+     - no error in the states explored
    * - message model, walker run
-     - two cores and a walker, one line, progress checks on
-     - 2,835,712
-     - 52 s
-     - 0.2 GB
+     - two cores and a walker, one line, A/D step, one-retrier and progress checks on
+     - 6,016,650
+     - 401 s (241 s of processor time)
+     - no error
    * - pipeline model
-     - one core, one line, progress checks on
-     - 689,270
-     - 12 s
-     - 43 MB
+     - one core, one line, progress checks on, retry table
+     - 1,051,344
+     - 104 s (27 s of processor time)
+     - no error
 
-Times are wall-clock on an eight-thread machine with the C compiled as above.
-Every run reports no error.
+These runs were made with the retry table and the A/D step on a machine loaded
+about fourteen times over (load average 110 to 130 on eight hardware
+threads), with the C compiled as above. The first walker run had the
+one-retrier check on without the ``RETRIER_CHECK`` constant, which was added
+afterwards with the same meaning. The second, with the constant and four
+threads, explored 6.01 million states with no error in 630 s and was stopped
+in its progress check. Their wall-clock times are therefore
+not comparable with the earlier runs, which took 154 s for 23.4 million states
+of the message model without the table, 52 s for the walker run and 12 s for
+the pipeline model. Whether the three-core message model now fits in five
+minutes on an idle machine has not been measured. ``make model`` stops each
+run after 300 s, and it stopped the pipeline model there in the same load.
 
 Message model
 -------------
@@ -104,7 +116,24 @@ Each core holds a read-set bit and a write-set entry per line. The entry is
 free, pending (ReadUnique outstanding), speculative, committed, draining
 (WriteBack sent) or orphaned. Each core also holds the value its transaction
 read, its consecutive conflict-abort count, the token and the holder's delay
-timer. A data cache line is invalid or shared, and only a walker's CAS writes
+timer.
+
+The token unit keeps its retry table as in the RTL. The holder answers RETRY
+only when no entry of an earlier holder names the line and the request has
+an entry of its own or a free one. An entry is taken when the holder judges
+RETRY, freed by a merged result other than RETRY for its line and agent, and
+becomes an earlier holder's entry when the token is released. The RTL's table
+has eight entries, which one line with two queued requests never fills, so
+the model has one entry to reach the full table.
+
+In the walker run a transaction's walk may log an A/D update instead of
+sending a CAS. The log holds the value the walk read. At END the transaction
+goes through an apply step before it may commit: the update takes the PTE's
+line into the write set by a ReadUnique, like a store, and once the line is
+owned compares it with the logged value, seen through the transaction's own
+store if it has one. A match writes the new value into the entry, and a
+mismatch aborts with the A/D-conflict reason, which does not count toward
+the token. A data cache line is invalid or shared, and only a walker's CAS writes
 outside a transaction. Data is one bit, and every store writes the value that
 is not the committed one, so a lost or stale value always shows. Time is a
 ``tick`` rule that advances the holder's delay timer and the grant timeout.
@@ -179,9 +208,15 @@ Properties
    * - token exclusivity: at most one holder, and the holder is the granted core
      - invariant
      - not modelled
-   * - bounded delay: a request retried by one holder transaction is answered within the limit plus two home round trips
+   * - one retrier: a request is retried by one holder transaction only
+     - assertion at the RETRY (walker run)
+     - assertion at the merge
+   * - bounded delay: a retried request is answered within the limit plus two home round trips of its first RETRY
      - not timed
      - invariant
+   * - A/D at END: an update commits only over the PTE value the walk read, or over the transaction's own store to it
+     - assertion at commit (walker run)
+     - not modelled
    * - deadlock freedom
      - no stuck state, and in the walker run every request and transaction can always complete
      - no stuck state, transactions and home can always complete
@@ -189,7 +224,8 @@ Properties
      - assertion
      - assertion
 
-The bounded-delay invariant in the pipeline model allows 3 + 2 x 13 cycles.
+The bounded-delay invariant in the pipeline model allows 3 + 2 x 13 cycles
+from a request's first RETRY, whichever holder gave it.
 The last RETRY can be given just before the limit, and the request then needs
 one round trip to come back and one to be answered, each of up to 13 cycles
 (restart 2, invalidation 2 + 4, held check 2, check 1, merge 2). Time spent
@@ -209,8 +245,13 @@ run covers ReadOnce, CAS and progress with two cores, where the walker is the
 third requester. The message model has no cycle timing, so the delay bound is
 checked only in the pipeline model.
 
+The A/D step of the walker run has one log entry and one walk for the whole
+run, and the walk reads the committed value of the PTE at once instead of
+sending a ReadOnce, because the walker's ReadOnce is checked on its own. The
+log's capacity and merge aborts are left out.
+
 Neither model covers capacity aborts, nesting, explicit ABORT, shootdowns and
-TLB marks, deferred A/D updates, error responses, the link reset, byte masks
+TLB marks, error responses, the link reset, byte masks
 and partial lines, the two data beats and the two write-set macros, or plain
 stores through a data cache (data caches only hold shared copies). The
 pipeline model has one write-set entry and one read-set line, so it cannot
@@ -306,8 +347,9 @@ Delay limit across holders (found while writing the bound)
    total delay of one request. The models check the bound for each holder.
    The token unit now keeps a retry table, so a request is retried by one
    holder only, and the interface specification bounds its total wait by
-   L + S + P cycles (Serialization token). The models were not rerun with the
-   table.
+   L + S + P cycles (Serialization token). Both models now have the table
+   (``RETRY_TABLE``). With it set to ``false`` the pipeline model and the
+   message model's walker run each fail their one-retrier assertion.
 
 ReadOnce during a commit (found while writing the data check)
    A walker's ReadOnce X reaches a core whose entry for X is speculative,
@@ -315,6 +357,19 @@ ReadOnce during a commit (found while writing the data check)
    before the merge, and the ReadOnce returns the value from before the
    commit. This is correct, because the read is ordered at the snoop check,
    but the specification has to say so.
+
+A/D compare through the transaction's own store (found while writing the A/D check)
+   Stimulus: core 0's transaction walks and logs D for the PTE in line X,
+   reading value 0. Core 1's transaction then stores X and commits value 1.
+   Core 0 stores X, writing 0, and reaches END. Expected, by the first check
+   written: the update commits only over the value it read, so core 0 aborts
+   with the A/D-conflict reason. Seen: the update compares the PTE through
+   core 0's own store, finds 0, writes its new value into the entry and
+   commits over memory's 1. This is what the interface specification asks
+   (A/D updates), because core 0's own store replaced core 1's value in any
+   case and no other agent's update is lost. The model's commit check now
+   skips an update compared against the transaction's own store, and this case
+   is left for a directed test, which has not been written.
 
 Rules
 -----

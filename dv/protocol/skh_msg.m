@@ -8,11 +8,20 @@ const
   THRESHOLD: 1;
   DELAY_LIMIT: 2;
   GRANT_TIMEOUT: 1;
+  -- The token unit's retry table has eight entries, which one line and two
+  -- queued requests never fill, so the model keeps one to reach a full table.
+  RETRY_ENTRIES: 1;
   -- The walker's ReadOnce and CAS and the progress checks multiply the
   -- states by about five and nine, so the full run leaves them out and a
   -- second run turns them on with two cores.
   WALKER: false;
   PROGRESS: false;
+  -- A transactional walk's A/D update, logged and applied at END. It needs
+  -- the walker, so only the walker run has it.
+  AD_UPDATE: true;
+  -- Which holder retried each request, for the one-retrier check. It adds
+  -- to the states of the three-core run, so the walker run turns it on.
+  RETRIER_CHECK: false;
 
   -- Protocol rules under check. Setting one to false replays the plan as
   -- first written, and the checker then finds the counterexample for it.
@@ -22,6 +31,7 @@ const
   MERGE_BEFORE_ACT: true;
   RETRY_TO_BACK: true;
   OWN_IS_TXSET: true;
+  RETRY_TABLE: true;
 
 type
   Core: scalarset(CORES);
@@ -29,13 +39,14 @@ type
   Value: 0..VALUES-1;
   Slot: 0..QDEPTH-1;
   Count: 0..QDEPTH;
+  Entry: 0..RETRY_ENTRIES-1;
 
   ReqOp: enum {ReadOnce, ReadShared, ReadUnique, WriteBack, CAS};
   SnpOp: enum {SnpOnce, SnpShared, SnpUnique};
   SrspOp: enum {ACK, ACK_DATA, RETRY};
   Verdict: enum {VrdNone, VrdConflict, VrdRetry, VrdData};
   HomePhase: enum {HomeIdle, HomeInval, HomeSnoop, HomeRespond};
-  TxState: enum {TxIdle, TxRun, TxEnd};
+  TxState: enum {TxIdle, TxRun, TxApply, TxEnd};
   WsState: enum {WsFree, WsPend, WsSpec, WsCommit, WsDrain, WsOrphan};
   CacheState: enum {CacheI, CacheS};
 
@@ -52,6 +63,10 @@ type
     op: ReqOp;
     value: Value;
     holder_behind: boolean;
+    -- the core whose holder transaction retried it, and whether that
+    -- transaction has released the token since
+    retrier: Core;
+    retrier_gone: boolean;
   end;
 
   HomeLine: record
@@ -92,6 +107,16 @@ type
     aborts: 0..THRESHOLD;
     holder: boolean;
     timer: 0..DELAY_LIMIT;
+    -- deferred A/D update: the value the walk read, and whether its
+    -- ReadUnique at END is out
+    ad_read: Value;
+    ad_pend: boolean;
+  end;
+
+  RetryEntry: record
+    line: Line;
+    agent: Agent;
+    old: boolean;
   end;
 
   CacheLine: record
@@ -111,6 +136,7 @@ var
   grant: Core;
   grant_wait: 0..GRANT_TIMEOUT;
   walker_used: boolean;
+  retry_table: array[Entry] of RetryEntry;
 
 -- Helpers
 
@@ -146,6 +172,8 @@ begin
     r.op := op;
     r.value := v;
     r.holder_behind := false;
+    undefine r.retrier;
+    undefine r.retrier_gone;
   end;
   home[l].count := home[l].count + 1;
 end;
@@ -227,6 +255,77 @@ begin
     undefine core[c].timer;
     token_req[c] := false;
     undefine grant;
+    for e: Entry do
+      if !isundefined(retry_table[e].line) then
+        retry_table[e].old := true;
+      end;
+    end;
+    for l: Line do
+      for i: Slot do
+        if i < home[l].count then
+          if !isundefined(home[l].queue[i].retrier) then
+            if home[l].queue[i].retrier = c then
+              home[l].queue[i].retrier_gone := true;
+            end;
+          end;
+        end;
+      end;
+      if !isundefined(home[l].cur.op) then
+        if !isundefined(home[l].cur.retrier) then
+          if home[l].cur.retrier = c then
+            home[l].cur.retrier_gone := true;
+          end;
+        end;
+      end;
+    end;
+  end;
+end;
+
+-- Retry table of the token unit
+
+function table_old_hit(l: Line): boolean;
+begin
+  return exists e: Entry do
+    !isundefined(retry_table[e].line) & retry_table[e].line = l & retry_table[e].old
+  end;
+end;
+
+function table_cur_hit(l: Line; a: Agent): boolean;
+begin
+  return exists e: Entry do
+    !isundefined(retry_table[e].line) & retry_table[e].line = l
+    & retry_table[e].agent = a & !retry_table[e].old
+  end;
+end;
+
+function table_room(): boolean;
+begin
+  return exists e: Entry do isundefined(retry_table[e].line) end;
+end;
+
+procedure table_take(l: Line; a: Agent);
+var done: boolean;
+begin
+  done := table_cur_hit(l, a);
+  for e: Entry do
+    if !done & isundefined(retry_table[e].line) then
+      retry_table[e].line := l;
+      retry_table[e].agent := a;
+      retry_table[e].old := false;
+      done := true;
+    end;
+  end;
+  assert done "retry table overflow";
+end;
+
+procedure table_free(l: Line; a: Agent);
+begin
+  for e: Entry do
+    if !isundefined(retry_table[e].line) then
+      if retry_table[e].line = l & retry_table[e].agent = a then
+        undefine retry_table[e];
+      end;
+    end;
   end;
 end;
 
@@ -247,6 +346,8 @@ begin
     end;
   end;
   undefine core[c].cache_read;
+  undefine core[c].ad_read;
+  core[c].ad_pend := false;
   core[c].tx := TxIdle;
   if core[c].holder then
     release_token(c);
@@ -268,6 +369,11 @@ begin
     end;
   end;
   for l: Line do
+    if !isundefined(core[c].ad_read) then
+      assert core[c].ad_read = latest[l] "A/D update committed over a changed PTE";
+    end;
+  end;
+  for l: Line do
     if core[c].ws[l].state = WsSpec then
       core[c].ws[l].state := WsCommit;
       latest[l] := core[c].ws[l].data;
@@ -277,6 +383,7 @@ begin
   end;
   core[c].tx := TxIdle;
   core[c].aborts := 0;
+  undefine core[c].ad_read;
   release_token(c);
 end;
 
@@ -316,6 +423,11 @@ begin
       return VrdNone;
     end;
     if core[c].holder & core[c].tx != TxIdle then
+      if RETRY_TABLE then
+        if table_old_hit(l) | !(table_cur_hit(l, s.requester) | table_room()) then
+          return VrdConflict;
+        end;
+      end;
       if isundefined(core[c].timer) then
         return VrdRetry;
       elsif core[c].timer < DELAY_LIMIT then
@@ -449,8 +561,11 @@ begin
     core[c].aborts := 0;
     core[c].holder := false;
     undefine core[c].timer;
+    undefine core[c].ad_read;
+    core[c].ad_pend := false;
     token_req[c] := false;
   end;
+  undefine retry_table;
   undefine grant;
   undefine grant_wait;
   walker_used := false;
@@ -524,6 +639,40 @@ ruleset c: Core do
       enqueue(l, walker_agent(c), ReadOnce, 0);
     end;
 
+    -- a transactional walk reads the PTE and logs its update
+    rule "tx walk logs"
+      WALKER & AD_UPDATE & core[c].tx = TxRun & isundefined(core[c].ad_read) & !walker_used
+    ==>
+    begin
+      walker_used := true;
+      core[c].ad_read := latest[l];
+    end;
+
+    -- at END the update takes the PTE's line into the write set and is
+    -- compared there, through the transaction's own store
+    rule "apply A/D update"
+      core[c].tx = TxApply & !core[c].ad_pend
+      & (core[c].ws[l].state = WsSpec
+         | (core[c].ws[l].state = WsFree & !core[c].ws[l].wb_busy & room(l)))
+    ==>
+    begin
+      if core[c].ws[l].state = WsSpec then
+        -- the transaction's own store replaced the PTE, so memory's value
+        -- no longer matters and the commit check is skipped
+        if core[c].ws[l].data = core[c].ad_read then
+          core[c].ws[l].data := 1 - core[c].ad_read;
+          undefine core[c].ad_read;
+          core[c].tx := TxEnd;
+        else
+          abort_tx(c, false);
+        end;
+      else
+        core[c].ws[l].state := WsPend;
+        core[c].ad_pend := true;
+        enqueue(l, block_agent(c), ReadUnique, 0);
+      end;
+    end;
+
     rule "cache miss"
       room(l) & cache[c][l].state = CacheI & !cache[c][l].fill
     ==>
@@ -566,6 +715,21 @@ ruleset c: Core do
       if vrd = VrdRetry & isundefined(core[c].timer) then
         core[c].timer := 0;
       end;
+      if vrd = VrdRetry then
+        if RETRY_TABLE then
+          table_take(l, snoop[c][l].requester);
+        end;
+        -- one holder transaction only retries a request
+        if RETRIER_CHECK then
+          if !isundefined(home[l].cur.retrier) then
+            if home[l].cur.retrier != c | home[l].cur.retrier_gone then
+              error "request retried by a second holder";
+            end;
+          end;
+          home[l].cur.retrier := c;
+          home[l].cur.retrier_gone := false;
+        end;
+      end;
       if !MERGE_BEFORE_ACT then
         saved := snoop[c][l];
         act(c, l, false);
@@ -592,7 +756,11 @@ ruleset c: Core do
     core[c].tx = TxRun & isundefined(core[c].cache_read)
   ==>
   begin
-    core[c].tx := TxEnd;
+    if isundefined(core[c].ad_read) then
+      core[c].tx := TxEnd;
+    else
+      core[c].tx := TxApply;
+    end;
   end;
 
   rule "commit"
@@ -700,6 +868,7 @@ ruleset l: Line do
       undefine home[l].snap;
       home[l].phase := HomeIdle;
     else
+      table_free(l, home[l].cur.agent);
       if data then
         if home[l].cur.op != ReadOnce then
           home[l].mem := v;
@@ -741,6 +910,15 @@ ruleset l: Line do
       else
         assert core[c].ws[l].state = WsPend "ReadUnique answered to no entry";
         core[c].ws[l].state := WsSpec;
+        if core[c].ad_pend then
+          core[c].ad_pend := false;
+          if home[l].data = core[c].ad_read then
+            core[c].ws[l].data := 1 - core[c].ad_read;
+            core[c].tx := TxEnd;
+          else
+            abort_tx(c, false);
+          end;
+        end;
       end;
     case WriteBack:
       core[c].ws[l].wb_busy := false;

@@ -20,6 +20,7 @@ const
   CACHES_BEFORE_BLOCK: true;
   COMMITTED_ANSWERS_OWN: true;
   ENTRY_CHECKED_AT_RESULT: true;
+  RETRY_TABLE: true;
 
 type
   Value: 0..1;
@@ -40,7 +41,7 @@ type
   Request: record
     kind: ReqKind;
     retried: boolean;
-    retrier: 0..2;
+    retrier: 0..3;
     age: Age;
     holder_behind: boolean;
   end;
@@ -137,9 +138,10 @@ begin
     | (phase = HomeRespond & !res_valid & !rsp_valid);
 end;
 
--- who gave the last RETRY: 0 another core, 1 our holder transaction,
--- 2 an earlier one of ours
-function holder_id(ours: boolean): 0..2;
+-- who gave the last RETRY: 0 another core's holder transaction, 1 our
+-- holder transaction, 2 an earlier one of ours, 3 an earlier one of another
+-- core
+function holder_id(ours: boolean): 0..3;
 begin
   if ours then
     return 1;
@@ -206,6 +208,13 @@ begin
   end;
 
   assert tx != TxCommit & tx != TxClear & tx != TxIdle "conflict judged after the commit point";
+  -- the token unit's retry table refuses a request that another holder
+  -- transaction retried
+  if holder & RETRY_TABLE & !isundefined(cur.kind) then
+    if cur.retried & cur.retrier != 1 then
+      return VrdConflict;
+    end;
+  end;
   if holder then
     if isundefined(timer) then
       return VrdRetry;
@@ -465,11 +474,17 @@ ruleset op: CoreOp; v: Value; take_token: boolean do
             if queue[i].retried & queue[i].retrier = 1 then
               queue[i].retrier := 2;
             end;
+            if queue[i].retried & queue[i].retrier = 0 then
+              queue[i].retrier := 3;
+            end;
           end;
         end;
         if !isundefined(cur.kind) then
           if cur.retried & cur.retrier = 1 then
             cur.retrier := 2;
+          end;
+          if cur.retried & cur.retrier = 0 then
+            cur.retrier := 3;
           end;
         end;
       end;
@@ -519,6 +534,27 @@ ruleset op: CoreOp; v: Value; take_token: boolean do
 end;
 
 -- Other agents
+
+-- another core's holder transaction releases the token
+rule "other release"
+  RETRY_TABLE & !holder
+  & ((exists i: Slot do i < count & queue[i].retried & queue[i].retrier = 0 end)
+     | (!isundefined(cur.kind) & cur.retried & cur.retrier = 0))
+==>
+begin
+  for i: Slot do
+    if i < count then
+      if queue[i].retried & queue[i].retrier = 0 then
+        queue[i].retrier := 3;
+      end;
+    end;
+  end;
+  if !isundefined(cur.kind) then
+    if cur.retried & cur.retrier = 0 then
+      cur.retrier := 3;
+    end;
+  end;
+end;
 
 ruleset unique: boolean do
   rule "other request"
@@ -605,7 +641,8 @@ ruleset third_retry: boolean do
   rule "merge"
     phase = HomeSnoop & !isundefined(s1.verdict) & !res_valid & !cache_inval
     & isundefined(s0.op)
-    & (!third_retry | (!holder & (isundefined(cur.age) | cur.age < DELAY_LIMIT)))
+    & (!third_retry | (!holder & (isundefined(cur.age) | cur.age < DELAY_LIMIT)
+                       & (!RETRY_TABLE | !cur.retried | cur.retrier = 0)))
   ==>
   var retry: boolean;
   var data: Value;
@@ -621,7 +658,7 @@ ruleset third_retry: boolean do
       if isundefined(r.age) then
         r.age := 0;
       elsif r.retrier != holder_id(s1.verdict = VrdRetry) then
-        r.age := 0;
+        error "request retried by a second holder";
       end;
       r.retrier := holder_id(s1.verdict = VrdRetry);
       r.retried := true;
