@@ -95,8 +95,13 @@ These parts are built and run at the top level for every core, with
 `make ci` is the test command. It runs `lint` (Verilator and slang on the
 default build and the parameter corners), `test` (the self-checking unit and
 top-level tests listed in `dv/tests/cases/regress.list`, then `make isa`),
-`elab` (the synthesis tool's structural checks) and `mutants`. `make isa`
-checks the translation reference model against Spike on the cases of
+`elab` (the synthesis tool's structural checks), `formal` and `mutants`.
+`make formal` runs the unit proofs of `dv/formal/proofs.list` with
+SymbiYosys, two at a time, and fails on any proof that fails, is undecided or
+times out, unless `dv/formal/known_open.list` gives its reason. The interface
+specification (Shootdowns, How the acknowledge is proved) says how the unit
+properties give the shootdown invariant. `make isa` checks the translation
+reference model against Spike on the cases of
 `dv/tests/cases/isa` (see [doc/isa_crosscheck.rst](doc/isa_crosscheck.rst)).
 `make mutants` applies the one-line faults of `dv/mutants/mutants.tsv` to
 copies of the RTL and runs the test named for each. A survivor counts as
@@ -112,9 +117,10 @@ lint, test and elab, and within the half hour aimed at once mutants join.
 The simulator and synthesis tool are named only in `tools/`, whose README gives
 their versions and which tool runs each step. The other steps use Verilator
 5.052 and slang 11.0 for lint, rumur with the system C compiler for the
-protocol models, GNU coreutils `shuf` for drawing mutants, Yosys, SymbiYosys
-and Yices for the mutant proofs, and Spike 0.0.5.dev20 from PyPI with GCC for
-riscv64-unknown-elf from Debian for the cross-check. `.ci/run` installs the
+protocol models, GNU coreutils `shuf` for drawing mutants, Yosys with its
+slang front end, SymbiYosys, Yices and ABC's PDR for the mutant proofs and
+`make formal`, and Spike 0.0.5.dev20 from PyPI with GCC for riscv64-unknown-elf
+from Debian for the cross-check. `.ci/run` installs the
 Debian and PyPI packages it needs and checks that the machine's tools are on
 `PATH`.
 
@@ -138,7 +144,13 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Regression | every test passes | 201 passed, 0 failed, 1 known failure (listed below) | `make test` |
 | Mutants | every one killed, proved equivalent or waived (two at most) | 50 rows: 45 killed, 3 proved equivalent (M007, M011, M017), 2 waived (M012, M038), none survive | `make mutants` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -459.5 ps, 99,305 failing endpoints; 1,777,781 cells, 323,016 registers, 300,121 um2 | `make synth` |
-| Protocol models | no error, under 5 minutes each | message model 23.4 M states in 149 s, walker run 2.8 M states in 241 s, pipeline model 0.7 M states in 10 s, no error (not rerun with the token unit's retry table) | `make model` |
+| Token exclusivity and the holder keeping it until its release, token unit with two transaction controllers | proved | proved, unbounded (PDR) | `make formal` |
+| Shootdown ack only after every target's answer, two cores | proved | proved, unbounded (PDR) | `make formal` |
+| L1 entry array cleared in the apply cycle, marked entries reported, at 4 entries and 2 lanes | proved | proved, unbounded (k-induction, depth 2) | `make formal` |
+| L1 answer 3 cycles after the broadcast, shootdown abort the cycle before | proved | proved, unbounded (PDR) | `make formal` |
+| Context table retirement, walk-cache clears, superpage array clears, stale walks | proved | not proved (see Known issues) | `make formal` |
+| make formal, every listed proof | about 5 minutes on two cores | 7 passed, 2 open (superpage array); 5 min 3 s wall and 32 s of processor time on a machine loaded about 14 times over | `make formal` |
+| Protocol models, with the token unit's retry table and the A/D step at END | no error, under 5 minutes each | walker run 6.0 M states in 401 s and pipeline model 1.05 M states in 104 s, no error; three-core message model stopped unfinished after 40 minutes at 24.0 M states, no error in those; all on a machine loaded about 14 times over, where `make model` stopped the pipeline model at its 300 s limit | the checkers of `make model`, run by hand without its limit |
 
 The synthesis figure was measured before the last two fixes, the A/D unit's
 handling of requests that wait across an abort and the miss queue's dead flag
@@ -148,9 +160,19 @@ to the walker pool, which add a few flops and gates.
 
 Features not built yet:
 
-* The coverage, formal and layout targets (`make coverage`, `make formal`,
-  `make pnr`). The token's exclusivity is written as a clocked assertion for a
-  proof at two cores but has not been proved.
+* The coverage and layout targets (`make coverage`, `make pnr`).
+* Proofs of the shootdown invariant for the context table, the walk caches,
+  the superpage array and the walker pool. The first two have harnesses in
+  `dv/formal` at cut-down sizes (8 entries, 16 context numbers), and the
+  context table's cover passes, but their k-induction did not finish in 20
+  minutes here and a bounded run had not passed step 4 after 5 minutes, so
+  they are not in `proofs.list`. The machine was loaded about 14 times over
+  while they ran. The superpage array's
+  proof is listed as open, because the slang front end of Yosys reads
+  `skh_l2tlb_sparray` with conflicting drivers. The walker pool has neither a
+  proof nor an assertion of its stale-walk property. The banks' probe and
+  scrub and the L2 pipeline's stale marks have no proof either. Every one of
+  these properties except the walker pool's is asserted in simulation.
 
 Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
 
