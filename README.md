@@ -164,9 +164,10 @@ Features not built yet:
 * Proofs of the shootdown invariant for the context table, the walk caches,
   the superpage array and the walker pool. The first two have harnesses in
   `dv/formal` at cut-down sizes (8 entries, 16 context numbers), and the
-  context table's cover passes, but their k-induction did not finish in 20
-  minutes here and a bounded run had not passed step 4 after 5 minutes, so
-  they are not in `proofs.list`. The machine was loaded about 14 times over
+  context table's cover passes, but the context table's k-induction did not
+  finish in 20 minutes here, nor the walk caches' at full size in 15, and
+  bounded runs of both had not passed step 4 after about 4 minutes, so they
+  are not in `proofs.list`. The machine was loaded about 14 times over
   while they ran. The superpage array's
   proof is listed as open, because the slang front end of Yosys reads
   `skh_l2tlb_sparray` with conflicting drivers. The walker pool has neither a
