@@ -149,7 +149,7 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | L1 entry array cleared in the apply cycle, marked entries reported, at 4 entries and 2 lanes | proved | proved, unbounded (k-induction, depth 2) | `make formal` |
 | L1 answer 3 cycles after the broadcast, shootdown abort the cycle before | proved | proved, unbounded (PDR) | `make formal` |
 | Context table retirement, walk-cache clears, superpage array clears, stale walks | proved | not proved (see Known issues) | `make formal` |
-| make formal, every listed proof | about 5 minutes on two cores | 7 passed, 2 open (superpage array); 5 min 3 s wall and 32 s of processor time on a machine loaded about 14 times over | `make formal` |
+| make formal, every listed proof | about 5 minutes on two cores | 7 passed, 2 open (superpage array); 49 s wall and 34 s of processor time, and 5 min 3 s wall while the machine was loaded about 14 times over | `make formal` |
 | Protocol models, with the token unit's retry table and the A/D step at END | no error, under 5 minutes each | walker run 6.0 M states in 401 s and pipeline model 1.05 M states in 104 s, no error; three-core message model stopped unfinished after 40 minutes at 24.0 M states, no error in those; all on a machine loaded about 14 times over, where `make model` stopped the pipeline model at its 300 s limit | the checkers of `make model`, run by hand without its limit |
 
 The synthesis figure was measured before the last two fixes, the A/D unit's
