@@ -13,8 +13,9 @@ model_cc = cc -O2 -mcx16 -o $(2) $(1) -lpthread
 MODEL_TIMEOUT = 300
 MODEL_PASS_TEXT = No error found
 
-# Open tools that CI needs on PATH as well, the last three for the mutant proofs
-CI_TOOLS += verilator slang yosys sby yices
+# Open tools that CI needs on PATH as well: Yosys, SymbiYosys and its
+# solvers for the mutant proofs and make formal
+CI_TOOLS += verilator slang yosys sby yices yices-smt2 yosys-abc
 
 SHELL := /bin/bash
 .SHELLFLAGS := -euo pipefail -c
@@ -50,9 +51,9 @@ COVERAGE_BUILD = verilator --binary --timing --assert --coverage-line --coverage
   -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique
 export COVERAGE_BUILD
 
-.PHONY: ci lint test isa elab coverage synth pnr gates gates-sim model mutants tools-check clean
+.PHONY: ci lint test isa elab formal coverage synth pnr gates gates-sim model mutants tools-check clean
 
-ci: lint test elab mutants coverage
+ci: lint test elab formal mutants coverage
 
 # Lint
 lint: $(foreach run,$(LINT_RUNS),lint-verilator.$(run) lint-slang.$(run))
@@ -93,6 +94,14 @@ elab:
 	if $(call syn_lint,$(ELAB_LIST),$(ELAB_TOP),$(ELAB_PARAMS),$(MACRO_VIEWS)) >$$log 2>&1; \
 	then echo "elab $(ELAB_TOP): clean"; \
 	else cat $$log; echo "elab $(ELAB_TOP): FAILED"; exit 1; fi
+
+# Unit proofs of the shootdown invariant and the token, two at a time.
+# P=NAME runs the tasks of one proof.
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 600
+
+formal:
+	@P='$(P)' FORMAL_OUT=$(BUILD)/formal FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) dv/formal/run.sh
 
 # Full-size synthesis and timing at the slow corner, outside CI
 SYN_DIR = $(BUILD)/synth
@@ -230,15 +239,17 @@ gates-sim:
 	exit $$status
 
 # Protocol models, outside CI. The message model runs a second time at two
-# cores with its walker and progress checks on, which three cores cannot fit.
+# cores with its walker, A/D, one-retrier and progress checks on, which three
+# cores cannot fit.
 model: $(patsubst $(MODEL_DIR)/%.m,model.%,$(MODELS)) model.skh_msg_walker
 	@test -n "$(MODELS)" || { echo "model: no models in $(MODEL_DIR)"; exit 1; }
 
 $(BUILD)/model/skh_msg_walker.m: $(MODEL_DIR)/skh_msg.m
 	@mkdir -p $(@D)
 	@sed -e 's/^  CORES: 3;/  CORES: 2;/' -e 's/^  WALKER: false;/  WALKER: true;/' \
-	  -e 's/^  PROGRESS: false;/  PROGRESS: true;/' $< >$@
+	  -e 's/^  PROGRESS: false;/  PROGRESS: true;/' -e 's/^  RETRIER_CHECK: false;/  RETRIER_CHECK: true;/' $< >$@
 	@grep -q '^  WALKER: true;' $@ && grep -q '^  CORES: 2;' $@ && grep -q '^  PROGRESS: true;' $@ \
+	  && grep -q '^  RETRIER_CHECK: true;' $@ && grep -q '^  AD_UPDATE: true;' $@ \
 	  || { echo "model: could not set the walker run's constants"; exit 1; }
 
 model.skh_msg_walker: $(BUILD)/model/skh_msg_walker.m

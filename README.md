@@ -101,6 +101,13 @@ defines of a list line) once and runs all of its tests from that build, so
 the tests of one configuration start the design from the same random state.
 `make isa`
 checks the translation reference model against Spike on the cases of
+`elab` (the synthesis tool's structural checks), `formal` and `mutants`.
+`make formal` runs the unit proofs of `dv/formal/proofs.list` with
+SymbiYosys, two at a time, and fails on any proof that fails, is undecided or
+times out, unless `dv/formal/known_open.list` gives its reason. The interface
+specification (Shootdowns, How the acknowledge is proved) says how the unit
+properties give the shootdown invariant. `make isa` checks the translation
+reference model against Spike on the cases of
 `dv/tests/cases/isa` (see [doc/isa_crosscheck.rst](doc/isa_crosscheck.rst)).
 `make coverage` builds each configuration once in Verilator with line, branch
 and user coverage, runs every listed test from it and reports the RTL's line
@@ -126,9 +133,10 @@ and 100 minutes on two, which has not been measured yet.
 The simulator and synthesis tool are named only in `tools/`, whose README gives
 their versions and which tool runs each step. The other steps use Verilator
 5.052 and slang 11.0 for lint, rumur with the system C compiler for the
-protocol models, GNU coreutils `shuf` for drawing mutants, Yosys, SymbiYosys
-and Yices for the mutant proofs, and Spike 0.0.5.dev20 from PyPI with GCC for
-riscv64-unknown-elf from Debian for the cross-check. `.ci/run` installs the
+protocol models, GNU coreutils `shuf` for drawing mutants, Yosys with its
+slang front end, SymbiYosys, Yices and ABC's PDR for the mutant proofs and
+`make formal`, and Spike 0.0.5.dev20 from PyPI with GCC for riscv64-unknown-elf
+from Debian for the cross-check. `.ci/run` installs the
 Debian and PyPI packages it needs and checks that the machine's tools are on
 `PATH`.
 
@@ -155,6 +163,13 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -459.5 ps, 99,305 failing endpoints; 1,777,781 cells, 323,016 registers, 300,121 um2 | `make synth` |
 | Setup slack of the L1 TLB alone (skh_l1tlb), full size, 533 MHz at the slow corner, before placement, register to register | no negative slack | worst +64.4 ps (+1.3 ps before the L1 changes below); 86,519 cells, 15,531 registers | `make synth SYN_TOP=skh_l1tlb SYN_PARAMS=CORE_ID=0 SYN_SDC="syn/skh_top.sdc syn/skh_top_synth.sdc syn/skh_unit_reg2reg.sdc"` |
 | Protocol models | no error, under 5 minutes each | message model 23.4 M states in 149 s, walker run 2.8 M states in 241 s, pipeline model 0.7 M states in 10 s, no error (not rerun with the token unit's retry table) | `make model` |
+| Token exclusivity and the holder keeping it until its release, token unit with two transaction controllers | proved | proved, unbounded (PDR) | `make formal` |
+| Shootdown ack only after every target's answer, two cores | proved | proved, unbounded (PDR) | `make formal` |
+| L1 entry array cleared in the apply cycle, marked entries reported, at 4 entries and 2 lanes | proved | proved, unbounded (k-induction, depth 2) | `make formal` |
+| L1 answer 3 cycles after the broadcast, shootdown abort the cycle before | proved | proved, unbounded (PDR) | `make formal` |
+| Context table retirement, walk-cache clears, superpage array clears, stale walks | proved | not proved (see Known issues) | `make formal` |
+| make formal, every listed proof | about 5 minutes on two cores | 7 passed, 2 open (superpage array); 49 s wall and 34 s of processor time, and 5 min 3 s wall while the machine was loaded about 14 times over | `make formal` |
+| Protocol models, with the token unit's retry table and the A/D step at END | no error, under 5 minutes each | walker run 6.0 M states in 401 s and pipeline model 1.05 M states in 104 s, no error; three-core message model stopped unfinished after 40 minutes at 24.0 M states, no error in those; all on a machine loaded about 14 times over, where `make model` stopped the pipeline model at its 300 s limit | the checkers of `make model`, run by hand without its limit |
 
 The full-size synthesis figure was measured before the last fixes: the A/D
 unit's handling of requests that wait across an abort, the miss queue's dead
@@ -178,6 +193,20 @@ Features not built yet:
   yet been built and run in Verilator. The test plan names no cover points,
   and the testbench has no covergroups, so the user coverage check has
   nothing to check yet.
+* The coverage and layout targets (`make coverage`, `make pnr`).
+* Proofs of the shootdown invariant for the context table, the walk caches,
+  the superpage array and the walker pool. The first two have harnesses in
+  `dv/formal` at cut-down sizes (8 entries, 16 context numbers), and the
+  context table's cover passes, but the context table's k-induction did not
+  finish in 20 minutes here, nor the walk caches' at full size in 15, and
+  bounded runs of both had not passed step 4 after about 4 minutes, so they
+  are not in `proofs.list`. The machine was loaded about 14 times over
+  while they ran. The superpage array's
+  proof is listed as open, because the slang front end of Yosys reads
+  `skh_l2tlb_sparray` with conflicting drivers. The walker pool has neither a
+  proof nor an assertion of its stale-walk property. The banks' probe and
+  scrub and the L2 pipeline's stale marks have no proof either. Every one of
+  these properties except the walker pool's is asserted in simulation.
 
 Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
 
