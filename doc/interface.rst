@@ -1067,9 +1067,9 @@ split it into properties of single units. Each is stated on its own unit with
 every input free except for the assumptions in the table, at two cores and
 at sizes cut down as far as the logic allows (``make formal``). Each property
 also appears as a concurrent assertion in the unit's bound checker, so every
-simulation checks it as well. The shootdown unit's and the L1's properties are
-proved. The proofs of the context table and the walk caches have not finished,
-the superpage array's proof does not run, and the walker pool's property has
+simulation checks it as well. The shootdown unit's, the L1's and the context
+table's properties are proved. The walk caches' proof has not finished, the
+superpage array's proof does not run, and the walker pool's property has
 neither a proof nor an assertion yet. The README gives the state of each.
 
 .. list-table::

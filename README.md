@@ -148,7 +148,8 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Shootdown ack only after every target's answer, two cores | proved | proved, unbounded (PDR) | `make formal` |
 | L1 entry array cleared in the apply cycle, marked entries reported, at 4 entries and 2 lanes | proved | proved, unbounded (k-induction, depth 2) | `make formal` |
 | L1 answer 3 cycles after the broadcast, shootdown abort the cycle before | proved | proved, unbounded (PDR) | `make formal` |
-| Context table retirement, walk-cache clears, superpage array clears, stale walks | proved | not proved (see Known issues) | `make formal` |
+| Context table retirement, lookups and fills to live numbers only, at 8 entries, 16 numbers and 2 ports | proved | proved once, unbounded (k-induction, depth 1), in 422 s wall and 251 s of processor time, so left out of the list | `sby -f ctxtab.sby prove` in `dv/formal` |
+| Walk-cache clears, superpage array clears, stale walks | proved | not proved (see Known issues) | `make formal` |
 | make formal, every listed proof | about 5 minutes on two cores | 7 passed, 2 open (superpage array); 49 s wall and 34 s of processor time, and 5 min 3 s wall while the machine was loaded about 14 times over | `make formal` |
 | Protocol models, with the token unit's retry table and the A/D step at END | no error, under 5 minutes each | walker run 6.0 M states in 401 s and pipeline model 1.05 M states in 104 s, no error; three-core message model stopped unfinished after 40 minutes at 24.0 M states, no error in those; all on a machine loaded about 14 times over, where `make model` stopped the pipeline model at its 300 s limit | the checkers of `make model`, run by hand without its limit |
 
@@ -164,10 +165,12 @@ Features not built yet:
 * Proofs of the shootdown invariant for the context table, the walk caches,
   the superpage array and the walker pool. The first two have harnesses in
   `dv/formal` at cut-down sizes (8 entries, 16 context numbers), and the
-  context table's cover passes, but the context table's k-induction did not
-  finish in 20 minutes here, nor the walk caches' at full size in 15, and
-  bounded runs of both had not passed step 4 after about 4 minutes, so they
-  are not in `proofs.list`. The machine was loaded about 14 times over
+  context table's cover passes. The context table's k-induction passed once,
+  in 7 minutes at a lighter load, after an earlier run had not finished in
+  20, so it is left out of `proofs.list` for its time. The walk caches'
+  k-induction did not finish in 15 minutes at full size nor in 12 at eight
+  entries, and bounded runs of both had not passed step 4 after about 4
+  minutes. The machine was loaded about 14 times over
   while they ran. The superpage array's
   proof is listed as open, because the slang front end of Yosys reads
   `skh_l2tlb_sparray` with conflicting drivers. The walker pool has neither a
