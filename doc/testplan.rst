@@ -377,6 +377,12 @@ that uses the table.
        and replay theirs without commands and under ASID commands alone, since
        the VMID commands would match them, with the same limit.
      -
+   * - ``sd_flood_walking``
+     - The same flood and limits, while cores 0 and 1 also walk in the
+       flooded context one miss at a time, as every core translates in
+       ``sd_latency``. Their walks are made stale again and again and hold
+       walkers meanwhile.
+     -
 
 Protocol cases
 --------------

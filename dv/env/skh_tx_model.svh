@@ -369,6 +369,12 @@ class skh_tx_model;
       end
       rec.reason = reason;
       rec.code   = code;
+    end else if (rec.reason != ABR_NONE && reason != rec.reason && reason != ABR_EXPLICIT &&
+                 reason < ABR_COUNT && rec.possible[reason]) begin
+      // A racing abort allowed earlier (a shootdown of a marked entry, say)
+      // can be taken before the predicted one, and then the first one counts.
+      rec.reason = reason;
+      rec.code   = code;
     end else if (rec.reason != ABR_NONE) begin
       if (reason != rec.reason || (reason == ABR_EXPLICIT && code != rec.code)) begin
         flag($sformatf(

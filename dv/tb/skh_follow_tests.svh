@@ -1292,9 +1292,10 @@ endtask
 // ASID commands alone, lookups of another ASID of the same VMID. A VMID
 // command matches every ASID of its VMID, so the other ASID sits out the
 // phase with VMID commands. Each group replays the same lookups with and
-// without the flood, and its p99 latency may rise by at most 25%. The
-// flooded context makes no lookups, because its stale walks would hold
-// walkers that the other contexts may legitimately wait for.
+// without the flood, and its p99 latency may rise by at most 25%. By
+// default the flooded context makes no lookups. With +FLOOD_WALKS, cores 0
+// and 1 also walk in the flooded context, as every core translates in the
+// shootdown latency test, and their stale walks hold walkers meanwhile.
 skh_guest flood_guests[2];
 skh_space flood_spaces[3];
 skh_iso_lookup_t flood_stream[$];
@@ -1321,6 +1322,20 @@ task automatic flood_lookups(int core);
   flood_finished++;
 endtask
 
+// The flooded context's own walks, one at a time on fresh pages
+task automatic flood_own_walks(int core);
+  int page;
+  page = 0;
+  while (!flood_stop) begin
+    skh_lookup item;
+    item = cores[core].lookup(LANE_DTLB0, flood_guests[0].ctx(flood_spaces[0]),
+                              64'h0000_0020_0000_0000 + 64'(core) * 64'h1000_0000 + 64'(page % 256) * 64'h1000,
+                              SKH_ACC_LOAD);
+    page++;
+    while (!item.answered) @(posedge clk);
+  end
+endtask
+
 task automatic flood_commands();
   while (!flood_stop) begin
     for (int c = 0; c < CORES; c++) begin
@@ -1341,14 +1356,22 @@ task automatic test_sd_flood_other_ctx();
   int p99[4][2];
   int commands;
   int lookups;
+  bit own_walks;
   if (!$value$plusargs("FLOOD_LOOKUPS=%d", lookups)) lookups = 300;
+  own_walks = $test$plusargs("FLOOD_WALKS");
   home.latency = 60;
   home.rsp_gap_percent = 0;
   home.credit_gap = 0;
   flood_guests[0] = new_guest(ATP_SV39, 14'h0a5);
   flood_guests[1] = new_guest(ATP_SV39, 14'h0b6);
   for (int s = 0; s < 3; s++) flood_spaces[s] = new_space(ATP_SV39);
-  void'(fresh_pages(flood_spaces[0], 64'h0000_0020_0000_0000, 16));
+  if (own_walks) begin
+    for (int core = 0; core < 2; core++) begin
+      void'(fresh_pages(flood_spaces[0], 64'h0000_0020_0000_0000 + 64'(core) * 64'h1000_0000, 256));
+    end
+  end else begin
+    void'(fresh_pages(flood_spaces[0], 64'h0000_0020_0000_0000, 16));
+  end
   pages[0] = fresh_pages(flood_spaces[1], 64'h0000_0010_0000_0000, 64);
   pages[1] = fresh_pages(flood_spaces[2], 64'h0000_0010_0000_0000, 64);
   for (int g = 0; g < 2; g++) flood_guests[g].identity(DATA_BASE, next_data_pa - DATA_BASE);
@@ -1387,6 +1410,12 @@ task automatic test_sd_flood_other_ctx();
     fork
       flood_commands();
     join_none
+    if (own_walks) begin
+      fork
+        flood_own_walks(0);
+        flood_own_walks(1);
+      join_none
+    end
     wait_cycles(200);
     for (int core = first_core; core < CORES; core++) begin
       fork
