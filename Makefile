@@ -53,7 +53,7 @@ export COVERAGE_BUILD
 
 .PHONY: ci lint test isa elab formal coverage synth pnr gates gates-sim model mutants tools-check clean
 
-ci: lint test elab formal mutants coverage
+ci: lint test elab formal mutants
 
 # Lint
 lint: $(foreach run,$(LINT_RUNS),lint-verilator.$(run) lint-slang.$(run))

@@ -65,7 +65,8 @@ module skh_csr #(
   localparam [APB_DATA_W-1:0] ID_VALUE = 32'h534B_4801;
   localparam [CFG_SNP_LIM_W-1:0] SNP_LIM_TOP = 10'd512;
   localparam PART_MAX_LSB = 8;
-  localparam [QUOTA_W-1:0] PART_MAX_TOP = WALKERS;
+  localparam [31:0] WALKERS_WORD = WALKERS;
+  localparam [QUOTA_W-1:0] PART_MAX_TOP = WALKERS_WORD[QUOTA_W-1:0];
   localparam [QUOTA_W-1:0] PART_MAX_LOW = 1;
   localparam [31:0] CORES_WORD = CORES;
   localparam [CORE_W:0] CORES_N = CORES_WORD[CORE_W:0];

@@ -20,9 +20,9 @@ answer: abc pdr
 cover: smtbmc yices
 
 [script]
-cam: read_slang -I include -G ENTRIES=4 -G LANES=2 skh_l1tlb_cam.v l1tlb_cam_prop.sv --top skh_l1tlb_cam
+cam: read_slang -I include -G ENTRIES=4 -G LANES=2 skh_l1tlb_perm.v skh_l1tlb_cam.v l1tlb_cam_prop.sv --top skh_l1tlb_cam
 cam: prep -top skh_l1tlb_cam
-cover: read_slang -I include -G ENTRIES=4 -G LANES=2 skh_l1tlb_cam.v l1tlb_cam_prop.sv --top skh_l1tlb_cam
+cover: read_slang -I include -G ENTRIES=4 -G LANES=2 skh_l1tlb_perm.v skh_l1tlb_cam.v l1tlb_cam_prop.sv --top skh_l1tlb_cam
 cover: prep -top skh_l1tlb_cam
 answer: read_slang -I include --blackboxed-module skh_l1tlb_tlb skh_rr_arb.v skh_l1tlb_cam.v skh_l1tlb_perm.v skh_l1tlb_miss.v skh_l1tlb_tlb.v skh_l1tlb.v l1tlb_prop.sv --top skh_l1tlb
 answer: hierarchy -top skh_l1tlb
