@@ -127,22 +127,16 @@ Translation lookups
    * - ``ctx_i``
      - in
      - 201 a core
-     - translation context, taken one cycle before each accepted lookup
+     - translation context, sampled with every accepted lookup
 
 The context bundle holds, from bit 0: effective privilege (2 bits, U=0, S=1,
 M=3, with MPRV already applied by the core for data accesses), V, sstatus.SUM,
 sstatus.MXR, vsstatus.SUM, vsstatus.MXR, menvcfg.ADUE, henvcfg.ADUE, then satp,
 vsatp and hgatp of 64 bits each in the layout of the privileged architecture.
-The block registers ``ctx_i`` at its input, and a lookup accepted in cycle
-n is translated with the value ``ctx_i`` had in cycle n-1. So a core that
-changes its context in cycle n can present a lookup under the new context
-from cycle n+1 on, and a lookup accepted in cycle n itself still gets the old
-one. For example, a core that drops from S to U in cycle 10 gets a U-mode
-check for a lookup accepted in cycle 11 and an S-mode check for one accepted
-in cycle 10. The register loads in reset as well, so a lookup accepted in the
-first cycle after reset gets the context driven in the last cycle of reset.
-The block keeps no other copy of these registers. As usual, a core must issue
-a shootdown when it changes a page table or reuses an ASID or VMID.
+The block keeps no other copy of these registers, so a core can change them
+in any cycle and each lookup is translated with the value it was accepted
+with. As usual, a core must issue a shootdown when it changes a page table or
+reuses an ASID or VMID.
 
 Tags must be unique among a core's outstanding ITLB lookups, and among its
 outstanding DTLB lookups over both lanes. Each answer comes back on the lane
@@ -628,13 +622,11 @@ Reset clears every entry.
 Timing
 ~~~~~~
 
-A lookup accepted in cycle 0 that hits the L1 is answered in cycle 2. The L1
-compares the page number and the context in cycle 0, and in cycle 1 picks the
-first entry that hit, reads it and checks the permissions and A and D. A
-lookup that misses the L1 and hits the L2 TLB is answered in cycle 8, six
-cycles after the L1 found the miss, when no other lookup competes for its L2
-bank. These are the figures the testbench measures. Lookups that translate
-without an entry, and non-canonical addresses, are answered in cycle 2.
+A lookup accepted in cycle 0 that hits the L1 is answered in cycle 2. A lookup
+that misses the L1 and hits the L2 TLB is answered in cycle 8, six cycles after
+the L1 found the miss, when no other lookup competes for its L2 bank. These
+are the figures the testbench measures. Lookups that translate without an
+entry, and non-canonical addresses, are answered in cycle 2.
 
 Walk latency depends on memory. On top of the memory's latency, a walk spends
 two cycles between the choice of its miss and ``walk_start_valid``, two

@@ -20,7 +20,6 @@ class skh_core_model;
   skh_lookup presenting[3];
   skh_ctx_t ctx;
   bit ctx_valid;
-  bit ctx_settling;
 
   // Outstanding lookups by tag, ITLB and DTLB tags kept apart
   skh_lookup itlb_out[int];
@@ -166,24 +165,6 @@ class skh_core_model;
     dtlb_out.delete();
     drive_idle_all();
     sd.reset_step();
-
-    // The context of the first lookup goes out in reset already, so that
-    // lookup can be presented in the first cycle after reset
-    settle_ctx_in_reset();
-  endfunction
-
-  function void settle_ctx_in_reset();
-    skh_lookup oldest;
-    for (int lane = 0; lane < 3; lane++) begin
-      if (lane_queue[lane].size() > 0) begin
-        if (oldest == null || lane_queue[lane][0].seq < oldest.seq) oldest = lane_queue[lane][0];
-      end
-    end
-    if (oldest != null) begin
-      ctx = oldest.ctx;
-      ctx_valid = 1'b1;
-      vif.ctx <= skh_pack_ctx(ctx);
-    end
   endfunction
 
   function void sample_answers();
@@ -334,9 +315,7 @@ class skh_core_model;
     else dtlb_next_tag = int'(item.tag);
   endfunction
 
-  // The context is shared by the lanes, so it changes only while no lane
-  // presents. The block takes a lookup with ctx_i of the cycle before, so no
-  // lane presents in the cycle the context changes.
+  // The context is shared by the lanes, so it changes only while no lane presents
   function void present();
     bit any_presenting;
     skh_lookup oldest;
@@ -349,7 +328,6 @@ class skh_core_model;
         end
       end
       if (oldest != null) begin
-        ctx_settling = !ctx_valid || oldest.ctx != ctx;
         ctx = oldest.ctx;
         ctx_valid = 1'b1;
       end
@@ -359,7 +337,7 @@ class skh_core_model;
       skh_lookup item;
       if (presenting[lane] != null || hold || lane_queue[lane].size() == 0) continue;
       item = lane_queue[lane][0];
-      if (!ctx_valid || ctx_settling || item.ctx != ctx) continue;
+      if (!ctx_valid || item.ctx != ctx) continue;
       if (cycle != reset_end_cycle && chance(gap_percent)) continue;
       if (!take_tag(item)) continue;
       void'(lane_queue[lane].pop_front());
@@ -370,7 +348,6 @@ class skh_core_model;
       end
     end
 
-    ctx_settling = 1'b0;
     drive();
   endfunction
 

@@ -46,9 +46,7 @@ module skh_l1tlb_chk #(
     i_fill_over,
     i_valid,
     i_mark,
-    i_inv_hit,
-    d_hit_sel,
-    i_hit_sel
+    i_inv_hit
 );
 
   `include "skh_defs.vh"
@@ -111,10 +109,6 @@ module skh_l1tlb_chk #(
   input logic [I_ENTRIES-1:0] i_mark;
   input logic [I_ENTRIES-1:0] i_inv_hit;
 
-  // Cycle 1 picks, DTLB lane 0, DTLB lane 1 and the ITLB lane
-  input logic [2*D_ENTRIES-1:0] d_hit_sel;
-  input logic [I_ENTRIES-1:0] i_hit_sel;
-
   logic [D_ENTRIES-1:0] d_keep;
   logic [I_ENTRIES-1:0] i_keep;
 
@@ -155,17 +149,6 @@ module skh_l1tlb_chk #(
       else $error("miss buffer %0d not answered within %0d cycles of its refill", b, ANSWER_BOUND);
     end
   endgenerate
-
-  // Cycle 1 reads out at most one entry a lane
-  a_hit_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      d_hit_sel[0+:D_ENTRIES]
-  ) && $onehot0(
-      d_hit_sel[D_ENTRIES+:D_ENTRIES]
-  ) && $onehot0(
-      i_hit_sel
-  ))
-  else $error("more than one entry picked for a lookup");
 
   // Marked entries are never victims and stay until commit, abort or shootdown
   a_d_victim :
@@ -300,7 +283,5 @@ bind skh_l1tlb skh_l1tlb_chk #(
     .i_fill_over(u_itlb.u_cam.fill_over),
     .i_valid(u_itlb.u_cam.valid_q),
     .i_mark(u_itlb.u_cam.mark_q),
-    .i_inv_hit(u_itlb.u_cam.inv_hit),
-    .d_hit_sel({u_dtlb.u_cam.hit_sel[1], u_dtlb.u_cam.hit_sel[0]}),
-    .i_hit_sel(u_itlb.u_cam.hit_sel[0])
+    .i_inv_hit(u_itlb.u_cam.inv_hit)
 );

@@ -161,7 +161,6 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Line and branch coverage of the RTL, every unit | 90% of lines and of branches, every cover point hit | not measured: the full run has not been made (see known issues) | `make coverage` |
 | Mutants | every one killed, proved equivalent or waived (two at most) | 50 rows: 45 killed, 3 proved equivalent (M007, M011, M017), 2 waived (M012, M038), none survive | `make mutants` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -459.5 ps, 99,305 failing endpoints; 1,777,781 cells, 323,016 registers, 300,121 um2 | `make synth` |
-| Setup slack of the L1 TLB alone (skh_l1tlb), full size, 533 MHz at the slow corner, before placement, register to register | no negative slack | worst +64.4 ps (+1.3 ps before the L1 changes below); 86,519 cells, 15,531 registers | `make synth SYN_TOP=skh_l1tlb SYN_PARAMS=CORE_ID=0 SYN_SDC="syn/skh_top.sdc syn/skh_top_synth.sdc syn/skh_unit_reg2reg.sdc"` |
 | Protocol models | no error, under 5 minutes each | message model 23.4 M states in 149 s, walker run 2.8 M states in 241 s, pipeline model 0.7 M states in 10 s, no error (not rerun with the token unit's retry table) | `make model` |
 | Token exclusivity and the holder keeping it until its release, token unit with two transaction controllers | proved | proved, unbounded (PDR) | `make formal` |
 | Shootdown ack only after every target's answer, two cores | proved | proved, unbounded (PDR) | `make formal` |
@@ -172,13 +171,9 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | make formal, every listed proof | about 5 minutes on two cores | 7 passed, 2 open (superpage array); 49 s wall and 34 s of processor time, and 5 min 3 s wall while the machine was loaded about 14 times over | `make formal` |
 | Protocol models, with the token unit's retry table and the A/D step at END | no error, under 5 minutes each | walker run 6.0 M states in 401 s and pipeline model 1.05 M states in 104 s, no error; three-core message model stopped unfinished after 40 minutes at 24.0 M states, no error in those; all on a machine loaded about 14 times over, where `make model` stopped the pipeline model at its 300 s limit | the checkers of `make model`, run by hand without its limit |
 
-The full-size synthesis figure was measured before the last fixes: the A/D
-unit's handling of requests that wait across an abort, the miss queue's dead
-flag to the walker pool, the A/D unit's parked compare-and-sets and log
-entries taken back at a walk restart, and the L1 TLB's context register and
-moved compare. The L1 figure comes from a synthesis of skh_l1tlb alone with
-port paths left untimed (`syn/skh_unit_reg2reg.sdc`), because a unit's ports
-carry the full chip's 60% port delays.
+The synthesis figure was measured before the last two fixes, the A/D unit's
+handling of requests that wait across an abort and the miss queue's dead flag
+to the walker pool, which add a few flops and gates.
 
 ## Known issues
 
@@ -235,17 +230,7 @@ Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
   the memory port's snoop slot into a write set's request line (-393 ps),
   through the L1 CAM's registered context compare into its hit register
   (-383 ps), and from the miss queue's core field into its context register
-  (-349 ps). skh_adupd and the memory port end no failing path. The L1 now
-  registers `ctx_i`, compares the context beside the page number in cycle 0
-  and checks every entry's permissions beside the pick in cycle 1. Alone, with
-  the full chip's port delays, it still fails from ports: `tx_hold_i` to the
-  lookup ready outputs (-427.9 ps, -456.0 ps before, a path straight through
-  the block), the L2 answer ports into the victim pointer and the answer
-  registers (-168.4 ps, -222.1 ps before), `tx_active_i` (-75.1 ps, -191.3 ps
-  before), and the lookup address into the cycle 0 hit register (-25.1 ps,
-  which passed before). With the constraints as they are, the run reports
-  -427.9 ps and 2,858 failing endpoints, against -456.0 ps and 1,988 before.
-  The full chip has not been synthesized again with these changes.
+  (-349 ps). skh_adupd and the memory port end no failing path.
 * Lookups under the shootdown latency test's command rate. With ASID and VMID
   commands every few cycles, each walk is made stale about nine times, and
   of 225 lookups answered 153 take more than 40 cycles (slowest 7,425).
