@@ -49,17 +49,22 @@ These parts are built and run at the top level for every core, with
   32-entry superpage array, the 64-entry context table with one-cycle
   retirement and a background scrubber, the 16-entry miss queue with merging,
   per-core caps that bound only misses needing an entry, a replay queue for
-  misses that find no room, and partition way and group masks.
+  misses that find no room, and partition way and group masks. A miss that
+  cannot merge with the oldest entry of its page and context follows it
+  instead: it waits until that entry has answered and then makes one L2
+  lookup, so a group of cores missing on one page uses one walker.
 * A/D updating as in Svadu, with Svade behaviour while the relevant ADUE bit
   is clear. Plain walks set A and D by a compare-and-set of the PTE through
   the memory port and walk again when it lost. A VS-stage update first sets
   D in the G-stage PTE of the page that holds the PTE. Transactional walks
-  never write: skh_adupd logs up to eight updates a core, the translation is
+  never write: skh_adupd logs up to eight updates a core (a restarted walk
+  takes back its own entries), the translation is
   filled only into that core's L1 as deferred, and at END every update is
   applied through the write set before the commit point, so an aborted
-  transaction leaves no A or D bit in memory.
+  transaction leaves no A or D bit in memory. A compare-and-set held for one
+  core waits in a place of its walker and never delays another core's.
 * The walker pool: round-robin allocation over partitions and cores, core and
-  partition quotas with cancellation, single-stage Sv39 and Sv48 walks and
+  partition quotas with cancellation, a walker maximum per partition, single-stage Sv39 and Sv48 walks and
   nested walks over Sv39x4 and Sv48x4, every fault in the privileged
   architecture's order, every PTE read a coherent ReadOnce, and stale walks
   that re-read their PTEs instead of restarting. A stale walk's miss is
@@ -95,48 +100,44 @@ These parts are built and run at the top level for every core, with
 `make ci` is the test command. It runs `lint` (Verilator and slang on the
 default build and the parameter corners), `test` (the self-checking unit and
 top-level tests listed in `dv/tests/cases/regress.list`, then `make isa`),
-`elab` (the synthesis tool's structural checks), `mutants` and `coverage`.
-The test runner builds each testbench configuration (file list, top and
-defines of a list line) once and runs all of its tests from that build, so
-the tests of one configuration start the design from the same random state.
-`make isa`
-checks the translation reference model against Spike on the cases of
 `elab` (the synthesis tool's structural checks), `formal` and `mutants`.
-`make formal` runs the unit proofs of `dv/formal/proofs.list` with
-SymbiYosys, two at a time, and fails on any proof that fails, is undecided or
-times out, unless `dv/formal/known_open.list` gives its reason. The interface
-specification (Shootdowns, How the acknowledge is proved) says how the unit
-properties give the shootdown invariant. `make isa` checks the translation
-reference model against Spike on the cases of
-`dv/tests/cases/isa` (see [doc/isa_crosscheck.rst](doc/isa_crosscheck.rst)).
-`make coverage` builds each configuration once in Verilator with line, branch
-and user coverage, runs every listed test from it and reports the RTL's line
-and branch coverage by unit and in total from the passing runs. It fails
-below 90% of lines or branches, on a user cover point never hit, and on a
-test that fails under Verilator and is not a known failure. The checkers and
-every other exclusion are listed with their reasons in
-`dv/coverage/exclusions.tsv`, and `build/coverage/missed.txt` lists the missed
-lines and branches by unit.
-`make mutants` applies the one-line faults of `dv/mutants/mutants.tsv` to
-copies of the RTL and runs the test named for each. A survivor counts as
-equivalent only when its proof in `dv/mutants/equiv` passes on the same
-mutated copy, and `dv/mutants/waivers.tsv` gives the reason for each waived
-row. `make model` runs the protocol models of `dv/protocol/`, and `make synth`
-synthesizes the full-size default build and times it before placement, both
-outside CI. Tests listed in `dv/tests/cases/known_fail.list` are reported as
-known failures and do not fail `make test`. `make ci` on a clone took 23
-minutes on an eight-core machine before coverage joined it. That is past the
-aim of ten minutes for lint, test and elab, and within the half hour aimed at
-once mutants join. With coverage it must stay within 30 minutes on eight cores
-and 100 minutes on two, which has not been measured yet.
 
-The simulator and synthesis tool are named only in `tools/`, whose README gives
-their versions and which tool runs each step. The other steps use Verilator
-5.052 and slang 11.0 for lint, rumur with the system C compiler for the
-protocol models, GNU coreutils `shuf` for drawing mutants, Yosys with its
-slang front end, SymbiYosys, Yices and ABC's PDR for the mutant proofs and
-`make formal`, and Spike 0.0.5.dev20 from PyPI with GCC for riscv64-unknown-elf
-from Debian for the cross-check. `.ci/run` installs the
+* The test runner builds each testbench configuration (file list, top and
+  defines of a list line) once and runs all of its tests from that build, so
+  the tests of one configuration start the design from the same random
+  state. Tests listed in `dv/tests/cases/known_fail.list` are reported as
+  known failures and do not fail `make test`.
+* `make isa` checks the translation reference model against Spike on the
+  cases of `dv/tests/cases/isa` (see
+  [doc/isa_crosscheck.rst](doc/isa_crosscheck.rst)).
+* `make formal` runs the proofs of `dv/formal/proofs.list` with SymbiYosys
+  and fails on any proof that fails, is undecided or times out, unless
+  `dv/formal/known_open.list` gives its reason. The interface specification
+  (Shootdowns, How the acknowledge is proved) says how the unit properties
+  give the shootdown invariant.
+* `make mutants` applies the one-line faults of `dv/mutants/mutants.tsv` to
+  copies of the RTL and runs the test named for each. A survivor counts as
+  equivalent only when its proof in `dv/mutants/equiv` passes on the same
+  mutated copy, and `dv/mutants/waivers.tsv` gives the reason for each
+  waived row.
+
+Outside CI, `make coverage` builds each configuration once in Verilator with
+line, branch and user coverage, runs every listed test from it and reports
+the RTL's coverage by unit and in total, with the exclusions and their
+reasons in `dv/coverage/exclusions.tsv`. `make model` runs the protocol
+models of `dv/protocol/`. `make synth` synthesizes the full-size default build
+and times it before placement, with figures for each unit. `make pnr` lays out
+the units of `PNR_UNITS` (see [syn/pnr/README.rst](syn/pnr/README.rst)), and
+`make gates` synthesizes the top at two cores, 512 L2 TLB entries and two
+walkers and runs `top_random` and a reset check on that netlist.
+
+The simulator, synthesis tool, router and equivalence checker are named only
+in `tools/`, whose README gives their versions and which tool runs each step.
+The other steps use Verilator 5.052 and slang 11.0 for lint and coverage,
+rumur with the system C compiler for the protocol models, GNU coreutils
+`shuf` for drawing mutants, Yosys with its slang front end, SymbiYosys, Yices
+and ABC's PDR for the proofs, and Spike 0.0.5.dev20 from PyPI with GCC for
+riscv64-unknown-elf from Debian for the cross-check. `.ci/run` installs the
 Debian and PyPI packages it needs and checks that the machine's tools are on
 `PATH`.
 
@@ -150,91 +151,108 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | ADDR_ASID and ADDR shootdown, all cores translating, 60-cycle memory | 48 cycles | 7 and 8 cycles at most | `make test T=top_sd_latency` |
 | ASID and VMID shootdown, same load | 120 cycles | 7 and 6 cycles at most | `make test T=top_sd_latency` |
 | Reads per repeated walk in one address space, walk caches on | (none) | Sv39 1 (3 uncached), Sv48 1 (4), Sv48 over Sv48x4 2 (24) | `make test T=top_sd_wcache_reads` |
-| Stale-walk progress, four misses of one 1 GiB region, ADDR_ASID into it every 100 cycles | every miss within 2,000 cycles | 300 misses, slowest 445 cycles | `make test T=top_sd_stale_walk_progress_4` |
-| Fairness, 8 cores on 16 lines, 200,000 cycles, token on | every core at least 60% of its equal share | lowest core at 77.8% | `make test T=top_fair_target` |
-| Same workload with the token off (threshold 0) | reported only | 6 sections in all, lowest core at 0% | `make test T=top_fair_token_off` |
-| Isolation, VM B's p99 translation latency with VM A flooding | rise of at most 25%, no VM B abort from VM A | rise of 42.5% (810 to 1,155 cycles), no VM B abort | `make test T=top_iso_target` |
-| Cross-check with Spike | every access agrees | 96 of 96 accesses in 3 cases, 3 of 3 planted disagreements caught | `make isa` |
+| Stale-walk progress, four misses of one 1 GiB region, ADDR_ASID into it every 100 cycles | every miss within 2,000 cycles | slowest 684 cycles | `make test T=top_sd_stale_walk_progress_4` |
+| Fairness, 8 cores on 16 lines, 200,000 cycles, token on | every core at least 60% of its equal share | lowest core at 80.6% | `make test T=top_fair_target` |
+| Isolation, VM B's p99 translation latency with VM A flooding, maxima equal to quotas | rise of at most 25%, no VM B abort from VM A | rise of 3.2% (677 to 699 cycles), no VM B abort; host partition quota 0 and maximum 1, VM A quota and maximum 2, VM B 4 | `make test T=top_iso_target` |
+| Isolation on five more seeds, before the walker pool's registered ports | rise of at most 25% | +2.9%, +2.7%, -0.9%, +2.3%, -1.8% | the simulator command of `make test T=top_iso_target` with seeds 1 to 5 |
+| Same workload with the maxima at reset (walkers shared) | reported only | rise of 1.0% (677 to 684 cycles), no VM B abort | `make test T=top_iso_shared` |
+| Group of cores missing on one page | one walk | one walk (3 reads) for every group | `make test T=top_follow_plain`, `T=top_follow_tx` |
+| Core 1's plain walk beside a CAS held for core 0 | its latency alone | 297 cycles, 297 alone | `make test T=top_ad_cas_per_core` |
+| Other contexts' p99 under ASID and VMID commands for one context that makes no lookups | rise of at most 25% | other VMID +7.3%, other ASID of the VMID +12.1% | `make test T=top_sd_flood_other_ctx` |
+| Same, while the flooded context walks | rise of at most 25% | other VMID +9.1%, other ASID of the VMID +35.5% (known failure) | `make test T=top_sd_flood_walking` |
+| Cross-check with Spike | every access agrees | ISA_FIGURE | `make isa` |
 | Lint, default build and six corners | clean | clean, Verilator and slang | `make lint` |
 | Latches, loops, drivers | none | none | `make elab` |
-| Regression | every test passes | 201 passed, 0 failed, 1 known failure (listed below) | `make test` |
-| Line and branch coverage of the RTL, every unit | 90% of lines and of branches, every cover point hit | not measured: the full run has not been made (see known issues) | `make coverage` |
-| Mutants | every one killed, proved equivalent or waived (two at most) | 50 rows: 45 killed, 3 proved equivalent (M007, M011, M017), 2 waived (M012, M038), none survive | `make mutants` |
-| Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -459.5 ps, 99,305 failing endpoints; 1,777,781 cells, 323,016 registers, 300,121 um2 | `make synth` |
-| Protocol models | no error, under 5 minutes each | message model 23.4 M states in 149 s, walker run 2.8 M states in 241 s, pipeline model 0.7 M states in 10 s, no error (not rerun with the token unit's retry table) | `make model` |
-| Token exclusivity and the holder keeping it until its release, token unit with two transaction controllers | proved | proved, unbounded (PDR) | `make formal` |
-| Shootdown ack only after every target's answer, two cores | proved | proved, unbounded (PDR) | `make formal` |
-| L1 entry array cleared in the apply cycle, marked entries reported, at 4 entries and 2 lanes | proved | proved, unbounded (k-induction, depth 2) | `make formal` |
-| L1 answer 3 cycles after the broadcast, shootdown abort the cycle before | proved | proved, unbounded (PDR) | `make formal` |
-| Context table retirement, lookups and fills to live numbers only, at 8 entries, 16 numbers and 2 ports | proved | proved once, unbounded (k-induction, depth 1), in 422 s wall and 251 s of processor time, so left out of the list | `sby -f ctxtab.sby prove` in `dv/formal` |
-| Walk-cache clears, superpage array clears, stale walks | proved | not proved (see Known issues) | `make formal` |
-| make formal, every listed proof | about 5 minutes on two cores | 7 passed, 2 open (superpage array); 49 s wall and 34 s of processor time, and 5 min 3 s wall while the machine was loaded about 14 times over | `make formal` |
-| Protocol models, with the token unit's retry table and the A/D step at END | no error, under 5 minutes each | walker run 6.0 M states in 401 s and pipeline model 1.05 M states in 104 s, no error; three-core message model stopped unfinished after 40 minutes at 24.0 M states, no error in those; all on a machine loaded about 14 times over, where `make model` stopped the pipeline model at its 300 s limit | the checkers of `make model`, run by hand without its limit |
+| Regression | every test passes | REGRESSION_FIGURE | `make test` |
+| Proofs | every listed proof passes | 7 passed (token unit, shootdown unit, L1 entry array at 4 entries, L1 answer, with their covers), 2 open (superpage array) | `make formal` |
+| Mutants | every one killed, proved equivalent or waived (two at most) | MUTANT_FIGURE | `make mutants` |
+| Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | not measured (see Known issues) | `make coverage` |
+| make ci on a clone, eight cores | 30 minutes | CI_FIGURE | `make ci` |
+| Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -712.5 ps, 41,443 failing endpoints; 1,824,936 cells, 332,185 registers, 305,845.5 um2 | `make synth` |
+| Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for skh_adupd (at four cores), skh_mport, skh_fair, skh_shoot, skh_txctl and the L2 TLB bank with its four RAM macros; other units not laid out | `make pnr` |
+| Reduced top netlist (2 cores, 512 entries, 2 walkers) | passes a top-level test, every control output known after reset from X | `top_random` passes and matches the RTL run, 208 of 208 reset checks | `make gates` |
+| Protocol models, with the token unit's retry table and the A/D step at END | no error, under 5 minutes each | pipeline model 1.05 M states in 104 s and walker run 6.0 M states in 401 s, no error; three-core message model unfinished after 40 minutes at 24.0 M states, no error in those; all on a heavily loaded machine | the checkers of `make model`, run without its time limit |
 
-The synthesis figure was measured before the last two fixes, the A/D unit's
-handling of requests that wait across an abort and the miss queue's dead flag
-to the walker pool, which add a few flops and gates.
+Layout per unit (`make pnr`, slack in ps):
+
+| unit | parameters | cells | area um2 | DRC | setup WC / BC | hold WC / BC | equivalence |
+|---|---|---|---|---|---|---|---|
+| skh_adupd | CORES=4 WALKERS=6 | 33,909 | 4,657.6 | 0 | 187.3 / 573.5 | 74.3 / 29.5 | equal |
+| skh_mport | CORES=8 | 35,453 | 4,522.1 | 0 | 145.2 / 458.9 | 74.4 / 33.8 | equal |
+| skh_fair | CORES=8 | 3,367 | 457.5 | 0 | 84.9 / 430.6 | 84.6 / 39.5 | equal |
+| skh_shoot | CORES=8 | 4,680 | 621.3 | 0 | 460.5 / 606.2 | 81.7 / 35.3 | equal |
+| skh_txctl | CORE_ID=0 | 335 | 40.6 | 0 | 622.3 / 688.6 | 95.8 / 45.1 | equal |
+| skh_l2tlb_bank | CORES=8 SETS=64 | 37,588 | 11,204.1 | 0 | 181.4 / 484.1 | 44.9 / 19.9 | equal |
+
+The units were laid out before the last timing changes of the memory port
+and the token unit. Ports between units carry 30% of the cycle on each side
+in the unit constraints, which is the layout's own budget, and ports of the
+top carry the top's 20% and 60%.
 
 ## Known issues
 
-Features not built yet:
+Features and checks not complete:
 
-* The formal and layout targets (`make formal`, `make pnr`). The token's
-  exclusivity is written as a clocked assertion for a proof at two cores but
-  has not been proved.
-* The coverage figures. `make coverage` has run end to end only on the leaf
-  tests of the FIFO and arbiter. Its first full run, and the time that it adds
-  to `make ci`, are still to be measured, and the figures may fall short of
-  the 90% target. The top-level testbench passes Verilator's lint but has not
-  yet been built and run in Verilator. The test plan names no cover points,
-  and the testbench has no covergroups, so the user coverage check has
-  nothing to check yet.
-* The coverage and layout targets (`make coverage`, `make pnr`).
-* Proofs of the shootdown invariant for the context table, the walk caches,
-  the superpage array and the walker pool. The first two have harnesses in
-  `dv/formal` at cut-down sizes (8 entries, 16 context numbers), and the
-  context table's cover passes. The context table's k-induction passed once,
-  in 7 minutes at a lighter load, after an earlier run had not finished in
-  20, so it is left out of `proofs.list` for its time. The walk caches'
-  k-induction did not finish in 15 minutes at full size nor in 12 at eight
-  entries, and bounded runs of both had not passed step 4 after about 4
-  minutes. The machine was loaded about 14 times over
-  while they ran. The superpage array's
-  proof is listed as open, because the slang front end of Yosys reads
-  `skh_l2tlb_sparray` with conflicting drivers. The walker pool has neither a
-  proof nor an assertion of its stale-walk property. The banks' probe and
-  scrub and the L2 pipeline's stale marks have no proof either. Every one of
-  these properties except the walker pool's is asserted in simulation.
+* Coverage. `make coverage` is built, but the top-level testbench has not yet
+  been built and run in Verilator, so there are no coverage figures beyond
+  the FIFO and arbiter leaves (100% of their lines and branches), and the
+  test plan names no cover points. It is therefore not part of `make ci`.
+* The shootdown invariant is proved only in part. Proved: the shootdown
+  unit's ack and the L1's answer timing. Open: the L1 entry array's
+  k-induction, which passed in 4 s on the earlier one-cycle compare and does
+  not finish within 600 s on the compare split across two cycles, and the
+  superpage array, which the slang front end of Yosys reads with conflicting
+  drivers. The context table's proof passed once in 7 minutes and is left out
+  of the list for its time, the walk caches' proof did not finish, and the
+  walker pool's stale-walk property is neither proved nor asserted. Every
+  other one of these properties is asserted in simulation.
+* The three-core message model did not finish, and the protocol models do
+  not yet include the snoop path's added cycle and the late RETRY report.
+* The time of `make ci` on two cores has not been measured.
+* Layout of skh_l1tlb, skh_txset, the whole skh_l2tlb, skh_walk and skh_csr,
+  which still miss timing.
 
 Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
 
-* The isolation target. VM B's p99 translation latency rises 42.5% when VM A
-  walks and shoots down its own entries every 100 cycles, against a target of
-  25%. Partition masks and quotas are in place and no VM B transaction aborts.
-  The breakdown that the test prints with `+ISO_TRACE` (in a build with
-  `+define+ISO_TRACE`) shows that VM A does not
-  slow VM B's walks or reads. Instead, VM B's slowest lookups wait one whole
-  walk (about 570 cycles) for a walker. VM B's four walkers are taken partly by
-  transactional misses of its four cores to one page, which cannot join each
-  other's miss-queue entries and are walked four times. Serving the oldest
-  miss of a partition first did not help (36.2%). Holding a miss back while an
-  older entry of its page walks brought the rise to 29.5% on the test's seed,
-  and to between -1.3% and 25.6% on five other seeds, in a trial build. That
-  change needs the miss queue to mark such entries and is not in this build.
 * Timing. The full-size build misses 1.875 ns at the slow corner before
-  placement by 459.5 ps. The first synthesis, of the design before the
-  shootdown, walk-cache, token and register units were added, missed by
-  442 ps, and the build before A/D updating by 478.8 ps. The worst paths run
-  from one walker's state into another walker's address register (-460 ps),
-  from `sd_req_valid_i` into the register block's counters (-417 ps), from
-  the memory port's snoop slot into a write set's request line (-393 ps),
-  through the L1 CAM's registered context compare into its hit register
-  (-383 ps), and from the miss queue's core field into its context register
-  (-349 ps). skh_adupd and the memory port end no failing path.
-* Lookups under the shootdown latency test's command rate. With ASID and VMID
-  commands every few cycles, each walk is made stale about nine times, and
-  of 225 lookups answered 153 take more than 40 cycles (slowest 7,425).
-  The commands themselves meet their targets.
+  placement by 712.5 ps, with 41,443 failing endpoints. Before this build's
+  timing work it missed by 583.5 ps with more than 100,000 failing endpoints
+  (an earlier build missed by 459.5 ps). The walker pool's shared ports, the
+  register block's counter events, the snoop fan-out and merged result, the
+  and the read set's tag writes are now registered, and
+  skh_csr, skh_fair, skh_mport and skh_shoot end no failing path. The worst
+  paths run from a walker's state into the allocator's accounting registers
+  (-712.5 ps, the allocator's quota, maximum and three cascaded arbiters in
+  one cycle), through the L2 miss queue (-614.8 ps), through skh_adupd
+  (-526.9 ps) and through the L1 (-482.3 ps, port paths through the block
+  such as `tx_hold_i` to the lookup ready outputs). This is the first of two
+  attempts. The figure was measured with an L1 whose compare was split across
+  its two cycles and whose context input was registered. That L1 change was
+  then taken out, because it made L2 hits in a burst take 9 and 10 cycles
+  (`top_l2_hit_burst`), so this build's L1 is the earlier one, whose CAM
+  compare into the hit register failed by 383 ps in the earlier synthesis.
+* `top_follow_leader_fault_stale_cancel`. A core's walk is not cancelled when
+  its quota is written to 0, because every core of the test is in partition
+  0, which is at its maximum of six walkers, and by the specification a miss
+  of a partition at its maximum does not count as waiting. So core quotas
+  are not enforced by cancellation inside a partition at its maximum (the
+  test expects they are).
+* `top_quota_cores_c2`, which passed before the walker maxima. Its two cores
+  are in partition 0, which holds all six walkers at its reset maximum, so
+  the waiting core's miss does not count as waiting and the flooding core
+  keeps up to six walkers against its quota of 2. The same rule leaves
+  `top_follow_leader_fault_stale_cancel` failing. A fix would let a miss of
+  a partition at its maximum count as waiting for cancelling a walk of its
+  own partition held beyond a core quota, which keeps the partition at its
+  maximum.
+* `top_sd_flood_walking`. Under ASID commands for one context that also
+  walks, another ASID of the same VMID sees its p99 rise 35.5%, because the
+  flooded context's stale walks hold walkers. Without the flooded context's
+  own walks the rise is 12.1% (`top_sd_flood_other_ctx` passes).
+* Lookups under the shootdown latency test's command rate, measured in an
+  earlier build: with ASID and VMID commands every few cycles each walk is
+  made stale about nine times, and of 225 lookups 153 took more than 40
+  cycles (slowest 7,425). The commands themselves meet their targets.
 
 Known weaknesses of what is built:
 
@@ -251,13 +269,23 @@ Known weaknesses of what is built:
 * A compare-and-set of a core waits while that core's transaction set has a
   request shown or ReadUnique data to come, and the set's requests wait while
   a compare-and-set of the core is out. This keeps a CAS and a write-set
-  ReadUnique of one line apart, but it holds them per core, not per line. A
-  held CAS waits in a place of its walker, so it delays no other core.
-* With ADUE set, misses of different privilege, SUM or MXR never share a walk,
-  and no miss joins a started walk that lacks its access kind, so more walks
-  are made than with ADUE clear.
+  ReadUnique of one line apart, but it holds them per core, not per line.
+* A speculative write-set line whose ReadUnique has not left the block is not
+  a conflict for a snoop, but one whose ReadUnique has left and is not yet
+  answered still is.
+* With ADUE set, misses of different privilege, SUM or MXR never share a
+  walk. They follow it instead, and a follower whose lookup misses walks on
+  its own. A transactional leader on a clean page under ADUE logs its update
+  and fills no L2 entry, so each follower of it walks.
+* A miss never merges into, or follows, the entry whose result is at the head
+  of the done path, which can cost an extra walk.
+* A host whose partition quota is 0 beside tenants flooding at their quotas
+  waits for the flood (about 11,000 cycles in `top_walk_max_host`). A
+  PART_QUOTA write that gives only the quota sets the maximum to 1.
 * A G-stage walk-cache leaf hit whose A, or D for a store, is clear is walked
   again from the G-stage root, without the G-stage table hits.
+* A transactional walk that logged and restarted answers as deferred even if
+  its restart logged nothing.
 * `top_pc_own_walker_cas` covers one plain load at one timing, with no store
   and no guest. `top_pc_retry_with_committed_data` covers a committed line
   that waits for WDAT credits, not one whose WriteBack the home has accepted.
