@@ -158,7 +158,7 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Same workload with the maxima at reset (walkers shared) | reported only | rise of 1.0% (677 to 684 cycles), no VM B abort | `make test T=top_iso_shared` |
 | Group of cores missing on one page | one walk | one walk (3 reads) for every group | `make test T=top_follow_plain`, `T=top_follow_tx` |
 | Core 1's plain walk beside a CAS held for core 0 | its latency alone | 297 cycles, 297 alone | `make test T=top_ad_cas_per_core` |
-| Other contexts' p99 under ASID and VMID commands for one context that makes no lookups | rise of at most 25% | other VMID +7.3%, other ASID of the VMID +12.1% | `make test T=top_sd_flood_other_ctx` |
+| Other contexts' p99 under ASID and VMID commands for one context that makes no lookups | rise of at most 25% | other VMID +6.2%, other ASID of the VMID +27.7% (known failure) | `make test T=top_sd_flood_other_ctx` |
 | Same, while the flooded context walks | rise of at most 25% | other VMID +9.1%, other ASID of the VMID +35.5% (known failure) | `make test T=top_sd_flood_walking` |
 | Cross-check with Spike | every access agrees | ISA_FIGURE | `make isa` |
 | Lint, default build and six corners | clean | clean, Verilator and slang | `make lint` |
@@ -245,10 +245,11 @@ Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
   a partition at its maximum count as waiting for cancelling a walk of its
   own partition held beyond a core quota, which keeps the partition at its
   maximum.
-* `top_sd_flood_walking`. Under ASID commands for one context that also
-  walks, another ASID of the same VMID sees its p99 rise 35.5%, because the
-  flooded context's stale walks hold walkers. Without the flooded context's
-  own walks the rise is 12.1% (`top_sd_flood_other_ctx` passes).
+* `top_sd_flood_other_ctx` and `top_sd_flood_walking`. Under ASID commands
+  for one context, another ASID of the same VMID sees its p99 rise 27.7%
+  when the flooded context makes no lookups, and 35.5% when it also walks,
+  because the flooded context's stale walks hold walkers. The first figure
+  moves with timing: it was 12.1% with the L1 change that was taken out.
 * Lookups under the shootdown latency test's command rate, measured in an
   earlier build: with ASID and VMID commands every few cycles each walk is
   made stale about nine times, and of 225 lookups 153 took more than 40
