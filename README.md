@@ -157,17 +157,17 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Isolation on five more seeds, before the walker pool's registered ports | rise of at most 25% | +2.9%, +2.7%, -0.9%, +2.3%, -1.8% | the simulator command of `make test T=top_iso_target` with seeds 1 to 5 |
 | Same workload with the maxima at reset (walkers shared) | reported only | rise of 1.0% (677 to 684 cycles), no VM B abort | `make test T=top_iso_shared` |
 | Group of cores missing on one page | one walk | one walk (3 reads) for every group | `make test T=top_follow_plain`, `T=top_follow_tx` |
-| Core 1's plain walk beside a CAS held for core 0 | its latency alone | 297 cycles, 297 alone | `make test T=top_ad_cas_per_core` |
+| Core 1's plain walk beside a CAS held for core 0 | its latency alone | 308 cycles, 308 alone | `make test T=top_ad_cas_per_core` |
 | Other contexts' p99 under ASID and VMID commands for one context that makes no lookups | rise of at most 25% | other VMID +6.2%, other ASID of the VMID +27.7% (known failure) | `make test T=top_sd_flood_other_ctx` |
-| Same, while the flooded context walks | rise of at most 25% | other VMID +9.1%, other ASID of the VMID +35.5% (known failure) | `make test T=top_sd_flood_walking` |
-| Cross-check with Spike | every access agrees | ISA_FIGURE | `make isa` |
+| Same, while the flooded context walks | rise of at most 25% | other VMID +9.1%, other ASID of the VMID +63.3% (649 to 1,060 cycles, known failure) | `make test T=top_sd_flood_walking` |
+| Cross-check with Spike | every access agrees | 96 of 96 accesses in 3 cases, 3 of 3 planted disagreements caught | `make isa` |
 | Lint, default build and six corners | clean | clean, Verilator and slang | `make lint` |
 | Latches, loops, drivers | none | none | `make elab` |
-| Regression | every test passes | REGRESSION_FIGURE | `make test` |
+| Regression | every test passes | 219 passed, 0 failed, 4 known failures (listed below) | `make test` |
 | Proofs | every listed proof passes | 7 passed (token unit, shootdown unit, L1 entry array at 4 entries, L1 answer, with their covers), 2 open (superpage array) | `make formal` |
-| Mutants | every one killed, proved equivalent or waived (two at most) | MUTANT_FIGURE | `make mutants` |
+| Mutants | every one killed, proved equivalent or waived (two at most) | 49 rows: 44 killed, 3 proved equivalent (M007, M011, M017), 2 waived (M012, M038), none survive; M018 and M040 to M042 left the table because their lines are gone | `make mutants` |
 | Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | not measured (see Known issues) | `make coverage` |
-| make ci on a clone, eight cores | 30 minutes | CI_FIGURE | `make ci` |
+| make ci on a clone, eight cores | 30 minutes | 21 min 53 s for `.ci/run` with its package installs; two cores not measured | `make ci` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -712.5 ps, 41,443 failing endpoints; 1,824,936 cells, 332,185 registers, 305,845.5 um2 | `make synth` |
 | Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for skh_adupd (at four cores), skh_mport, skh_fair, skh_shoot, skh_txctl and the L2 TLB bank with its four RAM macros; other units not laid out | `make pnr` |
 | Reduced top netlist (2 cores, 512 entries, 2 walkers) | passes a top-level test, every control output known after reset from X | `top_random` passes and matches the RTL run, 208 of 208 reset checks | `make gates` |
@@ -247,7 +247,7 @@ Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
   maximum.
 * `top_sd_flood_other_ctx` and `top_sd_flood_walking`. Under ASID commands
   for one context, another ASID of the same VMID sees its p99 rise 27.7%
-  when the flooded context makes no lookups, and 35.5% when it also walks,
+  when the flooded context makes no lookups, and 63.3% when it also walks,
   because the flooded context's stale walks hold walkers. The first figure
   moves with timing: it was 12.1% with the L1 change that was taken out.
 * Lookups under the shootdown latency test's command rate, measured in an
