@@ -1,9 +1,10 @@
 // APB register block
 // Every APB access takes one wait state: the setup phase registers the
 // address, the first access cycle decodes it and registers the read data and
-// the error, and the second completes the transfer and applies a write. The registers drive the configuration
-// bundle, the counter bank counts per-core events, and the error log keeps the
-// first memory-port error until software clears it.
+// the error, and the second completes the transfer and applies a write. The
+// registers drive the configuration bundle, the counter bank counts per-core
+// events, and the error log keeps the first memory-port error until software
+// clears it.
 module skh_csr #(
     parameter CORES = 8,
     parameter L2TLB_ENTRIES = 2048,
