@@ -127,15 +127,15 @@ Translation lookups
    * - ``ctx_i``
      - in
      - 201 a core
-     - translation context, sampled with every accepted lookup
+     - translation context, registered at the block edge and used for lookups accepted in the next cycle
 
 The context bundle holds, from bit 0: effective privilege (2 bits, U=0, S=1,
 M=3, with MPRV already applied by the core for data accesses), V, sstatus.SUM,
 sstatus.MXR, vsstatus.SUM, vsstatus.MXR, menvcfg.ADUE, henvcfg.ADUE, then satp,
 vsatp and hgatp of 64 bits each in the layout of the privileged architecture.
 The block keeps no other copy of these registers, so a core can change them
-in any cycle and each lookup is translated with the value it was accepted
-with. As usual, a core must issue a shootdown when it changes a page table or
+in any cycle and each lookup is translated with the value of the cycle before
+it was accepted (see Timing). As usual, a core must issue a shootdown when it changes a page table or
 reuses an ASID or VMID.
 
 Tags must be unique among a core's outstanding ITLB lookups, and among its
@@ -629,14 +629,26 @@ are the figures the testbench measures. Lookups that translate without an
 entry, and non-canonical addresses, are answered in cycle 2.
 
 Walk latency depends on memory. On top of the memory's latency, a walk spends
-two cycles between the choice of its miss and ``walk_start_valid``, two
+three cycles between its entry starting to wait and ``walk_start_valid``, two
 between issuing each PTE read and showing it to the memory port, four between
 the last beat of each read and its check, and one before its result is offered
 (see Walker reads and the memory port).
 
 The DTLB accepts two lookups a cycle and the ITLB one. A lookup that misses
-waits in a miss buffer (four in the DTLB, two in the ITLB). When every miss
-buffer is busy, ready drops until one frees.
+waits in a miss buffer (four in the DTLB, two in the ITLB). Ready is computed
+from registered occupancy that already counts the misses that the lookups
+accepted in the cycle before may take, through a few gates and no input of
+the same cycle. So the DTLB keeps ``dtlb_req_ready_o`` high on both lanes
+while at least two of its miss buffers are free, with one or two misses
+outstanding, and drops it when fewer are free. The ITLB keeps ready high while
+one miss buffer is free.
+
+No path runs combinationally from an input of ``skh_top`` to an output. Every
+output is driven from flops through a few gates at most, and every input
+reaches a flop through at most one compare or a few gates. ``ctx_i`` is
+registered at the block edge: a lookup accepted in cycle t is translated with
+the value that ``ctx_i`` had in cycle t-1, so a core drives a new context at
+least one cycle before the first lookup that uses it.
 
 The L2 TLB takes one miss request of each core a cycle, and a request that
 hits needs no miss-queue entry. So when all six miss buffers of a core miss
@@ -1504,6 +1516,17 @@ Replay guarantees the following:
 * A parked transactional miss whose transaction aborts is replayed dead,
   answered with ``aborted`` set and never walked.
 
+The queue takes a lane's miss in two cycles, so that the merge compare and the
+allocation are never in one cycle. In the first it compares the miss with
+every entry and registers the match vectors. In the second it masks them with
+the entries' current state, compares the miss with the entry that its own
+lane allocated in the cycle between, and merges, follows, allocates or parks.
+Every miss of a page comes down the lane of its bank, so that one compare
+covers the cycle between. A miss is counted exactly once, as merged,
+following, allocated or parked, and two entries of one page, context and walk
+key are never both waiting or walking unless one follows the other. The
+second cycle adds one cycle to every walked miss and none to an L2 hit.
+
 ``mq_wait_o`` flags the miss-queue entries waiting for a walker, with their
 core and partition. The walker pool takes one entry a cycle with
 ``walk_start_valid``; the L2 drives that entry's fields on ``mq_rd_*`` in the
@@ -1597,29 +1620,82 @@ that is answering, as walk results do.
 Walker allocation
 ^^^^^^^^^^^^^^^^^
 
-The walker pool starts at most one entry a cycle. It picks round-robin over
-the partitions with a miss counted as waiting, then over the cores of the
-chosen partition, then over that core's waiting entries. Each partition p has
-a walker maximum (PART_QUOTA[p] bits 11:8, 1 to WALKERS) and never holds more
-walkers than its maximum, even when nothing else waits. A waiting entry counts
-as waiting only while its partition holds fewer walkers than its maximum. This
-holds for the round-robin, for both quota rules and for cancellation.
+Allocation takes two cycles, and the walker pool starts at most one walk every
+two cycles. In the first cycle the allocator computes, from registered state
+only, which waiting entries are eligible and which walker each would take,
+and registers both. In the second it picks round-robin over the partitions
+with an eligible entry, then over the cores of the chosen partition, then over
+that core's eligible entries, and starts the winner's walk. No path runs from
+one walker's state through the arbiters into another walker or the counts in
+one cycle.
 
-The quotas are shares guaranteed by cancellation. A core that holds at least
-CORE_QUOTA[c] walkers while a miss of another core counts as waiting starts no
-walk, and the same holds for a partition and PART_QUOTA[p]. When a miss may
-start and no walker is free, the youngest walk of a core or partition that
-holds more than its quota while another counts as waiting is cancelled, and
-the freed walker starts that miss in the same cycle. A walk is cancelled only
-for such a miss. The cancelled walk's miss goes back to waiting in its own
-entry, and a walker with a compare-and-set outstanding is never cancelled.
+Each walker records the core and the partition it was charged to when its walk
+started (the core of the entry and the partition the entry was allocated
+with). The per-core and per-partition walker counts are registers that follow
+every start, cancellation and release by those charges, so a rewrite of the
+partition table moves no count. A walker whose end, stale mark and
+cancellation fall in one cycle is released once.
 
-For example, for two VMs in partitions 1 and 2 on six walkers, PART_QUOTA[1]
-and PART_QUOTA[2] can be written with quota 3 and maximum 3, so that neither
-VM ever holds more than three walkers. The host partition 0 keeps maximum 1 or
-more with quota 0, so HS-mode misses are still walked when a walker frees. A
-maximum cannot be 0, because a partition with no walker would never be
-answered.
+Each partition p has a walker quota (PART_QUOTA[p] bits 3:0) and a walker
+maximum (bits 11:8, 1 to WALKERS), and each core c a walker quota
+(CORE_QUOTA[c]). A partition waits when it has a waiting entry and holds fewer
+walkers than its maximum. Partition p can grow when it holds fewer walkers
+than its maximum, and either fewer than its quota or no other partition waits.
+A partition never holds more walkers than its maximum, even when nothing else
+waits.
+
+A waiting entry of core c in partition p is eligible as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - partition p
+     - entry is eligible when
+     - walker it takes
+   * - can grow
+     - core c holds fewer than CORE_QUOTA[c] walkers, or no entry of another core of a partition that waits is waiting
+     - a free walker, else the youngest walk of a core or partition held beyond its quota while another core or partition waits
+   * - cannot grow
+     - core c holds fewer than CORE_QUOTA[c] walkers, and a walk of partition p is held by another core beyond that core's quota
+     - by a swap, the youngest such walk of partition p
+   * - either
+     - no walker can be taken
+     - none, the entry is not eligible
+
+A walk is never taken as a victim while it waits on its compare-and-set, or
+while it leads a following entry of another core, because that entry would
+then walk on its own and, if transactional, log an update that the leader's
+compare-and-set makes stale. A partition that cannot grow takes part in the
+round-robin only through its entries that have a swap, so a swap leaves every
+partition's count unchanged and no other partition sees the miss. Core quotas
+therefore hold inside a partition that cannot grow, the default partition
+with its reset maximum of WALKERS included.
+
+In the second cycle the winner takes its registered walker. A free walker is
+started at once. A victim is cancelled only if it still runs the walk that was
+registered in the first cycle (the same generation, not ended, not stale and
+not waiting on its compare-and-set), and the freed walker starts the winner's
+walk in the same cycle. A victim that has become free in between is taken
+without a cancellation. Otherwise the start is dropped and the entry is judged
+again. An entry that stopped waiting between the two cycles (answered, killed
+by an abort, or merged away) is dropped from the second cycle. The cancelled
+walk's entry goes back to waiting, and its outstanding read completes and is
+discarded by the generation bit of its transaction id.
+
+The quotas are shares guaranteed by cancellation. For example, with cores 0
+and 1 in partition 0 at its reset maximum of six walkers and CORE_QUOTA of 2,
+core 0 can hold all six walkers while core 1 has no miss. When core 1 misses,
+partition 0 cannot grow, so core 1's entry swaps with core 0's youngest walk,
+and so on until core 0 holds no more than its quota while core 1 waits.
+
+For two VMs in partitions 1 and 2 on six walkers, PART_QUOTA[1] and
+PART_QUOTA[2] can be written with quota 3 and maximum 3, so that neither VM
+ever holds more than three walkers and neither VM's walk latency depends on
+whether the other is busy. The host partition 0 keeps maximum 1 or more with
+quota 0, so HS-mode misses are still walked when a walker frees. A maximum
+cannot be 0, because a partition with no walker would never be answered. With
+maxima above the quotas, walkers are shared and an idle partition's quota is
+lent out.
 
 Walker reads and the memory port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1638,9 +1714,9 @@ read's slot and PTE word in the next cycle and compares or keeps the PTE in
 the cycle after, so a PTE whose last beat comes back in cycle r is checked in
 cycle r+4. A walker sees the grant of its A/D request, and of its walk-cache
 lookup or fill, one cycle after the request was taken. A walk that ends in
-cycle 0 is offered on the done port from cycle 1. The allocator's choice of a
-miss in cycle 0 reaches the walker in cycle 1, and ``walk_start_valid`` for
-that miss is shown in cycle 2.
+cycle 0 is offered on the done port from cycle 1. The allocator registers an entry's eligibility in cycle 0 and chooses it in
+cycle 1, the choice reaches the walker in cycle 2, and ``walk_start_valid``
+for that entry is shown in cycle 3.
 
 A/D updates
 ~~~~~~~~~~~
