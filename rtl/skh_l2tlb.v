@@ -686,6 +686,38 @@ module skh_l2tlb #(
   // Miss queue
   wire [LANES-1:0] s4_answer = s4_lane & (s4_hit | s4_dead);
   wire [LANES-1:0] s4_miss = s4_lane & ~s4_hit & ~s4_dead;
+
+  // Lane misses in their second miss-queue cycle, and replays leaving the
+  // lanes. A replay counts as in flight until its miss has been taken.
+  reg [LANES-1:0] s5_miss_q;
+  reg [LANES-1:0] s5_back_q;
+  reg [LANES-1:0] s5_replay_q;
+  reg [LANES*CORE_W-1:0] s5_core_q;
+  reg [LANES*MISS_ID_W-1:0] s5_id_q;
+  reg [LANES*ACC_W-1:0] s5_acc_q;
+  reg [LANES-1:0] s5_tx_q;
+  reg [LANES*VPN_W-1:0] s5_vpn_q;
+  reg [LANES*CTX_W-1:0] s5_ctx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s5_miss_q <= {LANES{1'b0}};
+      s5_back_q <= {LANES{1'b0}};
+    end else begin
+      s5_miss_q <= s4_miss;
+      s5_back_q <= s4_lane & s4_replay;
+    end
+  end
+
+  always @(posedge clk) begin
+    s5_replay_q <= s4_replay;
+    s5_core_q <= s4_core;
+    s5_id_q <= s4_id;
+    s5_acc_q <= s4_acc;
+    s5_tx_q <= s4_tx;
+    s5_vpn_q <= s4_vpn;
+    s5_ctx_q <= s4_ctx;
+  end
   wire [CORES-1:0] dn_cores;
   wire dn_accept;
   wire dn_answer;
@@ -759,14 +791,19 @@ module skh_l2tlb #(
       .clk(clk),
       .rst_n(rst_n),
       .cfg_i(cfg_i),
-      .al_valid_i(s4_miss),
-      .al_replay_i(s4_replay),
-      .al_core_i(s4_core),
-      .al_id_i(s4_id),
-      .al_acc_i(s4_acc),
-      .al_tx_i(s4_tx),
-      .al_vpn_i(s4_vpn),
-      .al_ctx_i(s4_ctx),
+      .cmp_valid_i(s4_miss),
+      .cmp_core_i(s4_core),
+      .cmp_tx_i(s4_tx),
+      .cmp_vpn_i(s4_vpn),
+      .cmp_ctx_i(s4_ctx),
+      .al_valid_i(s5_miss_q),
+      .al_replay_i(s5_replay_q),
+      .al_core_i(s5_core_q),
+      .al_id_i(s5_id_q),
+      .al_acc_i(s5_acc_q),
+      .al_tx_i(s5_tx_q),
+      .al_vpn_i(s5_vpn_q),
+      .al_ctx_i(s5_ctx_q),
       .al_merged_o(mq_merged),
       .al_park_o(mq_park),
       .order_hold_i(rp_hold),
@@ -824,14 +861,14 @@ module skh_l2tlb #(
   ) u_replay (
       .clk(clk),
       .rst_n(rst_n),
-      .lane_core_i(s4_core),
+      .lane_core_i(s5_core_q),
       .park_valid_i(mq_park),
-      .park_id_i(s4_id),
-      .park_acc_i(s4_acc),
-      .park_tx_i(s4_tx),
-      .park_vpn_i(s4_vpn),
-      .park_ctx_i(s4_ctx),
-      .back_valid_i(s4_lane & s4_replay),
+      .park_id_i(s5_id_q),
+      .park_acc_i(s5_acc_q),
+      .park_tx_i(s5_tx_q),
+      .park_vpn_i(s5_vpn_q),
+      .park_ctx_i(s5_ctx_q),
+      .back_valid_i(s5_back_q),
       .count_i(mq_count),
       .tx_abort_i(tx_abort_i),
       .issue_i(rp_issue),

@@ -1,10 +1,11 @@
 // L2 TLB miss queue
 // Sixteen entries shared by the cores. An entry waits for a walker or walks,
-// and stays allocated until its requesters are answered. A lane miss joins an
-// entry of the same context and page (plain with plain, transactional only with
-// the same core's transactional entry) or takes a free one while its core is
-// under its cap. A store joins a walk that has started only if a store is
-// already among its requesters, and with ADUE set the same holds for loads and
+// and stays allocated until its requesters are answered. A lane miss takes two
+// cycles: the first compares it with the entries, the second joins an entry of
+// the same context and page (plain with plain, transactional only with the
+// same core's transactional entry) or takes a free one while its core is under
+// its cap. A store joins a walk that has started only if a store is already
+// among its requesters, and with ADUE set the same holds for loads and
 // fetches. A miss that cannot join the oldest entry of its page takes an entry
 // that follows it: that entry is never walked while its leader walks, and once
 // the leader has filled the L2 it makes one L2 lookup, which either answers it
@@ -16,6 +17,11 @@ module skh_l2tlb_mq #(
     clk,
     rst_n,
     cfg_i,
+    cmp_valid_i,
+    cmp_core_i,
+    cmp_tx_i,
+    cmp_vpn_i,
+    cmp_ctx_i,
     al_valid_i,
     al_replay_i,
     al_core_i,
@@ -100,7 +106,14 @@ module skh_l2tlb_mq #(
   input wire rst_n;
   input wire [CFG_W-1:0] cfg_i;
 
-  // Lane misses
+  // Lane misses at S4, compared with the entries
+  input wire [LANES-1:0] cmp_valid_i;
+  input wire [LANES*CORE_W-1:0] cmp_core_i;
+  input wire [LANES-1:0] cmp_tx_i;
+  input wire [LANES*VPN_W-1:0] cmp_vpn_i;
+  input wire [LANES*CTX_W-1:0] cmp_ctx_i;
+
+  // The same misses a cycle later, merged, allocated or parked
   input wire [LANES-1:0] al_valid_i;
   input wire [LANES-1:0] al_replay_i;
   input wire [LANES*CORE_W-1:0] al_core_i;
@@ -419,28 +432,115 @@ module skh_l2tlb_mq #(
     end
   end
 
+  // The shown lookup's core, page and context are copied when it is shown,
+  // so that bank arbitration and the context search start from registers.
+  // The access kind is read from the entry, because a store may join it in
+  // the cycle it is shown.
+  reg [CORE_W-1:0] sh_core_q;
+  reg sh_tx_q;
+  reg [VPN_W-1:0] sh_vpn_q;
+  reg [CTX_W-1:0] sh_ctx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sh_core_q <= {CORE_W{1'b0}};
+    end else if (show_next && !fq_issue_i) begin
+      sh_core_q <= core_q[look_mq];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (show_next && !fq_issue_i) begin
+      sh_tx_q  <= tx_q[look_mq];
+      sh_vpn_q <= vpn_q[look_mq];
+      sh_ctx_q <= ctx_q[look_mq];
+    end
+  end
+
   assign fq_valid_o = sh_valid_q;
-  assign fq_core_o = core_q[sh_mq_q];
+  assign fq_core_o = sh_core_q;
   assign fq_mq_o = sh_mq_q;
   assign fq_acc_o = acc_q[sh_mq_q][ACC_STORE] ? ACC_STORE : kind_q[sh_mq_q];
-  assign fq_tx_o = tx_q[sh_mq_q];
-  assign fq_vpn_o = vpn_q[sh_mq_q];
-  assign fq_ctx_o = ctx_q[sh_mq_q];
+  assign fq_tx_o = sh_tx_q;
+  assign fq_vpn_o = sh_vpn_q;
+  assign fq_ctx_o = sh_ctx_q;
   assign fq_dead_o = dead_q[sh_mq_q];
 
-  // Merge and allocation. A miss that needs an entry takes one only while its
-  // core is under the cap and no older miss of that core is parked or being
-  // replayed, so parked misses keep their order. Only replays pass that hold,
-  // because the replay unit sends them out against room it has counted.
-  // Every miss of a page comes down the lane of its bank, so the misses of one
-  // cycle never meet at one entry or leader. A miss neither joins nor follows
-  // an entry whose result is at the head of the done path, taken this cycle
-  // or not, and an entry shown for its lookup counts as looking up. Both keep
-  // the answer decision and the lane grant off the allocation path.
+  // Miss intake, first cycle. The lane's miss at S4 is compared with every
+  // allocated entry on the fields that hold while the entry lives, and with
+  // the miss in the lane's second cycle, which may allocate an entry now.
+  // Every miss of a page comes down the lane of its bank, so no other lane
+  // can allocate an entry of its page in between.
   localparam [KEY_W-1:0] PERM_MASK = {
     {(KEY_W - PERM_LSB - PERM_KEY_W) {1'b0}}, {PERM_KEY_W{1'b1}}, {PERM_LSB{1'b0}}
   };
 
+  reg [MQ_ENTRIES-1:0] cmp_merge[0:LANES-1];
+  reg [MQ_ENTRIES-1:0] cmp_lead[0:LANES-1];
+  reg [LANES-1:0] cmp_pair_merge;
+  reg [LANES-1:0] cmp_pair_lead;
+  reg [KEY_W-1:0] cmp_key;
+  reg [KEY_W-1:0] prev_key;
+  reg [CORE_W-1:0] cmp_core;
+  reg [VPN_W-1:0] cmp_vpn;
+
+  always @(*) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      cmp_key  = walk_key(cmp_ctx_i[l*CTX_W+:CTX_W]);
+      prev_key = walk_key(al_ctx_i[l*CTX_W+:CTX_W]);
+      cmp_core = cmp_core_i[l*CORE_W+:CORE_W];
+      cmp_vpn  = cmp_vpn_i[l*VPN_W+:VPN_W];
+      for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+        cmp_lead[l][e] = cmp_valid_i[l] && (state_q[e] != ST_FREE) && (vpn_q[e] == cmp_vpn) &&
+            ((key_q[e] & ~PERM_MASK) == (cmp_key & ~PERM_MASK));
+        cmp_merge[l][e] = cmp_lead[l][e] && ((key_q[e] & PERM_MASK) == (cmp_key & PERM_MASK)) &&
+            (cmp_tx_i[l] ? (tx_q[e] && (core_q[e] == cmp_core)) : !tx_q[e]);
+      end
+      cmp_pair_lead[l] = cmp_valid_i[l] && al_valid_i[l] &&
+          (al_vpn_i[l*VPN_W+:VPN_W] == cmp_vpn) &&
+          ((prev_key & ~PERM_MASK) == (cmp_key & ~PERM_MASK));
+      cmp_pair_merge[l] = cmp_pair_lead[l] && ((prev_key & PERM_MASK) == (cmp_key & PERM_MASK)) &&
+          (cmp_tx_i[l] ? (al_tx_i[l] && (al_core_i[l*CORE_W+:CORE_W] == cmp_core)) : !al_tx_i[l]);
+    end
+  end
+
+  reg [MQ_ENTRIES-1:0] match_merge_q[0:LANES-1];
+  reg [MQ_ENTRIES-1:0] match_lead_q[0:LANES-1];
+  reg [LANES-1:0] pair_merge_q;
+  reg [LANES-1:0] pair_lead_q;
+  reg [MQ_ENTRIES-1:0] alloc_into[0:LANES-1];
+  reg [MQ_ENTRIES-1:0] prev_alloc_q[0:LANES-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (l = 0; l < LANES; l = l + 1) begin
+        match_merge_q[l] <= {MQ_ENTRIES{1'b0}};
+        match_lead_q[l]  <= {MQ_ENTRIES{1'b0}};
+        prev_alloc_q[l]  <= {MQ_ENTRIES{1'b0}};
+      end
+      pair_merge_q <= {LANES{1'b0}};
+      pair_lead_q  <= {LANES{1'b0}};
+    end else begin
+      for (l = 0; l < LANES; l = l + 1) begin
+        match_merge_q[l] <= cmp_merge[l];
+        match_lead_q[l]  <= cmp_lead[l];
+        prev_alloc_q[l]  <= alloc_into[l];
+      end
+      pair_merge_q <= cmp_pair_merge;
+      pair_lead_q  <= cmp_pair_lead;
+    end
+  end
+
+  // Miss intake, second cycle: merge, follow, allocate or park. The match
+  // vectors are masked with the entries' state now, and the entry that the
+  // lane allocated in the first cycle joins them through the pair compare.
+  // A miss that needs an entry takes one only while its core is under the
+  // cap and no older miss of that core is parked or being replayed, so parked
+  // misses keep their order. Only replays pass that hold, because the replay
+  // unit sends them out against room it has counted. A miss neither joins nor
+  // follows an entry whose result is at the head of the done path, taken this
+  // cycle or not, and an entry shown for its lookup counts as looking up.
+  // Both keep the answer decision and the lane grant off the allocation path.
   reg [MQ_ENTRIES-1:0] starting;
   reg [MQ_ENTRIES-1:0] at_head;
   reg [MQ_ENTRIES-1:0] taken;
@@ -454,19 +554,22 @@ module skh_l2tlb_mq #(
   reg [MQ_ENTRIES-1:0] merge_into[0:LANES-1];
   reg [LANES-1:0] merged;
   reg [LANES-1:0] park;
-  reg [MQ_ENTRIES-1:0] alloc_into[0:LANES-1];
+  reg [MQ_ENTRIES-1:0] match_merge;
+  reg [MQ_ENTRIES-1:0] match_lead;
   reg [MQ_ENTRIES-1:0] lead_cand;
   reg [MQ_ENTRIES-1:0] lead_oldest;
   reg [MQ_ENTRIES-1:0] lead_into[0:LANES-1];
   reg [MQ_W-1:0] lead_mq[0:LANES-1];
   reg [LANES-1:0] follow;
   reg [MQ_ENTRIES-1:0] elder;
-  reg [KEY_W-1:0] lane_key;
+  reg [MQ_ENTRIES-1:0] live;
+  reg [MQ_ENTRIES-1:0] leading;
+  reg [MQ_ENTRIES-1:0] walk_begun;
+  reg [MQ_ENTRIES-1:0] acc_held;
   reg [CORE_W-1:0] lane_core;
   reg [ACC_W-1:0] lane_acc;
   reg lane_store;
   reg lane_ad;
-  reg [MQ_ENTRIES-1:0] walk_begun;
   reg [MAX_CORES-1:0] under_cap;
   reg [MAX_CORES-1:0] order_hold;
   reg room;
@@ -495,6 +598,8 @@ module skh_l2tlb_mq #(
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       starting[e] = walk_start_valid_i && (walk_start_mq_i == e[MQ_W-1:0]);
       at_head[e] = dn_head_i && (dn_mq_i == e[MQ_W-1:0]);
+      live[e] = (state_q[e] != ST_FREE) && !at_head[e] && !dead_q[e];
+      leading[e] = live[e] && ((state_q[e] == ST_WAIT) || (state_q[e] == ST_WALK));
       walk_begun[e] = (state_q[e] == ST_WALK) || starting[e] || (state_q[e] == ST_PROBE) ||
           (sh_valid_q && (sh_mq_q == e[MQ_W-1:0]));
     end
@@ -502,26 +607,23 @@ module skh_l2tlb_mq #(
     allocs = {LANES{1'b0}};
     lower  = {LOWER_W{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
-      lane_key = walk_key(al_ctx_i[l*CTX_W+:CTX_W]);
       lane_core = al_core_i[l*CORE_W+:CORE_W];
       lane_acc = al_acc_i[l*ACC_W+:ACC_W];
       lane_store = (lane_acc == ACC_STORE);
       lane_ad = al_ctx_i[l*CTX_W+CTX_ADUE] || al_ctx_i[l*CTX_W+CTX_HADUE];
+      match_merge = match_merge_q[l] | (prev_alloc_q[l] & {MQ_ENTRIES{pair_merge_q[l]}});
+      match_lead = match_lead_q[l] | (prev_alloc_q[l] & {MQ_ENTRIES{pair_lead_q[l]}});
       for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-        cand[e] = al_valid_i[l] && (state_q[e] != ST_FREE) && !at_head[e] && !dead_q[e] &&
-            (key_q[e] == lane_key) && (vpn_q[e] == al_vpn_i[l*VPN_W+:VPN_W]) &&
-            (al_tx_i[l] ? (tx_q[e] && (core_q[e] == lane_core)) : !tx_q[e]) &&
-            !(walk_begun[e] && !acc_q[e][lane_acc] && (lane_store || lane_ad));
+        acc_held[e] = (lane_acc == ACC_STORE) ? acc_q[e][ACC_STORE] :
+            ((lane_acc == ACC_FETCH) ? acc_q[e][ACC_FETCH] : acc_q[e][ACC_LOAD]);
+        cand[e] = al_valid_i[l] && match_merge[e] && live[e] &&
+            !(walk_begun[e] && !acc_held[e] && (lane_store || lane_ad));
       end
       merge_into[l] = cand & (~cand + {{(MQ_ENTRIES - 1) {1'b0}}, 1'b1});
       merged[l] = |cand;
 
       // Leader: the oldest entry of the context and page, waiting or walking
-      for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-        lead_cand[e] = al_valid_i[l] && ((state_q[e] == ST_WAIT) || (state_q[e] == ST_WALK)) &&
-            !at_head[e] && !dead_q[e] && ((key_q[e] & ~PERM_MASK) == (lane_key & ~PERM_MASK)) &&
-            (vpn_q[e] == al_vpn_i[l*VPN_W+:VPN_W]);
-      end
+      lead_cand = {MQ_ENTRIES{al_valid_i[l]}} & match_lead & leading;
       for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
         for (f = 0; f < MQ_ENTRIES; f = f + 1) begin
           elder[f] = older_q[f][e];

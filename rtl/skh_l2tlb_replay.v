@@ -45,7 +45,8 @@ module skh_l2tlb_replay #(
   input wire clk;
   input wire rst_n;
 
-  // Lanes at S4, with misses to park and replays leaving
+  // Lanes in the miss queue's second cycle, with misses to park and replays
+  // leaving
   input wire [LANES*CORE_W-1:0] lane_core_i;
   input wire [LANES-1:0] park_valid_i;
   input wire [LANES*MISS_ID_W-1:0] park_id_i;
@@ -119,8 +120,10 @@ module skh_l2tlb_replay #(
         end
       end
 
-      // Park stage
+      // Park stage. A transaction that aborts in the park cycle kills the
+      // miss, since the lanes no longer see it.
       reg push;
+      reg push_dead;
       reg [MISS_ID_W-1:0] push_id;
       reg [ACC_W-1:0] push_acc;
       reg push_tx;
@@ -136,6 +139,7 @@ module skh_l2tlb_replay #(
       end
 
       always @(posedge clk) begin
+        push_dead <= park_tx && tx_abort_i[core];
         push_id  <= park_id;
         push_acc <= park_acc;
         push_tx  <= park_tx;
@@ -167,7 +171,7 @@ module skh_l2tlb_replay #(
           end
           dead_next[k] = dead_next[k] || (tx_next[k] && tx_abort_i[core]);
           if (push && (kept == k[SLOT_CNT_W-1:0])) begin
-            dead_next[k] = push_tx && tx_abort_i[core];
+            dead_next[k] = push_tx && (push_dead || tx_abort_i[core]);
             tx_next[k]   = push_tx;
           end
         end

@@ -29,9 +29,16 @@ module skh_l2tlb_chk #(
     inv_done_tag_o,
     s0_valid,
     s0_core,
-    s4_valid,
-    s4_core,
-    s4_replay,
+    s4_miss,
+    s5_miss,
+    s5_core,
+    s5_id,
+    s5_tx,
+    s5_replay,
+    mq_merged,
+    mq_alloc,
+    mq_follow,
+    mq_alloc_into,
     mq_park,
     mq_count,
     rp_hold,
@@ -51,7 +58,13 @@ module skh_l2tlb_chk #(
     mq_state,
     mq_lead,
     mq_tx,
-    mq_core
+    mq_core,
+    mq_vpn,
+    mq_key,
+    mq_dead,
+    mq_req,
+    dn_head,
+    dn_mq
 );
 
   `include "skh_defs.vh"
@@ -95,9 +108,16 @@ module skh_l2tlb_chk #(
   // Lanes, miss queue and replay
   input logic [LANES-1:0] s0_valid;
   input logic [LANES*CORE_W-1:0] s0_core;
-  input logic [LANES-1:0] s4_valid;
-  input logic [LANES*CORE_W-1:0] s4_core;
-  input logic [LANES-1:0] s4_replay;
+  input logic [LANES-1:0] s4_miss;
+  input logic [LANES-1:0] s5_miss;
+  input logic [LANES*CORE_W-1:0] s5_core;
+  input logic [LANES*MISS_ID_W-1:0] s5_id;
+  input logic [LANES-1:0] s5_tx;
+  input logic [LANES-1:0] s5_replay;
+  input logic [LANES-1:0] mq_merged;
+  input logic [LANES-1:0] mq_alloc;
+  input logic [LANES-1:0] mq_follow;
+  input logic [MQ_ENTRIES-1:0] mq_alloc_into[LANES];
   input logic [LANES-1:0] mq_park;
   input logic [CORES*CNT_W-1:0] mq_count;
   input logic [CORES-1:0] rp_hold;
@@ -124,12 +144,19 @@ module skh_l2tlb_chk #(
   localparam [MQ_ST_W-1:0] MQ_WALK = 3'd2;
   localparam [MQ_ST_W-1:0] MQ_FOLLOW = 3'd3;
   localparam [MQ_ST_W-1:0] MQ_PROBE = 3'd5;
+  localparam MQ_KEY_W = 41 + PRIV_W + 4;
 
   input logic [CORES-1:0] tok_holder_i;
   input logic [MQ_ST_W-1:0] mq_state[MQ_ENTRIES];
   input logic [MQ_W-1:0] mq_lead[MQ_ENTRIES];
   input logic [MQ_ENTRIES-1:0] mq_tx;
   input logic [CORE_W-1:0] mq_core[MQ_ENTRIES];
+  input logic [VPN_W-1:0] mq_vpn[MQ_ENTRIES];
+  input logic [MQ_KEY_W-1:0] mq_key[MQ_ENTRIES];
+  input logic [MQ_ENTRIES-1:0] mq_dead;
+  input logic [CORES*MISS_IDS-1:0] mq_req[MQ_ENTRIES];
+  input logic dn_head;
+  input logic [MQ_W-1:0] dn_mq;
 
   // A following entry is never offered to a walker, and its leader waits or
   // walks and follows nothing, so leaders and followers form no chain
@@ -229,17 +256,124 @@ module skh_l2tlb_chk #(
       for (int l = 0; l < LANES; l++) begin
         if (mq_park[l]) begin
           a_park_reason :
-          assert (mq_count[int'(s4_core[l*CORE_W+:CORE_W])*CNT_W+:CNT_W] >= CNT_W'(CAP) ||
-                  rp_hold[s4_core[l*CORE_W+:CORE_W]])
+          assert (mq_count[int'(s5_core[l*CORE_W+:CORE_W])*CNT_W+:CNT_W] >= CNT_W'(CAP) ||
+                  rp_hold[s5_core[l*CORE_W+:CORE_W]])
           else
             $error(
                 "lane %0d parked a miss of core %0d with room in the queue",
                 l,
-                s4_core[l*CORE_W+:CORE_W]
+                s5_core[l*CORE_W+:CORE_W]
             );
           a_replay_not_parked :
-          assert (!s4_replay[l])
-          else $error("lane %0d parked a replay of core %0d again", l, s4_core[l*CORE_W+:CORE_W]);
+          assert (!s5_replay[l])
+          else $error("lane %0d parked a replay of core %0d again", l, s5_core[l*CORE_W+:CORE_W]);
+        end
+      end
+    end
+  end
+
+  // Miss intake. A lane's miss is taken in the cycle after S4, and there it
+  // is counted exactly once: merged, following, waiting or parked. In the
+  // next cycle its requester is held by exactly one entry, or by none if it
+  // parked.
+  logic [LANES-1:0] intake_q;
+  logic [LANES-1:0] intake_held_q;
+  int intake_bit_q[LANES];
+
+  function automatic int holders(int bit_index);
+    int count = 0;
+    for (int e = 0; e < MQ_ENTRIES; e++) begin
+      if (mq_state[e] != '0 && mq_req[e][bit_index]) count++;
+    end
+    return count;
+  endfunction
+
+  for (genvar l = 0; l < LANES; l++) begin : g_intake
+    a_intake_second_cycle :
+    assert property (@(posedge clk) disable iff (!rst_n) s5_miss[l] == $past(s4_miss[l]))
+    else $error("lane %0d miss lost or made between its two cycles", l);
+
+    a_intake_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s5_miss[l] |-> $onehot({mq_merged[l], mq_alloc[l] && mq_follow[l],
+                                mq_alloc[l] && !mq_follow[l], mq_park[l]}))
+    else $error("lane %0d miss merged %0d, allocated %0d (following %0d), parked %0d", l,
+                mq_merged[l], mq_alloc[l], mq_follow[l], mq_park[l]);
+
+    a_intake_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !s5_miss[l] |-> !mq_merged[l] && !mq_alloc[l] && !mq_park[l])
+    else $error("lane %0d counted a miss it does not hold", l);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_q <= '0;
+      intake_held_q <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        if (intake_q[l]) begin
+          a_intake_held :
+          assert (holders(intake_bit_q[l]) == (intake_held_q[l] ? 1 : 0))
+          else
+            $error(
+                "lane %0d miss (requester bit %0d) held by %0d entries, %s",
+                l,
+                intake_bit_q[l],
+                holders(intake_bit_q[l]),
+                intake_held_q[l] ? "taken" : "parked"
+            );
+        end
+        intake_q[l] <= s5_miss[l];
+        intake_held_q[l] <= mq_merged[l] || mq_alloc[l];
+        intake_bit_q[l] <= int'(s5_core[l*CORE_W+:CORE_W]) * MISS_IDS +
+            int'(s5_id[l*MISS_ID_W+:MISS_ID_W]);
+      end
+    end
+  end
+
+  // Two entries of one page, context and walk key are never both waiting or
+  // walking unless one follows the other. We check it where entries are made:
+  // an entry made to wait for a walker has no twin that was waiting or
+  // walking, alive and not at the head of the done path when it was made,
+  // including an entry that its lane made in the cycle between. The token
+  // holder's transactional misses are exempt, as they never follow.
+  logic [MQ_ENTRIES-1:0] leading_q;
+  logic [LANES-1:0] made_q;
+  int made_entry_q[LANES];
+
+  function automatic bit twins(int e, int f);
+    return mq_vpn[e] == mq_vpn[f] && mq_key[e] == mq_key[f] && mq_tx[e] == mq_tx[f] &&
+        (!mq_tx[e] || mq_core[e] == mq_core[f]);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leading_q <= '0;
+      made_q <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        if (made_q[l] && !mq_dead[made_entry_q[l]]) begin
+          for (int f = 0; f < MQ_ENTRIES; f++) begin
+            if (f != made_entry_q[l] && leading_q[f] && mq_state[f] != '0) begin
+              a_intake_no_twin :
+              assert (!twins(made_entry_q[l], f))
+              else $error("entry %0d made to wait beside entry %0d of the same page and key",
+                          made_entry_q[l], f);
+            end
+          end
+        end
+      end
+      for (int e = 0; e < MQ_ENTRIES; e++) begin
+        leading_q[e] <= (mq_state[e] == MQ_WAIT || mq_state[e] == MQ_WALK) && !mq_dead[e] &&
+            !(dn_head && dn_mq == MQ_W'(e));
+      end
+      for (int l = 0; l < LANES; l++) begin
+        made_q[l] <= mq_alloc[l] && !mq_follow[l] &&
+            !(s5_tx[l] && tok_holder_i[s5_core[l*CORE_W+:CORE_W]]);
+        made_entry_q[l] <= 0;
+        for (int e = 0; e < MQ_ENTRIES; e++) begin
+          if (mq_alloc_into[l][e]) made_entry_q[l] <= e;
         end
       end
     end
@@ -435,9 +569,16 @@ bind skh_l2tlb skh_l2tlb_chk #(
     .inv_done_tag_o(inv_done_tag_o),
     .s0_valid(s0_valid),
     .s0_core(s0_core),
-    .s4_valid(s4_valid),
-    .s4_core(s4_core),
-    .s4_replay(s4_replay),
+    .s4_miss(s4_miss),
+    .s5_miss(s5_miss_q),
+    .s5_core(s5_core_q),
+    .s5_id(s5_id_q),
+    .s5_tx(s5_tx_q),
+    .s5_replay(s5_replay_q),
+    .mq_merged(mq_merged),
+    .mq_alloc(u_mq.allocs),
+    .mq_follow(u_mq.follow),
+    .mq_alloc_into(u_mq.alloc_into),
     .mq_park(mq_park),
     .mq_count(mq_count),
     .rp_hold(rp_hold),
@@ -457,5 +598,11 @@ bind skh_l2tlb skh_l2tlb_chk #(
     .mq_lead(u_mq.lead_q),
     .mq_tx(u_mq.tx_q),
     .mq_core(u_mq.core_q),
+    .mq_vpn(u_mq.vpn_q),
+    .mq_key(u_mq.key_q),
+    .mq_dead(u_mq.dead_q),
+    .mq_req(u_mq.req_q),
+    .dn_head(dn_pending),
+    .dn_mq(dn_mq),
     .dn_fill(fl_start)
 );
