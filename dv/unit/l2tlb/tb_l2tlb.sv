@@ -168,6 +168,7 @@ module tb_l2tlb;
     skh_ctx_t ctx;
     longint accepted;
     longint answered;
+    bit answered_aborted;
     skh_walk_t allowed[$];
   endclass
 
@@ -609,6 +610,7 @@ module tb_l2tlb;
       // Aborted answers only for transactional requests of an aborted transaction
       if (aborted) begin
         total_aborted++;
+        request.answered_aborted = 1'b1;
         if (!request.tx || last_abort[core] < request.accepted) begin
           fail($sformatf(
                "core %0d id %0d: answered aborted, but the request (tx=%0d, accepted %0d) saw no abort of its transaction (last abort %0d)",
@@ -2392,6 +2394,252 @@ module tb_l2tlb;
     tok_holder = '0;
   endtask
 
+  // Miss intake in two cycles. A request accepted in cycle a is at S4 in
+  // cycle a+4, where the miss queue compares it, and is merged, allocated or
+  // parked in cycle a+5.
+  localparam int INTAKE_FIRST = 4;
+  localparam int INTAKE_SECOND = 5;
+
+  // Returns in the cycle before target, so that an input set now (an abort
+  // or a command) is seen by the design in cycle target
+  task automatic before_cycle(longint target);
+    while (cycle < target - 2) @(negedge clk);
+  endtask
+
+  task automatic wait_accepted(tb_request request, string phase);
+    int waited = 0;
+    while (request.accepted == 0 && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (request.accepted == 0) fail($sformatf("%s: request not accepted", phase));
+  endtask
+
+  function automatic int lane_of(tb_request request);
+    return int'(request.vpn[1:0]);
+  endfunction
+
+  // Whether the design holds this request's miss in its second intake cycle
+  // now, so that a directed event can be checked to have met it there
+  function automatic bit in_second_cycle(tb_request request);
+    int lane;
+    lane = lane_of(request);
+    return dut.s5_miss_q[lane] && int'(dut.s5_core_q[lane*CORE_W+:CORE_W]) == request.core &&
+        int'(dut.s5_id_q[lane*MISS_ID_W+:MISS_ID_W]) == request.id;
+  endfunction
+
+  // Two misses of one page whose intakes are 1 to 3 cycles apart. At one
+  // cycle the second meets the entry that the first allocated in the cycle
+  // between. No walk starts until both are in, so every pair that may share
+  // a walk shares one, and a transactional miss of another core follows.
+  task automatic test_intake_pairs();
+    tb_request requests[$];
+    int page;
+    int first;
+    int results_before;
+    int expected;
+    int later;
+    int k;
+    string name;
+    quiet_knobs();
+    for (int kind = 0; kind < 5; kind++) begin
+      for (int apart = 1; apart <= 3; apart++) begin
+        int second_core;
+        bit second_tx;
+        int second_acc;
+        k = (kind == 3) ? 1 : 0;
+        second_core = (kind == 2 || kind == 4) ? 0 : 1;
+        second_tx = (kind == 1 || kind == 2);
+        second_acc = (kind == 3 || kind == 4) ? 1 : 0;
+        case (kind)
+          0: name = "plain pair";
+          1: name = "plain then transactional of another core";
+          2: name = "transactional pair of one core";
+          3: name = "load then store with ADUE";
+          default: name = "load then store of one core";
+        endcase
+        if (kind == 3) contexts[k].adue = 1'b1;
+        requests.delete();
+        page = fresh_page(k, 1'b0);
+        first = walks_of(k, page);
+        results_before = results_of(k, page);
+        p_start = 0;
+        requests.push_back(issue(0, k, page, kind == 2, 0));
+        if (apart == 1) begin
+          if (second_core == 0) begin
+            // One core can present its next miss in the cycle after the first
+            requests.push_back(issue(0, k, page, second_tx, second_acc));
+          end else begin
+            requests.push_back(issue(second_core, k, page, second_tx, second_acc));
+          end
+        end else begin
+          wait_accepted(requests[0], name);
+          while (cycle < requests[0].accepted + apart - 2) @(negedge clk);
+          requests.push_back(issue(second_core, k, page, second_tx, second_acc));
+        end
+        // Same privilege, SUM and MXR, so that one walk key covers both
+        requests[1].ctx = requests[0].ctx;
+        wait_accepted(requests[0], name);
+        wait_accepted(requests[1], name);
+        settle(INTAKE_SECOND + 2);
+        p_start = 100;
+        foreach (requests[i]) wait_answer(requests[i], name);
+        wait_idle(name);
+        contexts[k].adue = 1'b0;
+
+        // Two cores shown together are taken in either order
+        later = (requests[1].accepted > requests[0].accepted) ? 1 : 0;
+        if (requests[later].accepted - requests[1-later].accepted != apart) begin
+          fail($sformatf("intake, %s: accepted %0d cycles apart, meant %0d", name,
+                         requests[later].accepted - requests[1-later].accepted, apart));
+        end
+        expected = 1;
+        if (kind == 1 && !fill_serves(k, page, results_before, requests[later].ctx, 1'b0)) begin
+          expected = 2;
+        end
+        if (walks_of(k, page) - first != expected) begin
+          fail($sformatf("intake, %s, %0d cycles apart: %0d walks, expected %0d", name, apart,
+                         walks_of(k, page) - first, expected));
+        end
+        if ((kind == 3 || kind == 4) && !mask_of_walk(k, page, first)[ACC_STORE]) begin
+          fail($sformatf("intake, %s, %0d cycles apart: access kinds%s, expected a store", name,
+                         apart, masks_since(k, page, first)));
+        end
+      end
+    end
+  endtask
+
+  // A transactional miss whose transaction aborts in any cycle from S3 to
+  // two cycles after its intake is answered aborted, whether it takes an
+  // entry or parks behind its core's full share
+  task automatic test_intake_abort();
+    tb_request requests[$];
+    tb_request miss;
+    int core;
+    int k;
+    int met;
+    quiet_knobs();
+    core = 2 % CORES;
+    k = 1;
+    met = 0;
+    for (int parked = 0; parked < 2; parked++) begin
+      if (parked && CAP >= MISS_IDS) continue;
+      for (int offset = INTAKE_FIRST - 1; offset <= INTAKE_SECOND + 2; offset++) begin
+        string phase;
+        phase = $sformatf("intake abort, %s, abort at a+%0d", parked ? "parked" : "entry", offset);
+        requests.delete();
+        hold_done = 1'b1;
+        if (parked) begin
+          for (int id = 0; id < CAP; id++) begin
+            requests.push_back(issue(core, k, fresh_page(k, 1'b0), 1'b1, kind_of(id), id));
+          end
+          foreach (requests[i]) wait_accepted(requests[i], phase);
+          settle(INTAKE_SECOND + 2);
+        end
+        if (parked) miss = issue(core, k, fresh_page(k, 1'b0), 1'b1, kind_of(CAP), CAP);
+        else miss = issue(core, k, fresh_page(k, 1'b0), 1'b1, 0, 0);
+        requests.push_back(miss);
+        wait_accepted(miss, phase);
+        before_cycle(miss.accepted + offset);
+        directed_abort = core;
+        @(negedge clk);
+        if (offset == INTAKE_SECOND) met += in_second_cycle(miss);
+        settle(10);
+        hold_done = 1'b0;
+        foreach (requests[i]) wait_answer(requests[i], phase);
+        wait_idle(phase);
+        foreach (requests[i]) begin
+          if (!requests[i].answered_aborted) begin
+            fail($sformatf("%s: request id %0d accepted at %0d not answered aborted", phase,
+                           requests[i].id, requests[i].accepted));
+          end
+        end
+      end
+    end
+    if (met != ((CAP >= MISS_IDS) ? 1 : 2)) begin
+      fail($sformatf("intake abort: %0d aborts met a miss in its second cycle", met));
+    end
+  endtask
+
+  // A miss whose intake meets the answer of the walk it would follow, or a
+  // shootdown of its page. The second miss is sent at a sweep of cycles
+  // around the event. Every answer is checked against the model, and some
+  // sweep must put the event between the miss's two cycles.
+  task automatic test_intake_events();
+    tb_request requests[$];
+    int page;
+    int k;
+    int leader;
+    int met_answer;
+    int met_command;
+    quiet_knobs();
+    k = 1;
+    met_answer = 0;
+    met_command = 0;
+
+    // The leader's answer: a transactional miss of another core that
+    // compared as a follower must not follow an entry that has gone
+    for (int offset = -8; offset <= 8; offset++) begin
+      string phase;
+      phase = $sformatf("intake, leader answers at offset %0d", offset);
+      requests.delete();
+      page = fresh_page(k, 1'b0);
+      hold_done = 1'b1;
+      requests.push_back(issue(0, k, page, 1'b0, 0));
+      wait_walks(k, page, walks_of(k, page) + 1, phase);
+      leader = -1;
+      for (int e = 0; e < MQ_ENTRIES; e++) if (dut.u_mq.state_q[e] == 3'd2) leader = e;
+      if (offset < 0) begin
+        requests.push_back(issue(1, k, page, 1'b1, 0));
+        settle(-offset);
+        hold_done = 1'b0;
+      end else begin
+        hold_done = 1'b0;
+        settle(offset);
+        requests.push_back(issue(1, k, page, 1'b1, 0));
+      end
+      wait_accepted(requests[1], phase);
+      before_cycle(requests[1].accepted + INTAKE_SECOND);
+      if (dut.dn_accept && int'(dut.dn_mq) == leader && dut.s4_miss[lane_of(requests[1])]) begin
+        met_answer++;
+      end
+      foreach (requests[i]) wait_answer(requests[i], phase);
+      wait_idle(phase);
+    end
+
+    // A command that changes the page of a walk that the miss merges into
+    for (int offset = INTAKE_FIRST - 1; offset <= INTAKE_SECOND + 2; offset++) begin
+      string phase;
+      skh_sdcmd_t cmd;
+      phase = $sformatf("intake, shootdown at a+%0d", offset);
+      requests.delete();
+      page = fresh_page(k, 1'b0);
+      hold_done = 1'b1;
+      requests.push_back(issue(0, k, page, 1'b0, 0));
+      wait_walks(k, page, walks_of(k, page) + 1, phase);
+      requests.push_back(issue(1, k, page, 1'b0, 0));
+      wait_accepted(requests[1], phase);
+      before_cycle(requests[1].accepted + offset);
+      cmd = '0;
+      cmd.kind = SDT_ADDR_ASID;
+      cmd.asid = contexts[k].satp[59:44];
+      cmd.addr = page_va(k, page);
+      change_kind = SDT_ADDR_ASID;
+      change_k = k;
+      change_p = page;
+      directed_cmd = cmd;
+      directed_cmd_pending = 1'b1;
+      @(negedge clk);
+      if (offset == INTAKE_SECOND && inv_valid) met_command += in_second_cycle(requests[1]);
+      settle(10);
+      hold_done = 1'b0;
+      foreach (requests[i]) wait_answer(requests[i], phase);
+      wait_idle(phase);
+    end
+    if (met_answer == 0) fail("intake: no leader answer fell between a miss's two cycles");
+    if (met_command != 1) fail("intake: the shootdown did not meet the miss in its second cycle");
+  endtask
+
   task automatic test_abort();
     tb_request requests[$];
     tb_request after;
@@ -2912,6 +3160,9 @@ module tb_l2tlb;
       test_isolation();
       test_abort();
       test_follow();
+      test_intake_pairs();
+      test_intake_abort();
+      test_intake_events();
     end
     if (phases == "all" || phases == "replay") begin
       test_six_hits();
