@@ -475,32 +475,73 @@ module skh_l2tlb_mq #(
     {(KEY_W - PERM_LSB - PERM_KEY_W) {1'b0}}, {PERM_KEY_W{1'b1}}, {PERM_LSB{1'b0}}
   };
 
+  // A new entry's page, context and requester are written in the cycle after
+  // its allocation, from this copy of the lane's miss, to keep the wide
+  // payload off the allocation decision. So the compare skips entries
+  // allocated in the cycle before and compares with their misses instead.
+  reg [LANES*VPN_W-1:0] wr_vpn_q;
+  reg [LANES*CTX_W-1:0] wr_ctx_q;
+  reg [LANES*ACC_W-1:0] wr_acc_q;
+  reg [LANES*CORE_W-1:0] wr_core_q;
+  reg [LANES*MISS_ID_W-1:0] wr_id_q;
+  reg [LANES-1:0] wr_tx_q;
+
+  always @(posedge clk) begin
+    wr_vpn_q  <= al_vpn_i;
+    wr_ctx_q  <= al_ctx_i;
+    wr_acc_q  <= al_acc_i;
+    wr_core_q <= al_core_i;
+    wr_id_q   <= al_id_i;
+    wr_tx_q   <= al_tx_i;
+  end
+
   reg [MQ_ENTRIES-1:0] cmp_merge[0:LANES-1];
   reg [MQ_ENTRIES-1:0] cmp_lead[0:LANES-1];
   reg [LANES-1:0] cmp_pair_merge;
   reg [LANES-1:0] cmp_pair_lead;
+  reg [LANES-1:0] cmp_written_merge;
+  reg [LANES-1:0] cmp_written_lead;
+  reg [MQ_ENTRIES-1:0] alloc_into[0:LANES-1];
+  reg [MQ_ENTRIES-1:0] prev_alloc_q[0:LANES-1];
+  reg [MQ_ENTRIES-1:0] writing;
   reg [KEY_W-1:0] cmp_key;
   reg [KEY_W-1:0] prev_key;
+  reg [KEY_W-1:0] written_key;
   reg [CORE_W-1:0] cmp_core;
   reg [VPN_W-1:0] cmp_vpn;
 
   always @(*) begin
+    writing = {MQ_ENTRIES{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
-      cmp_key  = walk_key(cmp_ctx_i[l*CTX_W+:CTX_W]);
+      writing = writing | prev_alloc_q[l];
+    end
+    for (l = 0; l < LANES; l = l + 1) begin
+      cmp_key = walk_key(cmp_ctx_i[l*CTX_W+:CTX_W]);
       prev_key = walk_key(al_ctx_i[l*CTX_W+:CTX_W]);
+      written_key = walk_key(wr_ctx_q[l*CTX_W+:CTX_W]);
       cmp_core = cmp_core_i[l*CORE_W+:CORE_W];
-      cmp_vpn  = cmp_vpn_i[l*VPN_W+:VPN_W];
+      cmp_vpn = cmp_vpn_i[l*VPN_W+:VPN_W];
       for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-        cmp_lead[l][e] = cmp_valid_i[l] && (state_q[e] != ST_FREE) && (vpn_q[e] == cmp_vpn) &&
-            ((key_q[e] & ~PERM_MASK) == (cmp_key & ~PERM_MASK));
+        cmp_lead[l][e] = cmp_valid_i[l] && (state_q[e] != ST_FREE) && !writing[e] &&
+            (vpn_q[e] == cmp_vpn) && ((key_q[e] & ~PERM_MASK) == (cmp_key & ~PERM_MASK));
         cmp_merge[l][e] = cmp_lead[l][e] && ((key_q[e] & PERM_MASK) == (cmp_key & PERM_MASK)) &&
             (cmp_tx_i[l] ? (tx_q[e] && (core_q[e] == cmp_core)) : !tx_q[e]);
       end
+
+      // The lane's miss that allocates now
       cmp_pair_lead[l] = cmp_valid_i[l] && al_valid_i[l] &&
           (al_vpn_i[l*VPN_W+:VPN_W] == cmp_vpn) &&
           ((prev_key & ~PERM_MASK) == (cmp_key & ~PERM_MASK));
       cmp_pair_merge[l] = cmp_pair_lead[l] && ((prev_key & PERM_MASK) == (cmp_key & PERM_MASK)) &&
           (cmp_tx_i[l] ? (al_tx_i[l] && (al_core_i[l*CORE_W+:CORE_W] == cmp_core)) : !al_tx_i[l]);
+
+      // The lane's miss that allocated in the cycle before
+      cmp_written_lead[l] = cmp_valid_i[l] && (|prev_alloc_q[l]) &&
+          (wr_vpn_q[l*VPN_W+:VPN_W] == cmp_vpn) &&
+          ((written_key & ~PERM_MASK) == (cmp_key & ~PERM_MASK));
+      cmp_written_merge[l] = cmp_written_lead[l] &&
+          ((written_key & PERM_MASK) == (cmp_key & PERM_MASK)) &&
+          (cmp_tx_i[l] ? (wr_tx_q[l] && (wr_core_q[l*CORE_W+:CORE_W] == cmp_core)) : !wr_tx_q[l]);
     end
   end
 
@@ -508,8 +549,6 @@ module skh_l2tlb_mq #(
   reg [MQ_ENTRIES-1:0] match_lead_q[0:LANES-1];
   reg [LANES-1:0] pair_merge_q;
   reg [LANES-1:0] pair_lead_q;
-  reg [MQ_ENTRIES-1:0] alloc_into[0:LANES-1];
-  reg [MQ_ENTRIES-1:0] prev_alloc_q[0:LANES-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -522,8 +561,8 @@ module skh_l2tlb_mq #(
       pair_lead_q  <= {LANES{1'b0}};
     end else begin
       for (l = 0; l < LANES; l = l + 1) begin
-        match_merge_q[l] <= cmp_merge[l];
-        match_lead_q[l]  <= cmp_lead[l];
+        match_merge_q[l] <= cmp_merge[l] | (prev_alloc_q[l] & {MQ_ENTRIES{cmp_written_merge[l]}});
+        match_lead_q[l]  <= cmp_lead[l] | (prev_alloc_q[l] & {MQ_ENTRIES{cmp_written_lead[l]}});
         prev_alloc_q[l]  <= alloc_into[l];
       end
       pair_merge_q <= cmp_pair_merge;
@@ -774,9 +813,13 @@ module skh_l2tlb_mq #(
             tx_q[e] <= al_tx_i[l];
             core_q[e] <= al_core_i[l*CORE_W+:CORE_W];
             part_q[e] <= part_of(al_ctx_i[l*CTX_W+:CTX_W], cfg_i);
-            req_q[e] <= {{(REQ_W - 1) {1'b0}}, 1'b1} <<
-                (al_core_i[l*CORE_W+:CORE_W] * MISS_IDS + al_id_i[l*MISS_ID_W+:MISS_ID_W]);
             acc_q[e] <= {{(ACC_KINDS - 1) {1'b0}}, 1'b1} << al_acc_i[l*ACC_W+:ACC_W];
+          end
+
+          // The requester of an entry allocated in the cycle before. A free
+          // entry holds no requester, so it is set beside any merge.
+          if (prev_alloc_q[l][e]) begin
+            req_q[e][wr_core_q[l*CORE_W+:CORE_W]*MISS_IDS+wr_id_q[l*MISS_ID_W+:MISS_ID_W]] <= 1'b1;
           end
         end
 
@@ -790,15 +833,15 @@ module skh_l2tlb_mq #(
     end
   end
 
-  // Entry payload
+  // Entry payload, in the cycle after the allocation
   always @(posedge clk) begin
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       for (l = 0; l < LANES; l = l + 1) begin
-        if (alloc_into[l][e]) begin
-          vpn_q[e]  <= al_vpn_i[l*VPN_W+:VPN_W];
-          ctx_q[e]  <= al_ctx_i[l*CTX_W+:CTX_W];
-          key_q[e]  <= walk_key(al_ctx_i[l*CTX_W+:CTX_W]);
-          kind_q[e] <= al_acc_i[l*ACC_W+:ACC_W];
+        if (prev_alloc_q[l][e]) begin
+          vpn_q[e]  <= wr_vpn_q[l*VPN_W+:VPN_W];
+          ctx_q[e]  <= wr_ctx_q[l*CTX_W+:CTX_W];
+          key_q[e]  <= walk_key(wr_ctx_q[l*CTX_W+:CTX_W]);
+          kind_q[e] <= wr_acc_q[l*ACC_W+:ACC_W];
         end
       end
     end

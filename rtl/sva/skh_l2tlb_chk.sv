@@ -273,12 +273,15 @@ module skh_l2tlb_chk #(
   end
 
   // Miss intake. A lane's miss is taken in the cycle after S4, and there it
-  // is counted exactly once: merged, following, waiting or parked. In the
-  // next cycle its requester is held by exactly one entry, or by none if it
-  // parked.
-  logic [LANES-1:0] intake_q;
-  logic [LANES-1:0] intake_held_q;
-  int intake_bit_q[LANES];
+  // is counted exactly once: merged, following, waiting or parked. A merged
+  // requester is held by exactly one entry in the next cycle, and a parked
+  // one by none. A new entry's requester is written a cycle later, so an
+  // allocated one is checked two cycles on, when its entry cannot yet have
+  // been answered.
+  logic [LANES-1:0] intake_q[2];
+  logic [LANES-1:0] intake_merged_q[2];
+  logic [LANES-1:0] intake_alloc_q[2];
+  int intake_bit_q[2][LANES];
 
   function automatic int holders(int bit_index);
     int count = 0;
@@ -308,27 +311,44 @@ module skh_l2tlb_chk #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      intake_q <= '0;
-      intake_held_q <= '0;
+      intake_q <= '{default: '0};
+      intake_merged_q <= '{default: '0};
+      intake_alloc_q <= '{default: '0};
     end else begin
       for (int l = 0; l < LANES; l++) begin
-        if (intake_q[l]) begin
+        if (intake_q[0][l] && !intake_alloc_q[0][l]) begin
           a_intake_held :
-          assert (holders(intake_bit_q[l]) == (intake_held_q[l] ? 1 : 0))
+          assert (holders(intake_bit_q[0][l]) == (intake_merged_q[0][l] ? 1 : 0))
           else
             $error(
                 "lane %0d miss (requester bit %0d) held by %0d entries, %s",
                 l,
-                intake_bit_q[l],
-                holders(intake_bit_q[l]),
-                intake_held_q[l] ? "taken" : "parked"
+                intake_bit_q[0][l],
+                holders(intake_bit_q[0][l]),
+                intake_merged_q[0][l] ? "merged" : "parked"
             );
         end
-        intake_q[l] <= s5_miss[l];
-        intake_held_q[l] <= mq_merged[l] || mq_alloc[l];
-        intake_bit_q[l] <= int'(s5_core[l*CORE_W+:CORE_W]) * MISS_IDS +
+        if (intake_q[1][l] && intake_alloc_q[1][l]) begin
+          a_intake_allocated :
+          assert (holders(intake_bit_q[1][l]) == 1)
+          else
+            $error(
+                "lane %0d miss (requester bit %0d) held by %0d entries after its allocation",
+                l,
+                intake_bit_q[1][l],
+                holders(intake_bit_q[1][l])
+            );
+        end
+        intake_q[0][l] <= s5_miss[l];
+        intake_merged_q[0][l] <= mq_merged[l];
+        intake_alloc_q[0][l] <= mq_alloc[l];
+        intake_bit_q[0][l] <= int'(s5_core[l*CORE_W+:CORE_W]) * MISS_IDS +
             int'(s5_id[l*MISS_ID_W+:MISS_ID_W]);
       end
+      intake_q[1] <= intake_q[0];
+      intake_merged_q[1] <= intake_merged_q[0];
+      intake_alloc_q[1] <= intake_alloc_q[0];
+      intake_bit_q[1] <= intake_bit_q[0];
     end
   end
 
@@ -337,10 +357,11 @@ module skh_l2tlb_chk #(
   // an entry made to wait for a walker has no twin that was waiting or
   // walking, alive and not at the head of the done path when it was made,
   // including an entry that its lane made in the cycle between. The token
-  // holder's transactional misses are exempt, as they never follow.
-  logic [MQ_ENTRIES-1:0] leading_q;
-  logic [LANES-1:0] made_q;
-  int made_entry_q[LANES];
+  // holder's transactional misses are exempt, as they never follow. The
+  // fields are compared two cycles later, once the new entry's are written.
+  logic [MQ_ENTRIES-1:0] leading_q[2];
+  logic [LANES-1:0] made_q[2];
+  int made_entry_q[2][LANES];
 
   function automatic bit twins(int e, int f);
     return mq_vpn[e] == mq_vpn[f] && mq_key[e] == mq_key[f] && mq_tx[e] == mq_tx[f] &&
@@ -349,33 +370,36 @@ module skh_l2tlb_chk #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      leading_q <= '0;
-      made_q <= '0;
+      leading_q <= '{default: '0};
+      made_q <= '{default: '0};
     end else begin
       for (int l = 0; l < LANES; l++) begin
-        if (made_q[l] && !mq_dead[made_entry_q[l]]) begin
+        if (made_q[1][l] && !mq_dead[made_entry_q[1][l]]) begin
           for (int f = 0; f < MQ_ENTRIES; f++) begin
-            if (f != made_entry_q[l] && leading_q[f] && mq_state[f] != '0) begin
+            if (f != made_entry_q[1][l] && leading_q[1][f] && mq_state[f] != '0) begin
               a_intake_no_twin :
-              assert (!twins(made_entry_q[l], f))
+              assert (!twins(made_entry_q[1][l], f))
               else $error("entry %0d made to wait beside entry %0d of the same page and key",
-                          made_entry_q[l], f);
+                          made_entry_q[1][l], f);
             end
           end
         end
       end
       for (int e = 0; e < MQ_ENTRIES; e++) begin
-        leading_q[e] <= (mq_state[e] == MQ_WAIT || mq_state[e] == MQ_WALK) && !mq_dead[e] &&
+        leading_q[0][e] <= (mq_state[e] == MQ_WAIT || mq_state[e] == MQ_WALK) && !mq_dead[e] &&
             !(dn_head && dn_mq == MQ_W'(e));
       end
       for (int l = 0; l < LANES; l++) begin
-        made_q[l] <= mq_alloc[l] && !mq_follow[l] &&
+        made_q[0][l] <= mq_alloc[l] && !mq_follow[l] &&
             !(s5_tx[l] && tok_holder_i[s5_core[l*CORE_W+:CORE_W]]);
-        made_entry_q[l] <= 0;
+        made_entry_q[0][l] <= 0;
         for (int e = 0; e < MQ_ENTRIES; e++) begin
-          if (mq_alloc_into[l][e]) made_entry_q[l] <= e;
+          if (mq_alloc_into[l][e]) made_entry_q[0][l] <= e;
         end
       end
+      leading_q[1] <= leading_q[0];
+      made_q[1] <= made_q[0];
+      made_entry_q[1] <= made_entry_q[0];
     end
   end
 
