@@ -588,7 +588,8 @@ module skh_l2tlb_mq #(
   reg [MQ_ENTRIES-1:0] free_pick[0:LANES-1];
   reg [LANES-1:0] free_any;
   reg [LANES-1:0] allocs;
-  reg [LOWER_W-1:0] lower;
+  reg [LOWER_W-1:0] ahead;
+  reg [LANES-1:0] needs;
   reg [CORES*CNT_W-1:0] held_next;
   reg [MQ_ENTRIES-1:0] merge_into[0:LANES-1];
   reg [LANES-1:0] merged;
@@ -604,6 +605,11 @@ module skh_l2tlb_mq #(
   reg [MQ_ENTRIES-1:0] live;
   reg [MQ_ENTRIES-1:0] leading;
   reg [MQ_ENTRIES-1:0] walk_begun;
+  reg [MQ_ENTRIES-1:0] blocked;
+  reg [MQ_ENTRIES-1:0] open_cand;
+  reg [MQ_ENTRIES-1:0] start_cand;
+  reg [MQ_W-1:0] start_mq;
+  reg start_many;
   reg [MQ_ENTRIES-1:0] acc_held;
   reg [CORE_W-1:0] lane_core;
   reg [ACC_W-1:0] lane_acc;
@@ -611,11 +617,11 @@ module skh_l2tlb_mq #(
   reg lane_ad;
   reg [MAX_CORES-1:0] under_cap;
   reg [MAX_CORES-1:0] order_hold;
-  reg room;
 
   // Free entries in order, from the registered state alone. A lane that
   // allocates takes the first free entry that no lower lane took, so lane l
-  // takes free_pick[n] after n lower lanes allocated.
+  // takes free_pick[n] after n lower lanes needed one. A lower lane that
+  // needed one and found none means that none is left for lane l either.
   always @(*) begin
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       free_left[e] = (state_q[e] == ST_FREE);
@@ -639,12 +645,13 @@ module skh_l2tlb_mq #(
       at_head[e] = dn_head_i && (dn_mq_i == e[MQ_W-1:0]);
       live[e] = (state_q[e] != ST_FREE) && !at_head[e] && !dead_q[e];
       leading[e] = live[e] && ((state_q[e] == ST_WAIT) || (state_q[e] == ST_WALK));
-      walk_begun[e] = (state_q[e] == ST_WALK) || starting[e] || (state_q[e] == ST_PROBE) ||
+      walk_begun[e] = (state_q[e] == ST_WALK) || (state_q[e] == ST_PROBE) ||
           (sh_valid_q && (sh_mq_q == e[MQ_W-1:0]));
     end
     taken  = {MQ_ENTRIES{1'b0}};
     allocs = {LANES{1'b0}};
-    lower  = {LOWER_W{1'b0}};
+    needs  = {LANES{1'b0}};
+    ahead  = {LOWER_W{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
       lane_core = al_core_i[l*CORE_W+:CORE_W];
       lane_acc = al_acc_i[l*ACC_W+:ACC_W];
@@ -655,11 +662,25 @@ module skh_l2tlb_mq #(
       for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
         acc_held[e] = (lane_acc == ACC_STORE) ? acc_q[e][ACC_STORE] :
             ((lane_acc == ACC_FETCH) ? acc_q[e][ACC_FETCH] : acc_q[e][ACC_LOAD]);
-        cand[e] = al_valid_i[l] && match_merge[e] && live[e] &&
-            !(walk_begun[e] && !acc_held[e] && (lane_store || lane_ad));
+        blocked[e] = !acc_held[e] && (lane_store || lane_ad);
+        open_cand[e] = al_valid_i[l] && match_merge[e] && live[e] && !(walk_begun[e] && blocked[e]);
       end
+
+      // A walk that starts now removes a candidate that it would not serve.
+      // One walk starts a cycle, so the start is compared with the number of
+      // the one such candidate rather than decoded onto every entry.
+      start_cand = open_cand & blocked;
+      start_many = |(start_cand & (start_cand - {{(MQ_ENTRIES - 1) {1'b0}}, 1'b1}));
+      start_mq = {MQ_W{1'b0}};
+      for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+        if (start_cand[e]) begin
+          start_mq = start_mq | e[MQ_W-1:0];
+        end
+      end
+      cand = open_cand & ~(starting & blocked);
       merge_into[l] = cand & (~cand + {{(MQ_ENTRIES - 1) {1'b0}}, 1'b1});
-      merged[l] = |cand;
+      merged[l] = (|(open_cand & ~blocked)) || start_many ||
+          ((|start_cand) && !(walk_start_valid_i && (walk_start_mq_i == start_mq)));
 
       // Leader: the oldest entry of the context and page, waiting or walking
       lead_cand = {MQ_ENTRIES{al_valid_i[l]}} & match_lead & leading;
@@ -678,12 +699,13 @@ module skh_l2tlb_mq #(
       end
       follow[l] = (|lead_cand) && !(al_tx_i[l] && holder_any[lane_core]);
 
-      room = free_any[lower] && under_cap[lane_core] && (al_replay_i[l] || !order_hold[lane_core]);
-      park[l] = al_valid_i[l] && !merged[l] && !room;
-      allocs[l] = al_valid_i[l] && !merged[l] && room;
-      alloc_into[l] = allocs[l] ? free_pick[lower] : {MQ_ENTRIES{1'b0}};
+      needs[l] = al_valid_i[l] && !merged[l] && under_cap[lane_core] &&
+          (al_replay_i[l] || !order_hold[lane_core]);
+      allocs[l] = needs[l] && free_any[ahead];
+      park[l] = al_valid_i[l] && !merged[l] && !allocs[l];
+      alloc_into[l] = allocs[l] ? free_pick[ahead] : {MQ_ENTRIES{1'b0}};
       taken = taken | alloc_into[l];
-      lower = lower + {{(LOWER_W - 1) {1'b0}}, allocs[l]};
+      ahead = ahead + {{(LOWER_W - 1) {1'b0}}, needs[l]};
     end
   end
 
