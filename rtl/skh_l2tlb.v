@@ -353,7 +353,6 @@ module skh_l2tlb #(
   reg p2_addr_q;
   reg [VPN_W-1:0] p2_vpn_q;
   reg [SD_TAG_W-1:0] p2_tag_q;
-  reg [NUMS-1:0] p2_scope_q;
   reg p3_valid_q;
   reg [SD_TAG_W-1:0] p3_tag_q;
 
@@ -379,7 +378,6 @@ module skh_l2tlb #(
     p2_addr_q  <= p1_addr_q;
     p2_vpn_q   <= p1_vpn;
     p2_tag_q   <= p1_tag_q;
-    p2_scope_q <= p1_scope;
     p3_tag_q   <= p2_tag_q;
   end
 
@@ -630,7 +628,7 @@ module skh_l2tlb #(
           .pr_cmp_i(pr_cmp[lane]),
           .pr_rd_set_i(p1_vpn[BANK_W+:SET_W]),
           .pr_cmp_page_i(p2_vpn_q[VPN_W-1:BANK_W]),
-          .pr_scope_i(p2_scope_q),
+          .pr_scope_i(p1_scope),
           .global_clr_i(inv_global),
           .tx_abort_i(tx_abort_i),
           .fl_set_i(fl_set),

@@ -339,6 +339,18 @@ module skh_l2tlb_bank #(
 
   assign fl_row_valid_o = valid_q[fl_set_i];
 
+  // Ways of the probed row in the command's scope, taken in the read cycle.
+  // No fill writes the bank in that cycle, so the row's numbers hold.
+  reg [L2_WAYS-1:0] probe_hit_q;
+  integer probe_way;
+
+  always @(posedge clk) begin
+    for (probe_way = 0; probe_way < L2_WAYS; probe_way = probe_way + 1) begin
+      probe_hit_q[probe_way] <= valid_q[pr_rd_set_i][probe_way] &&
+          pr_scope_i[num_q[pr_rd_set_i*L2_WAYS+probe_way]];
+    end
+  end
+
   // Probe and duplicate matches on the row read one cycle earlier
   reg [L2_WAYS-1:0] probe_clear;
   reg [L2_WAYS-1:0] dup_clear;
@@ -350,8 +362,7 @@ module skh_l2tlb_bank #(
   always @(*) begin
     for (w = 0; w < L2_WAYS; w = w + 1) begin
       row_way = ram_rdata[w*WAY_W+:WAY_W];
-      probe_clear[w] = pr_cmp_i && valid_q[probe_set][w] &&
-          pr_scope_i[num_q[probe_set*L2_WAYS+w]] && (row_way[EN_TAG_LSB+:EN_TAG_W] == probe_tag);
+      probe_clear[w] = pr_cmp_i && probe_hit_q[w] && (row_way[EN_TAG_LSB+:EN_TAG_W] == probe_tag);
       dup_clear[w] = fill_write && (w[WAY_IDX_W-1:0] != fl_way_i) && valid_q[fl_set_i][w] &&
           (num_q[fl_set_i*L2_WAYS+w] == fl_num_i) && (row_way[EN_TAG_LSB+:EN_TAG_W] == fill_tag) &&
           (row_way[EN_S1EN] == fl_entry_i[L1E_S1EN]);

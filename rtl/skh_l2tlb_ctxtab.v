@@ -190,20 +190,30 @@ module skh_l2tlb_ctxtab #(
     victim = victim_pool & (~victim_pool + {{(CTXT_ENTRIES - 1) {1'b0}}, 1'b1});
   end
 
-  // Free number
-  reg [  NUMS-1:0] free_pool;
+  // Free number, and the next retired number to scrub. The scrub is sent
+  // from a register, so the banks compare a registered number with every
+  // entry. A number stays retired until the cycle its scrub is sent, and the
+  // one being sent is not picked again.
+  reg scrub_valid_q;
+  reg [CTXN_W-1:0] scrub_num_q;
+  reg [NUMS-1:0] free_pool;
+  reg [NUMS-1:0] scrub_pool;
   reg [CTXN_W-1:0] free_num;
   reg [CTXN_W-1:0] retired_num;
 
   always @(*) begin
     free_pool = ~live_q & ~retired_q;
+    scrub_pool = retired_q;
+    if (scrub_valid_q) begin
+      scrub_pool[scrub_num_q] = 1'b0;
+    end
     free_num = {CTXN_W{1'b0}};
     retired_num = {CTXN_W{1'b0}};
     for (n = NUMS - 1; n >= 0; n = n - 1) begin
       if (free_pool[n]) begin
         free_num = n[CTXN_W-1:0];
       end
-      if (retired_q[n]) begin
+      if (scrub_pool[n]) begin
         retired_num = n[CTXN_W-1:0];
       end
     end
@@ -217,8 +227,8 @@ module skh_l2tlb_ctxtab #(
   assign fl_ok_o = fl_found || fl_alloc;
   assign fl_num_o = fl_found ? fl_found_num : free_num;
 
-  assign scrub_valid_o = |retired_q;
-  assign scrub_num_o = retired_num;
+  assign scrub_valid_o = scrub_valid_q;
+  assign scrub_num_o = scrub_num_q;
   assign live_o = live_q;
 
   // Next number state
@@ -230,8 +240,8 @@ module skh_l2tlb_ctxtab #(
     live_next = live_q;
     retired_next = retired_q;
     scope_next = {NUMS{1'b0}};
-    if (scrub_valid_o) begin
-      retired_next[retired_num] = 1'b0;
+    if (scrub_valid_q) begin
+      retired_next[scrub_num_q] = 1'b0;
     end
     for (e = 0; e < CTXT_ENTRIES; e = e + 1) begin
       if (cmd_retires && cmd_match[e]) begin
@@ -263,10 +273,14 @@ module skh_l2tlb_ctxtab #(
       live_q <= {NUMS{1'b0}};
       retired_q <= {NUMS{1'b0}};
       scope_o <= {NUMS{1'b0}};
+      scrub_valid_q <= 1'b0;
+      scrub_num_q <= {CTXN_W{1'b0}};
     end else begin
       live_q <= live_next;
       retired_q <= retired_next;
       scope_o <= scope_next;
+      scrub_valid_q <= (|scrub_pool) && !cmd_global;
+      scrub_num_q <= retired_num;
       if (cmd_global) begin
         ent_valid_q <= {CTXT_ENTRIES{1'b0}};
         ent_ref_q   <= {CTXT_ENTRIES{1'b0}};
