@@ -729,7 +729,6 @@ module skh_l2tlb #(
   wire [CORES*MISS_IDS-1:0] dn_req;
   wire dn_dead;
   wire dn_fill;
-  wire dn_fillable;
 
   // A following entry's hit (or dead lookup) waits in a register and takes
   // the done path ahead of walk results. A miss or stale lookup sends the
@@ -833,7 +832,6 @@ module skh_l2tlb #(
       .dn_req_o(dn_req),
       .dn_dead_o(dn_dead),
       .dn_fill_o(dn_fill),
-      .dn_fillable_o(dn_fillable),
       .dn_part_o(dn_part),
       .inv_valid_i(inv_valid_i),
       .inv_cmd_i(inv_cmd_i),
@@ -898,7 +896,12 @@ module skh_l2tlb #(
 
   wire dn_collide = |(dn_cores & lane_cores);
 
-  assign dn_accept = dn_pending && !dn_collide && !(fl_busy && dn_fillable);
+  // A result that may fill waits while the fill engine is busy. We judge that
+  // from the result's own flags, so a command in this cycle, which can only
+  // make it stale, does not reach the accept.
+  wire dn_may_fill = dn_fill_in && !dn_deferred && !dn_aborted;
+
+  assign dn_accept = dn_pending && !dn_collide && !(fl_busy && dn_may_fill);
   assign fr_take   = fr_valid_q && dn_accept;
   assign dq_take   = !fr_valid_q && dn_accept;
   assign fl_start  = dn_accept && dn_fill;

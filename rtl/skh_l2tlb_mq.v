@@ -61,7 +61,6 @@ module skh_l2tlb_mq #(
     dn_req_o,
     dn_dead_o,
     dn_fill_o,
-    dn_fillable_o,
     dn_part_o,
     inv_valid_i,
     inv_cmd_i,
@@ -159,7 +158,6 @@ module skh_l2tlb_mq #(
   output wire [CORES*MISS_IDS-1:0] dn_req_o;
   output wire dn_dead_o;
   output wire dn_fill_o;
-  output wire dn_fillable_o;
   output wire [PART_W-1:0] dn_part_o;
 
   // Shootdown and transaction aborts
@@ -353,10 +351,24 @@ module skh_l2tlb_mq #(
     holder_any[CORES-1:0] = tok_holder_i;
   end
 
-  // Walk result
+  // Walk result. The entry at the head is chosen from registers, so a command
+  // of this cycle is matched against its fields alone.
   wire [CORE_W-1:0] dn_core = core_q[dn_mq_i];
+  wire [KEY_W-1:0] dn_key = key_q[dn_mq_i];
+  wire [VPN_W-REGION_LSB-1:0] dn_region = vpn_q[dn_mq_i][VPN_W-1:REGION_LSB];
+  wire dn_match;
+
+  skh_l2tlb_sdmatch u_dn_match (
+      .cmd_i(inv_cmd_i),
+      .virt_i(dn_key[KEY_W-1]),
+      .vmid_i(dn_key[ASID_W+:VMID_W]),
+      .asid_i(dn_key[ASID_W-1:0]),
+      .region_i(dn_region),
+      .match_o(dn_match)
+  );
+
   wire dn_dead_now = dead_q[dn_mq_i] || (tx_q[dn_mq_i] && abort_any[dn_core]);
-  wire dn_stale = stale_q[dn_mq_i] || offer_hit[dn_mq_i] || (inv_valid_i && inv_match[dn_mq_i]);
+  wire dn_stale = stale_q[dn_mq_i] || offer_hit[dn_mq_i] || (inv_valid_i && dn_match);
 
   // A stale result sends its entry back to wait for a new walk, except for an
   // aborted transaction, which we answer at once. A deferred result belongs to
@@ -364,8 +376,8 @@ module skh_l2tlb_mq #(
   assign dn_answer_o = dn_valid_i && (!dn_stale || dn_dead_now);
   assign dn_req_o = req_q[dn_mq_i];
   assign dn_dead_o = dn_dead_now;
-  assign dn_fillable_o = dn_fill_i && !dn_deferred_i && !dn_stale && !dn_dead_now && !dn_aborted_i;
-  assign dn_fill_o = dn_valid_i && dn_fillable_o;
+  wire dn_fillable = dn_fill_i && !dn_deferred_i && !dn_stale && !dn_dead_now && !dn_aborted_i;
+  assign dn_fill_o = dn_valid_i && dn_fillable;
   assign dn_part_o = part_q[dn_mq_i];
 
   always @(*) begin
@@ -381,8 +393,8 @@ module skh_l2tlb_mq #(
 
   always @(*) begin
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-      lead_look[e] = dn_valid_i && (dn_mq_i == e[MQ_W-1:0]) && dn_answer_o && dn_fillable_o;
-      lead_wait[e] = (dn_valid_i && (dn_mq_i == e[MQ_W-1:0]) && !(dn_answer_o && dn_fillable_o)) ||
+      lead_look[e] = dn_valid_i && (dn_mq_i == e[MQ_W-1:0]) && dn_answer_o && dn_fillable;
+      lead_wait[e] = (dn_valid_i && (dn_mq_i == e[MQ_W-1:0]) && !(dn_answer_o && dn_fillable)) ||
           (walk_requeue_i[e] && (state_q[e] == ST_WALK));
     end
   end
@@ -424,16 +436,17 @@ module skh_l2tlb_mq #(
     if (!rst_n) begin
       sh_valid_q <= 1'b0;
       sh_mq_q <= {MQ_W{1'b0}};
-    end else if (fq_issue_i) begin
-      sh_valid_q <= 1'b0;
     end else if (show_next) begin
       sh_valid_q <= 1'b1;
       sh_mq_q <= look_mq;
+    end else if (fq_issue_i) begin
+      sh_valid_q <= 1'b0;
     end
   end
 
   // The shown lookup's core, page and context are copied when it is shown,
-  // so that bank arbitration and the context search start from registers.
+  // so that bank arbitration and the context search start from registers. A
+  // lookup is shown only while none is, so its issue never meets a show.
   // The access kind is read from the entry, because a store may join it in
   // the cycle it is shown.
   reg [CORE_W-1:0] sh_core_q;
@@ -444,13 +457,13 @@ module skh_l2tlb_mq #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sh_core_q <= {CORE_W{1'b0}};
-    end else if (show_next && !fq_issue_i) begin
+    end else if (show_next) begin
       sh_core_q <= core_q[look_mq];
     end
   end
 
   always @(posedge clk) begin
-    if (show_next && !fq_issue_i) begin
+    if (show_next) begin
       sh_tx_q  <= tx_q[look_mq];
       sh_vpn_q <= vpn_q[look_mq];
       sh_ctx_q <= ctx_q[look_mq];
