@@ -1528,7 +1528,9 @@ key are never both waiting or walking unless one follows the other. The
 second cycle adds one cycle to every walked miss and none to an L2 hit.
 
 ``mq_wait_o`` flags the miss-queue entries waiting for a walker, with their
-core and partition. The walker pool takes one entry a cycle with
+core and partition. ``mq_led_o`` flags the entries that lead a following entry
+of another core. It is decoded from the entries' registers alone, and the
+walker pool must never cancel the walk of a flagged entry. The walker pool takes one entry a cycle with
 ``walk_start_valid``; the L2 drives that entry's fields on ``mq_rd_*`` in the
 same cycle, and the entry stops waiting in the next. ``walk_requeue`` returns
 entries to waiting after a cancel or a stale walk. ``walk_done_*`` (valid and

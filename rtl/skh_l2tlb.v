@@ -31,6 +31,7 @@ module skh_l2tlb #(
     l1_rsp_deferred_o,
     l1_rsp_aborted_o,
     mq_wait_o,
+    mq_led_o,
     mq_core_o,
     mq_part_o,
     walk_start_valid_i,
@@ -98,6 +99,7 @@ module skh_l2tlb #(
 
   // Miss queue toward the walker pool
   output wire [MQ_ENTRIES-1:0] mq_wait_o;
+  output wire [MQ_ENTRIES-1:0] mq_led_o;
   output wire [MQ_ENTRIES*CORE_W-1:0] mq_core_o;
   output wire [MQ_ENTRIES*PART_W-1:0] mq_part_o;
   input wire walk_start_valid_i;
@@ -771,6 +773,7 @@ module skh_l2tlb #(
       .tok_holder_i(tok_holder_i),
       .count_o(mq_count),
       .mq_wait_o(mq_wait_o),
+      .mq_led_o(mq_led_o),
       .mq_core_o(mq_core_o),
       .mq_part_o(mq_part_o),
       .walk_start_valid_i(walk_start_valid_i),

@@ -30,6 +30,7 @@ module skh_l2tlb_mq #(
     tok_holder_i,
     count_o,
     mq_wait_o,
+    mq_led_o,
     mq_core_o,
     mq_part_o,
     walk_start_valid_i,
@@ -116,6 +117,7 @@ module skh_l2tlb_mq #(
 
   // Walker pool
   output wire [MQ_ENTRIES-1:0] mq_wait_o;
+  output reg [MQ_ENTRIES-1:0] mq_led_o;
   output wire [MQ_ENTRIES*CORE_W-1:0] mq_core_o;
   output wire [MQ_ENTRIES*PART_W-1:0] mq_part_o;
   input wire walk_start_valid_i;
@@ -261,6 +263,18 @@ module skh_l2tlb_mq #(
       assign mq_part_o[entry*PART_W+:PART_W] = part_q[entry];
     end
   endgenerate
+
+  // Leaders of another core's following entry, from registers alone
+  always @(*) begin
+    mq_led_o = {MQ_ENTRIES{1'b0}};
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      for (f = 0; f < MQ_ENTRIES; f = f + 1) begin
+        if ((state_q[f] == ST_FOLLOW) && (lead_q[f] == e[MQ_W-1:0]) && (core_q[f] != core_q[e])) begin
+          mq_led_o[e] = 1'b1;
+        end
+      end
+    end
+  end
 
   assign mq_rd_vpn_o = vpn_q[walk_start_mq_i];
   assign mq_rd_ctx_o = ctx_q[walk_start_mq_i];

@@ -636,6 +636,11 @@ module skh_top #(
       .l1_rsp_deferred_o(l1_rsp_deferred),
       .l1_rsp_aborted_o(l1_rsp_aborted),
       .mq_wait_o(mq_wait),
+      // Leaders of other cores' following entries, not yet used by the
+      // walker pool
+      /* verilator lint_off PINCONNECTEMPTY */
+      .mq_led_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .mq_core_o(mq_core),
       .mq_part_o(mq_part),
       .walk_start_valid_i(walk_start_valid),
