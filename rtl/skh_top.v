@@ -276,6 +276,7 @@ module skh_top #(
 
   // Miss queue and walker pool
   wire [MQ_ENTRIES-1:0] mq_wait;
+  wire [MQ_ENTRIES-1:0] mq_led;
   wire [MQ_ENTRIES*CORE_W-1:0] mq_core;
   wire [MQ_ENTRIES*PART_W-1:0] mq_part;
   wire walk_start_valid;
@@ -636,11 +637,7 @@ module skh_top #(
       .l1_rsp_deferred_o(l1_rsp_deferred),
       .l1_rsp_aborted_o(l1_rsp_aborted),
       .mq_wait_o(mq_wait),
-      // Leaders of other cores' following entries, not yet used by the
-      // walker pool
-      /* verilator lint_off PINCONNECTEMPTY */
-      .mq_led_o(),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .mq_led_o(mq_led),
       .mq_core_o(mq_core),
       .mq_part_o(mq_part),
       .walk_start_valid_i(walk_start_valid),
@@ -682,6 +679,7 @@ module skh_top #(
       .mq_wait_i(mq_wait),
       .mq_core_i(mq_core),
       .mq_part_i(mq_part),
+      .mq_led_i(mq_led),
       .walk_start_valid_o(walk_start_valid),
       .walk_start_mq_o(walk_start_mq),
       .mq_rd_vpn_i(mq_rd_vpn),

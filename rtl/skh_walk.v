@@ -1,7 +1,8 @@
 // Walker pool
 // WALKERS page walkers are shared by every core, together with the two walk
-// caches. The allocator starts at most one waiting miss a cycle, and its
-// choice reaches the walker one cycle later from a register. Every port that
+// caches. The allocator judges the waiting misses in one cycle and picks one
+// in the next, so it starts at most one every two cycles, and its choice
+// reaches the walker one cycle later from a register. Every port that
 // the walkers share is registered on both sides: PTE reads queue in a small
 // FIFO per walker ahead of the read register, responses are registered before
 // any walker looks at them, A/D grants and the done port's choice come from
@@ -12,6 +13,7 @@ module skh_walk (
     mq_wait_i,
     mq_core_i,
     mq_part_i,
+    mq_led_i,
     walk_start_valid_o,
     walk_start_mq_o,
     mq_rd_vpn_i,
@@ -76,6 +78,7 @@ module skh_walk (
   localparam ACCMASK_W = ACC_FETCH + 1;
   localparam LVL_W = 2;
   localparam PERM_W = 5;
+  localparam COUNT_W = 4;
 
   input wire clk;
   input wire rst_n;
@@ -84,6 +87,7 @@ module skh_walk (
   input wire [MQ_ENTRIES-1:0] mq_wait_i;
   input wire [MQ_ENTRIES*CORE_W-1:0] mq_core_i;
   input wire [MQ_ENTRIES*PART_W-1:0] mq_part_i;
+  input wire [MQ_ENTRIES-1:0] mq_led_i;
   output wire walk_start_valid_o;
   output wire [MQ_W-1:0] walk_start_mq_o;
   input wire [VPN_W-1:0] mq_rd_vpn_i;
@@ -239,31 +243,21 @@ module skh_walk (
   wire alloc_valid;
   wire [WALKERS-1:0] alloc_walker;
   wire [MQ_W-1:0] alloc_mq;
+  wire [CORE_W-1:0] alloc_core;
+  wire [PART_W-1:0] alloc_part;
   wire alloc_cancel;
-  wire [WALKERS-1:0] alloc_over;
+  wire [WALKERS-1:0] alloc_start;
 
-  // Choice registered for the walkers
-  reg alloc_valid_q;
-  reg [WALKERS-1:0] alloc_walker_q;
-  reg [MQ_W-1:0] alloc_mq_q;
-  reg alloc_cancel_q;
-  reg [WALKERS-1:0] over_q;
-
-  // The allocator sees a chosen walker as busy with its new entry until the
-  // walker has loaded it, and never offers it for cancelling twice.
-  wire [WALKERS-1:0] pend_walker = alloc_valid_q ? alloc_walker_q : {WALKERS{1'b0}};
-  wire [WALKERS-1:0] view_busy = wk_busy | pend_walker;
-  wire [WALKERS-1:0] view_cancel_ok = wk_cancel_ok & ~pend_walker;
-  reg [WALKERS*MQ_W-1:0] view_mq;
-
-  always @(*) begin
-    view_mq = wk_mq;
-    for (w = 0; w < WALKERS; w = w + 1) begin
-      if (pend_walker[w]) begin
-        view_mq[w*MQ_W+:MQ_W] = alloc_mq_q;
-      end
-    end
-  end
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker only
+  wire [WALKERS-1:0] wk_charged;
+  wire [WALKERS*CORE_W-1:0] wk_charge_core;
+  wire [WALKERS*PART_W-1:0] wk_charge_part;
+  wire [WALKERS*MQ_W-1:0] wk_charge_mq;
+  wire [WALKERS-1:0] wk_release;
+  wire [CORES*COUNT_W-1:0] core_count;
+  wire [PARTS*COUNT_W-1:0] part_count;
+  // verilator lint_on UNUSEDSIGNAL
 
   skh_walk_alloc #(
       .CORES  (CORES),
@@ -274,39 +268,29 @@ module skh_walk (
       .mq_wait_i(mq_wait_i),
       .mq_core_i(mq_core_i),
       .mq_part_i(mq_part_i),
-      .wk_busy_i(view_busy),
-      .wk_cancel_ok_i(view_cancel_ok),
-      .wk_mq_i(view_mq),
+      .mq_led_i(mq_led_i),
+      .wk_busy_i(wk_busy),
+      .wk_cancel_ok_i(wk_cancel_ok),
+      .wk_stale_i(wk_requeue),
       .core_quota_i(core_quota),
       .part_quota_i(part_quota),
       .part_max_i(part_max),
       .alloc_valid_o(alloc_valid),
       .alloc_walker_o(alloc_walker),
       .alloc_mq_o(alloc_mq),
+      .alloc_core_o(alloc_core),
+      .alloc_part_o(alloc_part),
       .alloc_cancel_o(alloc_cancel),
-      .wk_over_o(alloc_over)
+      .start_o(alloc_start),
+      .wk_over_o(wk_over),
+      .wk_charged_o(wk_charged),
+      .wk_charge_core_o(wk_charge_core),
+      .wk_charge_part_o(wk_charge_part),
+      .wk_charge_mq_o(wk_charge_mq),
+      .wk_release_o(wk_release),
+      .core_count_o(core_count),
+      .part_count_o(part_count)
   );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_valid_q <= 1'b0;
-      alloc_walker_q <= {WALKERS{1'b0}};
-      alloc_mq_q <= {MQ_W{1'b0}};
-      alloc_cancel_q <= 1'b0;
-      over_q <= {WALKERS{1'b0}};
-    end else begin
-      alloc_valid_q <= alloc_valid;
-      alloc_walker_q <= alloc_walker;
-      alloc_mq_q <= alloc_mq;
-      alloc_cancel_q <= alloc_cancel;
-      over_q <= alloc_over;
-    end
-  end
-
-  assign wk_over = over_q;
-
-  wire [CORE_W-1:0] alloc_core = mq_core_i[alloc_mq_q*CORE_W+:CORE_W];
-  wire [PART_W-1:0] alloc_part = mq_part_i[alloc_mq_q*PART_W+:PART_W];
 
   // A walk loaded now was chosen two cycles ago, so an abort seen since then
   // kills it too. A miss that waited for a walker across an abort is dead already.
@@ -368,8 +352,8 @@ module skh_walk (
       ) u_engine (
           .clk(clk),
           .rst_n(rst_n),
-          .alloc_i(alloc_valid_q && alloc_walker_q[walker]),
-          .alloc_mq_i(alloc_mq_q),
+          .alloc_i(alloc_valid && alloc_walker[walker]),
+          .alloc_mq_i(alloc_mq),
           .alloc_core_i(alloc_core),
           .alloc_part_i(alloc_part),
           .ld_vpn_i(mq_rd_vpn_i),
@@ -512,7 +496,7 @@ module skh_walk (
   always @(*) begin
     requeue_next = {MQ_ENTRIES{1'b0}};
     for (w = 0; w < WALKERS; w = w + 1) begin
-      if (wk_requeue[w] || (alloc_valid_q && alloc_cancel_q && alloc_walker_q[w] && wk_busy[w])) begin
+      if (wk_requeue[w] || (alloc_valid && alloc_cancel && alloc_walker[w] && wk_busy[w])) begin
         requeue_next[wk_mq[w*MQ_W+:MQ_W]] = 1'b1;
       end
     end
@@ -524,8 +508,8 @@ module skh_walk (
       start_mq_q <= {MQ_W{1'b0}};
       requeue_q <= {MQ_ENTRIES{1'b0}};
     end else begin
-      start_valid_q <= alloc_valid_q;
-      start_mq_q <= alloc_mq_q;
+      start_valid_q <= alloc_valid;
+      start_mq_q <= alloc_mq;
       requeue_q <= requeue_next;
     end
   end
@@ -723,7 +707,7 @@ module skh_walk (
   assign ad_req_addr_o = ad_addr_q;
   assign ad_req_old_o = ad_old_q;
   assign ad_req_new_o = ad_new_q;
-  assign ad_start_o = alloc_valid ? alloc_walker : {WALKERS{1'b0}};
+  assign ad_start_o = alloc_start;
 
   // Done port
   // The walker to offer is chosen one cycle ahead into a register, and a

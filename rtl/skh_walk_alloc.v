@@ -1,28 +1,40 @@
 // Walker allocation
-// At most one waiting miss is started a cycle, chosen round-robin over
-// partitions, then over the cores of the chosen partition, and then over the
-// waiting entries of that core. A miss counts as waiting only while its
-// partition holds fewer walkers than its maximum. A miss whose core or
-// partition is at its quota while another one waits is not eligible, and with
-// no free walker the youngest walk held beyond either quota gives its walker
-// up to the chosen miss.
+// Allocation takes two cycles. The judge cycle works from registers only: it
+// decides for every waiting entry whether it may start and which walker it
+// would take (a free walker, a walk held beyond a quota, or a swap inside a
+// partition that cannot grow) and registers that. The pick cycle runs the
+// partition, core and entry arbiters over the registered eligibility, checks
+// that the winner still waits and that its victim still runs the walk seen
+// in the judge cycle, and starts it. Every walker keeps the core and
+// partition it was charged to, and the count registers follow the charges.
 module skh_walk_alloc (
     clk,
     rst_n,
     mq_wait_i,
     mq_core_i,
     mq_part_i,
+    mq_led_i,
     wk_busy_i,
     wk_cancel_ok_i,
-    wk_mq_i,
+    wk_stale_i,
     core_quota_i,
     part_quota_i,
     part_max_i,
     alloc_valid_o,
     alloc_walker_o,
     alloc_mq_o,
+    alloc_core_o,
+    alloc_part_o,
     alloc_cancel_o,
-    wk_over_o
+    start_o,
+    wk_over_o,
+    wk_charged_o,
+    wk_charge_core_o,
+    wk_charge_part_o,
+    wk_charge_mq_o,
+    wk_release_o,
+    core_count_o,
+    part_count_o
 );
 
   parameter CORES = 8;
@@ -30,138 +42,95 @@ module skh_walk_alloc (
 
   `include "skh_defs.vh"
 
+  localparam COUNT_W = 4;
+
   input wire clk;
   input wire rst_n;
 
+  // Miss queue, from its registers
   input wire [MQ_ENTRIES-1:0] mq_wait_i;
   input wire [MQ_ENTRIES*CORE_W-1:0] mq_core_i;
   input wire [MQ_ENTRIES*PART_W-1:0] mq_part_i;
+  input wire [MQ_ENTRIES-1:0] mq_led_i;
 
+  // Walkers
   input wire [WALKERS-1:0] wk_busy_i;
   input wire [WALKERS-1:0] wk_cancel_ok_i;
-  input wire [WALKERS*MQ_W-1:0] wk_mq_i;
+  input wire [WALKERS-1:0] wk_stale_i;
 
   input wire [CORES*QUOTA_W-1:0] core_quota_i;
   input wire [PARTS*QUOTA_W-1:0] part_quota_i;
   input wire [PARTS*QUOTA_W-1:0] part_max_i;
 
+  // Start, registered toward the walkers
   output wire alloc_valid_o;
   output wire [WALKERS-1:0] alloc_walker_o;
   output wire [MQ_W-1:0] alloc_mq_o;
+  output wire [CORE_W-1:0] alloc_core_o;
+  output wire [PART_W-1:0] alloc_part_o;
   output wire alloc_cancel_o;
+
+  // Walkers starting a new walk, in the pick cycle
+  output wire [WALKERS-1:0] start_o;
 
   // Walks held beyond a quota while another core or partition waits
   output wire [WALKERS-1:0] wk_over_o;
 
-  localparam COUNT_W = 4;
+  // Charges and counts
+  output wire [WALKERS-1:0] wk_charged_o;
+  output wire [WALKERS*CORE_W-1:0] wk_charge_core_o;
+  output wire [WALKERS*PART_W-1:0] wk_charge_part_o;
+  output wire [WALKERS*MQ_W-1:0] wk_charge_mq_o;
+  output wire [WALKERS-1:0] wk_release_o;
+  output wire [CORES*COUNT_W-1:0] core_count_o;
+  output wire [PARTS*COUNT_W-1:0] part_count_o;
 
-  integer                  w;
-  integer                  v;
-  integer                  e;
-  integer                  c;
-  integer                  p;
+  integer w;
+  integer e;
+  integer c;
+  integer p;
 
-  // Owner of each walk for quota accounting
-  reg     [    CORE_W-1:0] acct_core_q                  [0:WALKERS-1];
-  reg     [    PART_W-1:0] acct_part_q                  [0:WALKERS-1];
+  // Charges of the walkers
+  reg [WALKERS-1:0] charged_q;
+  reg [CORE_W-1:0] charge_core_q[0:WALKERS-1];
+  reg [PART_W-1:0] charge_part_q[0:WALKERS-1];
+  reg [MQ_W-1:0] charge_mq_q[0:WALKERS-1];
+  reg [COUNT_W-1:0] core_count_q[0:CORES-1];
+  reg [COUNT_W-1:0] part_count_q[0:PARTS-1];
 
   // Set in older_q[w][v] when walker w started before walker v
-  reg     [   WALKERS-1:0] older_q                      [0:WALKERS-1];
+  reg [WALKERS-1:0] older_q[0:WALKERS-1];
 
-  // Entries no walker owns yet
-  reg     [MQ_ENTRIES-1:0] owned;
-  wire    [MQ_ENTRIES-1:0] waiting = mq_wait_i & ~owned;
+  // Start on its way to the walkers
+  reg alloc_valid_q;
+  reg [WALKERS-1:0] alloc_walker_q;
+  reg [MQ_W-1:0] alloc_mq_q;
+  reg [CORE_W-1:0] alloc_core_q;
+  reg [PART_W-1:0] alloc_part_q;
+  reg alloc_cancel_q;
+
+  // A walker chosen in the last cycle still shows its old walk
+  wire [WALKERS-1:0] pend = alloc_valid_q ? alloc_walker_q : {WALKERS{1'b0}};
+
+  // Judge cycle
+
+  // Entries waiting and not yet taken
+  reg [MQ_ENTRIES-1:0] owned;
+  reg [MQ_ENTRIES-1:0] waiting;
 
   always @(*) begin
     owned = {MQ_ENTRIES{1'b0}};
     for (w = 0; w < WALKERS; w = w + 1) begin
-      if (wk_busy_i[w]) begin
-        owned[wk_mq_i[w*MQ_W+:MQ_W]] = 1'b1;
+      if (charged_q[w]) begin
+        owned[charge_mq_q[w]] = 1'b1;
       end
     end
+    waiting = mq_wait_i & ~owned;
   end
 
-  // Walks held per core and partition
-  reg [COUNT_W-1:0] core_count[0:CORES-1];
-  reg [COUNT_W-1:0] part_count[0:PARTS-1];
-  reg [  PARTS-1:0] part_room;
-
-  always @(*) begin
-    for (c = 0; c < CORES; c = c + 1) begin
-      core_count[c] = {COUNT_W{1'b0}};
-      for (w = 0; w < WALKERS; w = w + 1) begin
-        if (wk_busy_i[w] && (acct_core_q[w] == c[CORE_W-1:0])) begin
-          core_count[c] = core_count[c] + 1'b1;
-        end
-      end
-    end
-    for (p = 0; p < PARTS; p = p + 1) begin
-      part_count[p] = {COUNT_W{1'b0}};
-      for (w = 0; w < WALKERS; w = w + 1) begin
-        if (wk_busy_i[w] && (acct_part_q[w] == p[PART_W-1:0])) begin
-          part_count[p] = part_count[p] + 1'b1;
-        end
-      end
-      part_room[p] = (part_count[p] < part_max_i[p*QUOTA_W+:QUOTA_W]);
-    end
-  end
-
-  // Misses counted as waiting, only those of partitions below their maximum
-  reg [MQ_ENTRIES-1:0] counted;
-  reg [     CORES-1:0] core_wait;
-  reg [     PARTS-1:0] part_wait;
-
-  always @(*) begin
-    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-      counted[e] = waiting[e] && part_room[mq_part_i[e*PART_W+:PART_W]];
-    end
-    for (c = 0; c < CORES; c = c + 1) begin
-      core_wait[c] = 1'b0;
-      for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-        if (counted[e] && (mq_core_i[e*CORE_W+:CORE_W] == c[CORE_W-1:0])) begin
-          core_wait[c] = 1'b1;
-        end
-      end
-    end
-    for (p = 0; p < PARTS; p = p + 1) begin
-      part_wait[p] = 1'b0;
-      for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-        if (counted[e] && (mq_part_i[e*PART_W+:PART_W] == p[PART_W-1:0])) begin
-          part_wait[p] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // Quota state
-  reg [CORES-1:0] core_open;
-  reg [CORES-1:0] core_over;
-  reg [PARTS-1:0] part_open;
-  reg [PARTS-1:0] part_over;
-  reg [CORES-1:0] core_others;
-  reg [PARTS-1:0] part_others;
-
-  always @(*) begin
-    for (c = 0; c < CORES; c = c + 1) begin
-      core_others = core_wait;
-      core_others[c] = 1'b0;
-      core_open[c] = (core_count[c] < core_quota_i[c*QUOTA_W+:QUOTA_W]) || !(|core_others);
-      core_over[c] = (core_count[c] > core_quota_i[c*QUOTA_W+:QUOTA_W]) && (|core_others);
-    end
-    for (p = 0; p < PARTS; p = p + 1) begin
-      part_others = part_wait;
-      part_others[p] = 1'b0;
-      part_open[p] = (part_count[p] < part_quota_i[p*QUOTA_W+:QUOTA_W]) || !(|part_others);
-      part_over[p] = (part_count[p] > part_quota_i[p*QUOTA_W+:QUOTA_W]) && (|part_others);
-    end
-  end
-
-  // Eligible misses
-  reg [MQ_ENTRIES-1:0] eligible;
+  // Decoded entry fields
   reg [MQ_ENTRIES*CORES-1:0] entry_core;
   reg [MQ_ENTRIES*PARTS-1:0] entry_part;
-  reg [PARTS-1:0] part_req;
-  reg [PARTS*CORES-1:0] core_req;
 
   always @(*) begin
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
@@ -171,24 +140,180 @@ module skh_walk_alloc (
       for (p = 0; p < PARTS; p = p + 1) begin
         entry_part[e*PARTS+p] = (mq_part_i[e*PART_W+:PART_W] == p[PART_W-1:0]);
       end
-      eligible[e] = counted[e] && (|(entry_core[e*CORES+:CORES] & core_open)) &&
-          (|(entry_part[e*PARTS+:PARTS] & part_open));
+    end
+  end
+
+  // Partitions below their maximum, and the misses that count as waiting
+  reg [PARTS-1:0] part_room;
+  reg [MQ_ENTRIES-1:0] counted;
+  reg [CORES-1:0] core_wait;
+  reg [PARTS-1:0] part_wait;
+
+  always @(*) begin
+    for (p = 0; p < PARTS; p = p + 1) begin
+      part_room[p] = (part_count_q[p] < part_max_i[p*QUOTA_W+:QUOTA_W]);
+    end
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      counted[e] = waiting[e] && (|(entry_part[e*PARTS+:PARTS] & part_room));
+    end
+    core_wait = {CORES{1'b0}};
+    part_wait = {PARTS{1'b0}};
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      if (counted[e]) begin
+        core_wait = core_wait | entry_core[e*CORES+:CORES];
+        part_wait = part_wait | entry_part[e*PARTS+:PARTS];
+      end
+    end
+  end
+
+  // Quota state
+  reg [CORES-1:0] core_under;
+  reg [CORES-1:0] core_open;
+  reg [CORES-1:0] core_beyond;
+  reg [CORES-1:0] core_over;
+  reg [PARTS-1:0] part_grow;
+  reg [PARTS-1:0] part_over;
+  reg [CORES-1:0] core_others;
+  reg [PARTS-1:0] part_others;
+
+  always @(*) begin
+    for (c = 0; c < CORES; c = c + 1) begin
+      core_others = core_wait;
+      core_others[c] = 1'b0;
+      core_under[c] = (core_count_q[c] < core_quota_i[c*QUOTA_W+:QUOTA_W]);
+      core_open[c] = core_under[c] || !(|core_others);
+      core_beyond[c] = (core_count_q[c] > core_quota_i[c*QUOTA_W+:QUOTA_W]);
+      core_over[c] = core_beyond[c] && (|core_others);
     end
     for (p = 0; p < PARTS; p = p + 1) begin
-      part_req[p] = 1'b0;
-      for (c = 0; c < CORES; c = c + 1) begin
-        core_req[p*CORES+c] = 1'b0;
-        for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-          if (eligible[e] && entry_part[e*PARTS+p] && entry_core[e*CORES+c]) begin
-            core_req[p*CORES+c] = 1'b1;
-            part_req[p] = 1'b1;
-          end
+      part_others = part_wait;
+      part_others[p] = 1'b0;
+      part_grow[p] = part_room[p] &&
+          ((part_count_q[p] < part_quota_i[p*QUOTA_W+:QUOTA_W]) || !(|part_others));
+      part_over[p] = (part_count_q[p] > part_quota_i[p*QUOTA_W+:QUOTA_W]) && (|part_others);
+    end
+  end
+
+  // Walks that may be taken
+  // A walk is never taken while it waits on its compare-and-set or while it
+  // leads a following entry of another core, which would then walk alone.
+  reg [WALKERS-1:0] free;
+  reg [WALKERS-1:0] free_pick;
+  reg [WALKERS-1:0] movable;
+  reg [WALKERS-1:0] over;
+  reg [WALKERS-1:0] beyond;
+  reg [WALKERS-1:0] over_take;
+  reg [WALKERS-1:0] over_pick;
+
+  always @(*) begin
+    free = ~charged_q;
+    free_pick = {WALKERS{1'b0}};
+    for (w = WALKERS - 1; w >= 0; w = w - 1) begin
+      if (free[w]) begin
+        free_pick = {WALKERS{1'b0}};
+        free_pick[w] = 1'b1;
+      end
+    end
+    for (w = 0; w < WALKERS; w = w + 1) begin
+      movable[w] = charged_q[w] && wk_cancel_ok_i[w] && !pend[w] && !mq_led_i[charge_mq_q[w]];
+      over[w] = charged_q[w] && (core_over[charge_core_q[w]] || part_over[charge_part_q[w]]);
+      beyond[w] = movable[w] && core_beyond[charge_core_q[w]];
+      over_take[w] = over[w] && movable[w];
+    end
+    for (w = 0; w < WALKERS; w = w + 1) begin
+      over_pick[w] = over_take[w] && ((older_q[w] & over_take) == {WALKERS{1'b0}});
+    end
+  end
+
+  wire any_free = |free;
+  wire grow_any = any_free || (|over_take);
+  wire [WALKERS-1:0] grow_walker = any_free ? free_pick : over_pick;
+
+  // Eligibility and walker of every entry. An entry of a partition that
+  // cannot grow may only swap with the youngest walk of its partition held
+  // by another core beyond that core's quota.
+  reg [WALKERS-1:0] swap_take;
+  reg [WALKERS-1:0] swap_pick;
+  reg grows;
+  reg [MQ_ENTRIES-1:0] elig_d;
+  reg [MQ_ENTRIES*WALKERS-1:0] take_d;
+  reg [MQ_ENTRIES-1:0] cancel_d;
+
+  always @(*) begin
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      for (w = 0; w < WALKERS; w = w + 1) begin
+        swap_take[w] = beyond[w] && (charge_part_q[w] == mq_part_i[e*PART_W+:PART_W]) &&
+            (charge_core_q[w] != mq_core_i[e*CORE_W+:CORE_W]);
+      end
+      for (w = 0; w < WALKERS; w = w + 1) begin
+        swap_pick[w] = swap_take[w] && ((older_q[w] & swap_take) == {WALKERS{1'b0}});
+      end
+      grows = |(entry_part[e*PARTS+:PARTS] & part_grow);
+      if (grows) begin
+        elig_d[e] = counted[e] && (|(entry_core[e*CORES+:CORES] & core_open)) && grow_any;
+        take_d[e*WALKERS+:WALKERS] = grow_walker;
+        cancel_d[e] = !any_free;
+      end else begin
+        elig_d[e] = waiting[e] && (|(entry_core[e*CORES+:CORES] & core_under)) && (|swap_take);
+        take_d[e*WALKERS+:WALKERS] = swap_pick;
+        cancel_d[e] = 1'b1;
+      end
+    end
+  end
+
+  // Requests of the arbiters, from the same registers
+  reg [PARTS-1:0] part_req_d;
+  reg [PARTS*CORES-1:0] core_req_d;
+
+  always @(*) begin
+    part_req_d = {PARTS{1'b0}};
+    core_req_d = {(PARTS * CORES) {1'b0}};
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      for (p = 0; p < PARTS; p = p + 1) begin
+        if (elig_d[e] && entry_part[e*PARTS+p]) begin
+          part_req_d[p] = 1'b1;
+          core_req_d[p*CORES+:CORES] = core_req_d[p*CORES+:CORES] | entry_core[e*CORES+:CORES];
         end
       end
     end
   end
 
-  // Partition, then core
+  reg [MQ_ENTRIES-1:0] elig_q;
+  reg [MQ_ENTRIES*WALKERS-1:0] take_q;
+  reg [MQ_ENTRIES-1:0] cancel_q;
+  reg [MQ_ENTRIES*CORE_W-1:0] core_q;
+  reg [MQ_ENTRIES*PART_W-1:0] part_q;
+  reg [PARTS-1:0] part_req_q;
+  reg [PARTS*CORES-1:0] core_req_q;
+  reg [WALKERS-1:0] over_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      elig_q <= {MQ_ENTRIES{1'b0}};
+      take_q <= {(MQ_ENTRIES * WALKERS) {1'b0}};
+      cancel_q <= {MQ_ENTRIES{1'b0}};
+      core_q <= {(MQ_ENTRIES * CORE_W) {1'b0}};
+      part_q <= {(MQ_ENTRIES * PART_W) {1'b0}};
+      part_req_q <= {PARTS{1'b0}};
+      core_req_q <= {(PARTS * CORES) {1'b0}};
+      over_q <= {WALKERS{1'b0}};
+    end else begin
+      elig_q <= elig_d;
+      take_q <= take_d;
+      cancel_q <= cancel_d;
+      core_q <= mq_core_i;
+      part_q <= mq_part_i;
+      part_req_q <= part_req_d;
+      core_req_q <= core_req_d;
+      over_q <= over;
+    end
+  end
+
+  // Pick cycle
+  // Judgements made in the cycle of a start missed its charge, so the pick
+  // cycle skips the cycle after a start.
+  wire pick_on = !alloc_valid_q;
+
   wire [PARTS-1:0] part_gnt;
   wire [PARTS*CORES-1:0] core_gnt_all;
   reg [CORES-1:0] core_gnt;
@@ -199,7 +324,7 @@ module skh_walk_alloc (
   ) u_part_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req_i(part_req),
+      .req_i(part_req_q),
       .advance_i(advance),
       .gnt_o(part_gnt)
   );
@@ -212,7 +337,7 @@ module skh_walk_alloc (
       ) u_core_arb (
           .clk(clk),
           .rst_n(rst_n),
-          .req_i(core_req[part*CORES+:CORES]),
+          .req_i(core_req_q[part*CORES+:CORES]),
           .advance_i(advance && part_gnt[part]),
           .gnt_o(core_gnt_all[part*CORES+:CORES])
       );
@@ -228,17 +353,15 @@ module skh_walk_alloc (
     end
   end
 
-  // Waiting entry of the chosen core and partition, round-robin over the
-  // entries so that a miss requeued again and again is not passed over
+  // Entry of the chosen core and partition, round-robin so that a miss
+  // requeued again and again is not passed over
   reg [MQ_ENTRIES-1:0] pick_req;
   wire [MQ_ENTRIES-1:0] pick_gnt;
-  reg [MQ_W-1:0] pick_mq;
-  wire pick_valid = |pick_req;
 
   always @(*) begin
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-      pick_req[e] = eligible[e] && (|(entry_part[e*PARTS+:PARTS] & part_gnt)) &&
-          (|(entry_core[e*CORES+:CORES] & core_gnt));
+      pick_req[e] = elig_q[e] && part_gnt[part_q[e*PART_W+:PART_W]] &&
+          core_gnt[core_q[e*CORE_W+:CORE_W]];
     end
   end
 
@@ -252,83 +375,173 @@ module skh_walk_alloc (
       .gnt_o(pick_gnt)
   );
 
+  // Checks of every entry beside the arbiters. A victim that ended, went
+  // stale or sent its compare-and-set since the judge cycle drops the start,
+  // and one that became free is taken without a cancel.
+  reg [WALKERS-1:0] wk_free_now;
+  reg [WALKERS-1:0] wk_cancel_now;
+  reg [MQ_ENTRIES-1:0] entry_ok;
+  reg [MQ_ENTRIES-1:0] entry_cancel;
+
+  always @(*) begin
+    for (w = 0; w < WALKERS; w = w + 1) begin
+      wk_free_now[w] = !wk_busy_i[w];
+      wk_cancel_now[w] = wk_cancel_ok_i[w] && !wk_stale_i[w] && !mq_led_i[charge_mq_q[w]];
+    end
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      entry_ok[e] = mq_wait_i[e] && (mq_core_i[e*CORE_W+:CORE_W] == core_q[e*CORE_W+:CORE_W]) &&
+          (mq_part_i[e*PART_W+:PART_W] == part_q[e*PART_W+:PART_W]) &&
+          (|(take_q[e*WALKERS+:WALKERS] & (wk_free_now | (cancel_q[e] ? wk_cancel_now : {WALKERS{1'b0}}))));
+      entry_cancel[e] = !(|(take_q[e*WALKERS+:WALKERS] & wk_free_now));
+    end
+  end
+
+  reg [MQ_W-1:0] pick_mq;
+  reg [WALKERS-1:0] pick_walker;
+  reg [CORE_W-1:0] pick_core;
+  reg [PART_W-1:0] pick_part;
+  reg pick_ok;
+  reg pick_cancel;
+
   always @(*) begin
     pick_mq = {MQ_W{1'b0}};
+    pick_walker = {WALKERS{1'b0}};
+    pick_core = {CORE_W{1'b0}};
+    pick_part = {PART_W{1'b0}};
+    pick_ok = 1'b0;
+    pick_cancel = 1'b0;
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       if (pick_gnt[e]) begin
         pick_mq = e[MQ_W-1:0];
+        pick_walker = take_q[e*WALKERS+:WALKERS];
+        pick_core = core_q[e*CORE_W+:CORE_W];
+        pick_part = part_q[e*PART_W+:PART_W];
+        pick_ok = entry_ok[e];
+        pick_cancel = entry_cancel[e];
       end
     end
   end
 
-  // Free walker, else the youngest walk beyond a quota
-  reg [WALKERS-1:0] free_pick;
-  reg [WALKERS-1:0] over;
-  reg [WALKERS-1:0] victims;
-  reg [WALKERS-1:0] victim_pick;
+  wire pick_any = |pick_req;
+  wire start = pick_on && pick_any && pick_ok;
+  wire [WALKERS-1:0] start_walker = start ? pick_walker : {WALKERS{1'b0}};
+
+  assign advance = start;
+
+  // Charges
+  // A charge ends when its walker is seen idle, or when the walker is given
+  // a new walk. A walker whose walk ends in the cycle it is cancelled loses
+  // its charge once, to the new walk.
+  wire [WALKERS-1:0] release_now = charged_q & ~wk_busy_i & ~pend & ~start_walker;
+  wire [WALKERS-1:0] uncharge = release_now | (start_walker & charged_q);
+
+  reg [COUNT_W-1:0] core_down[0:CORES-1];
+  reg [COUNT_W-1:0] part_down[0:PARTS-1];
 
   always @(*) begin
-    free_pick = {WALKERS{1'b0}};
-    for (w = WALKERS - 1; w >= 0; w = w - 1) begin
-      if (!wk_busy_i[w]) begin
-        free_pick = {WALKERS{1'b0}};
-        free_pick[w] = 1'b1;
-      end
-    end
-    for (w = 0; w < WALKERS; w = w + 1) begin
-      over[w] = 1'b0;
-      for (c = 0; c < CORES; c = c + 1) begin
-        if (core_over[c] && (acct_core_q[w] == c[CORE_W-1:0])) begin
-          over[w] = wk_busy_i[w];
+    for (c = 0; c < CORES; c = c + 1) begin
+      core_down[c] = {COUNT_W{1'b0}};
+      for (w = 0; w < WALKERS; w = w + 1) begin
+        if (uncharge[w] && (charge_core_q[w] == c[CORE_W-1:0])) begin
+          core_down[c] = core_down[c] + 1'b1;
         end
       end
-      for (p = 0; p < PARTS; p = p + 1) begin
-        if (part_over[p] && (acct_part_q[w] == p[PART_W-1:0])) begin
-          over[w] = wk_busy_i[w];
+    end
+    for (p = 0; p < PARTS; p = p + 1) begin
+      part_down[p] = {COUNT_W{1'b0}};
+      for (w = 0; w < WALKERS; w = w + 1) begin
+        if (uncharge[w] && (charge_part_q[w] == p[PART_W-1:0])) begin
+          part_down[p] = part_down[p] + 1'b1;
         end
       end
-      victims[w] = over[w] && wk_cancel_ok_i[w];
-    end
-    for (w = 0; w < WALKERS; w = w + 1) begin
-      victim_pick[w] = victims[w] && ((older_q[w] & victims) == {WALKERS{1'b0}});
     end
   end
 
-  wire any_free = |free_pick;
-  wire any_victim = |victims;
-  wire [WALKERS-1:0] walker = any_free ? free_pick : victim_pick;
-
-  assign advance = pick_valid && (any_free || any_victim);
-
-  // Accounting and age on every allocation
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      charged_q <= {WALKERS{1'b0}};
       for (w = 0; w < WALKERS; w = w + 1) begin
-        acct_core_q[w] <= {CORE_W{1'b0}};
-        acct_part_q[w] <= {PART_W{1'b0}};
+        charge_core_q[w] <= {CORE_W{1'b0}};
+        charge_part_q[w] <= {PART_W{1'b0}};
+        charge_mq_q[w] <= {MQ_W{1'b0}};
         older_q[w] <= {WALKERS{1'b0}};
       end
-    end else if (advance) begin
+      for (c = 0; c < CORES; c = c + 1) begin
+        core_count_q[c] <= {COUNT_W{1'b0}};
+      end
+      for (p = 0; p < PARTS; p = p + 1) begin
+        part_count_q[p] <= {COUNT_W{1'b0}};
+      end
+    end else begin
+      charged_q <= (charged_q & ~release_now) | start_walker;
       for (w = 0; w < WALKERS; w = w + 1) begin
-        if (walker[w]) begin
-          acct_core_q[w] <= mq_core_i[pick_mq*CORE_W+:CORE_W];
-          acct_part_q[w] <= mq_part_i[pick_mq*PART_W+:PART_W];
+        if (start_walker[w]) begin
+          charge_core_q[w] <= pick_core;
+          charge_part_q[w] <= pick_part;
+          charge_mq_q[w] <= pick_mq;
           older_q[w] <= {WALKERS{1'b0}};
-        end else begin
-          for (v = 0; v < WALKERS; v = v + 1) begin
-            if (walker[v]) begin
-              older_q[w][v] <= 1'b1;
-            end
-          end
+        end else if (start) begin
+          older_q[w] <= older_q[w] | pick_walker;
         end
+      end
+      for (c = 0; c < CORES; c = c + 1) begin
+        core_count_q[c] <= core_count_q[c] - core_down[c] +
+            {{(COUNT_W - 1) {1'b0}}, start && (pick_core == c[CORE_W-1:0])};
+      end
+      for (p = 0; p < PARTS; p = p + 1) begin
+        part_count_q[p] <= part_count_q[p] - part_down[p] +
+            {{(COUNT_W - 1) {1'b0}}, start && (pick_part == p[PART_W-1:0])};
       end
     end
   end
 
-  assign alloc_valid_o = advance;
-  assign alloc_walker_o = walker;
-  assign alloc_mq_o = pick_mq;
-  assign alloc_cancel_o = !any_free;
-  assign wk_over_o = over;
+  // Start register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_valid_q <= 1'b0;
+      alloc_walker_q <= {WALKERS{1'b0}};
+      alloc_mq_q <= {MQ_W{1'b0}};
+      alloc_core_q <= {CORE_W{1'b0}};
+      alloc_part_q <= {PART_W{1'b0}};
+      alloc_cancel_q <= 1'b0;
+    end else begin
+      alloc_valid_q <= start;
+      alloc_walker_q <= pick_walker;
+      alloc_mq_q <= pick_mq;
+      alloc_core_q <= pick_core;
+      alloc_part_q <= pick_part;
+      alloc_cancel_q <= pick_cancel;
+    end
+  end
+
+  assign alloc_valid_o = alloc_valid_q;
+  assign alloc_walker_o = alloc_walker_q;
+  assign alloc_mq_o = alloc_mq_q;
+  assign alloc_core_o = alloc_core_q;
+  assign alloc_part_o = alloc_part_q;
+  assign alloc_cancel_o = alloc_cancel_q;
+  assign start_o = start_walker;
+  assign wk_over_o = over_q;
+  assign wk_charged_o = charged_q;
+  assign wk_release_o = uncharge;
+
+  genvar walker;
+  generate
+    for (walker = 0; walker < WALKERS; walker = walker + 1) begin : g_charge
+      assign wk_charge_core_o[walker*CORE_W+:CORE_W] = charge_core_q[walker];
+      assign wk_charge_part_o[walker*PART_W+:PART_W] = charge_part_q[walker];
+      assign wk_charge_mq_o[walker*MQ_W+:MQ_W] = charge_mq_q[walker];
+    end
+  endgenerate
+
+  genvar count;
+  generate
+    for (count = 0; count < CORES; count = count + 1) begin : g_core_count
+      assign core_count_o[count*COUNT_W+:COUNT_W] = core_count_q[count];
+    end
+    for (count = 0; count < PARTS; count = count + 1) begin : g_part_count
+      assign part_count_o[count*COUNT_W+:COUNT_W] = part_count_q[count];
+    end
+  endgenerate
 
 endmodule

@@ -45,17 +45,23 @@ module skh_walk_chk (
     cfg_i,
     wk_busy,
     wk_mq,
+    mq_led_i,
     alloc_valid,
     alloc_walker,
     alloc_mq,
-    alloc_cancel,
+    alloc_start,
     wk_req_valid,
     rq_pop,
     rq_head,
-    alloc_valid_q,
-    alloc_walker_q,
-    alloc_mq_q,
     wk_cancel_ok,
+    wk_requeue,
+    wk_charged,
+    wk_charge_core,
+    wk_charge_part,
+    wk_charge_mq,
+    wk_release,
+    core_count,
+    part_count,
     wk_core,
     wk_tx,
     wk_dead,
@@ -75,6 +81,7 @@ module skh_walk_chk (
   localparam int ID_WALKER_W = 3;
   localparam int SLOT_W = PORT_ID_W - ID_WALKER_W;
   localparam int READ_W = PA_W + CORE_W + SLOT_W;
+  localparam int COUNT_W = 4;
   localparam logic [PTE_VALUE_W-1:0] AD_MASK = (PTE_VALUE_W'(1) << PTE_A) |
       (PTE_VALUE_W'(1) << PTE_D);
 
@@ -125,17 +132,23 @@ module skh_walk_chk (
 
   input logic [WALKERS-1:0] wk_busy;
   input logic [WALKERS*MQ_W-1:0] wk_mq;
+  input logic [MQ_ENTRIES-1:0] mq_led_i;
   input logic alloc_valid;
   input logic [WALKERS-1:0] alloc_walker;
   input logic [MQ_W-1:0] alloc_mq;
-  input logic alloc_cancel;
+  input logic [WALKERS-1:0] alloc_start;
   input logic [WALKERS-1:0] wk_req_valid;
   input logic [WALKERS-1:0] rq_pop;
   input logic [WALKERS*READ_W-1:0] rq_head;
-  input logic alloc_valid_q;
-  input logic [WALKERS-1:0] alloc_walker_q;
-  input logic [MQ_W-1:0] alloc_mq_q;
   input logic [WALKERS-1:0] wk_cancel_ok;
+  input logic [WALKERS-1:0] wk_requeue;
+  input logic [WALKERS-1:0] wk_charged;
+  input logic [WALKERS*CORE_W-1:0] wk_charge_core;
+  input logic [WALKERS*PART_W-1:0] wk_charge_part;
+  input logic [WALKERS*MQ_W-1:0] wk_charge_mq;
+  input logic [WALKERS-1:0] wk_release;
+  input logic [CORES*COUNT_W-1:0] core_count;
+  input logic [PARTS*COUNT_W-1:0] part_count;
   input logic [WALKERS*CORE_W-1:0] wk_core;
   input logic [WALKERS-1:0] wk_tx;
   input logic [WALKERS-1:0] wk_dead;
@@ -174,10 +187,7 @@ module skh_walk_chk (
   logic [MQ_ENTRIES-1:0] walking;
   logic [MQ_ENTRIES-1:0] started;
   logic [MQ_ENTRIES-1:0] finished;
-  logic [CORE_W-1:0] entry_core[MQ_ENTRIES];
-  logic [PART_W-1:0] entry_part[MQ_ENTRIES];
   logic [MQ_ENTRIES*CORE_W-1:0] mq_core_q;
-  logic [MQ_ENTRIES*PART_W-1:0] mq_part_q;
   logic [MQ_ENTRIES-1:0] mq_wait_q;
 
   always_comb begin
@@ -195,22 +205,11 @@ module skh_walk_chk (
     if (!rst_n) begin
       walking   <= '0;
       mq_core_q <= '0;
-      mq_part_q <= '0;
       mq_wait_q <= '0;
     end else begin
       walking   <= (walking & ~finished) | started;
       mq_core_q <= mq_core_i;
-      mq_part_q <= mq_part_i;
       mq_wait_q <= mq_wait_i;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < MQ_ENTRIES; e++) begin
-      if (started[e]) begin
-        entry_core[e] <= mq_core_q[e*CORE_W+:CORE_W];
-        entry_part[e] <= mq_part_q[e*PART_W+:PART_W];
-      end
     end
   end
 
@@ -238,130 +237,205 @@ module skh_walk_chk (
   assert property ($countones(walking) <= WALKERS)
   else $error("more walks in flight than walkers");
 
-  // Walker maxima, counted on the walkers as allocated
-  // The allocator decides a cycle before the walker takes the entry, so a
-  // walker chosen in the previous cycle counts as held by its new partition.
-  logic [PART_W-1:0] walker_part[WALKERS];
-  logic [PART_W-1:0] alloc_part_now;
-  logic [WALKERS-1:0] held;
-  int part_held[PARTS];
-  int alloc_held;
-  logic [PARTS-1:0] part_room;
+  // Charges and counts
+  // Every count register equals the number of walkers charged to it, and an
+  // idle walker holds no charge.
+  logic [CORE_W-1:0] charge_core[WALKERS];
+  logic [PART_W-1:0] charge_part[WALKERS];
+  int charged_core[CORES];
+  int charged_part[PARTS];
+  logic count_wrong;
 
-  assign alloc_part_now = mq_part_i[alloc_mq*PART_W+:PART_W];
-  assign held = wk_busy | (alloc_valid_q ? alloc_walker_q : '0);
+  always_comb begin
+    for (int w = 0; w < WALKERS; w++) begin
+      charge_core[w] = wk_charge_core[w*CORE_W+:CORE_W];
+      charge_part[w] = wk_charge_part[w*PART_W+:PART_W];
+    end
+    for (int c = 0; c < CORES; c++) charged_core[c] = 0;
+    for (int p = 0; p < PARTS; p++) charged_part[p] = 0;
+    for (int w = 0; w < WALKERS; w++) begin
+      if (wk_charged[w]) begin
+        charged_core[charge_core[w]]++;
+        charged_part[charge_part[w]]++;
+      end
+    end
+    count_wrong = 1'b0;
+    for (int c = 0; c < CORES; c++) begin
+      if (int'(core_count[c*COUNT_W+:COUNT_W]) != charged_core[c]) count_wrong = 1'b1;
+    end
+    for (int p = 0; p < PARTS; p++) begin
+      if (int'(part_count[p*COUNT_W+:COUNT_W]) != charged_part[p]) count_wrong = 1'b1;
+    end
+  end
+
+  a_count_charges :
+  assert property (!count_wrong)
+  else $error("walker count differs from the walkers charged to it");
+
+  a_idle_uncharged :
+  assert property ((wk_busy & ~wk_charged) == '0)
+  else $error("walker busy without a charge");
+
+  // A charge ends once: by the release of an idle walker or by a new walk
+  a_release_once :
+  assert property ((wk_release & ~wk_charged) == '0)
+  else $error("walker released without a charge");
+
+  a_release_start :
+  assert property ((wk_release & ~alloc_start & ~wk_charged) == '0 &&
+      ((wk_release & alloc_start) == (alloc_start & wk_charged)))
+  else $error("new walk of a charged walker without exactly one release");
+
+  // Maxima. A partition's count rises only when the judge cycle, two cycles
+  // earlier, saw it below its maximum.
+  function automatic int max_of(input logic [CFG_W-1:0] cfg, input int p);
+    return int'(cfg[CFG_PM_LSB+p*PM_W+PM_MAX_LSB+:QUOTA_W]);
+  endfunction
+
+  function automatic int quota_of(input logic [CFG_W-1:0] cfg, input int p);
+    return int'(cfg[CFG_PM_LSB+p*PM_W+PM_QUOTA_LSB+:QUOTA_W]);
+  endfunction
+
+  function automatic int core_quota_of(input logic [CFG_W-1:0] cfg, input int c);
+    return int'(cfg[CFG_CQ_LSB+c*QUOTA_W+:QUOTA_W]);
+  endfunction
+
+  logic [CFG_W-1:0] cfg_q;
+  logic [CFG_W-1:0] cfg_qq;
 
   always_ff @(posedge clk) begin
-    for (int w = 0; w < WALKERS; w++) begin
-      if (alloc_valid && alloc_walker[w]) walker_part[w] <= alloc_part_now;
-    end
+    cfg_q  <= cfg_i;
+    cfg_qq <= cfg_q;
   end
 
-  always_comb begin
-    for (int p = 0; p < PARTS; p++) begin
-      part_held[p] = 0;
-      for (int w = 0; w < WALKERS; w++) begin
-        if (held[w] && walker_part[w] == PART_W'(p)) part_held[p]++;
-      end
-      part_room[p] = part_held[p] < int'(cfg_i[CFG_PM_LSB+p*PM_W+PM_MAX_LSB+:QUOTA_W]);
+  generate
+    for (genvar gp = 0; gp < PARTS; gp++) begin : g_part_max
+      a_part_max :
+      assert property (part_count[gp*COUNT_W+:COUNT_W] > $past(part_count[gp*COUNT_W+:COUNT_W])
+          |-> int'(part_count[gp*COUNT_W+:COUNT_W]) <= max_of(cfg_qq, gp))
+      else $error("partition %0d given a walker beyond its maximum", gp);
     end
-    alloc_held = part_held[alloc_part_now];
-    for (int w = 0; w < WALKERS; w++) begin
-      if (alloc_cancel && alloc_walker[w] && held[w] && walker_part[w] == alloc_part_now) alloc_held--;
-    end
-  end
+  endgenerate
 
-  a_part_max :
-  assert property (alloc_valid |->
-      alloc_held < int'(cfg_i[CFG_PM_LSB+alloc_part_now*PM_W+PM_MAX_LSB+:QUOTA_W]))
-  else $error("partition given a walker beyond its maximum");
+  a_count_range :
+  assert property (charged_core.sum() <= WALKERS && charged_part.sum() <= WALKERS)
+  else $error("more charges than walkers");
 
-  a_cancel_for_start :
-  assert property (alloc_cancel && alloc_valid |-> part_room[alloc_part_now])
-  else $error("walk cancelled for a miss of a partition at its maximum");
-
-  // Quotas
-  // A start was decided two cycles before it shows, and the allocator then
-  // saw the walks that are in flight now, counting one decided a cycle
-  // earlier. So a core or partition that had company at the decision must be
-  // under quota. Only misses of partitions below their maximum count as
-  // company.
+  // Rules of the judge cycle, restated from the interface specification
+  // over the count registers, and kept for the start two cycles later
+  logic [MQ_ENTRIES-1:0] taken;
   logic [MQ_ENTRIES-1:0] waiting;
-  logic [MQ_ENTRIES-1:0] pending;
-  logic [CORES-1:0] core_company;
-  logic [PARTS-1:0] part_company;
-  logic [CORES-1:0] core_company_q[2];
-  logic [PARTS-1:0] part_company_q[2];
-  logic [MQ_ENTRIES*CORE_W-1:0] mq_core_qq;
-  logic [MQ_ENTRIES*PART_W-1:0] mq_part_qq;
-  int core_walks[CORES];
-  int part_walks[PARTS];
+  logic [PARTS-1:0] part_room;
+  logic [PARTS-1:0] part_waits;
+  logic [MQ_ENTRIES-1:0] may_start;
+  logic [MQ_ENTRIES*WALKERS-1:0] may_take;
+  logic [WALKERS-1:0] walker_movable;
+  logic [WALKERS-1:0] wk_led;
+  logic [WALKERS-1:0] started_last;
 
   always_comb begin
-    pending = '0;
-    if (alloc_valid_q) begin
-      pending[alloc_mq_q] = 1'b1;
+    int count_c[CORES];
+    int count_p[PARTS];
+    logic [CORES-1:0] core_waits;
+    for (int c = 0; c < CORES; c++) count_c[c] = int'(core_count[c*COUNT_W+:COUNT_W]);
+    for (int p = 0; p < PARTS; p++) count_p[p] = int'(part_count[p*COUNT_W+:COUNT_W]);
+    taken = '0;
+    for (int w = 0; w < WALKERS; w++) begin
+      if (wk_charged[w]) taken[wk_charge_mq[w*MQ_W+:MQ_W]] = 1'b1;
     end
-    waiting = mq_wait_i & ~walking & ~started & ~pending;
+    waiting = mq_wait_i & ~taken;
+    for (int p = 0; p < PARTS; p++) part_room[p] = count_p[p] < max_of(cfg_i, p);
+    part_waits = '0;
+    core_waits = '0;
     for (int e = 0; e < MQ_ENTRIES; e++) begin
-      if (!part_room[mq_part_i[e*PART_W+:PART_W]]) waiting[e] = 1'b0;
-    end
-    core_company = '0;
-    part_company = '0;
-    for (int c = 0; c < CORES; c++) begin
-      for (int e = 0; e < MQ_ENTRIES; e++) begin
-        if (waiting[e] && mq_core_i[e*CORE_W+:CORE_W] != CORE_W'(c)) core_company[c] = 1'b1;
+      if (waiting[e] && part_room[mq_part_i[e*PART_W+:PART_W]]) begin
+        part_waits[mq_part_i[e*PART_W+:PART_W]] = 1'b1;
+        core_waits[mq_core_i[e*CORE_W+:CORE_W]] = 1'b1;
       end
     end
-    for (int p = 0; p < PARTS; p++) begin
-      for (int e = 0; e < MQ_ENTRIES; e++) begin
-        if (waiting[e] && mq_part_i[e*PART_W+:PART_W] != PART_W'(p)) part_company[p] = 1'b1;
-      end
-    end
-    for (int c = 0; c < CORES; c++) begin
-      core_walks[c] = 0;
-    end
-    for (int p = 0; p < PARTS; p++) begin
-      part_walks[p] = 0;
+    for (int w = 0; w < WALKERS; w++) begin
+      wk_led[w] = mq_led_i[wk_charge_mq[w*MQ_W+:MQ_W]];
+      walker_movable[w] = wk_charged[w] && wk_cancel_ok[w] && !started_last[w] &&
+          !mq_led_i[wk_charge_mq[w*MQ_W+:MQ_W]];
     end
     for (int e = 0; e < MQ_ENTRIES; e++) begin
-      if (walking[e]) begin
-        core_walks[entry_core[e]]++;
-        part_walks[entry_part[e]]++;
+      int c;
+      int p;
+      logic grows;
+      logic others_c;
+      logic others_p;
+      c = int'(mq_core_i[e*CORE_W+:CORE_W]);
+      p = int'(mq_part_i[e*PART_W+:PART_W]);
+      others_p = |(part_waits & ~(PARTS'(1) << p));
+      others_c = |(core_waits & ~(CORES'(1) << c));
+      grows = part_room[p] && (count_p[p] < quota_of(cfg_i, p) || !others_p);
+      for (int w = 0; w < WALKERS; w++) begin
+        int vc;
+        int vp;
+        vc = int'(charge_core[w]);
+        vp = int'(charge_part[w]);
+        if (!wk_charged[w]) begin
+          may_take[e*WALKERS+w] = grows;
+        end else if (grows) begin
+          // A walk is taken only while no walker is free
+          may_take[e*WALKERS+w] = (wk_charged == '1) && walker_movable[w] &&
+              ((count_c[vc] > core_quota_of(cfg_i, vc) &&
+              |(core_waits & ~(CORES'(1) << vc))) ||
+              (count_p[vp] > quota_of(cfg_i, vp) && |(part_waits & ~(PARTS'(1) << vp))));
+        end else begin
+          may_take[e*WALKERS+w] = walker_movable[w] && vp == p && vc != c &&
+              count_c[vc] > core_quota_of(cfg_i, vc);
+        end
+      end
+      if (grows) begin
+        may_start[e] = waiting[e] && (count_c[c] < core_quota_of(cfg_i, c) || !others_c);
+      end else begin
+        may_start[e] = waiting[e] && count_c[c] < core_quota_of(cfg_i, c);
       end
     end
   end
+
+  logic [MQ_ENTRIES-1:0] may_start_q;
+  logic [MQ_ENTRIES-1:0] may_start_qq;
+  logic [MQ_ENTRIES*WALKERS-1:0] may_take_q;
+  logic [MQ_ENTRIES*WALKERS-1:0] may_take_qq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      core_company_q <= '{default: '0};
-      part_company_q <= '{default: '0};
-      mq_core_qq <= '0;
-      mq_part_qq <= '0;
+      started_last <= '0;
+      may_start_q <= '0;
+      may_start_qq <= '0;
+      may_take_q <= '0;
+      may_take_qq <= '0;
     end else begin
-      core_company_q <= '{core_company, core_company_q[0]};
-      part_company_q <= '{part_company, part_company_q[0]};
-      mq_core_qq <= mq_core_q;
-      mq_part_qq <= mq_part_q;
+      started_last <= alloc_start;
+      may_start_q <= may_start;
+      may_start_qq <= may_start_q;
+      may_take_q <= may_take;
+      may_take_qq <= may_take_q;
     end
   end
 
-  logic [CORE_W-1:0] start_core;
-  logic [PART_W-1:0] start_part;
+  a_start_allowed :
+  assert property (alloc_valid |-> may_start_qq[alloc_mq])
+  else $error("entry %0d started against the quotas or maxima", alloc_mq);
 
-  assign start_core = mq_core_qq[walk_start_mq_o*CORE_W+:CORE_W];
-  assign start_part = mq_part_qq[walk_start_mq_o*PART_W+:PART_W];
+  a_walker_allowed :
+  assert property (alloc_valid |-> $onehot(alloc_walker) &&
+      (may_take_qq[alloc_mq*WALKERS+:WALKERS] & alloc_walker) != '0)
+  else $error("entry %0d started on a walker that it may not take", alloc_mq);
 
-  a_core_quota :
-  assert property (walk_start_valid_o && core_company_q[1][start_core] |->
-      core_walks[start_core] < int'(cfg_i[CFG_CQ_LSB+start_core*QUOTA_W+:QUOTA_W]))
-  else $error("core started a walk beyond its quota while another core waited");
+  a_start_spaced :
+  assert property (alloc_start != '0 |=> alloc_start == '0)
+  else $error("walks started in two cycles in a row");
 
-  a_part_quota :
-  assert property (walk_start_valid_o && part_company_q[1][start_part] |->
-      part_walks[start_part] <
-      int'(cfg_i[CFG_PM_LSB+start_part*PM_W+PM_QUOTA_LSB+:QUOTA_W]))
-  else $error("partition started a walk beyond its quota while another waited");
+  // A walk that is cancelled was cancellable, unled and not stale in the
+  // cycle of the pick
+  a_victim_now :
+  assert property ((alloc_start & wk_busy) != '0 |->
+      (alloc_start & wk_busy & ~(wk_cancel_ok & ~wk_requeue)) == '0 &&
+      (alloc_start & wk_busy & wk_led) == '0)
+  else $error("walk cancelled after it ended, went stale, sent its compare-and-set or became a leader");
 
   // PTE read port
   a_req_stable :
@@ -672,17 +746,23 @@ bind skh_walk skh_walk_chk #(
     .cfg_i(cfg_i),
     .wk_busy(wk_busy),
     .wk_mq(wk_mq),
+    .mq_led_i(mq_led_i),
     .alloc_valid(alloc_valid),
     .alloc_walker(alloc_walker),
     .alloc_mq(alloc_mq),
-    .alloc_cancel(alloc_cancel),
+    .alloc_start(alloc_start),
     .wk_req_valid(wk_req_valid),
     .rq_pop(rq_pop),
     .rq_head(rq_head),
-    .alloc_valid_q(alloc_valid_q),
-    .alloc_walker_q(alloc_walker_q),
-    .alloc_mq_q(alloc_mq_q),
     .wk_cancel_ok(wk_cancel_ok),
+    .wk_requeue(wk_requeue),
+    .wk_charged(wk_charged),
+    .wk_charge_core(wk_charge_core),
+    .wk_charge_part(wk_charge_part),
+    .wk_charge_mq(wk_charge_mq),
+    .wk_release(wk_release),
+    .core_count(core_count),
+    .part_count(part_count),
     .wk_core(wk_core),
     .wk_tx(wk_tx),
     .wk_dead(wk_dead),
