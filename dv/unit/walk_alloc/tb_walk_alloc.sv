@@ -1,4 +1,4 @@
-// Unit test of skh_walk_alloc: partition walker maxima beside the quotas
+// Unit test of skh_walk_alloc against a model of the walker allocation rules
 `ifndef TB_CORES
 `define TB_CORES 8
 `endif
@@ -12,7 +12,8 @@ module tb_walk_alloc;
 
   localparam CORES = `TB_CORES;
   localparam WALKERS = `TB_WALKERS;
-  localparam WATCHDOG = 200000;
+  localparam COUNT_W = 4;
+  localparam WATCHDOG = 400000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -20,22 +21,29 @@ module tb_walk_alloc;
   logic [MQ_ENTRIES-1:0] mq_wait;
   logic [MQ_ENTRIES*CORE_W-1:0] mq_core;
   logic [MQ_ENTRIES*PART_W-1:0] mq_part;
+  logic [MQ_ENTRIES-1:0] mq_led;
   logic [WALKERS-1:0] wk_busy;
   logic [WALKERS-1:0] wk_cancel_ok;
-  logic [WALKERS*MQ_W-1:0] wk_mq;
+  logic [WALKERS-1:0] wk_stale;
   logic [CORES*QUOTA_W-1:0] core_quota;
   logic [PARTS*QUOTA_W-1:0] part_quota;
   logic [PARTS*QUOTA_W-1:0] part_max;
 
-  // Settings as written, applied to the ports away from the clock edge
-  logic [CORES*QUOTA_W-1:0] core_quota_set;
-  logic [PARTS*QUOTA_W-1:0] part_quota_set;
-  logic [PARTS*QUOTA_W-1:0] part_max_set;
   wire alloc_valid;
   wire [WALKERS-1:0] alloc_walker;
   wire [MQ_W-1:0] alloc_mq;
+  wire [CORE_W-1:0] alloc_core;
+  wire [PART_W-1:0] alloc_part;
   wire alloc_cancel;
+  wire [WALKERS-1:0] start;
   wire [WALKERS-1:0] wk_over;
+  wire [WALKERS-1:0] wk_charged;
+  wire [WALKERS*CORE_W-1:0] wk_charge_core;
+  wire [WALKERS*PART_W-1:0] wk_charge_part;
+  wire [WALKERS*MQ_W-1:0] wk_charge_mq;
+  wire [WALKERS-1:0] wk_release;
+  wire [CORES*COUNT_W-1:0] core_count;
+  wire [PARTS*COUNT_W-1:0] part_count;
 
   skh_walk_alloc #(
       .CORES  (CORES),
@@ -46,205 +54,465 @@ module tb_walk_alloc;
       .mq_wait_i(mq_wait),
       .mq_core_i(mq_core),
       .mq_part_i(mq_part),
+      .mq_led_i(mq_led),
       .wk_busy_i(wk_busy),
       .wk_cancel_ok_i(wk_cancel_ok),
-      .wk_mq_i(wk_mq),
+      .wk_stale_i(wk_stale),
       .core_quota_i(core_quota),
       .part_quota_i(part_quota),
       .part_max_i(part_max),
       .alloc_valid_o(alloc_valid),
       .alloc_walker_o(alloc_walker),
       .alloc_mq_o(alloc_mq),
+      .alloc_core_o(alloc_core),
+      .alloc_part_o(alloc_part),
       .alloc_cancel_o(alloc_cancel),
-      .wk_over_o(wk_over)
+      .start_o(start),
+      .wk_over_o(wk_over),
+      .wk_charged_o(wk_charged),
+      .wk_charge_core_o(wk_charge_core),
+      .wk_charge_part_o(wk_charge_part),
+      .wk_charge_mq_o(wk_charge_mq),
+      .wk_release_o(wk_release),
+      .core_count_o(core_count),
+      .part_count_o(part_count)
   );
 
   always #5 clk = ~clk;
 
-  // Miss queue and walker model. An entry is free, waiting or walking; a
-  // walker holds one entry for its latency, or until held back.
-  bit used[MQ_ENTRIES];
-  int entry_core[MQ_ENTRIES];
-  int entry_part[MQ_ENTRIES];
+  // Walker model, timed like the walk engine: a walk loads in the cycle
+  // after its start reaches the walker and shows busy from then on. It runs,
+  // may wait on a compare-and-set, and ends through its done state.
+  typedef enum int {
+    WK_IDLE,
+    WK_LOAD,
+    WK_RUN,
+    WK_CAS,
+    WK_DONE
+  } wk_phase_e;
+
+  wk_phase_e phase[WALKERS];
   int walker_mq[WALKERS];
   int walker_left[WALKERS];
-  bit busy[WALKERS];
-  int walker_age[WALKERS];
+  int cas_left[WALKERS];
+  bit stale_now[WALKERS];
+
+  // Charges of the model: the core and partition of the entry at its start,
+  // held until the cycle after the walker is seen idle or given a new walk
+  bit charged[WALKERS];
+  int charge_core[WALKERS];
+  int charge_part[WALKERS];
+  int charge_mq[WALKERS];
+  longint charge_age[WALKERS];
+  bit started_last[WALKERS];
+
+  // Miss queue model
+  bit used[MQ_ENTRIES];
+  bit waits[MQ_ENTRIES];
+  int rewait_in[MQ_ENTRIES];
+  int hide_in[MQ_ENTRIES];
+  int entry_core[MQ_ENTRIES];
+  int entry_part[MQ_ENTRIES];
+  bit led[MQ_ENTRIES];
+
+  int core_quota_set[CORES];
+  int part_quota_set[PARTS];
+  int part_max_set[PARTS];
+
+  // Stimulus knobs
   bit hold_walks;
   int p_miss;
+  int p_cas;
+  int p_stale;
+  int p_led;
+  int p_rewrite;
   int miss_parts[$];
+
   int errors = 0;
   longint cycle = 0;
-  int allocations = 0;
+  int starts = 0;
   int cancels = 0;
+  int swaps = 0;
+  int drops = 0;
 
   function automatic void fail(string what);
     errors++;
-    $error("cycle %0d: %s", cycle, what);
+    if (errors < 20) $error("cycle %0d: %s", cycle, what);
   endfunction
 
-  function automatic int quota_of(int p);
-    return int'(part_quota[p*QUOTA_W+:QUOTA_W]);
+  function automatic bit busy_of(int w);
+    return phase[w] != WK_IDLE;
   endfunction
 
-  function automatic int max_of(int p);
-    return int'(part_max[p*QUOTA_W+:QUOTA_W]);
+  function automatic bit cancel_ok_of(int w);
+    return phase[w] == WK_RUN;
   endfunction
 
-  function automatic int held_part(int p);
-    int count = 0;
-    for (int w = 0; w < WALKERS; w++) begin
-      if (wk_busy[w] && entry_part[walker_mq[w]] == p) count++;
-    end
-    return count;
-  endfunction
-
-  function automatic int held_core(int c);
-    int count = 0;
-    for (int w = 0; w < WALKERS; w++) begin
-      if (wk_busy[w] && entry_core[walker_mq[w]] == c) count++;
-    end
-    return count;
-  endfunction
-
-  // Waiting misses as the specification counts them: only those of a
-  // partition below its maximum
-  function automatic bit counted(int e);
-    return mq_wait[e] && held_part(entry_part[e]) < max_of(entry_part[e]);
-  endfunction
-
-  function automatic bit other_part_counted(int p);
-    for (int e = 0; e < MQ_ENTRIES; e++) if (counted(e) && entry_part[e] != p) return 1'b1;
-    return 1'b0;
-  endfunction
-
-  function automatic bit other_core_counted(int c);
-    for (int e = 0; e < MQ_ENTRIES; e++) if (counted(e) && entry_core[e] != c) return 1'b1;
-    return 1'b0;
-  endfunction
-
-  function automatic int free_walkers();
-    return WALKERS - $countones(wk_busy);
-  endfunction
-
-  // Drive the model's view onto the ports
+  // Drive the model's state onto the ports
   function automatic void show();
     for (int e = 0; e < MQ_ENTRIES; e++) begin
-      bit owned = 1'b0;
-      for (int w = 0; w < WALKERS; w++) if (busy[w] && walker_mq[w] == e) owned = 1'b1;
-      mq_wait[e] = used[e] && !owned;
+      mq_wait[e] = used[e] && waits[e];
       mq_core[e*CORE_W+:CORE_W] = CORE_W'(entry_core[e]);
       mq_part[e*PART_W+:PART_W] = PART_W'(entry_part[e]);
+      mq_led[e] = used[e] && led[e];
     end
     for (int w = 0; w < WALKERS; w++) begin
-      wk_mq[w*MQ_W+:MQ_W] = MQ_W'(walker_mq[w]);
-      wk_busy[w] = busy[w];
-      wk_cancel_ok[w] = busy[w] && walker_age[w] >= 2;
+      wk_busy[w] = busy_of(w);
+      wk_cancel_ok[w] = cancel_ok_of(w);
+      wk_stale[w] = stale_now[w];
     end
-    core_quota = core_quota_set;
-    part_quota = part_quota_set;
-    part_max = part_max_set;
+    for (int c = 0; c < CORES; c++) core_quota[c*QUOTA_W+:QUOTA_W] = QUOTA_W'(core_quota_set[c]);
+    for (int p = 0; p < PARTS; p++) begin
+      part_quota[p*QUOTA_W+:QUOTA_W] = QUOTA_W'(part_quota_set[p]);
+      part_max[p*QUOTA_W+:QUOTA_W] = QUOTA_W'(part_max_set[p]);
+    end
   endfunction
 
-  // Checks of the cycle's decision, against the rules of the specification
-  task automatic check_decision();
-    int p;
-    int c;
-    int victim;
-    if (!alloc_valid) begin
-      // A free walker and a counted miss whose core and partition may start
-      if (free_walkers() > 0) begin
-        for (int e = 0; e < MQ_ENTRIES; e++) begin
-          p = entry_part[e];
-          c = entry_core[e];
-          if (counted(e) && (held_part(p) < quota_of(p) || !other_part_counted(p)) &&
-              (held_core(c) < int'(core_quota[c*QUOTA_W+:QUOTA_W]) || !other_core_counted(c))) begin
-            fail($sformatf("walker free and entry %0d (core %0d, partition %0d) may start, none started",
-                           e, c, p));
-            break;
-          end
-        end
+  // The rules of the interface specification, on the model's charges
+
+  typedef struct {
+    bit allowed[MQ_ENTRIES][WALKERS];
+    bit may_start[MQ_ENTRIES];
+    bit over[WALKERS];
+    bit any_free;
+    bit grows[MQ_ENTRIES];
+    bit movable[WALKERS];
+    longint age[WALKERS];
+  } judge_t;
+
+  function automatic int count_core(int c);
+    int n = 0;
+    for (int w = 0; w < WALKERS; w++) if (charged[w] && charge_core[w] == c) n++;
+    return n;
+  endfunction
+
+  function automatic int count_part(int p);
+    int n = 0;
+    for (int w = 0; w < WALKERS; w++) if (charged[w] && charge_part[w] == p) n++;
+    return n;
+  endfunction
+
+  function automatic bit entry_waiting(int e);
+    if (!(used[e] && waits[e])) return 1'b0;
+    for (int w = 0; w < WALKERS; w++) if (charged[w] && charge_mq[w] == e) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic judge_t judge();
+    judge_t j;
+    bit part_waits[PARTS];
+    bit core_waits[CORES];
+    bit room[PARTS];
+    foreach (part_waits[p]) part_waits[p] = 1'b0;
+    foreach (core_waits[c]) core_waits[c] = 1'b0;
+    for (int p = 0; p < PARTS; p++) room[p] = count_part(p) < part_max_set[p];
+    for (int e = 0; e < MQ_ENTRIES; e++) begin
+      if (entry_waiting(e) && room[entry_part[e]]) begin
+        part_waits[entry_part[e]] = 1'b1;
+        core_waits[entry_core[e]] = 1'b1;
       end
+    end
+    j.any_free = 1'b0;
+    for (int w = 0; w < WALKERS; w++) begin
+      bit other_core = 1'b0;
+      bit other_part = 1'b0;
+      if (!charged[w]) j.any_free = 1'b1;
+      j.age[w] = charge_age[w];
+      j.movable[w] = charged[w] && cancel_ok_of(w) && !started_last[w] && !(used[charge_mq[w]] && led[charge_mq[w]]);
+      for (int c = 0; c < CORES; c++) if (c != charge_core[w] && core_waits[c]) other_core = 1'b1;
+      for (int p = 0; p < PARTS; p++) if (p != charge_part[w] && part_waits[p]) other_part = 1'b1;
+      j.over[w] = charged[w] &&
+          ((count_core(charge_core[w]) > core_quota_set[charge_core[w]] && other_core) ||
+           (count_part(charge_part[w]) > part_quota_set[charge_part[w]] && other_part));
+    end
+    for (int e = 0; e < MQ_ENTRIES; e++) begin
+      int c = entry_core[e];
+      int p = entry_part[e];
+      bit other_core = 1'b0;
+      bit other_part = 1'b0;
+      bit any_take = 1'b0;
+      for (int k = 0; k < CORES; k++) if (k != c && core_waits[k]) other_core = 1'b1;
+      for (int k = 0; k < PARTS; k++) if (k != p && part_waits[k]) other_part = 1'b1;
+      j.grows[e] = room[p] && (count_part(p) < part_quota_set[p] || !other_part);
+      for (int w = 0; w < WALKERS; w++) begin
+        if (j.grows[e]) begin
+          j.allowed[e][w] = !charged[w] || (!j.any_free && j.over[w] && j.movable[w]);
+        end else begin
+          j.allowed[e][w] = j.movable[w] && charge_part[w] == p && charge_core[w] != c &&
+              count_core(charge_core[w]) > core_quota_set[charge_core[w]];
+        end
+        any_take |= j.allowed[e][w];
+      end
+      if (j.grows[e]) begin
+        j.may_start[e] = entry_waiting(e) && room[p] &&
+            (count_core(c) < core_quota_set[c] || !other_core) && any_take;
+      end else begin
+        j.may_start[e] = entry_waiting(e) && count_core(c) < core_quota_set[c] && any_take;
+      end
+    end
+    return j;
+  endfunction
+
+  // A victim may still be taken in the pick cycle: free now, or still running
+  // the same walk, not stale, not on its compare-and-set and not leading
+  function automatic bit pick_valid(int e, int w, bit was_free, int e_core, int e_part);
+    if (!(used[e] && waits[e]) || entry_core[e] != e_core || entry_part[e] != e_part) return 1'b0;
+    if (was_free) return 1'b1;
+    if (!busy_of(w)) return 1'b1;
+    return cancel_ok_of(w) && !stale_now[w] && !(used[walker_mq[w]] && led[walker_mq[w]]);
+  endfunction
+
+  judge_t judged;
+  judge_t judged_prev;
+  bit judged_charged[WALKERS];
+  int judged_core[MQ_ENTRIES];
+  int judged_part[MQ_ENTRIES];
+  int pick_core[MQ_ENTRIES];
+  int pick_part[MQ_ENTRIES];
+  bit pick_on;
+  bit start_prev;
+  bit all_valid;
+  bit expect_drop;
+  bit pending_check;
+  judge_t check_judge;
+  bit check_free[WALKERS];
+  bit check_busy[WALKERS];
+  bit check_valid[MQ_ENTRIES][WALKERS];
+
+  // Checks at the start shown on alloc_valid, of the pick a cycle earlier
+  task automatic check_start();
+    int e;
+    int w;
+    int youngest;
+    e = int'(alloc_mq);
+    w = -1;
+    for (int k = 0; k < WALKERS; k++) if (alloc_walker[k]) w = k;
+    if ($countones(alloc_walker) != 1) begin
+      fail("start names no single walker");
       return;
     end
-    if (!mq_wait[alloc_mq]) fail($sformatf("entry %0d started that was not waiting", alloc_mq));
-    p = entry_part[alloc_mq];
-    c = entry_core[alloc_mq];
-    if (!counted(alloc_mq)) begin
-      fail($sformatf("partition %0d holds %0d walkers, maximum %0d, and got another", p,
-                     held_part(p), max_of(p)));
+    if (!check_judge.may_start[e]) fail($sformatf("entry %0d started, not eligible in the judge cycle", e));
+    if (!check_judge.allowed[e][w]) fail($sformatf("entry %0d took walker %0d, which it may not take", e, w));
+    if (!check_valid[e][w]) fail($sformatf("entry %0d started on walker %0d after it became invalid", e, w));
+    if (alloc_cancel != check_busy[w]) begin
+      fail($sformatf("cancel flag %0d for walker %0d, which was %s in the pick cycle", alloc_cancel, w,
+                     check_busy[w] ? "busy" : "free"));
     end
-    if ($countones(alloc_walker) != 1) fail("allocation names no single walker");
-    if (alloc_cancel) begin
-      victim = -1;
-      for (int w = 0; w < WALKERS; w++) if (alloc_walker[w]) victim = w;
-      if (free_walkers() != 0) fail("walk cancelled while a walker was free");
-      if (victim >= 0) begin
-        int vp = entry_part[walker_mq[victim]];
-        int vc = entry_core[walker_mq[victim]];
-        if (!wk_busy[victim] || !wk_cancel_ok[victim]) fail("cancelled a walker that may not be cancelled");
-        if (!((held_part(vp) > quota_of(vp) && other_part_counted(vp)) ||
-              (held_core(vc) > int'(core_quota[vc*QUOTA_W+:QUOTA_W]) && other_core_counted(vc)))) begin
-          fail($sformatf("walk of core %0d, partition %0d cancelled within both quotas", vc, vp));
+    if (int'(alloc_core) != pick_core[e] || int'(alloc_part) != pick_part[e]) begin
+      fail("start charged to another core or partition than its entry's");
+    end
+    if (!check_free[w]) begin
+      // The youngest of the walks that this entry may take
+      youngest = -1;
+      for (int k = 0; k < WALKERS; k++) begin
+        if (check_judge.allowed[e][k] && !check_free[k] &&
+            (youngest < 0 || check_judge.age[k] > check_judge.age[youngest])) begin
+          youngest = k;
         end
       end
-    end else if (wk_busy[$clog2(alloc_walker)]) begin
-      fail("allocation to a busy walker without a cancel");
+      if (youngest != w) fail($sformatf("entry %0d took walker %0d, the youngest it may take is %0d", e, w, youngest));
+      if (!check_judge.grows[e]) swaps++;
     end
   endtask
 
-  // One edge of the model
+  // One cycle: drive, check, then advance the model at the edge
   task automatic step();
     @(negedge clk);
     show();
     #1;
-    check_decision();
-    @(posedge clk);
     cycle++;
+
+    // Charges and counts
+    for (int c = 0; c < CORES; c++) begin
+      if (int'(core_count[c*COUNT_W+:COUNT_W]) != count_core(c)) begin
+        fail($sformatf("core %0d count %0d, model %0d", c, core_count[c*COUNT_W+:COUNT_W], count_core(c)));
+      end
+    end
+    for (int p = 0; p < PARTS; p++) begin
+      if (int'(part_count[p*COUNT_W+:COUNT_W]) != count_part(p)) begin
+        fail($sformatf("partition %0d count %0d, model %0d", p, part_count[p*COUNT_W+:COUNT_W], count_part(p)));
+      end
+    end
+    for (int w = 0; w < WALKERS; w++) begin
+      if (wk_charged[w] != charged[w]) fail($sformatf("walker %0d charged %0d, model %0d", w, wk_charged[w], charged[w]));
+      if (cycle > 2 && wk_over[w] != judged.over[w]) begin
+        fail($sformatf("walker %0d over %0d, model %0d", w, wk_over[w], judged.over[w]));
+      end
+    end
+
+    // The start of the last pick
+    if (alloc_valid != pending_check) fail($sformatf("start %0d, model expected %0d", alloc_valid, pending_check));
+    if (alloc_valid && pending_check) check_start();
+
+    // This cycle's pick, judged in the last cycle
+    pick_on = !start_prev;
+    all_valid = 1'b1;
+    expect_drop = 1'b1;
+    for (int e = 0; e < MQ_ENTRIES; e++) begin
+      for (int w = 0; w < WALKERS; w++) begin
+        check_valid[e][w] = judged.allowed[e][w] && judged.may_start[e] &&
+            pick_valid(e, w, !judged_charged[w], judged_core[e], judged_part[e]);
+        if (judged.may_start[e] && judged.allowed[e][w]) begin
+          if (!check_valid[e][w]) all_valid = 1'b0;
+          else expect_drop = 1'b0;
+        end
+      end
+    end
+    if ((start != '0) && !pick_on) fail("walks started in two cycles in a row");
+    if ((start != '0) && expect_drop) fail("start although every eligible entry or its walker became invalid");
+    if (pick_on && (start == '0) && all_valid && !expect_drop) fail("an eligible entry whose walker is still valid was not started");
+    if ((start == '0) && pick_on && !expect_drop && !all_valid) drops++;
+    check_judge = judged;
+    pick_core = judged_core;
+    pick_part = judged_part;
+    for (int w = 0; w < WALKERS; w++) begin
+      check_free[w] = !judged_charged[w];
+      check_busy[w] = busy_of(w);
+    end
+    start_prev = (start != '0);
+    pending_check = (start != '0);
+
+    // Judge cycle of the next pick
+    judged_prev = judged;
+    judged = judge();
+    for (int w = 0; w < WALKERS; w++) judged_charged[w] = charged[w];
+    for (int e = 0; e < MQ_ENTRIES; e++) begin
+      judged_core[e] = entry_core[e];
+      judged_part[e] = entry_part[e];
+    end
+
+    @(posedge clk);
+    advance();
+  endtask
+
+  // Model at the clock edge
+  task automatic advance();
+    bit seen_idle[WALKERS];
+    for (int w = 0; w < WALKERS; w++) seen_idle[w] = !busy_of(w) && !started_last[w];
+
+    // Charges of the pick, from the start outputs of this cycle
+    for (int w = 0; w < WALKERS; w++) begin
+      started_last[w] = start[w];
+      if (start[w]) begin
+        // The entry shows on alloc_mq after the edge, checked against the pick
+        charged[w] = 1'b1;
+        charge_age[w] = cycle;
+      end else if (charged[w] && seen_idle[w]) begin
+        charged[w] = 1'b0;
+      end
+    end
+
+    // Walkers
     for (int w = 0; w < WALKERS; w++) begin
       if (alloc_valid && alloc_walker[w]) begin
+        // A cancel and a stale mark in one cycle return the entry once
+        if (busy_of(w) || stale_now[w]) rewait_in[walker_mq[w]] = 2;
+        phase[w] = WK_LOAD;
         walker_mq[w] = int'(alloc_mq);
         walker_left[w] = $urandom_range(4, 40);
-        walker_age[w] = 0;
-        busy[w] = 1'b1;
-      end else if (busy[w]) begin
-        walker_age[w]++;
-        if (!hold_walks && --walker_left[w] <= 0) begin
-          busy[w] = 1'b0;
-          used[walker_mq[w]] = 1'b0;
-        end
+        hide_in[alloc_mq] = 2;
+      end else if (stale_now[w]) begin
+        // A stale walk beyond its quota gives its walker up
+        phase[w] = WK_IDLE;
+        rewait_in[walker_mq[w]] = 2;
+      end else begin
+        case (phase[w])
+          WK_LOAD: phase[w] = WK_RUN;
+          WK_RUN: begin
+            if (!hold_walks) begin
+              if (--walker_left[w] <= 0) begin
+                phase[w] = WK_DONE;
+                walker_left[w] = $urandom_range(1, 3);
+              end else if ($urandom_range(0, 99) < p_cas) begin
+                phase[w] = WK_CAS;
+                cas_left[w] = $urandom_range(1, 6);
+              end
+            end
+          end
+          WK_CAS: if (--cas_left[w] <= 0) phase[w] = WK_RUN;
+          WK_DONE: begin
+            if (--walker_left[w] <= 0) begin
+              phase[w] = WK_IDLE;
+              used[walker_mq[w]] = 1'b0;
+              led[walker_mq[w]] = 1'b0;
+            end
+          end
+          default: ;
+        endcase
       end
+      stale_now[w] = 1'b0;
     end
-    if (alloc_valid) begin
-      allocations++;
-      cancels += alloc_cancel;
+
+    // Entries
+    for (int e = 0; e < MQ_ENTRIES; e++) begin
+      if (hide_in[e] > 0 && --hide_in[e] == 0) waits[e] = 1'b0;
+      if (rewait_in[e] > 0 && --rewait_in[e] == 0) waits[e] = 1'b1;
     end
+
+    // New misses, leaders, stale marks and partition rewrites
     if (miss_parts.size() != 0 && $urandom_range(0, 99) < p_miss) begin
-      for (int e = 0; e < MQ_ENTRIES; e++) begin
-        if (!used[e]) begin
-          used[e] = 1'b1;
-          entry_part[e] = miss_parts[$urandom_range(0, miss_parts.size() - 1)];
-          entry_core[e] = $urandom_range(0, CORES - 1);
-          break;
-        end
+      int e = $urandom_range(0, MQ_ENTRIES - 1);
+      if (!used[e] && rewait_in[e] == 0 && hide_in[e] == 0) begin
+        used[e] = 1'b1;
+        waits[e] = 1'b1;
+        led[e] = 1'b0;
+        entry_part[e] = miss_parts[$urandom_range(0, miss_parts.size() - 1)];
+        entry_core[e] = $urandom_range(0, CORES - 1);
       end
+    end
+    for (int e = 0; e < MQ_ENTRIES; e++) begin
+      if (used[e] && $urandom_range(0, 999) < p_led) led[e] = !led[e];
+      if (used[e] && !waits[e] && $urandom_range(0, 9999) < p_rewrite) begin
+        entry_part[e] = $urandom_range(0, PARTS - 1);
+      end
+    end
+    for (int w = 0; w < WALKERS; w++) begin
+      if (phase[w] == WK_RUN && wk_over[w] && $urandom_range(0, 99) < p_stale) stale_now[w] = 1'b1;
     end
   endtask
+
+  // The start shown on alloc_valid names the entry of the pick, whose core
+  // and partition are those of its judge cycle
+  always @(posedge clk) begin
+    #2;
+    if (alloc_valid) begin
+      for (int w = 0; w < WALKERS; w++) begin
+        if (alloc_walker[w]) begin
+          charge_mq[w] = int'(alloc_mq);
+          charge_core[w] = pick_core[alloc_mq];
+          charge_part[w] = pick_part[alloc_mq];
+        end
+      end
+      starts++;
+      cancels += alloc_cancel;
+    end
+  end
 
   task automatic settle(int cycles);
     repeat (cycles) step();
   endtask
 
   function automatic void set_part(int p, int quota, int maximum);
-    part_quota_set[p*QUOTA_W+:QUOTA_W] = QUOTA_W'(quota);
-    part_max_set[p*QUOTA_W+:QUOTA_W] = QUOTA_W'(maximum);
+    part_quota_set[p] = quota;
+    part_max_set[p] = maximum;
   endfunction
 
-  // Fill free entries with misses of one partition and core
+  function automatic void defaults();
+    for (int c = 0; c < CORES; c++) core_quota_set[c] = 15;
+    for (int p = 0; p < PARTS; p++) set_part(p, 15, WALKERS);
+    p_cas = 0;
+    p_stale = 0;
+    p_led = 0;
+    p_rewrite = 0;
+  endfunction
+
+  // Misses of one partition and core in free entries
   function automatic void add_misses(int p, int c, int count);
     for (int e = 0; e < MQ_ENTRIES && count > 0; e++) begin
-      if (!used[e]) begin
+      if (!used[e] && rewait_in[e] == 0 && hide_in[e] == 0) begin
         used[e] = 1'b1;
+        waits[e] = 1'b1;
+        led[e] = 1'b0;
         entry_part[e] = p;
         entry_core[e] = c;
         count--;
@@ -252,108 +520,276 @@ module tb_walk_alloc;
     end
   endfunction
 
+  function automatic int held_core(int c);
+    return count_core(c);
+  endfunction
+
+  function automatic int held_part(int p);
+    return count_part(p);
+  endfunction
+
+  // Walker holding the youngest walk of a core
+  function automatic int youngest_of(int c);
+    int y = -1;
+    for (int w = 0; w < WALKERS; w++) begin
+      if (charged[w] && charge_core[w] == c && (y < 0 || charge_age[w] > charge_age[y])) y = w;
+    end
+    return y;
+  endfunction
+
   task automatic drain();
     miss_parts.delete();
     hold_walks = 1'b0;
     defaults();
-    for (int i = 0; i < 2000; i++) begin
+    for (int i = 0; i < 4000; i++) begin
       bit any = 1'b0;
       foreach (used[e]) any |= used[e];
+      foreach (charged[w]) any |= charged[w];
       if (!any) return;
       step();
     end
-    for (int e = 0; e < MQ_ENTRIES; e++) begin
-      if (used[e]) $display("entry %0d core %0d partition %0d waiting %0d", e, entry_core[e], entry_part[e], mq_wait[e]);
-    end
-    for (int w = 0; w < WALKERS; w++) $display("walker %0d busy %0d entry %0d left %0d", w, busy[w], walker_mq[w], walker_left[w]);
     fail("model did not drain");
   endtask
 
-  function automatic void defaults();
-    for (int c = 0; c < CORES; c++) core_quota_set[c*QUOTA_W+:QUOTA_W] = 4'd15;
-    for (int p = 0; p < PARTS; p++) set_part(p, 15, WALKERS);
-  endfunction
+  // Fills every walker with core 0's walks in partition 0
+  task automatic fill_core0(int p);
+    hold_walks = 1'b1;
+    add_misses(p, 0, WALKERS + 2);
+    settle(3 * WALKERS + 6);
+    if (held_core(0) != WALKERS) fail($sformatf("core 0 alone holds %0d walkers", held_core(0)));
+  endtask
 
   // A partition alone never holds more than its maximum, and the walkers it
   // may not take stay free for the next partition that misses
   task automatic test_idle_partitions();
-    int most;
     defaults();
     set_part(1, 15, 2);
     hold_walks = 1'b1;
     add_misses(1, 0, 8);
-    settle(20);
-    most = held_part(1);
-    if (most != 2) fail($sformatf("lone partition at maximum 2 holds %0d walkers", most));
+    settle(30);
+    if (held_part(1) != 2) fail($sformatf("lone partition at maximum 2 holds %0d walkers", held_part(1)));
     if (cancels != 0) fail("walk cancelled with free walkers");
     add_misses(2, 1, 3);
-    settle(10);
+    settle(20);
     if (held_part(2) != (WALKERS - 2 < 3 ? WALKERS - 2 : 3)) begin
       fail($sformatf("idle walkers not taken by partition 2: it holds %0d", held_part(2)));
     end
-    if (held_part(1) != 2) fail($sformatf("partition 1 holds %0d walkers, maximum 2", held_part(1)));
     drain();
   endtask
 
-  // A busy partition over its quota keeps its walks while the other one waits
-  // only at its maximum, and loses one as soon as the other is below it
-  task automatic test_busy_partitions();
-    int cancels_before;
+  // Swap inside a partition at its maximum: core 1 takes core 0's youngest
+  // walk, and the partition's count stays at its maximum
+  task automatic test_swap_at_max();
+    int victim;
+    int start_mark;
+    defaults();
+    core_quota_set[0] = 1;
+    core_quota_set[1] = 1;
+    fill_core0(0);
+    victim = youngest_of(0);
+    start_mark = swaps;
+    add_misses(0, 1, 2);
+    settle(8);
+    if (held_core(1) != 1) fail($sformatf("swap at the maximum: core 1 holds %0d walkers, quota 1", held_core(1)));
+    if (held_part(0) != WALKERS) fail("swap changed the partition's count");
+    if (swaps != start_mark + 1) fail($sformatf("swap at the maximum: %0d swaps", swaps - start_mark));
+    if (!charged[victim] || charge_core[victim] != 1) begin
+      fail($sformatf("swap at the maximum did not take core 0's youngest walk (walker %0d)", victim));
+    end
+    // Core 1 is at its quota, so its second miss waits
+    settle(20);
+    if (held_core(1) != 1) fail("core 1 went past its quota by a swap");
+    drain();
+  endtask
+
+  // Swap inside a partition at its quota while another partition waits. The
+  // waiting partition is at its own quota with no swap of its own, so its
+  // entries take no part in the round-robin.
+  task automatic test_swap_at_quota();
+    int start_mark;
     defaults();
     if (WALKERS < 4) return;
-    set_part(1, 1, 1);
-    set_part(2, 1, WALKERS);
+    core_quota_set[0] = 1;
+    core_quota_set[1] = 1;
+    set_part(0, 2, WALKERS);
+    set_part(1, WALKERS - 2, WALKERS);
     hold_walks = 1'b1;
-    add_misses(2, 2, WALKERS);
-    settle(WALKERS + 4);
-    add_misses(1, 3, 1);
-    settle(4);
-    if (held_part(1) != 1 || held_part(2) != WALKERS - 1) begin
-      fail($sformatf("partition 1 below its maximum did not take a walk from the one over quota: %0d and %0d",
-                     held_part(1), held_part(2)));
+    add_misses(0, 0, 2);
+    settle(10);
+    add_misses(1, 2, WALKERS - 2);
+    settle(3 * WALKERS);
+    if (held_part(0) != 2 || held_part(1) != WALKERS - 2) begin
+      fail($sformatf("swap at the quota: partitions hold %0d and %0d before the test", held_part(0), held_part(1)));
     end
-    add_misses(1, 3, 3);
-    cancels_before = cancels;
-    settle(30);
-    if (cancels != cancels_before) fail("walk cancelled for a partition at its maximum");
-    if (held_part(2) != WALKERS - 1) begin
-      fail($sformatf("partition 2 lost walks to a partition at its maximum: holds %0d", held_part(2)));
+    start_mark = swaps;
+    add_misses(1, 2, 2);
+    add_misses(0, 1, 1);
+    settle(20);
+    if (swaps != start_mark + 1) fail($sformatf("swap at the quota: %0d swaps", swaps - start_mark));
+    if (held_core(1) != 1 || held_part(0) != 2 || held_part(1) != WALKERS - 2) begin
+      fail($sformatf("swap at the quota: core 1 holds %0d, partitions %0d and %0d", held_core(1),
+                     held_part(0), held_part(1)));
     end
     drain();
   endtask
 
-  // A maximum lowered below what a partition holds cancels nothing, and the
-  // partition starts no walk until it is below the new maximum
-  task automatic test_lowered();
-    int cancels_before;
+  // A rewrite of the partition table moves no count
+  task automatic test_rewrite();
     defaults();
     hold_walks = 1'b1;
-    add_misses(1, 0, 10);
-    settle(WALKERS + 4);
-    if (held_part(1) != WALKERS) fail($sformatf("partition 1 alone holds %0d walkers", held_part(1)));
-    cancels_before = cancels;
-    set_part(1, 15, 2);
-    settle(20);
-    if (cancels != cancels_before || held_part(1) != WALKERS) fail("lowered maximum took walks away");
-    hold_walks = 1'b0;
-    for (int i = 0; i < 400; i++) begin
-      step();
-      if (held_part(1) > 2 && allocations > 0 && alloc_valid) fail("partition above its new maximum started a walk");
+    add_misses(1, 0, 1);
+    add_misses(2, 1, 1);
+    settle(16);
+    if (held_part(1) != 1 || held_part(2) != 1) fail("partitions 1 and 2 did not get a walker each");
+    for (int e = 0; e < MQ_ENTRIES; e++) begin
+      if (used[e] && entry_part[e] == 1) entry_part[e] = 3;
+    end
+    settle(10);
+    if (int'(part_count[1*COUNT_W+:COUNT_W]) != 1 || int'(part_count[3*COUNT_W+:COUNT_W]) != 0) begin
+      fail($sformatf("partition rewrite moved counts: partition 1 %0d, partition 3 %0d",
+                     part_count[1*COUNT_W+:COUNT_W], part_count[3*COUNT_W+:COUNT_W]));
     end
     drain();
   endtask
 
-  // Random misses of all partitions under random quotas and maxima
+  // A walk that leads another core's following entry is never the victim
+  task automatic test_leader();
+    int victim;
+    int start_mark;
+    defaults();
+    core_quota_set[0] = 1;
+    core_quota_set[1] = 1;
+    fill_core0(0);
+    victim = youngest_of(0);
+    led[walker_mq[victim]] = 1'b1;
+    add_misses(0, 1, 1);
+    settle(10);
+    if (charge_core[victim] != 0) fail("the leader's walk was taken");
+    if (WALKERS > 1 && held_core(1) != 1) fail("core 1 did not swap with the next youngest walk");
+    drain();
+    // With every walk of core 0 leading, nothing is taken
+    defaults();
+    core_quota_set[0] = 1;
+    core_quota_set[1] = 1;
+    fill_core0(0);
+    for (int w = 0; w < WALKERS; w++) led[walker_mq[w]] = 1'b1;
+    start_mark = starts;
+    add_misses(0, 1, 1);
+    settle(20);
+    if (starts != start_mark) fail("a leader's walk was taken");
+    drain();
+  endtask
+
+  // The victim changes between the judge and the pick cycle
+  typedef enum int {
+    EV_END,
+    EV_STALE,
+    EV_CAS,
+    EV_FREE,
+    EV_UNWAIT,
+    EV_LEAD
+  } event_e;
+
+  task automatic test_race(event_e ev);
+    int victim;
+    int entry;
+    int start_mark;
+    int guard;
+    defaults();
+    core_quota_set[0] = 1;
+    core_quota_set[1] = 1;
+    fill_core0(0);
+    victim = youngest_of(0);
+    add_misses(0, 1, 1);
+    entry = -1;
+    for (int e = 0; e < MQ_ENTRIES; e++) if (used[e] && entry_core[e] == 1) entry = e;
+    guard = 0;
+    do begin
+      step();
+      guard++;
+    end while (!(judged.may_start[entry] && judged.allowed[entry][victim]) && guard < 20);
+    if (guard == 20) fail($sformatf("race %s: the swap was never judged", ev.name()));
+    start_mark = starts;
+    case (ev)
+      EV_END: begin
+        phase[victim] = WK_DONE;
+        walker_left[victim] = 3;
+      end
+      EV_STALE: stale_now[victim] = 1'b1;
+      EV_CAS: begin
+        phase[victim] = WK_CAS;
+        cas_left[victim] = 3;
+      end
+      EV_FREE: begin
+        phase[victim] = WK_IDLE;
+        rewait_in[walker_mq[victim]] = 2;
+      end
+      EV_UNWAIT: waits[entry] = 1'b0;
+      EV_LEAD: led[walker_mq[victim]] = 1'b1;
+      default: ;
+    endcase
+    step();
+    step();
+    if (ev == EV_FREE) begin
+      if (starts != start_mark + 1) fail("a victim that became free was not taken");
+    end else if (starts != start_mark) begin
+      fail($sformatf("start not dropped after event %s", ev.name()));
+    end
+    if (ev == EV_UNWAIT) waits[entry] = 1'b1;
+    if (ev == EV_CAS || ev == EV_LEAD || ev == EV_UNWAIT) begin
+      settle(20);
+      if (held_core(1) != 1) fail($sformatf("entry not started on retry after event %s", ev.name()));
+    end
+    drain();
+  endtask
+
+  // A stale mark or an end of the victim in the cycle its cancel lands
+  // releases it once
+  task automatic test_one_release(bit ends);
+    int victim;
+    int guard;
+    defaults();
+    core_quota_set[0] = 1;
+    core_quota_set[1] = 1;
+    fill_core0(0);
+    victim = youngest_of(0);
+    add_misses(0, 1, 1);
+    guard = 0;
+    do begin
+      step();
+      guard++;
+    end while (!start[victim] && guard < 20);
+    if (guard == 20) fail("one release: the swap never started");
+    if (ends) begin
+      phase[victim] = WK_IDLE;
+      used[walker_mq[victim]] = 1'b0;
+    end else begin
+      stale_now[victim] = 1'b1;
+    end
+    settle(10);
+    if (held_core(0) != WALKERS - 1 || held_core(1) != 1) begin
+      fail($sformatf("one release: core 0 holds %0d, core 1 %0d", held_core(0), held_core(1)));
+    end
+    drain();
+  endtask
+
+  // Random misses of all partitions under random quotas, maxima, compare-and-
+  // sets, stale marks, leaders and partition rewrites
   task automatic test_random(int cycles);
     defaults();
     for (int p = 0; p < PARTS; p++) set_part(p, $urandom_range(0, WALKERS), $urandom_range(1, WALKERS));
-    for (int c = 0; c < CORES; c++) core_quota_set[c*QUOTA_W+:QUOTA_W] = QUOTA_W'($urandom_range(1, 3));
+    for (int c = 0; c < CORES; c++) core_quota_set[c] = $urandom_range(1, 3);
     miss_parts = '{0, 1, 2, 3};
     p_miss = 60;
+    p_cas = 5;
+    p_stale = 5;
+    p_led = 5;
+    p_rewrite = 20;
     for (int i = 0; i < cycles; i++) begin
       if (i % 2000 == 1999) begin
         int p = $urandom_range(0, PARTS - 1);
         set_part(p, $urandom_range(0, WALKERS), $urandom_range(1, WALKERS));
+        core_quota_set[$urandom_range(0, CORES - 1)] = $urandom_range(0, 3);
       end
       step();
     end
@@ -363,31 +799,56 @@ module tb_walk_alloc;
   initial begin
     foreach (used[e]) begin
       used[e] = 1'b0;
+      waits[e] = 1'b0;
+      led[e] = 1'b0;
+      rewait_in[e] = 0;
+      hide_in[e] = 0;
       entry_core[e] = 0;
       entry_part[e] = 0;
+      judged_core[e] = 0;
+      judged_part[e] = 0;
     end
-    foreach (walker_mq[w]) begin
+    foreach (phase[w]) begin
+      phase[w] = WK_IDLE;
       walker_mq[w] = 0;
       walker_left[w] = 0;
-      busy[w] = 1'b0;
-      walker_age[w] = 0;
+      cas_left[w] = 0;
+      stale_now[w] = 1'b0;
+      charged[w] = 1'b0;
+      charge_core[w] = 0;
+      charge_part[w] = 0;
+      charge_mq[w] = 0;
+      charge_age[w] = 0;
+      started_last[w] = 1'b0;
     end
-    wk_busy = '0;
-    wk_cancel_ok = '0;
     hold_walks = 1'b0;
     p_miss = 0;
+    start_prev = 1'b0;
+    pending_check = 1'b0;
     defaults();
     show();
+    judged = judge();
+    judged_prev = judged;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
 
     test_idle_partitions();
-    test_busy_partitions();
-    test_lowered();
+    test_swap_at_max();
+    test_swap_at_quota();
+    test_rewrite();
+    test_leader();
+    test_race(EV_END);
+    test_race(EV_STALE);
+    test_race(EV_CAS);
+    test_race(EV_FREE);
+    test_race(EV_UNWAIT);
+    test_race(EV_LEAD);
+    test_one_release(1'b0);
+    test_one_release(1'b1);
     test_random(40000);
 
-    $display("tb_walk_alloc: %0d allocations, %0d cancels", allocations, cancels);
-    if (allocations == 0 || cancels == 0) fail("no allocation or no cancel seen");
+    $display("tb_walk_alloc: %0d starts, %0d cancels, %0d swaps, %0d drops", starts, cancels, swaps, drops);
+    if (starts == 0 || cancels == 0 || swaps == 0 || drops == 0) fail("no start, cancel, swap or drop seen");
     if (errors == 0) $display("PASS tb_walk_alloc CORES=%0d WALKERS=%0d", CORES, WALKERS);
     else $fatal(1, "FAIL tb_walk_alloc: %0d errors", errors);
     $finish;
