@@ -271,7 +271,6 @@ module skh_walk (
       .mq_led_i(mq_led_i),
       .wk_busy_i(wk_busy),
       .wk_cancel_ok_i(wk_cancel_ok),
-      .wk_stale_i(wk_requeue),
       .core_quota_i(core_quota),
       .part_quota_i(part_quota),
       .part_max_i(part_max),

@@ -16,7 +16,6 @@ module skh_walk_alloc (
     mq_led_i,
     wk_busy_i,
     wk_cancel_ok_i,
-    wk_stale_i,
     core_quota_i,
     part_quota_i,
     part_max_i,
@@ -56,7 +55,6 @@ module skh_walk_alloc (
   // Walkers
   input wire [WALKERS-1:0] wk_busy_i;
   input wire [WALKERS-1:0] wk_cancel_ok_i;
-  input wire [WALKERS-1:0] wk_stale_i;
 
   input wire [CORES*QUOTA_W-1:0] core_quota_i;
   input wire [PARTS*QUOTA_W-1:0] part_quota_i;
@@ -109,6 +107,23 @@ module skh_walk_alloc (
   reg [PART_W-1:0] alloc_part_q;
   reg alloc_cancel_q;
 
+  // Quotas and maxima, registered so that the judge cycle starts from flops
+  reg [CORES*QUOTA_W-1:0] core_quota_q;
+  reg [PARTS*QUOTA_W-1:0] part_quota_q;
+  reg [PARTS*QUOTA_W-1:0] part_max_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_quota_q <= {(CORES * QUOTA_W) {1'b0}};
+      part_quota_q <= {(PARTS * QUOTA_W) {1'b0}};
+      part_max_q <= {(PARTS * QUOTA_W) {1'b0}};
+    end else begin
+      core_quota_q <= core_quota_i;
+      part_quota_q <= part_quota_i;
+      part_max_q <= part_max_i;
+    end
+  end
+
   // A walker chosen in the last cycle still shows its old walk
   wire [WALKERS-1:0] pend = alloc_valid_q ? alloc_walker_q : {WALKERS{1'b0}};
 
@@ -151,7 +166,7 @@ module skh_walk_alloc (
 
   always @(*) begin
     for (p = 0; p < PARTS; p = p + 1) begin
-      part_room[p] = (part_count_q[p] < part_max_i[p*QUOTA_W+:QUOTA_W]);
+      part_room[p] = (part_count_q[p] < part_max_q[p*QUOTA_W+:QUOTA_W]);
     end
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       counted[e] = waiting[e] && (|(entry_part[e*PARTS+:PARTS] & part_room));
@@ -180,17 +195,17 @@ module skh_walk_alloc (
     for (c = 0; c < CORES; c = c + 1) begin
       core_others = core_wait;
       core_others[c] = 1'b0;
-      core_under[c] = (core_count_q[c] < core_quota_i[c*QUOTA_W+:QUOTA_W]);
+      core_under[c] = (core_count_q[c] < core_quota_q[c*QUOTA_W+:QUOTA_W]);
       core_open[c] = core_under[c] || !(|core_others);
-      core_beyond[c] = (core_count_q[c] > core_quota_i[c*QUOTA_W+:QUOTA_W]);
+      core_beyond[c] = (core_count_q[c] > core_quota_q[c*QUOTA_W+:QUOTA_W]);
       core_over[c] = core_beyond[c] && (|core_others);
     end
     for (p = 0; p < PARTS; p = p + 1) begin
       part_others = part_wait;
       part_others[p] = 1'b0;
       part_grow[p] = part_room[p] &&
-          ((part_count_q[p] < part_quota_i[p*QUOTA_W+:QUOTA_W]) || !(|part_others));
-      part_over[p] = (part_count_q[p] > part_quota_i[p*QUOTA_W+:QUOTA_W]) && (|part_others);
+          ((part_count_q[p] < part_quota_q[p*QUOTA_W+:QUOTA_W]) || !(|part_others));
+      part_over[p] = (part_count_q[p] > part_quota_q[p*QUOTA_W+:QUOTA_W]) && (|part_others);
     end
   end
 
@@ -375,9 +390,12 @@ module skh_walk_alloc (
       .gnt_o(pick_gnt)
   );
 
-  // Checks of every entry beside the arbiters. A victim that ended, went
-  // stale or sent its compare-and-set since the judge cycle drops the start,
-  // and one that became free is taken without a cancel.
+  // Checks of every entry beside the arbiters. A victim that ended or sent
+  // its compare-and-set since the judge cycle drops the start, and one that
+  // became free, by its end or its stale mark, is taken without a cancel. A
+  // stale mark in the pick cycle itself is not looked at, because it comes
+  // from the shootdown and abort inputs. Such a walk frees its walker as the
+  // cancel lands, and the walker is released once.
   reg [WALKERS-1:0] wk_free_now;
   reg [WALKERS-1:0] wk_cancel_now;
   reg [MQ_ENTRIES-1:0] entry_ok;
@@ -386,7 +404,7 @@ module skh_walk_alloc (
   always @(*) begin
     for (w = 0; w < WALKERS; w = w + 1) begin
       wk_free_now[w] = !wk_busy_i[w];
-      wk_cancel_now[w] = wk_cancel_ok_i[w] && !wk_stale_i[w] && !mq_led_i[charge_mq_q[w]];
+      wk_cancel_now[w] = wk_cancel_ok_i[w] && !mq_led_i[charge_mq_q[w]];
     end
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       entry_ok[e] = mq_wait_i[e] && (mq_core_i[e*CORE_W+:CORE_W] == core_q[e*CORE_W+:CORE_W]) &&

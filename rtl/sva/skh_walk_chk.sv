@@ -54,7 +54,6 @@ module skh_walk_chk (
     rq_pop,
     rq_head,
     wk_cancel_ok,
-    wk_requeue,
     wk_charged,
     wk_charge_core,
     wk_charge_part,
@@ -141,7 +140,6 @@ module skh_walk_chk (
   input logic [WALKERS-1:0] rq_pop;
   input logic [WALKERS*READ_W-1:0] rq_head;
   input logic [WALKERS-1:0] wk_cancel_ok;
-  input logic [WALKERS-1:0] wk_requeue;
   input logic [WALKERS-1:0] wk_charged;
   input logic [WALKERS*CORE_W-1:0] wk_charge_core;
   input logic [WALKERS*PART_W-1:0] wk_charge_part;
@@ -287,7 +285,7 @@ module skh_walk_chk (
   else $error("new walk of a charged walker without exactly one release");
 
   // Maxima. A partition's count rises only when the judge cycle, two cycles
-  // earlier, saw it below its maximum.
+  // earlier, saw it below the maximum registered a cycle before that.
   function automatic int max_of(input logic [CFG_W-1:0] cfg, input int p);
     return int'(cfg[CFG_PM_LSB+p*PM_W+PM_MAX_LSB+:QUOTA_W]);
   endfunction
@@ -300,19 +298,22 @@ module skh_walk_chk (
     return int'(cfg[CFG_CQ_LSB+c*QUOTA_W+:QUOTA_W]);
   endfunction
 
+  // The allocator registers the configuration before its judge cycle
   logic [CFG_W-1:0] cfg_q;
   logic [CFG_W-1:0] cfg_qq;
+  logic [CFG_W-1:0] cfg_qqq;
 
   always_ff @(posedge clk) begin
-    cfg_q  <= cfg_i;
-    cfg_qq <= cfg_q;
+    cfg_q   <= cfg_i;
+    cfg_qq  <= cfg_q;
+    cfg_qqq <= cfg_qq;
   end
 
   generate
     for (genvar gp = 0; gp < PARTS; gp++) begin : g_part_max
       a_part_max :
       assert property (part_count[gp*COUNT_W+:COUNT_W] > $past(part_count[gp*COUNT_W+:COUNT_W])
-          |-> int'(part_count[gp*COUNT_W+:COUNT_W]) <= max_of(cfg_qq, gp))
+          |-> int'(part_count[gp*COUNT_W+:COUNT_W]) <= max_of(cfg_qqq, gp))
       else $error("partition %0d given a walker beyond its maximum", gp);
     end
   endgenerate
@@ -344,7 +345,7 @@ module skh_walk_chk (
       if (wk_charged[w]) taken[wk_charge_mq[w*MQ_W+:MQ_W]] = 1'b1;
     end
     waiting = mq_wait_i & ~taken;
-    for (int p = 0; p < PARTS; p++) part_room[p] = count_p[p] < max_of(cfg_i, p);
+    for (int p = 0; p < PARTS; p++) part_room[p] = count_p[p] < max_of(cfg_q, p);
     part_waits = '0;
     core_waits = '0;
     for (int e = 0; e < MQ_ENTRIES; e++) begin
@@ -368,7 +369,7 @@ module skh_walk_chk (
       p = int'(mq_part_i[e*PART_W+:PART_W]);
       others_p = |(part_waits & ~(PARTS'(1) << p));
       others_c = |(core_waits & ~(CORES'(1) << c));
-      grows = part_room[p] && (count_p[p] < quota_of(cfg_i, p) || !others_p);
+      grows = part_room[p] && (count_p[p] < quota_of(cfg_q, p) || !others_p);
       for (int w = 0; w < WALKERS; w++) begin
         int vc;
         int vp;
@@ -379,18 +380,18 @@ module skh_walk_chk (
         end else if (grows) begin
           // A walk is taken only while no walker is free
           may_take[e*WALKERS+w] = (wk_charged == '1) && walker_movable[w] &&
-              ((count_c[vc] > core_quota_of(cfg_i, vc) &&
+              ((count_c[vc] > core_quota_of(cfg_q, vc) &&
               |(core_waits & ~(CORES'(1) << vc))) ||
-              (count_p[vp] > quota_of(cfg_i, vp) && |(part_waits & ~(PARTS'(1) << vp))));
+              (count_p[vp] > quota_of(cfg_q, vp) && |(part_waits & ~(PARTS'(1) << vp))));
         end else begin
           may_take[e*WALKERS+w] = walker_movable[w] && vp == p && vc != c &&
-              count_c[vc] > core_quota_of(cfg_i, vc);
+              count_c[vc] > core_quota_of(cfg_q, vc);
         end
       end
       if (grows) begin
-        may_start[e] = waiting[e] && (count_c[c] < core_quota_of(cfg_i, c) || !others_c);
+        may_start[e] = waiting[e] && (count_c[c] < core_quota_of(cfg_q, c) || !others_c);
       end else begin
-        may_start[e] = waiting[e] && count_c[c] < core_quota_of(cfg_i, c);
+        may_start[e] = waiting[e] && count_c[c] < core_quota_of(cfg_q, c);
       end
     end
   end
@@ -429,13 +430,12 @@ module skh_walk_chk (
   assert property (alloc_start != '0 |=> alloc_start == '0)
   else $error("walks started in two cycles in a row");
 
-  // A walk that is cancelled was cancellable, unled and not stale in the
-  // cycle of the pick
+  // A walk that is cancelled was cancellable and led no other core's entry
+  // in the cycle of the pick
   a_victim_now :
   assert property ((alloc_start & wk_busy) != '0 |->
-      (alloc_start & wk_busy & ~(wk_cancel_ok & ~wk_requeue)) == '0 &&
-      (alloc_start & wk_busy & wk_led) == '0)
-  else $error("walk cancelled after it ended, went stale, sent its compare-and-set or became a leader");
+      (alloc_start & wk_busy & ~wk_cancel_ok) == '0 && (alloc_start & wk_busy & wk_led) == '0)
+  else $error("walk cancelled after it ended, sent its compare-and-set or became a leader");
 
   // PTE read port
   a_req_stable :
@@ -755,7 +755,6 @@ bind skh_walk skh_walk_chk #(
     .rq_pop(rq_pop),
     .rq_head(rq_head),
     .wk_cancel_ok(wk_cancel_ok),
-    .wk_requeue(wk_requeue),
     .wk_charged(wk_charged),
     .wk_charge_core(wk_charge_core),
     .wk_charge_part(wk_charge_part),

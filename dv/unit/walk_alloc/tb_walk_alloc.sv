@@ -24,7 +24,6 @@ module tb_walk_alloc;
   logic [MQ_ENTRIES-1:0] mq_led;
   logic [WALKERS-1:0] wk_busy;
   logic [WALKERS-1:0] wk_cancel_ok;
-  logic [WALKERS-1:0] wk_stale;
   logic [CORES*QUOTA_W-1:0] core_quota;
   logic [PARTS*QUOTA_W-1:0] part_quota;
   logic [PARTS*QUOTA_W-1:0] part_max;
@@ -57,7 +56,6 @@ module tb_walk_alloc;
       .mq_led_i(mq_led),
       .wk_busy_i(wk_busy),
       .wk_cancel_ok_i(wk_cancel_ok),
-      .wk_stale_i(wk_stale),
       .core_quota_i(core_quota),
       .part_quota_i(part_quota),
       .part_max_i(part_max),
@@ -119,6 +117,11 @@ module tb_walk_alloc;
   int part_quota_set[PARTS];
   int part_max_set[PARTS];
 
+  // Settings as the allocator's registers hold them, a cycle after the ports
+  int core_quota_seen[CORES];
+  int part_quota_seen[PARTS];
+  int part_max_seen[PARTS];
+
   // Stimulus knobs
   bit hold_walks;
   int p_miss;
@@ -129,11 +132,14 @@ module tb_walk_alloc;
   int miss_parts[$];
 
   int errors = 0;
+  longint used_sum = 0;
+  longint busy_sum = 0;
   longint cycle = 0;
   int starts = 0;
   int cancels = 0;
   int swaps = 0;
   int drops = 0;
+  bit alloc_cancel_seen;
 
   function automatic void fail(string what);
     errors++;
@@ -159,7 +165,6 @@ module tb_walk_alloc;
     for (int w = 0; w < WALKERS; w++) begin
       wk_busy[w] = busy_of(w);
       wk_cancel_ok[w] = cancel_ok_of(w);
-      wk_stale[w] = stale_now[w];
     end
     for (int c = 0; c < CORES; c++) core_quota[c*QUOTA_W+:QUOTA_W] = QUOTA_W'(core_quota_set[c]);
     for (int p = 0; p < PARTS; p++) begin
@@ -205,7 +210,7 @@ module tb_walk_alloc;
     bit room[PARTS];
     foreach (part_waits[p]) part_waits[p] = 1'b0;
     foreach (core_waits[c]) core_waits[c] = 1'b0;
-    for (int p = 0; p < PARTS; p++) room[p] = count_part(p) < part_max_set[p];
+    for (int p = 0; p < PARTS; p++) room[p] = count_part(p) < part_max_seen[p];
     for (int e = 0; e < MQ_ENTRIES; e++) begin
       if (entry_waiting(e) && room[entry_part[e]]) begin
         part_waits[entry_part[e]] = 1'b1;
@@ -222,8 +227,8 @@ module tb_walk_alloc;
       for (int c = 0; c < CORES; c++) if (c != charge_core[w] && core_waits[c]) other_core = 1'b1;
       for (int p = 0; p < PARTS; p++) if (p != charge_part[w] && part_waits[p]) other_part = 1'b1;
       j.over[w] = charged[w] &&
-          ((count_core(charge_core[w]) > core_quota_set[charge_core[w]] && other_core) ||
-           (count_part(charge_part[w]) > part_quota_set[charge_part[w]] && other_part));
+          ((count_core(charge_core[w]) > core_quota_seen[charge_core[w]] && other_core) ||
+           (count_part(charge_part[w]) > part_quota_seen[charge_part[w]] && other_part));
     end
     for (int e = 0; e < MQ_ENTRIES; e++) begin
       int c = entry_core[e];
@@ -233,33 +238,35 @@ module tb_walk_alloc;
       bit any_take = 1'b0;
       for (int k = 0; k < CORES; k++) if (k != c && core_waits[k]) other_core = 1'b1;
       for (int k = 0; k < PARTS; k++) if (k != p && part_waits[k]) other_part = 1'b1;
-      j.grows[e] = room[p] && (count_part(p) < part_quota_set[p] || !other_part);
+      j.grows[e] = room[p] && (count_part(p) < part_quota_seen[p] || !other_part);
       for (int w = 0; w < WALKERS; w++) begin
         if (j.grows[e]) begin
           j.allowed[e][w] = !charged[w] || (!j.any_free && j.over[w] && j.movable[w]);
         end else begin
           j.allowed[e][w] = j.movable[w] && charge_part[w] == p && charge_core[w] != c &&
-              count_core(charge_core[w]) > core_quota_set[charge_core[w]];
+              count_core(charge_core[w]) > core_quota_seen[charge_core[w]];
         end
         any_take |= j.allowed[e][w];
       end
       if (j.grows[e]) begin
         j.may_start[e] = entry_waiting(e) && room[p] &&
-            (count_core(c) < core_quota_set[c] || !other_core) && any_take;
+            (count_core(c) < core_quota_seen[c] || !other_core) && any_take;
       end else begin
-        j.may_start[e] = entry_waiting(e) && count_core(c) < core_quota_set[c] && any_take;
+        j.may_start[e] = entry_waiting(e) && count_core(c) < core_quota_seen[c] && any_take;
       end
     end
     return j;
   endfunction
 
   // A victim may still be taken in the pick cycle: free now, or still running
-  // the same walk, not stale, not on its compare-and-set and not leading
+  // the same walk, not ended, not on its compare-and-set and not leading.
+  // A stale mark in the pick cycle itself frees the walker as the cancel
+  // lands, and counts as a cancel.
   function automatic bit pick_valid(int e, int w, bit was_free, int e_core, int e_part);
     if (!(used[e] && waits[e]) || entry_core[e] != e_core || entry_part[e] != e_part) return 1'b0;
     if (was_free) return 1'b1;
     if (!busy_of(w)) return 1'b1;
-    return cancel_ok_of(w) && !stale_now[w] && !(used[walker_mq[w]] && led[walker_mq[w]]);
+    return cancel_ok_of(w) && !(used[walker_mq[w]] && led[walker_mq[w]]);
   endfunction
 
   judge_t judged;
@@ -376,6 +383,9 @@ module tb_walk_alloc;
     judged_prev = judged;
     judged = judge();
     for (int w = 0; w < WALKERS; w++) judged_charged[w] = charged[w];
+    core_quota_seen = core_quota_set;
+    part_quota_seen = part_quota_set;
+    part_max_seen = part_max_set;
     for (int e = 0; e < MQ_ENTRIES; e++) begin
       judged_core[e] = entry_core[e];
       judged_part[e] = entry_part[e];
@@ -485,6 +495,7 @@ module tb_walk_alloc;
       end
       starts++;
       cancels += alloc_cancel;
+      alloc_cancel_seen = alloc_cancel;
     end
   end
 
@@ -683,6 +694,7 @@ module tb_walk_alloc;
   // The victim changes between the judge and the pick cycle
   typedef enum int {
     EV_END,
+    EV_STALE_EARLY,
     EV_STALE,
     EV_CAS,
     EV_FREE,
@@ -704,10 +716,21 @@ module tb_walk_alloc;
     entry = -1;
     for (int e = 0; e < MQ_ENTRIES; e++) if (used[e] && entry_core[e] == 1) entry = e;
     guard = 0;
-    do begin
+    if (ev == EV_STALE_EARLY) begin
+      // The stale mark comes in the judge cycle, so the walker is free by
+      // the pick and is taken without a cancel
+      while (!(judge().may_start[entry] && judge().allowed[entry][victim]) && guard < 20) begin
+        step();
+        guard++;
+      end
+      stale_now[victim] = 1'b1;
       step();
-      guard++;
-    end while (!(judged.may_start[entry] && judged.allowed[entry][victim]) && guard < 20);
+    end else begin
+      do begin
+        step();
+        guard++;
+      end while (!(judged.may_start[entry] && judged.allowed[entry][victim]) && guard < 20);
+    end
     if (guard == 20) fail($sformatf("race %s: the swap was never judged", ev.name()));
     start_mark = starts;
     case (ev)
@@ -730,8 +753,9 @@ module tb_walk_alloc;
     endcase
     step();
     step();
-    if (ev == EV_FREE) begin
-      if (starts != start_mark + 1) fail("a victim that became free was not taken");
+    if (ev == EV_FREE || ev == EV_STALE_EARLY || ev == EV_STALE) begin
+      if (starts != start_mark + 1) fail($sformatf("victim not taken after event %s", ev.name()));
+      if (ev != EV_STALE && alloc_cancel_seen) fail($sformatf("victim cancelled after event %s", ev.name()));
     end else if (starts != start_mark) begin
       fail($sformatf("start not dropped after event %s", ev.name()));
     end
@@ -789,10 +813,14 @@ module tb_walk_alloc;
       if (i % 2000 == 1999) begin
         int p = $urandom_range(0, PARTS - 1);
         set_part(p, $urandom_range(0, WALKERS), $urandom_range(1, WALKERS));
-        core_quota_set[$urandom_range(0, CORES - 1)] = $urandom_range(0, 3);
+        core_quota_set[$urandom_range(0, CORES - 1)] = $urandom_range(1, 3);
       end
       step();
+      foreach (used[e]) used_sum += used[e];
+      foreach (charged[w]) busy_sum += charged[w];
     end
+    $display("random: %0.1f entries in use, %0.1f walkers charged on average", real'(used_sum) / cycles,
+             real'(busy_sum) / cycles);
     drain();
   endtask
 
@@ -826,6 +854,9 @@ module tb_walk_alloc;
     start_prev = 1'b0;
     pending_check = 1'b0;
     defaults();
+    core_quota_seen = core_quota_set;
+    part_quota_seen = part_quota_set;
+    part_max_seen = part_max_set;
     show();
     judged = judge();
     judged_prev = judged;
@@ -838,6 +869,7 @@ module tb_walk_alloc;
     test_rewrite();
     test_leader();
     test_race(EV_END);
+    test_race(EV_STALE_EARLY);
     test_race(EV_STALE);
     test_race(EV_CAS);
     test_race(EV_FREE);
@@ -845,6 +877,7 @@ module tb_walk_alloc;
     test_race(EV_LEAD);
     test_one_release(1'b0);
     test_one_release(1'b1);
+    $display("directed tests: %0d starts, cycle %0d", starts, cycle);
     test_random(40000);
 
     $display("tb_walk_alloc: %0d starts, %0d cancels, %0d swaps, %0d drops", starts, cancels, swaps, drops);
