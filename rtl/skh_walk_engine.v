@@ -27,6 +27,7 @@ module skh_walk_engine (
     core_o,
     tx_o,
     dead_o,
+    stale_o,
     over_i,
     requeue_o,
     req_valid_o,
@@ -134,6 +135,7 @@ module skh_walk_engine (
   output wire [CORE_W-1:0] core_o;
   output wire tx_o;
   output wire dead_o;
+  output wire stale_o;
   input wire over_i;
   output wire requeue_o;
 
@@ -1342,6 +1344,7 @@ module skh_walk_engine (
   assign core_o = core_q;
   assign tx_o = tx_q;
   assign dead_o = dead_q;
+  assign stale_o = stale_q;
   assign requeue_o = requeue;
   assign req_valid_o = issuing && slot_free_any && !inv_hit;
   assign req_addr_o = push_addr;
