@@ -172,6 +172,7 @@ module skh_walk (
   // Per-walker signals
   wire [WALKERS-1:0] wk_busy;
   wire [WALKERS-1:0] wk_cancel_ok;
+  wire [WALKERS-1:0] wk_stale;
   wire [WALKERS-1:0] wk_over;
   wire [WALKERS*MQ_W-1:0] wk_mq;
   wire [WALKERS*CORE_W-1:0] wk_core;
@@ -271,6 +272,7 @@ module skh_walk (
       .mq_led_i(mq_led_i),
       .wk_busy_i(wk_busy),
       .wk_cancel_ok_i(wk_cancel_ok),
+      .wk_stale_i(wk_stale),
       .core_quota_i(core_quota),
       .part_quota_i(part_quota),
       .part_max_i(part_max),
@@ -366,6 +368,7 @@ module skh_walk (
           .core_o(wk_core[walker*CORE_W+:CORE_W]),
           .tx_o(wk_tx[walker]),
           .dead_o(wk_dead[walker]),
+          .stale_o(wk_stale[walker]),
           .over_i(wk_over[walker]),
           .requeue_o(wk_requeue[walker]),
           .req_valid_o(wk_req_valid[walker]),

@@ -16,6 +16,7 @@ module skh_walk_alloc (
     mq_led_i,
     wk_busy_i,
     wk_cancel_ok_i,
+    wk_stale_i,
     core_quota_i,
     part_quota_i,
     part_max_i,
@@ -55,6 +56,7 @@ module skh_walk_alloc (
   // Walkers
   input wire [WALKERS-1:0] wk_busy_i;
   input wire [WALKERS-1:0] wk_cancel_ok_i;
+  input wire [WALKERS-1:0] wk_stale_i;
 
   input wire [CORES*QUOTA_W-1:0] core_quota_i;
   input wire [PARTS*QUOTA_W-1:0] part_quota_i;
@@ -158,25 +160,35 @@ module skh_walk_alloc (
     end
   end
 
-  // Partitions below their maximum, and the misses that count as waiting
+  // Waiting entries by partition and core. Every waiting entry of one core
+  // and partition is equally eligible, so the arbiters' requests are built
+  // from these pairs and the counts alone.
+  reg [PARTS*CORES-1:0] wait_pair;
+
+  always @(*) begin
+    wait_pair = {(PARTS * CORES) {1'b0}};
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      for (p = 0; p < PARTS; p = p + 1) begin
+        if (waiting[e] && entry_part[e*PARTS+p]) begin
+          wait_pair[p*CORES+:CORES] = wait_pair[p*CORES+:CORES] | entry_core[e*CORES+:CORES];
+        end
+      end
+    end
+  end
+
+  // Partitions below their maximum, and the cores and partitions whose
+  // misses count as waiting
   reg [PARTS-1:0] part_room;
-  reg [MQ_ENTRIES-1:0] counted;
   reg [CORES-1:0] core_wait;
   reg [PARTS-1:0] part_wait;
 
   always @(*) begin
+    core_wait = {CORES{1'b0}};
     for (p = 0; p < PARTS; p = p + 1) begin
       part_room[p] = (part_count_q[p] < part_max_q[p*QUOTA_W+:QUOTA_W]);
-    end
-    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-      counted[e] = waiting[e] && (|(entry_part[e*PARTS+:PARTS] & part_room));
-    end
-    core_wait = {CORES{1'b0}};
-    part_wait = {PARTS{1'b0}};
-    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-      if (counted[e]) begin
-        core_wait = core_wait | entry_core[e*CORES+:CORES];
-        part_wait = part_wait | entry_part[e*PARTS+:PARTS];
+      part_wait[p] = part_room[p] && (|wait_pair[p*CORES+:CORES]);
+      if (part_room[p]) begin
+        core_wait = core_wait | wait_pair[p*CORES+:CORES];
       end
     end
   end
@@ -244,13 +256,43 @@ module skh_walk_alloc (
   wire grow_any = any_free || (|over_take);
   wire [WALKERS-1:0] grow_walker = any_free ? free_pick : over_pick;
 
-  // Eligibility and walker of every entry. An entry of a partition that
-  // cannot grow may only swap with the youngest walk of its partition held
-  // by another core beyond that core's quota.
+  // Swaps by partition and core: a walk of the partition held by another
+  // core beyond that core's quota
+  reg [PARTS*CORES-1:0] swap_pair;
+
+  always @(*) begin
+    swap_pair = {(PARTS * CORES) {1'b0}};
+    for (w = 0; w < WALKERS; w = w + 1) begin
+      for (p = 0; p < PARTS; p = p + 1) begin
+        for (c = 0; c < CORES; c = c + 1) begin
+          if (beyond[w] && (charge_part_q[w] == p[PART_W-1:0]) && (charge_core_q[w] != c[CORE_W-1:0])) begin
+            swap_pair[p*CORES+c] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Eligible pairs. A partition that cannot grow takes part only through
+  // its pairs that have a swap.
+  reg [PARTS*CORES-1:0] core_req_d;
+
+  always @(*) begin
+    for (p = 0; p < PARTS; p = p + 1) begin
+      for (c = 0; c < CORES; c = c + 1) begin
+        if (part_grow[p]) begin
+          core_req_d[p*CORES+c] = wait_pair[p*CORES+c] && core_open[c] && grow_any;
+        end else begin
+          core_req_d[p*CORES+c] = wait_pair[p*CORES+c] && core_under[c] && swap_pair[p*CORES+c];
+        end
+      end
+    end
+  end
+
+  // Walker of every entry: the free walker or the youngest walk beyond a
+  // quota, or by a swap the youngest walk of its partition held by another
+  // core beyond that core's quota
   reg [WALKERS-1:0] swap_take;
-  reg [WALKERS-1:0] swap_pick;
-  reg grows;
-  reg [MQ_ENTRIES-1:0] elig_d;
   reg [MQ_ENTRIES*WALKERS-1:0] take_d;
   reg [MQ_ENTRIES-1:0] cancel_d;
 
@@ -260,65 +302,41 @@ module skh_walk_alloc (
         swap_take[w] = beyond[w] && (charge_part_q[w] == mq_part_i[e*PART_W+:PART_W]) &&
             (charge_core_q[w] != mq_core_i[e*CORE_W+:CORE_W]);
       end
-      for (w = 0; w < WALKERS; w = w + 1) begin
-        swap_pick[w] = swap_take[w] && ((older_q[w] & swap_take) == {WALKERS{1'b0}});
-      end
-      grows = |(entry_part[e*PARTS+:PARTS] & part_grow);
-      if (grows) begin
-        elig_d[e] = counted[e] && (|(entry_core[e*CORES+:CORES] & core_open)) && grow_any;
+      if (|(entry_part[e*PARTS+:PARTS] & part_grow)) begin
         take_d[e*WALKERS+:WALKERS] = grow_walker;
         cancel_d[e] = !any_free;
       end else begin
-        elig_d[e] = waiting[e] && (|(entry_core[e*CORES+:CORES] & core_under)) && (|swap_take);
-        take_d[e*WALKERS+:WALKERS] = swap_pick;
+        for (w = 0; w < WALKERS; w = w + 1) begin
+          take_d[e*WALKERS+w] = swap_take[w] && ((older_q[w] & swap_take) == {WALKERS{1'b0}});
+        end
         cancel_d[e] = 1'b1;
       end
     end
   end
 
-  // Requests of the arbiters, from the same registers
-  reg [PARTS-1:0] part_req_d;
-  reg [PARTS*CORES-1:0] core_req_d;
-
-  always @(*) begin
-    part_req_d = {PARTS{1'b0}};
-    core_req_d = {(PARTS * CORES) {1'b0}};
-    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-      for (p = 0; p < PARTS; p = p + 1) begin
-        if (elig_d[e] && entry_part[e*PARTS+p]) begin
-          part_req_d[p] = 1'b1;
-          core_req_d[p*CORES+:CORES] = core_req_d[p*CORES+:CORES] | entry_core[e*CORES+:CORES];
-        end
-      end
-    end
-  end
-
-  reg [MQ_ENTRIES-1:0] elig_q;
+  reg [MQ_ENTRIES-1:0] wait_q;
   reg [MQ_ENTRIES*WALKERS-1:0] take_q;
   reg [MQ_ENTRIES-1:0] cancel_q;
   reg [MQ_ENTRIES*CORE_W-1:0] core_q;
   reg [MQ_ENTRIES*PART_W-1:0] part_q;
-  reg [PARTS-1:0] part_req_q;
   reg [PARTS*CORES-1:0] core_req_q;
   reg [WALKERS-1:0] over_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      elig_q <= {MQ_ENTRIES{1'b0}};
+      wait_q <= {MQ_ENTRIES{1'b0}};
       take_q <= {(MQ_ENTRIES * WALKERS) {1'b0}};
       cancel_q <= {MQ_ENTRIES{1'b0}};
       core_q <= {(MQ_ENTRIES * CORE_W) {1'b0}};
       part_q <= {(MQ_ENTRIES * PART_W) {1'b0}};
-      part_req_q <= {PARTS{1'b0}};
       core_req_q <= {(PARTS * CORES) {1'b0}};
       over_q <= {WALKERS{1'b0}};
     end else begin
-      elig_q <= elig_d;
+      wait_q <= waiting;
       take_q <= take_d;
       cancel_q <= cancel_d;
       core_q <= mq_core_i;
       part_q <= mq_part_i;
-      part_req_q <= part_req_d;
       core_req_q <= core_req_d;
       over_q <= over;
     end
@@ -329,6 +347,7 @@ module skh_walk_alloc (
   // cycle skips the cycle after a start.
   wire pick_on = !alloc_valid_q;
 
+  reg [PARTS-1:0] part_req;
   wire [PARTS-1:0] part_gnt;
   wire [PARTS*CORES-1:0] core_gnt_all;
   reg [CORES-1:0] core_gnt;
@@ -339,7 +358,7 @@ module skh_walk_alloc (
   ) u_part_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req_i(part_req_q),
+      .req_i(part_req),
       .advance_i(advance),
       .gnt_o(part_gnt)
   );
@@ -360,6 +379,9 @@ module skh_walk_alloc (
   endgenerate
 
   always @(*) begin
+    for (p = 0; p < PARTS; p = p + 1) begin
+      part_req[p] = |core_req_q[p*CORES+:CORES];
+    end
     core_gnt = {CORES{1'b0}};
     for (p = 0; p < PARTS; p = p + 1) begin
       if (part_gnt[p]) begin
@@ -375,7 +397,7 @@ module skh_walk_alloc (
 
   always @(*) begin
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-      pick_req[e] = elig_q[e] && part_gnt[part_q[e*PART_W+:PART_W]] &&
+      pick_req[e] = wait_q[e] && part_gnt[part_q[e*PART_W+:PART_W]] &&
           core_gnt[core_q[e*CORE_W+:CORE_W]];
     end
   end
@@ -390,12 +412,12 @@ module skh_walk_alloc (
       .gnt_o(pick_gnt)
   );
 
-  // Checks of every entry beside the arbiters. A victim that ended or sent
-  // its compare-and-set since the judge cycle drops the start, and one that
-  // became free, by its end or its stale mark, is taken without a cancel. A
-  // stale mark in the pick cycle itself is not looked at, because it comes
-  // from the shootdown and abort inputs. Such a walk frees its walker as the
-  // cancel lands, and the walker is released once.
+  // Checks of every entry beside the arbiters. A victim that ended, went
+  // stale or sent its compare-and-set since the judge cycle drops the start,
+  // and one that became free is taken without a cancel. The stale mark is
+  // the walker's register, so a command applied in the pick cycle itself is
+  // not seen. Its walk may give up the walker as the cancel lands, and the
+  // walker is then released once.
   reg [WALKERS-1:0] wk_free_now;
   reg [WALKERS-1:0] wk_cancel_now;
   reg [MQ_ENTRIES-1:0] entry_ok;
@@ -404,7 +426,7 @@ module skh_walk_alloc (
   always @(*) begin
     for (w = 0; w < WALKERS; w = w + 1) begin
       wk_free_now[w] = !wk_busy_i[w];
-      wk_cancel_now[w] = wk_cancel_ok_i[w] && !mq_led_i[charge_mq_q[w]];
+      wk_cancel_now[w] = wk_cancel_ok_i[w] && !wk_stale_i[w] && !mq_led_i[charge_mq_q[w]];
     end
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       entry_ok[e] = mq_wait_i[e] && (mq_core_i[e*CORE_W+:CORE_W] == core_q[e*CORE_W+:CORE_W]) &&
@@ -449,31 +471,54 @@ module skh_walk_alloc (
   // Charges
   // A charge ends when its walker is seen idle, or when the walker is given
   // a new walk. A walker whose walk ends in the cycle it is cancelled loses
-  // its charge once, to the new walk.
-  wire [WALKERS-1:0] release_now = charged_q & ~wk_busy_i & ~pend & ~start_walker;
-  wire [WALKERS-1:0] uncharge = release_now | (start_walker & charged_q);
+  // its charge once, to the new walk. The counts are computed both with and
+  // without the pick, and the validity checks only choose between them.
+  wire [WALKERS-1:0] release_now = charged_q & ~wk_busy_i & ~pend;
+  wire [WALKERS-1:0] pick_victim = pick_walker & charged_q & ~release_now;
 
   reg [COUNT_W-1:0] core_down[0:CORES-1];
   reg [COUNT_W-1:0] part_down[0:PARTS-1];
+  reg [COUNT_W-1:0] core_next[0:CORES-1];
+  reg [COUNT_W-1:0] part_next[0:PARTS-1];
+  reg [COUNT_W-1:0] core_next_start[0:CORES-1];
+  reg [COUNT_W-1:0] part_next_start[0:PARTS-1];
+  reg [CORES-1:0] core_victim;
+  reg [PARTS-1:0] part_victim;
 
   always @(*) begin
+    core_victim = {CORES{1'b0}};
+    part_victim = {PARTS{1'b0}};
+    for (w = 0; w < WALKERS; w = w + 1) begin
+      if (pick_victim[w]) begin
+        core_victim[charge_core_q[w]] = 1'b1;
+        part_victim[charge_part_q[w]] = 1'b1;
+      end
+    end
     for (c = 0; c < CORES; c = c + 1) begin
       core_down[c] = {COUNT_W{1'b0}};
       for (w = 0; w < WALKERS; w = w + 1) begin
-        if (uncharge[w] && (charge_core_q[w] == c[CORE_W-1:0])) begin
+        if (release_now[w] && (charge_core_q[w] == c[CORE_W-1:0])) begin
           core_down[c] = core_down[c] + 1'b1;
         end
       end
+      core_next[c] = core_count_q[c] - core_down[c];
+      core_next_start[c] = core_next[c] - {{(COUNT_W - 1) {1'b0}}, core_victim[c]} +
+          {{(COUNT_W - 1) {1'b0}}, pick_core == c[CORE_W-1:0]};
     end
     for (p = 0; p < PARTS; p = p + 1) begin
       part_down[p] = {COUNT_W{1'b0}};
       for (w = 0; w < WALKERS; w = w + 1) begin
-        if (uncharge[w] && (charge_part_q[w] == p[PART_W-1:0])) begin
+        if (release_now[w] && (charge_part_q[w] == p[PART_W-1:0])) begin
           part_down[p] = part_down[p] + 1'b1;
         end
       end
+      part_next[p] = part_count_q[p] - part_down[p];
+      part_next_start[p] = part_next[p] - {{(COUNT_W - 1) {1'b0}}, part_victim[p]} +
+          {{(COUNT_W - 1) {1'b0}}, pick_part == p[PART_W-1:0]};
     end
   end
+
+  wire [WALKERS-1:0] uncharge = release_now | (start_walker & charged_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -503,12 +548,10 @@ module skh_walk_alloc (
         end
       end
       for (c = 0; c < CORES; c = c + 1) begin
-        core_count_q[c] <= core_count_q[c] - core_down[c] +
-            {{(COUNT_W - 1) {1'b0}}, start && (pick_core == c[CORE_W-1:0])};
+        core_count_q[c] <= start ? core_next_start[c] : core_next[c];
       end
       for (p = 0; p < PARTS; p = p + 1) begin
-        part_count_q[p] <= part_count_q[p] - part_down[p] +
-            {{(COUNT_W - 1) {1'b0}}, start && (pick_part == p[PART_W-1:0])};
+        part_count_q[p] <= start ? part_next_start[p] : part_next[p];
       end
     end
   end

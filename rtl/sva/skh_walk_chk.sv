@@ -54,6 +54,7 @@ module skh_walk_chk (
     rq_pop,
     rq_head,
     wk_cancel_ok,
+    wk_stale,
     wk_charged,
     wk_charge_core,
     wk_charge_part,
@@ -140,6 +141,7 @@ module skh_walk_chk (
   input logic [WALKERS-1:0] rq_pop;
   input logic [WALKERS*READ_W-1:0] rq_head;
   input logic [WALKERS-1:0] wk_cancel_ok;
+  input logic [WALKERS-1:0] wk_stale;
   input logic [WALKERS-1:0] wk_charged;
   input logic [WALKERS*CORE_W-1:0] wk_charge_core;
   input logic [WALKERS*PART_W-1:0] wk_charge_part;
@@ -430,12 +432,13 @@ module skh_walk_chk (
   assert property (alloc_start != '0 |=> alloc_start == '0)
   else $error("walks started in two cycles in a row");
 
-  // A walk that is cancelled was cancellable and led no other core's entry
-  // in the cycle of the pick
+  // A walk that is cancelled was cancellable, not stale and led no other
+  // core's entry in the cycle of the pick
   a_victim_now :
   assert property ((alloc_start & wk_busy) != '0 |->
-      (alloc_start & wk_busy & ~wk_cancel_ok) == '0 && (alloc_start & wk_busy & wk_led) == '0)
-  else $error("walk cancelled after it ended, sent its compare-and-set or became a leader");
+      (alloc_start & wk_busy & ~(wk_cancel_ok & ~wk_stale)) == '0 &&
+      (alloc_start & wk_busy & wk_led) == '0)
+  else $error("walk cancelled after it ended, went stale, sent its compare-and-set or became a leader");
 
   // PTE read port
   a_req_stable :
@@ -755,6 +758,7 @@ bind skh_walk skh_walk_chk #(
     .rq_pop(rq_pop),
     .rq_head(rq_head),
     .wk_cancel_ok(wk_cancel_ok),
+    .wk_stale(wk_stale),
     .wk_charged(wk_charged),
     .wk_charge_core(wk_charge_core),
     .wk_charge_part(wk_charge_part),

@@ -24,6 +24,7 @@ module tb_walk_alloc;
   logic [MQ_ENTRIES-1:0] mq_led;
   logic [WALKERS-1:0] wk_busy;
   logic [WALKERS-1:0] wk_cancel_ok;
+  logic [WALKERS-1:0] wk_stale;
   logic [CORES*QUOTA_W-1:0] core_quota;
   logic [PARTS*QUOTA_W-1:0] part_quota;
   logic [PARTS*QUOTA_W-1:0] part_max;
@@ -56,6 +57,7 @@ module tb_walk_alloc;
       .mq_led_i(mq_led),
       .wk_busy_i(wk_busy),
       .wk_cancel_ok_i(wk_cancel_ok),
+      .wk_stale_i(wk_stale),
       .core_quota_i(core_quota),
       .part_quota_i(part_quota),
       .part_max_i(part_max),
@@ -94,6 +96,9 @@ module tb_walk_alloc;
   int walker_left[WALKERS];
   int cas_left[WALKERS];
   bit stale_now[WALKERS];
+
+  // A walk marked stale that keeps its walker while it re-reads its PTEs
+  int marked_left[WALKERS];
 
   // Charges of the model: the core and partition of the entry at its start,
   // held until the cycle after the walker is seen idle or given a new walk
@@ -165,6 +170,7 @@ module tb_walk_alloc;
     for (int w = 0; w < WALKERS; w++) begin
       wk_busy[w] = busy_of(w);
       wk_cancel_ok[w] = cancel_ok_of(w);
+      wk_stale[w] = busy_of(w) && marked_left[w] > 0;
     end
     for (int c = 0; c < CORES; c++) core_quota[c*QUOTA_W+:QUOTA_W] = QUOTA_W'(core_quota_set[c]);
     for (int p = 0; p < PARTS; p++) begin
@@ -259,14 +265,14 @@ module tb_walk_alloc;
   endfunction
 
   // A victim may still be taken in the pick cycle: free now, or still running
-  // the same walk, not ended, not on its compare-and-set and not leading.
-  // A stale mark in the pick cycle itself frees the walker as the cancel
-  // lands, and counts as a cancel.
+  // the same walk, not ended, not stale, not on its compare-and-set and not
+  // leading. A walk that gives up its walker in the pick cycle itself does so
+  // as the cancel lands, and counts as a cancel.
   function automatic bit pick_valid(int e, int w, bit was_free, int e_core, int e_part);
     if (!(used[e] && waits[e]) || entry_core[e] != e_core || entry_part[e] != e_part) return 1'b0;
     if (was_free) return 1'b1;
     if (!busy_of(w)) return 1'b1;
-    return cancel_ok_of(w) && !(used[walker_mq[w]] && led[walker_mq[w]]);
+    return cancel_ok_of(w) && marked_left[w] == 0 && !(used[walker_mq[w]] && led[walker_mq[w]]);
   endfunction
 
   judge_t judged;
@@ -414,7 +420,9 @@ module tb_walk_alloc;
 
     // Walkers
     for (int w = 0; w < WALKERS; w++) begin
+      if (marked_left[w] > 0) marked_left[w]--;
       if (alloc_valid && alloc_walker[w]) begin
+        marked_left[w] = 0;
         // A cancel and a stale mark in one cycle return the entry once
         if (busy_of(w) || stale_now[w]) rewait_in[walker_mq[w]] = 2;
         phase[w] = WK_LOAD;
@@ -424,6 +432,7 @@ module tb_walk_alloc;
       end else if (stale_now[w]) begin
         // A stale walk beyond its quota gives its walker up
         phase[w] = WK_IDLE;
+        marked_left[w] = 0;
         rewait_in[walker_mq[w]] = 2;
       end else begin
         case (phase[w])
@@ -475,9 +484,17 @@ module tb_walk_alloc;
       if (used[e] && !waits[e] && $urandom_range(0, 9999) < p_rewrite) begin
         entry_part[e] = $urandom_range(0, PARTS - 1);
       end
+      // A waiting entry answered and taken by a new miss at one edge
+      if (used[e] && waits[e] && $urandom_range(0, 9999) < p_rewrite) begin
+        entry_part[e] = miss_parts[$urandom_range(0, miss_parts.size() - 1)];
+        entry_core[e] = $urandom_range(0, CORES - 1);
+      end
     end
     for (int w = 0; w < WALKERS; w++) begin
-      if (phase[w] == WK_RUN && wk_over[w] && $urandom_range(0, 99) < p_stale) stale_now[w] = 1'b1;
+      if (phase[w] == WK_RUN && $urandom_range(0, 99) < p_stale) begin
+        if (wk_over[w]) stale_now[w] = 1'b1;
+        else marked_left[w] = $urandom_range(1, 8);
+      end
     end
   endtask
 
@@ -694,6 +711,7 @@ module tb_walk_alloc;
   // The victim changes between the judge and the pick cycle
   typedef enum int {
     EV_END,
+    EV_MARK,
     EV_STALE_EARLY,
     EV_STALE,
     EV_CAS,
@@ -739,6 +757,7 @@ module tb_walk_alloc;
         walker_left[victim] = 3;
       end
       EV_STALE: stale_now[victim] = 1'b1;
+      EV_MARK: marked_left[victim] = 3;
       EV_CAS: begin
         phase[victim] = WK_CAS;
         cas_left[victim] = 3;
@@ -760,7 +779,7 @@ module tb_walk_alloc;
       fail($sformatf("start not dropped after event %s", ev.name()));
     end
     if (ev == EV_UNWAIT) waits[entry] = 1'b1;
-    if (ev == EV_CAS || ev == EV_LEAD || ev == EV_UNWAIT) begin
+    if (ev == EV_CAS || ev == EV_MARK || ev == EV_LEAD || ev == EV_UNWAIT) begin
       settle(20);
       if (held_core(1) != 1) fail($sformatf("entry not started on retry after event %s", ev.name()));
     end
@@ -801,7 +820,9 @@ module tb_walk_alloc;
   // sets, stale marks, leaders and partition rewrites
   task automatic test_random(int cycles);
     defaults();
-    for (int p = 0; p < PARTS; p++) set_part(p, $urandom_range(0, WALKERS), $urandom_range(1, WALKERS));
+    // Only partition 0 may get quota 0: two partitions at quota 0 that both
+    // wait would hold each other off a free walker for good.
+    for (int p = 0; p < PARTS; p++) set_part(p, $urandom_range(p == 0 ? 0 : 1, WALKERS), $urandom_range(1, WALKERS));
     for (int c = 0; c < CORES; c++) core_quota_set[c] = $urandom_range(1, 3);
     miss_parts = '{0, 1, 2, 3};
     p_miss = 60;
@@ -812,7 +833,7 @@ module tb_walk_alloc;
     for (int i = 0; i < cycles; i++) begin
       if (i % 2000 == 1999) begin
         int p = $urandom_range(0, PARTS - 1);
-        set_part(p, $urandom_range(0, WALKERS), $urandom_range(1, WALKERS));
+        set_part(p, $urandom_range(p == 0 ? 0 : 1, WALKERS), $urandom_range(1, WALKERS));
         core_quota_set[$urandom_range(0, CORES - 1)] = $urandom_range(1, 3);
       end
       step();
@@ -842,6 +863,7 @@ module tb_walk_alloc;
       walker_left[w] = 0;
       cas_left[w] = 0;
       stale_now[w] = 1'b0;
+      marked_left[w] = 0;
       charged[w] = 1'b0;
       charge_core[w] = 0;
       charge_part[w] = 0;
@@ -869,6 +891,7 @@ module tb_walk_alloc;
     test_rewrite();
     test_leader();
     test_race(EV_END);
+    test_race(EV_MARK);
     test_race(EV_STALE_EARLY);
     test_race(EV_STALE);
     test_race(EV_CAS);
