@@ -224,15 +224,18 @@ module skh_walk_alloc (
   // Walks that may be taken
   // A walk is never taken while it waits on its compare-and-set or while it
   // leads a following entry of another core, which would then walk alone.
+  reg [PARTS-1:0] part_beyond;
   reg [WALKERS-1:0] free;
   reg [WALKERS-1:0] free_pick;
   reg [WALKERS-1:0] movable;
   reg [WALKERS-1:0] over;
   reg [WALKERS-1:0] beyond;
-  reg [WALKERS-1:0] over_take;
-  reg [WALKERS-1:0] over_pick;
+  reg [WALKERS-1:0] part_held_beyond;
 
   always @(*) begin
+    for (p = 0; p < PARTS; p = p + 1) begin
+      part_beyond[p] = (part_count_q[p] > part_quota_q[p*QUOTA_W+:QUOTA_W]);
+    end
     free = ~charged_q;
     free_pick = {WALKERS{1'b0}};
     for (w = WALKERS - 1; w >= 0; w = w - 1) begin
@@ -245,26 +248,29 @@ module skh_walk_alloc (
       movable[w] = charged_q[w] && wk_cancel_ok_i[w] && !pend[w] && !mq_led_i[charge_mq_q[w]];
       over[w] = charged_q[w] && (core_over[charge_core_q[w]] || part_over[charge_part_q[w]]);
       beyond[w] = movable[w] && core_beyond[charge_core_q[w]];
-      over_take[w] = over[w] && movable[w];
-    end
-    for (w = 0; w < WALKERS; w = w + 1) begin
-      over_pick[w] = over_take[w] && ((older_q[w] & over_take) == {WALKERS{1'b0}});
+      part_held_beyond[w] = movable[w] && part_beyond[charge_part_q[w]];
     end
   end
 
   wire any_free = |free;
-  wire grow_any = any_free || (|over_take);
-  wire [WALKERS-1:0] grow_walker = any_free ? free_pick : over_pick;
 
-  // Swaps by partition and core: a walk of the partition held by another
-  // core beyond that core's quota
+  // Walks that an entry of partition p and core c may take when p can grow.
+  // For an entry that may start, a walk held beyond its core's quota by
+  // another core, or beyond its partition's quota by another partition, is
+  // exactly a walk held beyond a quota while another core or partition waits,
+  // because the entry itself waits. This keeps the counts of waiting misses
+  // out of the choice.
+  reg [PARTS*CORES*WALKERS-1:0] grow_take;
   reg [PARTS*CORES-1:0] swap_pair;
 
   always @(*) begin
-    swap_pair = {(PARTS * CORES) {1'b0}};
-    for (w = 0; w < WALKERS; w = w + 1) begin
-      for (p = 0; p < PARTS; p = p + 1) begin
-        for (c = 0; c < CORES; c = c + 1) begin
+    for (p = 0; p < PARTS; p = p + 1) begin
+      for (c = 0; c < CORES; c = c + 1) begin
+        swap_pair[p*CORES+c] = 1'b0;
+        for (w = 0; w < WALKERS; w = w + 1) begin
+          grow_take[(p*CORES+c)*WALKERS+w] =
+              (beyond[w] && (charge_core_q[w] != c[CORE_W-1:0])) ||
+              (part_held_beyond[w] && (charge_part_q[w] != p[PART_W-1:0]));
           if (beyond[w] && (charge_part_q[w] == p[PART_W-1:0]) && (charge_core_q[w] != c[CORE_W-1:0])) begin
             swap_pair[p*CORES+c] = 1'b1;
           end
@@ -281,7 +287,8 @@ module skh_walk_alloc (
     for (p = 0; p < PARTS; p = p + 1) begin
       for (c = 0; c < CORES; c = c + 1) begin
         if (part_grow[p]) begin
-          core_req_d[p*CORES+c] = wait_pair[p*CORES+c] && core_open[c] && grow_any;
+          core_req_d[p*CORES+c] = wait_pair[p*CORES+c] && core_open[c] &&
+              (any_free || (|grow_take[(p*CORES+c)*WALKERS+:WALKERS]));
         end else begin
           core_req_d[p*CORES+c] = wait_pair[p*CORES+c] && core_under[c] && swap_pair[p*CORES+c];
         end
@@ -289,9 +296,10 @@ module skh_walk_alloc (
     end
   end
 
-  // Walker of every entry: the free walker or the youngest walk beyond a
-  // quota, or by a swap the youngest walk of its partition held by another
+  // Walker of every entry: a free walker, else the youngest walk that it may
+  // take, or by a swap the youngest walk of its partition held by another
   // core beyond that core's quota
+  reg [WALKERS-1:0] entry_take;
   reg [WALKERS-1:0] swap_take;
   reg [MQ_ENTRIES*WALKERS-1:0] take_d;
   reg [MQ_ENTRIES-1:0] cancel_d;
@@ -299,11 +307,19 @@ module skh_walk_alloc (
   always @(*) begin
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       for (w = 0; w < WALKERS; w = w + 1) begin
+        entry_take[w] = (beyond[w] && (charge_core_q[w] != mq_core_i[e*CORE_W+:CORE_W])) ||
+            (part_held_beyond[w] && (charge_part_q[w] != mq_part_i[e*PART_W+:PART_W]));
         swap_take[w] = beyond[w] && (charge_part_q[w] == mq_part_i[e*PART_W+:PART_W]) &&
             (charge_core_q[w] != mq_core_i[e*CORE_W+:CORE_W]);
       end
       if (|(entry_part[e*PARTS+:PARTS] & part_grow)) begin
-        take_d[e*WALKERS+:WALKERS] = grow_walker;
+        if (any_free) begin
+          take_d[e*WALKERS+:WALKERS] = free_pick;
+        end else begin
+          for (w = 0; w < WALKERS; w = w + 1) begin
+            take_d[e*WALKERS+w] = entry_take[w] && ((older_q[w] & entry_take) == {WALKERS{1'b0}});
+          end
+        end
         cancel_d[e] = !any_free;
       end else begin
         for (w = 0; w < WALKERS; w = w + 1) begin
