@@ -1392,9 +1392,9 @@ already under way see the old or the new value as follows.
    * - PART_MASK walk-cache group mask
      - not used until the walk caches are built
    * - CORE_QUOTA, PART_QUOTA quota
-     - every walker allocation and cancellation from the next cycle, so lowering a quota can cancel walks already running
+     - every walker allocation and cancellation judged from the cycle after the value holds, because the walker pool registers the quotas first, so lowering a quota can cancel walks already running
    * - PART_QUOTA maximum
-     - every walker allocation and cancellation from the next cycle. A maximum written below the walkers a partition holds cancels none of them, and the partition starts no walk until it holds fewer than the new maximum.
+     - every walker allocation and cancellation judged from the cycle after the value holds. A maximum written below the walkers a partition holds cancels none of them, and the partition starts no walk until it holds fewer than the new maximum.
    * - CORE_WEIGHT
      - REQ arbitration from the next cycle
    * - TOKEN_THRESHOLD
@@ -1530,7 +1530,7 @@ second cycle adds one cycle to every walked miss and none to an L2 hit.
 ``mq_wait_o`` flags the miss-queue entries waiting for a walker, with their
 core and partition. ``mq_led_o`` flags the entries that lead a following entry
 of another core. It is decoded from the entries' registers alone, and the
-walker pool must never cancel the walk of a flagged entry. The walker pool takes one entry a cycle with
+walker pool must never cancel the walk of a flagged entry. The walker pool takes at most one entry every two cycles with
 ``walk_start_valid``; the L2 drives that entry's fields on ``mq_rd_*`` in the
 same cycle, and the entry stops waiting in the next. ``walk_requeue`` returns
 entries to waiting after a cancel or a stale walk. ``walk_done_*`` (valid and
@@ -1682,7 +1682,12 @@ without a cancellation. Otherwise the start is dropped and the entry is judged
 again. An entry that stopped waiting between the two cycles (answered, killed
 by an abort, or merged away) is dropped from the second cycle. The cancelled
 walk's entry goes back to waiting, and its outstanding read completes and is
-discarded by the generation bit of its transaction id.
+discarded by the generation bit of its transaction id. The second cycle never
+follows a start, so no walker registered in the first cycle has been given a
+new walk since. The stale mark is the walker's own register, so a command
+applied in the second cycle itself is not seen there. A walk that gives up its
+walker for such a command does so as the cancellation lands, and the walker is
+released once.
 
 The quotas are shares guaranteed by cancellation. For example, with cores 0
 and 1 in partition 0 at its reset maximum of six walkers and CORE_QUOTA of 2,
@@ -1827,7 +1832,8 @@ meanwhile.
 The walker pool also tells ``skh_adupd`` which walks gave up what they have
 logged (``ad_drop``, one bit a walker, a pulse in the cycle the walk goes back
 to its start or gives up its walker) and which walkers begin a new walk
-(``ad_start``, one bit a walker, a pulse in the allocation cycle). A walker
+(``ad_start``, one bit a walker, a pulse in the cycle the allocator picks the
+new walk). A walker
 pulses ``ad_drop`` only after its last update was answered, and only when
 its walk has logged an update since it was allocated. Each log entry keeps
 the walker that made it and whether that walk alone made it. The entry is
