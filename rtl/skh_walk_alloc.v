@@ -118,11 +118,11 @@ module skh_walk_alloc (
     if (!rst_n) begin
       core_quota_q <= {(CORES * QUOTA_W) {1'b0}};
       part_quota_q <= {(PARTS * QUOTA_W) {1'b0}};
-      part_max_q <= {(PARTS * QUOTA_W) {1'b0}};
+      part_max_q   <= {(PARTS * QUOTA_W) {1'b0}};
     end else begin
       core_quota_q <= core_quota_i;
       part_quota_q <= part_quota_i;
-      part_max_q <= part_max_i;
+      part_max_q   <= part_max_i;
     end
   end
 
@@ -224,7 +224,7 @@ module skh_walk_alloc (
   // Walks that may be taken
   // A walk is never taken while it waits on its compare-and-set or while it
   // leads a following entry of another core, which would then walk alone.
-  reg [PARTS-1:0] part_beyond;
+  reg [  PARTS-1:0] part_beyond;
   reg [WALKERS-1:0] free;
   reg [WALKERS-1:0] free_pick;
   reg [WALKERS-1:0] movable;
@@ -408,7 +408,7 @@ module skh_walk_alloc (
 
   // Entry of the chosen core and partition, round-robin so that a miss
   // requeued again and again is not passed over
-  reg [MQ_ENTRIES-1:0] pick_req;
+  reg  [MQ_ENTRIES-1:0] pick_req;
   wire [MQ_ENTRIES-1:0] pick_gnt;
 
   always @(*) begin
@@ -441,7 +441,7 @@ module skh_walk_alloc (
 
   always @(*) begin
     for (w = 0; w < WALKERS; w = w + 1) begin
-      wk_free_now[w] = !wk_busy_i[w];
+      wk_free_now[w]   = !wk_busy_i[w];
       wk_cancel_now[w] = wk_cancel_ok_i[w] && !wk_stale_i[w] && !mq_led_i[charge_mq_q[w]];
     end
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin

@@ -314,8 +314,11 @@ module skh_walk_chk (
   generate
     for (genvar gp = 0; gp < PARTS; gp++) begin : g_part_max
       a_part_max :
-      assert property (part_count[gp*COUNT_W+:COUNT_W] > $past(part_count[gp*COUNT_W+:COUNT_W])
-          |-> int'(part_count[gp*COUNT_W+:COUNT_W]) <= max_of(cfg_qqq, gp))
+      assert property (part_count[gp*COUNT_W+:COUNT_W] > $past(
+          part_count[gp*COUNT_W+:COUNT_W]
+      ) |-> int'(part_count[gp*COUNT_W+:COUNT_W]) <= max_of(
+          cfg_qqq, gp
+      ))
       else $error("partition %0d given a walker beyond its maximum", gp);
     end
   endgenerate
@@ -362,8 +365,8 @@ module skh_walk_chk (
           !mq_led_i[wk_charge_mq[w*MQ_W+:MQ_W]];
     end
     for (int e = 0; e < MQ_ENTRIES; e++) begin
-      int c;
-      int p;
+      int   c;
+      int   p;
       logic grows;
       logic others_c;
       logic others_p;
@@ -382,8 +385,7 @@ module skh_walk_chk (
         end else if (grows) begin
           // A walk is taken only while no walker is free
           may_take[e*WALKERS+w] = (wk_charged == '1) && walker_movable[w] &&
-              ((count_c[vc] > core_quota_of(cfg_q, vc) &&
-              |(core_waits & ~(CORES'(1) << vc))) ||
+              ((count_c[vc] > core_quota_of(cfg_q, vc) && |(core_waits & ~(CORES'(1) << vc))) ||
               (count_p[vp] > quota_of(cfg_q, vp) && |(part_waits & ~(PARTS'(1) << vp))));
         end else begin
           may_take[e*WALKERS+w] = walker_movable[w] && vp == p && vc != c &&
@@ -406,16 +408,16 @@ module skh_walk_chk (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_last <= '0;
-      may_start_q <= '0;
+      may_start_q  <= '0;
       may_start_qq <= '0;
-      may_take_q <= '0;
-      may_take_qq <= '0;
+      may_take_q   <= '0;
+      may_take_qq  <= '0;
     end else begin
       started_last <= alloc_start;
-      may_start_q <= may_start;
+      may_start_q  <= may_start;
       may_start_qq <= may_start_q;
-      may_take_q <= may_take;
-      may_take_qq <= may_take_q;
+      may_take_q   <= may_take;
+      may_take_qq  <= may_take_q;
     end
   end
 
@@ -424,8 +426,9 @@ module skh_walk_chk (
   else $error("entry %0d started against the quotas or maxima", alloc_mq);
 
   a_walker_allowed :
-  assert property (alloc_valid |-> $onehot(alloc_walker) &&
-      (may_take_qq[alloc_mq*WALKERS+:WALKERS] & alloc_walker) != '0)
+  assert property (alloc_valid |-> $onehot(
+      alloc_walker
+  ) && (may_take_qq[alloc_mq*WALKERS+:WALKERS] & alloc_walker) != '0)
   else $error("entry %0d started on a walker that it may not take", alloc_mq);
 
   a_start_spaced :
@@ -438,7 +441,10 @@ module skh_walk_chk (
   assert property ((alloc_start & wk_busy) != '0 |->
       (alloc_start & wk_busy & ~(wk_cancel_ok & ~wk_stale)) == '0 &&
       (alloc_start & wk_busy & wk_led) == '0)
-  else $error("walk cancelled after it ended, went stale, sent its compare-and-set or became a leader");
+  else
+    $error(
+        "walk cancelled after it ended, went stale, sent its compare-and-set or became a leader"
+    );
 
   // PTE read port
   a_req_stable :

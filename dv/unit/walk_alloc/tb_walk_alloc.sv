@@ -175,7 +175,7 @@ module tb_walk_alloc;
     for (int c = 0; c < CORES; c++) core_quota[c*QUOTA_W+:QUOTA_W] = QUOTA_W'(core_quota_set[c]);
     for (int p = 0; p < PARTS; p++) begin
       part_quota[p*QUOTA_W+:QUOTA_W] = QUOTA_W'(part_quota_set[p]);
-      part_max[p*QUOTA_W+:QUOTA_W] = QUOTA_W'(part_max_set[p]);
+      part_max[p*QUOTA_W+:QUOTA_W]   = QUOTA_W'(part_max_set[p]);
     end
   endfunction
 
@@ -229,7 +229,8 @@ module tb_walk_alloc;
       bit other_part = 1'b0;
       if (!charged[w]) j.any_free = 1'b1;
       j.age[w] = charge_age[w];
-      j.movable[w] = charged[w] && cancel_ok_of(w) && !started_last[w] && !(used[charge_mq[w]] && led[charge_mq[w]]);
+      j.movable[w] = charged[w] && cancel_ok_of(w) && !started_last[w] &&
+          !(used[charge_mq[w]] && led[charge_mq[w]]);
       for (int c = 0; c < CORES; c++) if (c != charge_core[w] && core_waits[c]) other_core = 1'b1;
       for (int p = 0; p < PARTS; p++) if (p != charge_part[w] && part_waits[p]) other_part = 1'b1;
       j.over[w] = charged[w] &&
@@ -304,12 +305,19 @@ module tb_walk_alloc;
       fail("start names no single walker");
       return;
     end
-    if (!check_judge.may_start[e]) fail($sformatf("entry %0d started, not eligible in the judge cycle", e));
-    if (!check_judge.allowed[e][w]) fail($sformatf("entry %0d took walker %0d, which it may not take", e, w));
-    if (!check_valid[e][w]) fail($sformatf("entry %0d started on walker %0d after it became invalid", e, w));
+    if (!check_judge.may_start[e])
+      fail($sformatf("entry %0d started, not eligible in the judge cycle", e));
+    if (!check_judge.allowed[e][w])
+      fail($sformatf("entry %0d took walker %0d, which it may not take", e, w));
+    if (!check_valid[e][w])
+      fail($sformatf("entry %0d started on walker %0d after it became invalid", e, w));
     if (alloc_cancel != check_busy[w]) begin
-      fail($sformatf("cancel flag %0d for walker %0d, which was %s in the pick cycle", alloc_cancel, w,
-                     check_busy[w] ? "busy" : "free"));
+      fail($sformatf(
+           "cancel flag %0d for walker %0d, which was %s in the pick cycle",
+           alloc_cancel,
+           w,
+           check_busy[w] ? "busy" : "free"
+           ));
     end
     if (int'(alloc_core) != pick_core[e] || int'(alloc_part) != pick_part[e]) begin
       fail("start charged to another core or partition than its entry's");
@@ -323,7 +331,9 @@ module tb_walk_alloc;
           youngest = k;
         end
       end
-      if (youngest != w) fail($sformatf("entry %0d took walker %0d, the youngest it may take is %0d", e, w, youngest));
+      if (youngest != w)
+        fail($sformatf("entry %0d took walker %0d, the youngest it may take is %0d", e, w, youngest
+             ));
       if (!check_judge.grows[e]) swaps++;
     end
   endtask
@@ -338,23 +348,28 @@ module tb_walk_alloc;
     // Charges and counts
     for (int c = 0; c < CORES; c++) begin
       if (int'(core_count[c*COUNT_W+:COUNT_W]) != count_core(c)) begin
-        fail($sformatf("core %0d count %0d, model %0d", c, core_count[c*COUNT_W+:COUNT_W], count_core(c)));
+        fail($sformatf(
+             "core %0d count %0d, model %0d", c, core_count[c*COUNT_W+:COUNT_W], count_core(c)));
       end
     end
     for (int p = 0; p < PARTS; p++) begin
       if (int'(part_count[p*COUNT_W+:COUNT_W]) != count_part(p)) begin
-        fail($sformatf("partition %0d count %0d, model %0d", p, part_count[p*COUNT_W+:COUNT_W], count_part(p)));
+        fail($sformatf(
+             "partition %0d count %0d, model %0d", p, part_count[p*COUNT_W+:COUNT_W], count_part(p)
+             ));
       end
     end
     for (int w = 0; w < WALKERS; w++) begin
-      if (wk_charged[w] != charged[w]) fail($sformatf("walker %0d charged %0d, model %0d", w, wk_charged[w], charged[w]));
+      if (wk_charged[w] != charged[w])
+        fail($sformatf("walker %0d charged %0d, model %0d", w, wk_charged[w], charged[w]));
       if (cycle > 2 && wk_over[w] != judged.over[w]) begin
         fail($sformatf("walker %0d over %0d, model %0d", w, wk_over[w], judged.over[w]));
       end
     end
 
     // The start of the last pick
-    if (alloc_valid != pending_check) fail($sformatf("start %0d, model expected %0d", alloc_valid, pending_check));
+    if (alloc_valid != pending_check)
+      fail($sformatf("start %0d, model expected %0d", alloc_valid, pending_check));
     if (alloc_valid && pending_check) check_start();
 
     // This cycle's pick, judged in the last cycle
@@ -372,12 +387,14 @@ module tb_walk_alloc;
       end
     end
     if ((start != '0) && !pick_on) fail("walks started in two cycles in a row");
-    if ((start != '0) && expect_drop) fail("start although every eligible entry or its walker became invalid");
-    if (pick_on && (start == '0) && all_valid && !expect_drop) fail("an eligible entry whose walker is still valid was not started");
+    if ((start != '0) && expect_drop)
+      fail("start although every eligible entry or its walker became invalid");
+    if (pick_on && (start == '0) && all_valid && !expect_drop)
+      fail("an eligible entry whose walker is still valid was not started");
     if ((start == '0) && pick_on && !expect_drop && !all_valid) drops++;
     check_judge = judged;
-    pick_core = judged_core;
-    pick_part = judged_part;
+    pick_core   = judged_core;
+    pick_part   = judged_part;
     for (int w = 0; w < WALKERS; w++) begin
       check_free[w] = !judged_charged[w];
       check_busy[w] = busy_of(w);
@@ -391,7 +408,7 @@ module tb_walk_alloc;
     for (int w = 0; w < WALKERS; w++) judged_charged[w] = charged[w];
     core_quota_seen = core_quota_set;
     part_quota_seen = part_quota_set;
-    part_max_seen = part_max_set;
+    part_max_seen   = part_max_set;
     for (int e = 0; e < MQ_ENTRIES; e++) begin
       judged_core[e] = entry_core[e];
       judged_part[e] = entry_part[e];
@@ -448,7 +465,7 @@ module tb_walk_alloc;
               end
             end
           end
-          WK_CAS: if (--cas_left[w] <= 0) phase[w] = WK_RUN;
+          WK_CAS:  if (--cas_left[w] <= 0) phase[w] = WK_RUN;
           WK_DONE: begin
             if (--walker_left[w] <= 0) begin
               phase[w] = WK_IDLE;
@@ -475,7 +492,7 @@ module tb_walk_alloc;
         used[e] = 1'b1;
         waits[e] = 1'b1;
         led[e] = 1'b0;
-        entry_part[e] = miss_parts[$urandom_range(0, miss_parts.size() - 1)];
+        entry_part[e] = miss_parts[$urandom_range(0, miss_parts.size()-1)];
         entry_core[e] = $urandom_range(0, CORES - 1);
       end
     end
@@ -486,7 +503,7 @@ module tb_walk_alloc;
       end
       // A waiting entry answered and taken by a new miss at one edge
       if (used[e] && waits[e] && $urandom_range(0, 9999) < p_rewrite) begin
-        entry_part[e] = miss_parts[$urandom_range(0, miss_parts.size() - 1)];
+        entry_part[e] = miss_parts[$urandom_range(0, miss_parts.size()-1)];
         entry_core[e] = $urandom_range(0, CORES - 1);
       end
     end
@@ -505,7 +522,7 @@ module tb_walk_alloc;
     if (alloc_valid) begin
       for (int w = 0; w < WALKERS; w++) begin
         if (alloc_walker[w]) begin
-          charge_mq[w] = int'(alloc_mq);
+          charge_mq[w]   = int'(alloc_mq);
           charge_core[w] = pick_core[alloc_mq];
           charge_part[w] = pick_part[alloc_mq];
         end
@@ -522,7 +539,7 @@ module tb_walk_alloc;
 
   function automatic void set_part(int p, int quota, int maximum);
     part_quota_set[p] = quota;
-    part_max_set[p] = maximum;
+    part_max_set[p]   = maximum;
   endfunction
 
   function automatic void defaults();
@@ -595,7 +612,8 @@ module tb_walk_alloc;
     hold_walks = 1'b1;
     add_misses(1, 0, 8);
     settle(30);
-    if (held_part(1) != 2) fail($sformatf("lone partition at maximum 2 holds %0d walkers", held_part(1)));
+    if (held_part(1) != 2)
+      fail($sformatf("lone partition at maximum 2 holds %0d walkers", held_part(1)));
     if (cancels != 0) fail("walk cancelled with free walkers");
     add_misses(2, 1, 3);
     settle(20);
@@ -618,11 +636,14 @@ module tb_walk_alloc;
     start_mark = swaps;
     add_misses(0, 1, 2);
     settle(8);
-    if (held_core(1) != 1) fail($sformatf("swap at the maximum: core 1 holds %0d walkers, quota 1", held_core(1)));
+    if (held_core(1) != 1)
+      fail($sformatf("swap at the maximum: core 1 holds %0d walkers, quota 1", held_core(1)));
     if (held_part(0) != WALKERS) fail("swap changed the partition's count");
-    if (swaps != start_mark + 1) fail($sformatf("swap at the maximum: %0d swaps", swaps - start_mark));
+    if (swaps != start_mark + 1)
+      fail($sformatf("swap at the maximum: %0d swaps", swaps - start_mark));
     if (!charged[victim] || charge_core[victim] != 1) begin
-      fail($sformatf("swap at the maximum did not take core 0's youngest walk (walker %0d)", victim));
+      fail($sformatf("swap at the maximum did not take core 0's youngest walk (walker %0d)", victim
+           ));
     end
     // Core 1 is at its quota, so its second miss waits
     settle(20);
@@ -647,16 +668,35 @@ module tb_walk_alloc;
     add_misses(1, 2, WALKERS - 2);
     settle(3 * WALKERS);
     if (held_part(0) != 2 || held_part(1) != WALKERS - 2) begin
-      fail($sformatf("swap at the quota: partitions hold %0d and %0d before the test", held_part(0), held_part(1)));
+      fail($sformatf(
+           "swap at the quota: partitions hold %0d and %0d before the test",
+           held_part(
+               0
+           ),
+           held_part(
+               1
+           )
+           ));
     end
     start_mark = swaps;
     add_misses(1, 2, 2);
     add_misses(0, 1, 1);
     settle(20);
-    if (swaps != start_mark + 1) fail($sformatf("swap at the quota: %0d swaps", swaps - start_mark));
+    if (swaps != start_mark + 1)
+      fail($sformatf("swap at the quota: %0d swaps", swaps - start_mark));
     if (held_core(1) != 1 || held_part(0) != 2 || held_part(1) != WALKERS - 2) begin
-      fail($sformatf("swap at the quota: core 1 holds %0d, partitions %0d and %0d", held_core(1),
-                     held_part(0), held_part(1)));
+      fail($sformatf(
+           "swap at the quota: core 1 holds %0d, partitions %0d and %0d",
+           held_core(
+               1
+           ),
+           held_part(
+               0
+           ),
+           held_part(
+               1
+           )
+           ));
     end
     drain();
   endtask
@@ -668,14 +708,18 @@ module tb_walk_alloc;
     add_misses(1, 0, 1);
     add_misses(2, 1, 1);
     settle(16);
-    if (held_part(1) != 1 || held_part(2) != 1) fail("partitions 1 and 2 did not get a walker each");
+    if (held_part(1) != 1 || held_part(2) != 1)
+      fail("partitions 1 and 2 did not get a walker each");
     for (int e = 0; e < MQ_ENTRIES; e++) begin
       if (used[e] && entry_part[e] == 1) entry_part[e] = 3;
     end
     settle(10);
     if (int'(part_count[1*COUNT_W+:COUNT_W]) != 1 || int'(part_count[3*COUNT_W+:COUNT_W]) != 0) begin
-      fail($sformatf("partition rewrite moved counts: partition 1 %0d, partition 3 %0d",
-                     part_count[1*COUNT_W+:COUNT_W], part_count[3*COUNT_W+:COUNT_W]));
+      fail($sformatf(
+           "partition rewrite moved counts: partition 1 %0d, partition 3 %0d",
+           part_count[1*COUNT_W+:COUNT_W],
+           part_count[3*COUNT_W+:COUNT_W]
+           ));
     end
     drain();
   endtask
@@ -721,6 +765,7 @@ module tb_walk_alloc;
   } event_e;
 
   task automatic test_race(event_e ev);
+    judge_t ahead;
     int victim;
     int entry;
     int start_mark;
@@ -737,9 +782,11 @@ module tb_walk_alloc;
     if (ev == EV_STALE_EARLY) begin
       // The stale mark comes in the judge cycle, so the walker is free by
       // the pick and is taken without a cancel
-      while (!(judge().may_start[entry] && judge().allowed[entry][victim]) && guard < 20) begin
+      ahead = judge();
+      while (!(ahead.may_start[entry] && ahead.allowed[entry][victim]) && guard < 20) begin
         step();
         guard++;
+        ahead = judge();
       end
       stale_now[victim] = 1'b1;
       step();
@@ -756,8 +803,8 @@ module tb_walk_alloc;
         phase[victim] = WK_DONE;
         walker_left[victim] = 3;
       end
-      EV_STALE: stale_now[victim] = 1'b1;
-      EV_MARK: marked_left[victim] = 3;
+      EV_STALE:  stale_now[victim] = 1'b1;
+      EV_MARK:   marked_left[victim] = 3;
       EV_CAS: begin
         phase[victim] = WK_CAS;
         cas_left[victim] = 3;
@@ -767,21 +814,23 @@ module tb_walk_alloc;
         rewait_in[walker_mq[victim]] = 2;
       end
       EV_UNWAIT: waits[entry] = 1'b0;
-      EV_LEAD: led[walker_mq[victim]] = 1'b1;
-      default: ;
+      EV_LEAD:   led[walker_mq[victim]] = 1'b1;
+      default:   ;
     endcase
     step();
     step();
     if (ev == EV_FREE || ev == EV_STALE_EARLY || ev == EV_STALE) begin
       if (starts != start_mark + 1) fail($sformatf("victim not taken after event %s", ev.name()));
-      if (ev != EV_STALE && alloc_cancel_seen) fail($sformatf("victim cancelled after event %s", ev.name()));
+      if (ev != EV_STALE && alloc_cancel_seen)
+        fail($sformatf("victim cancelled after event %s", ev.name()));
     end else if (starts != start_mark) begin
       fail($sformatf("start not dropped after event %s", ev.name()));
     end
     if (ev == EV_UNWAIT) waits[entry] = 1'b1;
     if (ev == EV_CAS || ev == EV_MARK || ev == EV_LEAD || ev == EV_UNWAIT) begin
       settle(20);
-      if (held_core(1) != 1) fail($sformatf("entry not started on retry after event %s", ev.name()));
+      if (held_core(1) != 1)
+        fail($sformatf("entry not started on retry after event %s", ev.name()));
     end
     drain();
   endtask
@@ -822,7 +871,8 @@ module tb_walk_alloc;
     defaults();
     // Only partition 0 may get quota 0: two partitions at quota 0 that both
     // wait would hold each other off a free walker for good.
-    for (int p = 0; p < PARTS; p++) set_part(p, $urandom_range(p == 0 ? 0 : 1, WALKERS), $urandom_range(1, WALKERS));
+    for (int p = 0; p < PARTS; p++)
+      set_part(p, $urandom_range(p == 0 ? 0 : 1, WALKERS), $urandom_range(1, WALKERS));
     for (int c = 0; c < CORES; c++) core_quota_set[c] = $urandom_range(1, 3);
     miss_parts = '{0, 1, 2, 3};
     p_miss = 60;
@@ -834,14 +884,14 @@ module tb_walk_alloc;
       if (i % 2000 == 1999) begin
         int p = $urandom_range(0, PARTS - 1);
         set_part(p, $urandom_range(p == 0 ? 0 : 1, WALKERS), $urandom_range(1, WALKERS));
-        core_quota_set[$urandom_range(0, CORES - 1)] = $urandom_range(1, 3);
+        core_quota_set[$urandom_range(0, CORES-1)] = $urandom_range(1, 3);
       end
       step();
       foreach (used[e]) used_sum += used[e];
       foreach (charged[w]) busy_sum += charged[w];
     end
-    $display("random: %0.1f entries in use, %0.1f walkers charged on average", real'(used_sum) / cycles,
-             real'(busy_sum) / cycles);
+    $display("random: %0.1f entries in use, %0.1f walkers charged on average",
+             real'(used_sum) / cycles, real'(busy_sum) / cycles);
     drain();
   endtask
 
@@ -878,7 +928,7 @@ module tb_walk_alloc;
     defaults();
     core_quota_seen = core_quota_set;
     part_quota_seen = part_quota_set;
-    part_max_seen = part_max_set;
+    part_max_seen   = part_max_set;
     show();
     judged = judge();
     judged_prev = judged;
@@ -903,8 +953,10 @@ module tb_walk_alloc;
     $display("directed tests: %0d starts, cycle %0d", starts, cycle);
     test_random(40000);
 
-    $display("tb_walk_alloc: %0d starts, %0d cancels, %0d swaps, %0d drops", starts, cancels, swaps, drops);
-    if (starts == 0 || cancels == 0 || swaps == 0 || drops == 0) fail("no start, cancel, swap or drop seen");
+    $display("tb_walk_alloc: %0d starts, %0d cancels, %0d swaps, %0d drops", starts, cancels,
+             swaps, drops);
+    if (starts == 0 || cancels == 0 || swaps == 0 || drops == 0)
+      fail("no start, cancel, swap or drop seen");
     if (errors == 0) $display("PASS tb_walk_alloc CORES=%0d WALKERS=%0d", CORES, WALKERS);
     else $fatal(1, "FAIL tb_walk_alloc: %0d errors", errors);
     $finish;
