@@ -85,7 +85,7 @@ module skh_l2tlb_sparray (
   reg [SP_W-1:0] next_q;
 
   // Page number with the offset bits of a page size cleared
-  function [VPN_W-1:0] page_base;
+  function automatic [VPN_W-1:0] page_base;
     input [VPN_W-1:0] vpn;
     input [PGSZ_W-1:0] size;
     begin
