@@ -15,7 +15,7 @@ MODEL_PASS_TEXT = No error found
 
 # Open tools that CI needs on PATH as well: Yosys, SymbiYosys and its
 # solvers for the mutant proofs and make formal
-CI_TOOLS += verilator slang yosys sby yices yices-smt2 yosys-abc
+CI_TOOLS += verilator slang yosys sby yices yices-smt2 bitwuzla yosys-abc
 
 SHELL := /bin/bash
 .SHELLFLAGS := -euo pipefail -c

@@ -12,8 +12,8 @@ cover: mode cover
 cover: depth 4
 
 [engines]
-prove: smtbmc yices
-cover: smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 !mkdir -p small && sed -e 's/^localparam CTXT_ENTRIES = 64;/localparam CTXT_ENTRIES = 8;/' -e 's/^localparam CTXN_W = 7;/localparam CTXN_W = 4;/' include/skh_defs.vh >small/skh_defs.vh && grep -q '^localparam CTXT_ENTRIES = 8;' small/skh_defs.vh && grep -q '^localparam CTXN_W = 4;' small/skh_defs.vh

@@ -15,7 +15,7 @@ only=${P:-${1:-}}
 jobs=${FORMAL_JOBS:-2}
 limit=${FORMAL_TIMEOUT:-600}
 
-for tool in yosys sby yices-smt2 yosys-abc; do
+for tool in yosys sby yices-smt2 bitwuzla yosys-abc; do
   command -v "$tool" >/dev/null || {
     echo "formal: $tool is not on PATH"
     exit 1

@@ -57,26 +57,27 @@ module sparray_prop #(
     if (!started) assume (!rst_n);
   end
 
-  function automatic int page_shift(input logic [PGSZ_W-1:0] size);
-    case (size)
-      PGSZ_2M: page_shift = 9;
-      PGSZ_1G: page_shift = 18;
-      default: page_shift = 0;
+  // An entry maps the probed address when the address falls in its stage-1
+  // page
+  function automatic logic maps(input logic [L1E_W-1:0] entry, input logic [VPN_W-1:0] vpn);
+    logic [VPN_W-1:0] differ;
+    differ = entry[L1E_VPN_LSB+:VPN_W] ^ vpn;
+    case (entry[L1E_S1SIZE_LSB+:PGSZ_W])
+      PGSZ_2M: maps = differ[VPN_W-1:9] == '0;
+      PGSZ_1G: maps = differ[VPN_W-1:18] == '0;
+      default: maps = differ == '0;
     endcase
   endfunction
 
-  // An entry maps the probed address when it falls in its stage-1 page
   logic [L2_SP_ENTRIES-1:0] probe_left;
   logic [L2_SP_ENTRIES-1:0] scrub_left;
 
   always_comb begin
     for (int e = 0; e < L2_SP_ENTRIES; e++) begin
       logic [CTXN_W-1:0] number;
-      int shift;
       number = num_q[e*CTXN_W+:CTXN_W];
-      shift = page_shift(entry_q[e][L1E_S1SIZE_LSB+:PGSZ_W]);
       probe_left[e] = valid_q[e] && !refilled_q[e] && probe_scope_q[number] &&
-          (entry_q[e][L1E_VPN_LSB+:VPN_W] >> shift) == (probe_vpn_q >> shift);
+          maps(entry_q[e], probe_vpn_q);
       scrub_left[e] = valid_q[e] && !refilled_q[e] && number == scrub_num_q;
     end
   end

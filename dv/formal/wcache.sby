@@ -12,8 +12,8 @@ cover: mode cover
 cover: depth 8
 
 [engines]
-prove: smtbmc yices
-cover: smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 !mkdir -p small && sed -e 's/^localparam WC_S1_ENTRIES = 64;/localparam WC_S1_ENTRIES = 8;/' -e 's/^localparam WC_G_ENTRIES = 64;/localparam WC_G_ENTRIES = 8;/' include/skh_defs.vh >small/skh_defs.vh && grep -q '^localparam WC_S1_ENTRIES = 8;' small/skh_defs.vh && grep -q '^localparam WC_G_ENTRIES = 8;' small/skh_defs.vh
