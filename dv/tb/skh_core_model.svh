@@ -20,6 +20,7 @@ class skh_core_model;
   skh_lookup presenting[3];
   skh_ctx_t ctx;
   bit ctx_valid;
+  bit [200:0] ctx_driven;
 
   // Outstanding lookups by tag, ITLB and DTLB tags kept apart
   skh_lookup itlb_out[int];
@@ -97,7 +98,7 @@ class skh_core_model;
     vif.dtlb_req_store <= '0;
     vif.dtlb_req_tx <= '0;
     vif.dtlb_req_tag <= '0;
-    vif.ctx <= '0;
+    drive_ctx('0);
     sd.drive_idle();
   endfunction
 
@@ -164,6 +165,8 @@ class skh_core_model;
     itlb_out.delete();
     dtlb_out.delete();
     drive_idle_all();
+    pick_ctx();
+    drive_ctx(skh_pack_ctx(ctx));
     sd.reset_step();
   endfunction
 
@@ -315,29 +318,34 @@ class skh_core_model;
     else dtlb_next_tag = int'(item.tag);
   endfunction
 
-  // The context is shared by the lanes, so it changes only while no lane presents
-  function void present();
-    bit any_presenting;
+  // The context is shared by the lanes, so it changes only while no lane
+  // presents. The block registers ctx_i and translates a lookup with the
+  // value of the cycle before its acceptance, so a new context is driven for
+  // a cycle before the first lookup that uses it.
+  function void pick_ctx();
     skh_lookup oldest;
-    any_presenting = 1'b0;
-    for (int lane = 0; lane < 3; lane++) if (presenting[lane] != null) any_presenting = 1'b1;
-    if (!any_presenting && !hold) begin
-      for (int lane = 0; lane < 3; lane++) begin
-        if (lane_queue[lane].size() > 0) begin
-          if (oldest == null || lane_queue[lane][0].seq < oldest.seq) oldest = lane_queue[lane][0];
-        end
-      end
-      if (oldest != null) begin
-        ctx = oldest.ctx;
-        ctx_valid = 1'b1;
+    for (int lane = 0; lane < 3; lane++) begin
+      if (lane_queue[lane].size() > 0) begin
+        if (oldest == null || lane_queue[lane][0].seq < oldest.seq) oldest = lane_queue[lane][0];
       end
     end
+    if (oldest != null) begin
+      ctx = oldest.ctx;
+      ctx_valid = 1'b1;
+    end
+  endfunction
+
+  function void present();
+    bit any_presenting;
+    any_presenting = 1'b0;
+    for (int lane = 0; lane < 3; lane++) if (presenting[lane] != null) any_presenting = 1'b1;
+    if (!any_presenting && !hold) pick_ctx();
 
     for (int lane = 0; lane < 3; lane++) begin
       skh_lookup item;
       if (presenting[lane] != null || hold || lane_queue[lane].size() == 0) continue;
       item = lane_queue[lane][0];
-      if (!ctx_valid || item.ctx != ctx) continue;
+      if (!ctx_valid || item.ctx != ctx || ctx_driven != skh_pack_ctx(ctx)) continue;
       if (cycle != reset_end_cycle && chance(gap_percent)) continue;
       if (!take_tag(item)) continue;
       void'(lane_queue[lane].pop_front());
@@ -351,9 +359,23 @@ class skh_core_model;
     drive();
   endfunction
 
+  function void drive_ctx(bit [200:0] value);
+    vif.ctx <= value;
+    ctx_driven = value;
+  endfunction
+
+  // A lookup with present_ctx set shows that context while it is presented,
+  // its own having been driven in the cycle before
   function void drive();
     skh_lookup item;
-    vif.ctx <= skh_pack_ctx(ctx);
+    bit [200:0] value;
+    value = skh_pack_ctx(ctx);
+    for (int lane = 0; lane < 3; lane++) begin
+      if (presenting[lane] != null && presenting[lane].present_ctx_set) begin
+        value = skh_pack_ctx(presenting[lane].present_ctx);
+      end
+    end
+    drive_ctx(value);
     item = presenting[LANE_ITLB];
     vif.itlb_req_valid <= item != null;
     if (item != null) begin

@@ -23,6 +23,10 @@ class skh_lookup;
   bit [47:0] want_pa;
   int max_latency;
 
+  // Context shown on ctx_i while the lookup is presented, in place of its own
+  skh_ctx_t present_ctx;
+  bit present_ctx_set;
+
   longint unsigned present_cycle;
   longint unsigned accept_cycle;
   int latency;
