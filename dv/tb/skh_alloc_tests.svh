@@ -1,0 +1,862 @@
+// Two-cycle walker allocation, swaps, charged counts and port timing, included in tb_top
+
+// Cycles from a lookup's acceptance to the first read of its walk when the
+// walk can start at once: about 8 to find the L2 miss, 1 for the queue's
+// second intake cycle, 3 to walk_start_valid, 1 for the walk-cache grant
+// and 2 to the memory port, so some 16. A start dropped and judged again
+// costs two more. The bound leaves room for that and for the REQ arbiter.
+localparam int ALLOC_START_BOUND = 48;
+
+// Cycles between the two counter reads of a walker measurement
+localparam int ALLOC_SAMPLE = 96;
+
+// Walker reads and CASes outstanding at the home by core, and how long each
+// core has had more lookups out than that
+int alloc_out[MAX_CORES];
+int alloc_idle_run[MAX_CORES];
+bit alloc_monitor_on;
+bit [41:0] alloc_held_lines[$];
+
+function automatic bit is_alloc_test(string name);
+  case (name)
+    "alloc_victim_race", "alloc_swap_at_max", "alloc_swap_at_quota", "alloc_part_rewrite",
+        "alloc_swap_keeps_leader", "dtlb_full_rate", "ctx_registered":
+    return 1'b1;
+    default: return 1'b0;
+  endcase
+endfunction
+
+task automatic run_alloc_test(string name);
+  tx_setup();
+  adtx_setup();
+  build_reg_table();
+  follow_logging = 1'b1;
+  for (int c = 0; c < CORES; c++) cores[c].gap_percent = 0;
+  if (name.substr(0, 5) == "alloc_" && CORES != 4) begin
+    $fatal(1, "%s is written for four cores, so that a core can hold four miss-queue entries", name);
+  end
+  case (name)
+    "alloc_victim_race": test_alloc_victim_race();
+    "alloc_swap_at_max": test_alloc_swap_at_max();
+    "alloc_swap_at_quota": test_alloc_swap_at_quota();
+    "alloc_part_rewrite": test_alloc_part_rewrite();
+    "alloc_swap_keeps_leader": test_alloc_swap_keeps_leader();
+    "dtlb_full_rate": test_dtlb_full_rate();
+    default: test_ctx_registered();
+  endcase
+endtask
+
+task automatic alloc_monitor();
+  if (alloc_monitor_on) return;
+  alloc_monitor_on = 1'b1;
+  fork
+    forever begin
+      @(posedge clk);
+      foreach (alloc_out[c]) alloc_out[c] = 0;
+      foreach (home.block_txns[id]) begin
+        skh_home_txn txn;
+        txn = home.block_txns[id];
+        if ((txn.op == REQ_READ_ONCE || txn.op == REQ_CAS) && int'(txn.src) < CORES) begin
+          alloc_out[int'(txn.src)]++;
+        end
+      end
+      for (int c = 0; c < CORES; c++) begin
+        if (cores[c].itlb_out.num() + cores[c].dtlb_out.num() > alloc_out[c]) alloc_idle_run[c]++;
+        else alloc_idle_run[c] = 0;
+      end
+    end
+  join_none
+endtask
+
+function automatic bit alloc_waiting(int core);
+  return alloc_idle_run[core] >= WALKER_IDLE_EVIDENCE;
+endfunction
+
+// Held lines
+function automatic void alloc_hold(bit [47:0] pa);
+  home.hold_lines[pa[47:6]] = 1'b1;
+  alloc_held_lines.push_back(pa[47:6]);
+endfunction
+
+function automatic void alloc_release(bit [47:0] pa);
+  if (home.hold_lines.exists(pa[47:6])) home.hold_lines.delete(pa[47:6]);
+endfunction
+
+function automatic void alloc_release_all();
+  foreach (alloc_held_lines[i]) begin
+    if (home.hold_lines.exists(alloc_held_lines[i])) home.hold_lines.delete(alloc_held_lines[i]);
+  end
+  alloc_held_lines.delete();
+endfunction
+
+// 4 KiB pages eight apart, so that each leaf PTE has a line of its own,
+// which the home holds. The home serves the reads of one line one after
+// another, so reads of a shared line would drain slowly after the release.
+function automatic skh_va_list_t alloc_held_pages(skh_space space, bit [63:0] base, int count,
+                                                  bit [7:0] flags = PF_RWXAD);
+  skh_va_list_t vas;
+  for (int i = 0; i < count; i++) begin
+    bit [63:0] va;
+    va = base + 64'(i) * 64'h8000;
+    space.map(va, data_ppn(12), 12, flags);
+    alloc_hold(space.leaf_addr(va));
+    vas.push_back(va);
+  end
+  return vas;
+endfunction
+
+function automatic void alloc_post_all(int core, skh_ctx_t lookup_ctx, bit [63:0] vas[$],
+                                       string label);
+  foreach (vas[i]) begin
+    skh_lookup item;
+    item = cores[core].lookup(i % 2 == 0 ? LANE_DTLB0 : LANE_DTLB1, lookup_ctx, vas[i] + 64'h80,
+                              SKH_ACC_LOAD);
+    item.label = label;
+  end
+endfunction
+
+// Waits until no core's outstanding walker reads have changed for 200 cycles
+task automatic alloc_settle(string what, int bound = 20000);
+  int last[MAX_CORES];
+  int still;
+  longint unsigned start;
+  start = cycle;
+  still = 0;
+  foreach (last[c]) last[c] = alloc_out[c];
+  while (still < 200) begin
+    bit same;
+    @(posedge clk);
+    same = 1'b1;
+    foreach (last[c]) begin
+      if (alloc_out[c] != last[c]) same = 1'b0;
+      last[c] = alloc_out[c];
+    end
+    if (same) still++;
+    else still = 0;
+    if (cycle - start > longint'(bound)) begin
+      fail($sformatf("%s: walker reads still changing after %0d cycles", what, bound));
+      return;
+    end
+  end
+endtask
+
+// Walkers held by each core while nothing moves, from the walk-cycle
+// counter read twice. A count that is not a whole multiple of the cycles
+// between the reads means a walker started or ended meanwhile.
+task automatic alloc_held(string what, output int held[MAX_CORES]);
+  bit [31:0] first[MAX_CORES];
+  longint unsigned start[MAX_CORES];
+  for (int c = 0; c < CORES; c++) begin
+    start[c] = cycle;
+    reg_read(count_offset(c, COUNT_WALK_CYCLES), first[c], "walk cycles");
+  end
+  wait_cycles(ALLOC_SAMPLE);
+  for (int c = 0; c < CORES; c++) begin
+    bit [31:0] value;
+    longint unsigned span;
+    span = cycle - start[c];
+    reg_read(count_offset(c, COUNT_WALK_CYCLES), value, "walk cycles");
+    value = value - first[c];
+    held[c] = int'(longint'(value) / span);
+    if (longint'(value) % span != 0) begin
+      fail($sformatf("%s: core %0d's walk cycles rose by %0d in %0d cycles, so its walkers changed while measured",
+                     what, c, value, span));
+    end
+  end
+  $display("%s: walkers held by core %0d, %0d, %0d, %0d", what, held[0], held[1], held[2], held[3]);
+endtask
+
+function automatic void alloc_expect(string what, string who, int seen, int want);
+  if (seen != want) fail($sformatf("%s: %s holds %0d walkers, the allocation rules give %0d", what, who, seen, want));
+endfunction
+
+// First walker read of a core since log position first, within the start
+// bound of a lookup's acceptance
+task automatic alloc_expect_start(int core, int first, skh_lookup item, string what);
+  longint unsigned start;
+  start = cycle;
+  while (item.accept_cycle == 0 && cycle - start < 2000) @(posedge clk);
+  while (follow_reads(first, core) == 0 && cycle - item.accept_cycle <= ALLOC_START_BOUND) @(posedge clk);
+  for (int i = first; i < follow_log.size(); i++) begin
+    if (follow_log[i].op != REQ_READ_ONCE || follow_log[i].src != core) continue;
+    $display("%s: core %0d's first walker read %0d cycles after its lookup was accepted", what,
+             core, follow_log[i].cycle - item.accept_cycle);
+    return;
+  end
+  fail($sformatf("%s: core %0d got no walker within %0d cycles of its lookup", what, core, ALLOC_START_BOUND));
+endtask
+
+// Any core's outstanding reads above quota for grace cycles while another
+// core below its quota has a miss waiting, and the cores together above
+// maximum for grace cycles
+bit alloc_stop;
+int alloc_violations;
+
+task automatic alloc_watch(int quota, int maximum, int grace);
+  int run[MAX_CORES];
+  int total_run;
+  foreach (run[c]) run[c] = 0;
+  total_run = 0;
+  while (!alloc_stop) begin
+    int total;
+    @(posedge clk);
+    total = 0;
+    for (int c = 0; c < CORES; c++) begin
+      bit other;
+      total += alloc_out[c];
+      other = 1'b0;
+      for (int d = 0; d < CORES; d++) if (d != c && alloc_waiting(d) && alloc_out[d] < quota) other = 1'b1;
+      if (alloc_out[c] > quota && other) run[c]++;
+      else run[c] = 0;
+      if (run[c] == grace) begin
+        alloc_violations++;
+        fail($sformatf("core %0d had %0d walker requests out for %0d cycles against a quota of %0d while another core waited",
+                       c, alloc_out[c], grace, quota));
+      end
+    end
+    if (total > maximum) total_run++;
+    else total_run = 0;
+    if (total_run == grace) begin
+      alloc_violations++;
+      fail($sformatf("the partition had %0d walker requests out for %0d cycles against a maximum of %0d",
+                     total, grace, maximum));
+    end
+  end
+endtask
+
+// TR-1. Core v floods alone and holds walkers beyond its quota, and the
+// other cores' misses then take them by swaps while v's walks end, go stale
+// under shootdowns of their pages, or send CASes of clean pages, at random
+// offsets. Every answer is checked, and quotas and the maximum are watched.
+// Afterwards a swap probe for each core shows that the counts came back to
+// the truth: core j floods alone and must hold exactly the maximum, then
+// core k's misses must take two of them by swaps at once.
+typedef struct {
+  int at;
+  int core;
+  bit shootdown;
+} alloc_event_t;
+
+task automatic test_alloc_victim_race();
+  localparam int MAXIMUM = 4;
+  skh_space spaces[MAX_CORES];
+  skh_ctx_t contexts[MAX_CORES];
+  int rounds;
+  int swept;
+  int grace;
+  int next_page[MAX_CORES];
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 40;
+  ample_credits();
+  alloc_monitor();
+  reg_write(reg_offset("PART_QUOTA", 0), part_quota_value(8, MAXIMUM), "host maximum");
+  for (int c = 0; c < CORES; c++) begin
+    spaces[c] = new_space(ATP_SV39);
+    contexts[c] = with_adue(spaces[c].ctx(), 1'b1, 1'b0);
+    next_page[c] = 0;
+  end
+  grace = 160 + 40;
+  alloc_stop = 1'b0;
+  alloc_violations = 0;
+  fork
+    alloc_watch(int'(DEF_CORE_QUOTA), MAXIMUM, grace);
+  join_none
+
+  swept = 0;
+  for (int round = 0; round < rounds; round++) begin
+    int victim;
+    int delay;
+    int horizon;
+    bit [63:0] victim_vas[$];
+    alloc_event_t events[$];
+    home.latency = $urandom_range(20, 160);
+    home.rsp_gap_percent = $urandom_range(0, 30);
+    victim = round % CORES;
+
+    // Victim's walks: clean pages need a CAS, the others do not
+    for (int i = 0; i < 6; i++) begin
+      bit [63:0] va;
+      skh_lookup item;
+      bit clean;
+      va = 64'h0000_0000_4000_0000 + 64'(next_page[victim]) * 64'h1000;
+      next_page[victim]++;
+      clean = chance(50);
+      spaces[victim].map(va, data_ppn(12), 12, clean ? PF_RWX_CLEAN : PF_RWXAD);
+      victim_vas.push_back(va);
+      item = cores[victim].lookup(i % 3 == 0 ? LANE_ITLB : i % 3 == 1 ? LANE_DTLB0 : LANE_DTLB1,
+                                  contexts[victim], va + 64'h10,
+                                  i % 3 == 0 ? SKH_ACC_FETCH : chance(40) ? SKH_ACC_STORE : SKH_ACC_LOAD);
+      item.label = "victim";
+    end
+
+    // Misses of the others and shootdowns of the victim's pages, at random
+    // offsets around the time its walks run
+    delay = $urandom_range(0, 3 * home.latency);
+    horizon = delay + 6 * home.latency;
+    for (int c = 0; c < CORES; c++) begin
+      if (c == victim) continue;
+      for (int n = $urandom_range(1, 4); n > 0; n--) events.push_back('{$urandom_range(delay, horizon), c, 1'b0});
+    end
+    for (int n = $urandom_range(0, 3); n > 0; n--) events.push_back('{$urandom_range(delay, horizon), victim, 1'b1});
+    events.sort() with (item.at);
+    for (int t = 0; events.size() != 0; t++) begin
+      while (events.size() != 0 && events[0].at <= t) begin
+        alloc_event_t event_now;
+        event_now = events.pop_front();
+        if (!event_now.shootdown) begin
+          bit [63:0] va;
+          skh_lookup item;
+          int c;
+          c = event_now.core;
+          va = 64'h0000_0000_4000_0000 + 64'(next_page[c]) * 64'h1000;
+          next_page[c]++;
+          spaces[c].map(va, data_ppn(12), 12, chance(30) ? PF_RWX_CLEAN : PF_RWXAD);
+          item = cores[c].lookup(data_lane(), contexts[c], va + 64'h20, SKH_ACC_LOAD);
+          item.label = "newcomer";
+        end else begin
+          bit [63:0] va;
+          va = victim_vas[$urandom_range(victim_vas.size() - 1)];
+          void'(sd_cover((victim + 1 + $urandom_range(CORES - 2)) % CORES, SDT_ADDR_ASID,
+                         contexts[victim], va, null, "stale victim"));
+          swept++;
+        end
+      end
+      @(posedge clk);
+    end
+    wait_all_idle(40000);
+  end
+  alloc_stop = 1'b1;
+  home.latency = 60;
+  home.rsp_gap_percent = 0;
+  $display("victim race: %0d rounds, %0d shootdowns of victim pages, %0d CASes, %0d quota or maximum violations",
+           rounds, swept, home.cas_seen, alloc_violations);
+  if (home.cas_seen == 0) fail("no victim walk sent a CAS");
+  if (swept == 0) fail("no victim walk was shot down");
+
+  // Swap probes
+  for (int k = 0; k < CORES; k++) begin
+    int j;
+    int held[MAX_CORES];
+    int first;
+    skh_lookup item;
+    bit [63:0] vas[$];
+    string what;
+    j = (k + 1) % CORES;
+    what = $sformatf("probe of core %0d", k);
+    vas = alloc_held_pages(spaces[j], 64'h0000_0000_6000_0000 + 64'(k) * 64'h20_0000, 4);
+    alloc_post_all(j, contexts[j], vas, what);
+    alloc_settle(what);
+    alloc_held({what, ", owner alone"}, held);
+    for (int c = 0; c < CORES; c++) alloc_expect(what, $sformatf("core %0d", c), held[c], c == j ? MAXIMUM : 0);
+    vas = alloc_held_pages(spaces[k], 64'h0000_0000_7000_0000 + 64'(k) * 64'h20_0000, 4);
+    first = follow_log.size();
+    item = cores[k].lookup(LANE_DTLB0, contexts[k], vas[0] + 64'h80, SKH_ACC_LOAD);
+    for (int i = 1; i < 4; i++) void'(cores[k].lookup(LANE_DTLB1, contexts[k], vas[i] + 64'h80, SKH_ACC_LOAD));
+    alloc_expect_start(k, first, item, what);
+    alloc_settle(what);
+    alloc_held({what, ", after the swaps"}, held);
+    for (int c = 0; c < CORES; c++) begin
+      alloc_expect(what, $sformatf("core %0d", c), held[c], c == j || c == k ? int'(DEF_CORE_QUOTA) : 0);
+    end
+    alloc_release_all();
+    wait_all_idle();
+  end
+  min_checks = rounds * 7 + 8 * CORES;
+endtask
+
+// TR-2. Cores 0 and 1 in the host partition at a maximum of 3, cores 2 and 3
+// in partition 2 with quota 1 and maximum 3. Core 0 takes the host's three
+// walkers alone, partition 2 then takes the other three, which are younger
+// and beyond its quota, and every read is held at the home. Core 1's misses
+// must swap with core 0's youngest walk, once, and not with partition 2's.
+task automatic test_alloc_swap_at_max();
+  skh_space host;
+  skh_guest guest;
+  skh_space guest_space;
+  skh_ctx_t host_ctx;
+  skh_ctx_t guest_ctx;
+  bit [63:0] vas[$];
+  int held[MAX_CORES];
+  int first;
+  int over;
+  skh_lookup item;
+  string what;
+  what = "swap at the maximum";
+  ample_credits();
+  alloc_monitor();
+  host = new_space(ATP_SV39);
+  host_ctx = host.ctx();
+  guest = new_guest(ATP_SV39, 14'h0e2);
+  guest_space = new_space(ATP_SV39);
+  guest_ctx = guest.ctx(guest_space);
+  program_partition(0, guest.vmid, 2);
+  reg_write(reg_offset("PART_QUOTA", 0), part_quota_value(3, 3), "host quota and maximum");
+  reg_write(reg_offset("PART_QUOTA", 2), part_quota_value(1, 3), "partition 2 quota and maximum");
+  for (int c = 2; c < 4; c++) reg_write(reg_offset("CORE_QUOTA", c), 32'hF, "core quota");
+
+  // Host, core 0 alone
+  vas = alloc_held_pages(host, 64'h0000_0000_5000_0000, 4);
+  alloc_post_all(0, host_ctx, vas, what);
+  alloc_settle(what);
+
+  // Partition 2 beside it
+  for (int c = 2; c < 4; c++) begin
+    vas = alloc_held_pages(guest_space, 64'h0000_0000_5000_0000 + 64'(c) * 64'h20_0000, 4);
+    guest.identity(DATA_BASE, next_data_pa - DATA_BASE);
+    alloc_post_all(c, guest_ctx, vas, what);
+  end
+  alloc_settle(what);
+  alloc_held({what, ", before core 1"}, held);
+  alloc_expect(what, "core 0", held[0], 3);
+  alloc_expect(what, "core 1", held[1], 0);
+  alloc_expect(what, "partition 2", held[2] + held[3], 3);
+
+  // Core 1
+  vas = alloc_held_pages(host, 64'h0000_0000_5100_0000, 2);
+  first = follow_log.size();
+  item = cores[1].lookup(LANE_DTLB0, host_ctx, vas[0] + 64'h40, SKH_ACC_LOAD);
+  void'(cores[1].lookup(LANE_DTLB1, host_ctx, vas[1] + 64'h40, SKH_ACC_LOAD));
+  alloc_expect_start(1, first, item, what);
+  alloc_settle(what);
+  alloc_held({what, ", after core 1"}, held);
+  alloc_expect(what, "core 0", held[0], 2);
+  alloc_expect(what, "core 1", held[1], 1);
+  alloc_expect(what, "partition 2", held[2] + held[3], 3);
+
+  // Released, the partitions stay within their maxima to the end. A
+  // cancelled walk's read may stay out for one home latency.
+  alloc_release_all();
+  over = 0;
+  while (cores[0].pending() + cores[1].pending() + cores[2].pending() + cores[3].pending() != 0) begin
+    @(posedge clk);
+    if (alloc_out[0] + alloc_out[1] > 3 || alloc_out[2] + alloc_out[3] > 3) over++;
+    else over = 0;
+    if (over == home.latency + 40) begin
+      fail($sformatf("%s: host %0d and partition 2 %0d walker requests out, each against a maximum of 3",
+                     what, alloc_out[0] + alloc_out[1], alloc_out[2] + alloc_out[3]));
+    end
+  end
+  wait_all_idle();
+  min_checks = 4 + 2 * 4 + 2;
+endtask
+
+// TR-3. The host partition (cores 0 and 1) and partition 2 (cores 2 and 3)
+// both at quota 3 with maximum WALKERS. Core 0 takes four walkers alone,
+// partition 2 takes the two free ones and one of core 0's, and with every
+// read held both partitions sit at their quotas with misses waiting. Core
+// 1's misses must then take one of core 0's three walkers by a swap, and no
+// more. Released, core 0 keeps no more than its quota while core 1 waits.
+task automatic test_alloc_swap_at_quota();
+  skh_space host;
+  skh_guest guest;
+  skh_space guest_space;
+  skh_ctx_t host_ctx;
+  skh_ctx_t guest_ctx;
+  bit [63:0] vas[$];
+  int held[MAX_CORES];
+  int first;
+  int group[$];
+  int others[$];
+  int over_max;
+  int violations;
+  skh_lookup item;
+  string what;
+  what = "swap at the quota";
+  ample_credits();
+  alloc_monitor();
+  if (!walker_monitor_on) walker_monitor();
+  host = new_space(ATP_SV39);
+  host_ctx = host.ctx();
+  guest = new_guest(ATP_SV39, 14'h0e3);
+  guest_space = new_space(ATP_SV39);
+  guest_ctx = guest.ctx(guest_space);
+  program_partition(0, guest.vmid, 2);
+  reg_write(reg_offset("PART_QUOTA", 0), part_quota_value(3, WALKERS), "host quota");
+  reg_write(reg_offset("PART_QUOTA", 2), part_quota_value(3, WALKERS), "partition 2 quota");
+  for (int c = 2; c < 4; c++) reg_write(reg_offset("CORE_QUOTA", c), 32'hF, "core quota");
+
+  vas = alloc_held_pages(host, 64'h0000_0000_5000_0000, 4);
+  alloc_post_all(0, host_ctx, vas, what);
+  alloc_settle(what);
+  alloc_held({what, ", core 0 alone"}, held);
+  alloc_expect(what, "core 0", held[0], 4);
+
+  for (int c = 2; c < 4; c++) begin
+    vas = alloc_held_pages(guest_space, 64'h0000_0000_5000_0000 + 64'(c) * 64'h20_0000, 4);
+    guest.identity(DATA_BASE, next_data_pa - DATA_BASE);
+    alloc_post_all(c, guest_ctx, vas, what);
+  end
+  alloc_settle(what);
+  alloc_held({what, ", both partitions at quota"}, held);
+  alloc_expect(what, "core 0", held[0], 3);
+  alloc_expect(what, "partition 2", held[2] + held[3], 3);
+
+  vas = alloc_held_pages(host, 64'h0000_0000_5100_0000, 2);
+  first = follow_log.size();
+  item = cores[1].lookup(LANE_DTLB0, host_ctx, vas[0] + 64'h40, SKH_ACC_LOAD);
+  void'(cores[1].lookup(LANE_DTLB1, host_ctx, vas[1] + 64'h40, SKH_ACC_LOAD));
+  alloc_expect_start(1, first, item, what);
+  alloc_settle(what);
+  alloc_held({what, ", after core 1"}, held);
+  alloc_expect(what, "core 0", held[0], 2);
+  alloc_expect(what, "core 1", held[1], 1);
+  alloc_expect(what, "partition 2", held[2] + held[3], 3);
+
+  // Released, with more misses of both host cores once the reads of the
+  // cancelled walks have drained
+  alloc_release_all();
+  wait_cycles(2 * home.latency + 100);
+  alloc_post_all(0, host_ctx, fresh_pages(host, 64'h0000_0000_5200_0000, 24), what);
+  alloc_post_all(1, host_ctx, fresh_pages(host, 64'h0000_0000_5300_0000, 24), what);
+  group.push_back(0);
+  others.push_back(1);
+  watch_quota(group, others, int'(DEF_CORE_QUOTA), cycle + 30000, "core 0 beside core 1", over_max,
+              violations);
+  wait_all_idle();
+  min_checks = 4 + 2 * 4 + 2 + 48;
+endtask
+
+// TR-5. Guests A (cores 0 and 1) and B (cores 2 and 3) walk at full rate
+// while the partition table moves their VMIDs between partitions every few
+// dozen cycles. Afterwards, with every partition at quota and maximum 2 and
+// every read held, each partition that floods must hold exactly two
+// walkers, and with core quotas of 1 each core exactly one.
+task automatic test_alloc_part_rewrite();
+  skh_guest guests[2];
+  skh_space spaces[2];
+  int rewrites;
+  int moves;
+  int next_index[MAX_CORES];
+  if (!$value$plusargs("REWRITES=%d", rewrites)) rewrites = 60;
+  ample_credits();
+  alloc_monitor();
+  for (int vm = 0; vm < 2; vm++) begin
+    guests[vm] = new_guest(ATP_SV39, 14'(vm == 0 ? 'h0a5 : 'h0b6));
+    spaces[vm] = new_space(ATP_SV39);
+  end
+  for (int p = 0; p < REG_PARTITIONS; p++) begin
+    reg_write(reg_offset("PART_QUOTA", p), part_quota_value(2, 2), "partition quota and maximum");
+  end
+
+  // Rewrites under traffic
+  for (int c = 0; c < CORES; c++) begin
+    void'(guest_pages(guests[c / 2], spaces[c / 2], 64'h0000_0010_0000_0000 + 64'(c) * 64'h1_0000_0000, 400));
+    next_index[c] = 0;
+  end
+  moves = 0;
+  for (int n = 0; n < rewrites; n++) begin
+    int gap;
+    gap = $urandom_range(20, 200);
+    if (n % 10 == 0) home.latency = $urandom_range(30, 120);
+    for (int t = 0; t < gap; t++) begin
+      for (int c = 0; c < CORES; c++) begin
+        if (cores[c].pending() < 4) begin
+          bit [63:0] va;
+          va = 64'h0000_0010_0000_0000 + 64'(c) * 64'h1_0000_0000 + 64'(next_index[c] % 400) * 64'h1000;
+          next_index[c]++;
+          void'(cores[c].lookup(data_lane(), guests[c / 2].ctx(spaces[c / 2]), va + 64'h100, SKH_ACC_LOAD));
+        end
+      end
+      @(posedge clk);
+    end
+    for (int vm = 0; vm < 2; vm++) begin
+      int partition;
+      partition = $urandom_range(0, REG_PARTITIONS - 1);
+      if (chance(20)) reg_write(reg_offset("PART_MAP", vm), 32'h0, "partition map entry cleared");
+      else program_partition(vm, guests[vm].vmid, partition);
+      moves++;
+    end
+  end
+  wait_all_idle();
+  home.latency = 60;
+  $display("partition rewrites: %0d entry writes under traffic, lookups by core %0d, %0d, %0d, %0d",
+           moves, next_index[0], next_index[1], next_index[2], next_index[3]);
+
+  // Counts back to the truth, for two maps that between them use every partition
+  for (int map = 0; map < 2; map++) begin
+    int parts[2];
+    parts = map == 0 ? '{1, 2} : '{3, 0};
+    for (int vm = 0; vm < 2; vm++) begin
+      if (parts[vm] == 0) reg_write(reg_offset("PART_MAP", vm), 32'h0, "partition map entry cleared");
+      else program_partition(vm, guests[vm].vmid, parts[vm]);
+    end
+    for (int quota = 15; quota >= 1; quota -= 14) begin
+      int held[MAX_CORES];
+      string what;
+      what = $sformatf("partitions %0d and %0d, core quotas %0d", parts[0], parts[1], quota);
+      for (int c = 0; c < CORES; c++) reg_write(reg_offset("CORE_QUOTA", c), 32'(quota), "core quota");
+      for (int c = 0; c < CORES; c++) begin
+        bit [63:0] vas[$];
+        vas = alloc_held_pages(spaces[c / 2], 64'h0000_0020_0000_0000 + 64'(c) * 64'h1_0000_0000 +
+                               64'(map * 2 + (quota == 1 ? 1 : 0)) * 64'h20_0000, 4);
+        guests[c / 2].identity(DATA_BASE, next_data_pa - DATA_BASE);
+        alloc_post_all(c, guests[c / 2].ctx(spaces[c / 2]), vas, what);
+      end
+      alloc_settle(what);
+      alloc_held(what, held);
+      for (int vm = 0; vm < 2; vm++) begin
+        alloc_expect(what, $sformatf("partition %0d", parts[vm]), held[2 * vm] + held[2 * vm + 1], 2);
+      end
+      if (quota == 1) begin
+        for (int c = 0; c < CORES; c++) alloc_expect(what, $sformatf("core %0d", c), held[c], 1);
+      end
+      alloc_release_all();
+      wait_all_idle();
+    end
+  end
+  min_checks = 200;
+endtask
+
+// TR-6. Host partition at a maximum of 4. Core 0 holds all four walkers,
+// the youngest a plain load walk of clean page X under ADUE whose leaf read
+// the home holds. Core 1's transactional load of X follows that walk, and
+// core 2's miss then forces a swap. The swap must take another of core 0's
+// walks, so that X's walk sets A by its CAS, core 1 is answered from the
+// L2, logs nothing, and commits.
+task automatic test_alloc_swap_keeps_leader();
+  skh_space space;
+  skh_ctx_t c;
+  bit [63:0] vas[$];
+  bit [63:0] x;
+  bit [63:0] other;
+  bit [47:0] leaf;
+  bit [63:0] old;
+  bit [47:0] lines;
+  bit [1:0] status;
+  int events;
+  int first;
+  int first_cas;
+  skh_lookup follower;
+  skh_lookup newcomer;
+  skh_ad_write_t want[$];
+  string what;
+  what = "swap beside a followed walk";
+  ample_credits();
+  alloc_monitor();
+  lines = tx_area(2);
+  reg_write(reg_offset("PART_QUOTA", 0), part_quota_value(8, 4), "host maximum");
+  space = new_space(ATP_SV39);
+  c = adtx_ctx(space);
+
+  // Core 0's three older walks
+  vas = alloc_held_pages(space, 64'h0000_0000_3000_0000, 3);
+  alloc_post_all(0, c, vas, what);
+  alloc_settle(what);
+
+  // Its youngest, of X
+  x = 64'h0000_0000_3010_0000;
+  space.map(x, data_ppn(12), 12, PF_RWX_CLEAN);
+  leaf = space.leaf_addr(x);
+  adtx_watch(leaf);
+  old = mem.read64(leaf);
+  alloc_hold(leaf);
+  first = follow_log.size();
+  first_cas = home.cas_log.size();
+  void'(cores[0].lookup(LANE_DTLB0, c, x + 64'h10, SKH_ACC_LOAD));
+  follow_wait_held(leaf, what);
+  alloc_settle(what);
+
+  // Core 1's transactional follower
+  events = tx_cores[1].abort_events;
+  tx_cores[1].begin_tx();
+  tx_model.ad_lookup(1, leaf, cycle, 1'b0);
+  follower = cores[1].lookup(LANE_DTLB0, c, x + 64'h20, SKH_ACC_LOAD);
+  follower.tx = 1'b1;
+  wait_cycles(40);
+
+  // Core 2's miss forces the swap
+  other = 64'h0000_0000_3020_0000;
+  space.map(other, data_ppn(12), 12, PF_RWXAD);
+  newcomer = cores[2].lookup(LANE_DTLB0, c, other, SKH_ACC_LOAD);
+  alloc_expect_start(2, follow_log.size(), newcomer, what);
+  sd_wait_lookup(newcomer, 3000);
+  if (follower.answered) fail($sformatf("%s: core 1 answered while X's leaf read was held", what));
+
+  alloc_release(leaf);
+  sd_wait_lookup(follower, 5000);
+  void'(tx_cores[1].post(1'b1, lines, 3, 64'h5a5a));
+  tx_cores[1].end_tx(status);
+  expect_status(1, status, TXST_OK, {what, ", END"});
+  expect_no_abort(1, events, what);
+  alloc_release_all();
+  wait_all_idle();
+  want.push_back('{leaf, old, old | 64'(PF_A)});
+  ad_match(what, want, first_cas, 1'b1);
+  want_flags(leaf, PF_RWX_CLEAN | PF_A, what);
+  if (follow_line_reads(first, leaf) != 1) begin
+    fail($sformatf("%s: X's leaf was read %0d times, one walk reads it once", what,
+                   follow_line_reads(first, leaf)));
+  end
+  drain_and_compare();
+  min_checks = 3 + 3;
+endtask
+
+// TR-4. Core 0's DTLB at full rate on pages it holds, with misses held at
+// the home. With one and with two misses out both lanes must take a lookup
+// every cycle, and with three ready must be low on both lanes.
+task automatic dtlb_burst(skh_space space, bit [63:0] hits[$], int count, output skh_lookup lanes[2][$]);
+  for (int i = 0; i < count; i++) begin
+    for (int l = 0; l < 2; l++) begin
+      lanes[l].push_back(cores[0].lookup(l == 0 ? LANE_DTLB0 : LANE_DTLB1, space.ctx(),
+                                         hits[$urandom_range(hits.size() - 1)] + 64'($urandom_range(511) * 8),
+                                         chance(30) ? SKH_ACC_STORE : SKH_ACC_LOAD));
+    end
+  end
+endtask
+
+task automatic alloc_wait_accept(skh_lookup item, string what, int bound = 2000);
+  longint unsigned start;
+  start = cycle;
+  while (item.accept_cycle == 0 && cycle - start < longint'(bound)) @(posedge clk);
+  if (item.accept_cycle == 0) fail($sformatf("%s: a lookup was not accepted within %0d cycles", what, bound));
+endtask
+
+function automatic void dtlb_expect_full_rate(string what, skh_lookup lanes[2][$]);
+  int gaps;
+  gaps = 0;
+  for (int i = 0; i < lanes[0].size(); i++) begin
+    for (int l = 0; l < 2; l++) begin
+      if (lanes[l][i].accept_cycle != lanes[0][0].accept_cycle + longint'(i)) gaps++;
+    end
+  end
+  $display("%s: %0d lookups on two lanes accepted from cycle %0d to %0d", what, 2 * lanes[0].size(),
+           lanes[0][0].accept_cycle, lanes[0][$].accept_cycle > lanes[1][$].accept_cycle ?
+           lanes[0][$].accept_cycle : lanes[1][$].accept_cycle);
+  if (gaps != 0) begin
+    fail($sformatf("%s: %0d of %0d lookups not accepted in their cycle of a two-a-cycle stream",
+                   what, gaps, 2 * lanes[0].size()));
+  end
+endfunction
+
+task automatic test_dtlb_full_rate();
+  skh_space space;
+  bit [63:0] hits[$];
+  bit [63:0] misses[3];
+  bit [47:0] leaves[3];
+  skh_lookup miss_items[3];
+  skh_lookup lanes[2][$];
+  int ready_high;
+  int taken;
+  string what;
+  space = new_space(ATP_SV39);
+  hits = fresh_pages(space, 64'h0000_0000_2000_0000, 8);
+  foreach (hits[i]) void'(cores[0].lookup(i % 2 == 0 ? LANE_DTLB0 : LANE_DTLB1, space.ctx(), hits[i], SKH_ACC_STORE));
+  wait_all_idle();
+
+  // Each miss has its leaf in a line of its own
+  for (int m = 0; m < 3; m++) begin
+    misses[m] = 64'h0000_0000_2100_0000 + 64'(m) * 64'h8000;
+    space.map(misses[m], data_ppn(12), 12, PF_RWXAD);
+    leaves[m] = space.leaf_addr(misses[m]);
+    alloc_hold(leaves[m]);
+  end
+
+  for (int m = 0; m < 3; m++) begin
+    what = $sformatf("DTLB with %0d misses out", m + 1);
+    miss_items[m] = cores[0].lookup(LANE_DTLB0, space.ctx(), misses[m], SKH_ACC_LOAD);
+
+    // A core holds two miss-queue entries at eight cores, so the third miss
+    // is parked in the L2 and never reaches the home while the others are held
+    if (m < 2) follow_wait_held(leaves[m], what);
+    else alloc_wait_accept(miss_items[m], what);
+    wait_cycles(20);
+    for (int l = 0; l < 2; l++) lanes[l].delete();
+    dtlb_burst(space, hits, 40, lanes);
+    if (m < 2) begin
+      foreach (lanes[l, i]) sd_wait_lookup(lanes[l][i], 2000);
+      dtlb_expect_full_rate(what, lanes);
+      foreach (lanes[l, i]) begin
+        if (lanes[l][i].latency != 2) fail($sformatf("%s: an L1 hit answered after %0d cycles", what, lanes[l][i].latency));
+      end
+    end else begin
+      // One buffer free: nothing taken while the third miss is held
+      ready_high = 0;
+      taken = 0;
+      wait_cycles(4);
+      repeat (60) begin
+        @(posedge clk);
+        if (cores[0].vif.dtlb_req_ready !== 2'b00) ready_high++;
+      end
+      foreach (lanes[l, i]) if (lanes[l][i].accept_cycle != 0) taken++;
+      $display("%s: ready high in %0d of 60 cycles, %0d lookups taken", what, ready_high, taken);
+      if (ready_high != 0 || taken != 0) begin
+        fail($sformatf("%s: one miss buffer free, yet ready was high in %0d of 60 cycles and %0d lookups were taken",
+                       what, ready_high, taken));
+      end
+
+      // The first miss answered, the stream resumes at full rate
+      alloc_release(leaves[0]);
+      sd_wait_lookup(miss_items[0], 3000);
+      foreach (lanes[l, i]) sd_wait_lookup(lanes[l][i], 3000);
+      begin
+        skh_lookup tail[2][$];
+        for (int l = 0; l < 2; l++) for (int i = 4; i < lanes[l].size(); i++) tail[l].push_back(lanes[l][i]);
+        dtlb_expect_full_rate({what, ", after the first was answered"}, tail);
+      end
+    end
+  end
+  alloc_release_all();
+  wait_all_idle();
+  min_checks = 8 + 3 + 6 * 40;
+endtask
+
+// TR-4, context. The same address is mapped to another page in a second
+// space, and a lookup is presented with ctx_i switched to the other space in
+// the cycle it is accepted. It must be translated with the context of the
+// cycle before, first as an L1 miss and then as a hit, on every lane.
+task automatic test_ctx_registered();
+  skh_space spaces[2];
+  int core;
+  int lookups;
+  core = 1;
+  lookups = 0;
+  for (int s = 0; s < 2; s++) spaces[s] = new_space(ATP_SV39);
+
+  // Every lane and space used once before
+  for (int s = 0; s < 2; s++) begin
+    bit [63:0] va;
+    va = 64'h0000_0000_1400_0000;
+    spaces[s].map(va, data_ppn(12), 12, PF_RWXAD);
+    for (int lane = 0; lane < 3; lane++) begin
+      skh_lookup item;
+      item = cores[core].lookup(skh_lane_e'(lane), spaces[s].ctx(), va + 64'(lane) * 64'h100,
+                                lane == LANE_ITLB ? SKH_ACC_FETCH : SKH_ACC_LOAD);
+      sd_wait_lookup(item, 5000);
+      lookups++;
+    end
+  end
+
+  for (int lane = 0; lane < 3; lane++) begin
+    bit [63:0] va;
+    bit [43:0] ppns[2];
+    va = 64'h0000_0000_1500_0000 + 64'(lane) * 64'h1000;
+    for (int s = 0; s < 2; s++) begin
+      ppns[s] = data_ppn(12);
+      spaces[s].map(va, ppns[s], 12, PF_RWXAD);
+    end
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int own = 0; own < 2; own++) begin
+        skh_lookup item;
+        skh_acc_e acc;
+        skh_lane_e lane_name;
+        string what;
+        lane_name = skh_lane_e'(lane);
+        what = $sformatf("%s lookup of space %0d with ctx_i at space %0d in its cycle, %s",
+                         lane_name.name(), own, 1 - own, pass == 0 ? "miss" : "hit");
+        acc = lane == LANE_ITLB ? SKH_ACC_FETCH : SKH_ACC_LOAD;
+        item = expect_pa(core, skh_lane_e'(lane), spaces[own].ctx(), va + 64'h30, acc,
+                         page_pa(ppns[own], 12, va + 64'h30), what);
+        item.present_ctx = spaces[1 - own].ctx();
+        item.present_ctx_set = 1'b1;
+        sd_wait_lookup(item, 5000);
+        lookups++;
+        if (item.accept_cycle != item.present_cycle) begin
+          fail($sformatf("%s: accepted %0d cycles after it was presented, so the case was not made",
+                         what, item.accept_cycle - item.present_cycle));
+        end
+        if (pass == 1 && item.latency != 2) fail($sformatf("%s: answered after %0d cycles, not as an L1 hit", what, item.latency));
+      end
+    end
+  end
+  wait_all_idle();
+  min_checks = lookups;
+endtask
