@@ -171,3 +171,53 @@ specification alone.
      - medium
      - The token holder's transactional misses never follow.
      - ``top_follow_token_holder``; skh_l2tlb unit bench, the token holder's miss walked on its own
+
+Timing and core quota change review
+-----------------------------------
+
+The change to two-cycle walker allocation with charged counts, the two-cycle
+miss intake, ready from registered occupancy and the registered ``ctx_i`` was
+reviewed before its RTL was written. The top-level tests named below are
+written from the interface specification alone. Tests that the earlier
+single-cycle allocator and L1 fail are listed as known failures until the
+change lands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - TR-1
+     - The victim registered in the first allocation cycle ended its walk, went stale or sent its CAS in that cycle. The second cycle cancelled it anyway and released its walker a second time, so the core and partition counts fell one below the truth. A later release wrapped a count, and that core never got a walker again.
+     - high
+     - The second cycle cancels the victim only if it still runs the walk registered in the first cycle. A victim that has become free is taken without a cancellation, and otherwise the start is dropped and the entry is judged again. A walker whose end, stale mark and cancellation fall in one cycle is released once.
+     - ``top_alloc_victim_race`` (victim walks that end, are made stale by ADDR_ASID commands or send CASes at random offsets around swaps, with every answer checked and core quotas and the partition maximum watched, then a swap probe on every core that needs exact walker counts)
+   * - TR-2
+     - A swap at a partition's maximum took the younger walk of another partition held beyond its quota, so the partition passed its maximum, or the swap never happened.
+     - high
+     - An entry of a partition that cannot grow takes part only through a swap, and the swap takes the youngest walk of its own partition held by another core beyond that core's quota.
+     - ``top_alloc_swap_at_max`` (host partition at its maximum of 3 beside partition 2 with three younger walks beyond its quota of 1, every read held at the home: the waiting core's first read within 48 cycles and exact walker counts from the walk-cycle counters)
+   * - TR-3
+     - Two partitions were at their quotas with misses waiting in both. Core A held three walkers against a core quota of 2 while core B of the same partition waited, because neither partition could grow and no swap was made.
+     - high
+     - An entry of a partition that cannot grow is eligible when its core holds fewer walkers than its quota and another core of the partition holds a walk beyond its own quota, so core quotas hold inside every partition.
+     - ``top_alloc_swap_at_quota`` (both partitions at quota 3 with every read held, one swap and no second, then core 0 within its quota while core 1 waits)
+   * - TR-4
+     - The DTLB took lookups only every other cycle with one miss outstanding.
+     - high
+     - Ready comes from registered occupancy that counts the misses the lookups of the cycle before may take, so both lanes stay ready while two miss buffers are free. ``ctx_i`` is registered at the block edge, and a lookup is translated with its value of the cycle before acceptance.
+     - ``top_dtlb_full_rate`` (two lookups a cycle with one and with two misses held at the home, ready low on both lanes with three), ``top_ctx_registered`` (``ctx_i`` switched to another space in the acceptance cycle, as an L1 miss and as a hit, on every lane)
+   * - TR-5
+     - A rewrite of the partition table moved a VMID with walks in flight, and their releases were taken from the new partition's count.
+     - high
+     - Each walker records the core and partition it was charged to when its walk started, and the counts follow those charges, so a rewrite moves no count.
+     - ``top_alloc_part_rewrite`` (two guests walking while their PART_MAP entries move between all four partitions, then exact walker counts for every partition and core with every read held)
+   * - TR-6
+     - A swap cancelled core A's plain walk of page X that core B's transactional miss was following. B walked on its own and logged A, A's CAS then set A in memory, and B's END aborted with the A/D-conflict reason.
+     - medium
+     - A walk is never taken as a victim while it waits on its CAS or leads a following entry of another core.
+     - ``top_alloc_swap_keeps_leader`` (the followed walk is the youngest of a core at the partition's maximum when another core's miss forces a swap, and B commits with X's leaf read once and A set by one CAS)

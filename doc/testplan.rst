@@ -33,6 +33,9 @@ The bench is made of these parts:
        to the block, every cache has given the line up.
    * - core models
      - The translation side issues lookups on both DTLB lanes and the ITLB.
+       It changes ``ctx_i`` only while no lane presents, and presents the
+       first lookup of a new context a cycle after driving it, since the
+       block translates with the value of the cycle before acceptance.
        The transaction side issues BEGIN, END, ABORT and TEST, transactional
        accesses on both lanes, and plain loads and stores through the core's
        data cache. A CACHE answer is followed by a read of the core's own data
@@ -773,6 +776,104 @@ gives for the page. The PTE check of the A/D tests runs in all of them.
        the reset, lookups posted during reset are presented in the first cycle
        after it and answered right, and a later group makes one walk.
      -
+
+Walker allocation and port timing
+---------------------------------
+
+These tests check the two-cycle allocator, its swaps and charged counts, and
+the DTLB's ready and registered context. Most of them run at four cores, where
+a core can hold four miss-queue entries and so more walkers than its quota.
+To see exactly which walkers each core holds, the home holds the leaf line of
+every flooded page, so that every walk stops at its leaf read and nothing
+moves except by a cancellation or a swap. Once no core's outstanding reads
+have changed for 200 cycles, each core's walk-cycle counter (counter 15) is
+read twice, 96 cycles apart, and the rise divided by the cycles between the
+reads is the number of walkers the core holds. A rise that does not divide
+fails the test. Reads out at the home cannot be used for this, because the
+read of a cancelled walk stays held there. The expected counts follow from
+the rules of Walker allocation in the interface specification. For example,
+with the host partition at a maximum of 4 and core 1 holding all four walkers
+alone, core 0's four misses must take two of them by swaps, leaving two to
+each core.
+
+A core that waits for a walker without a swap waits as long as the lines are
+held, so a swap must also start the waiting core's walk at once. Its first
+read must reach the REQ channel within 48 cycles of its lookup's acceptance.
+From the Timing and Walker reads sections that is about 16 cycles (8 to find
+the L2 miss, 1 for the miss queue's second cycle, 3 to ``walk_start_valid``,
+1 for the walk-cache grant and 2 to the memory port), and the bound leaves
+room for a dropped start and the REQ arbiter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - test
+     - what it checks
+     - review case
+   * - ``alloc_victim_race``
+     - Host partition at quota 8 and maximum 4, core quotas 2. In each of 40
+       rounds one core misses on six pages, half of them clean under ADUE so
+       that their walks send CASes, and at random offsets within six home
+       latencies the other cores make one to four misses each while zero to
+       three ADDR_ASID commands hit the victim's pages. The home latency is
+       drawn from 20 to 160 cycles each round. Every answer is checked, and
+       no core may have more walker requests (reads and CASes) out than its
+       quota for 200 cycles while another core below its quota waits, nor
+       the cores together more than 4. Afterwards a probe on every core k:
+       core k+1 floods four held pages alone and must hold exactly 4, then
+       core k's four held misses must start within 48 cycles and leave
+       exactly 2 to each.
+     - TR-1
+   * - ``alloc_swap_at_max``
+     - Cores 0 and 1 in the host partition at quota 3 and maximum 3, cores 2
+       and 3 in partition 2 at quota 1 and maximum 3, every read held. Core 0
+       must hold 3 alone and partition 2 then 3 beside it, which are the
+       youngest walks and beyond their partition's quota. Core 1's two
+       misses must start within 48 cycles and leave core 0 with 2, core 1
+       with 1 and partition 2 with 3. Released, neither partition has more
+       than 3 reads out for longer than a home latency.
+     - TR-2
+   * - ``alloc_swap_at_quota``
+     - The host partition (cores 0 and 1) and partition 2 (cores 2 and 3) at
+       quota 3 and maximum WALKERS, every read held. Core 0 alone must hold
+       4, and with partition 2 flooding 3 of its own, partition 2 taking the
+       two free walkers and one of core 0's. Core 1's two misses must start
+       within 48 cycles and take one walker by a swap and no second. Released,
+       with 24 more misses each, core 0 keeps no more than 2 walker reads out
+       for longer than a home latency while core 1 waits.
+     - TR-3
+   * - ``alloc_part_rewrite``
+     - Two Sv39 guests over Sv39x4 on two cores each walk fresh pages while
+       their PART_MAP entries are written 60 times, 20 to 200 cycles apart,
+       with a random partition or cleared, and every partition at quota and
+       maximum 2. Afterwards, for the maps (1, 2) and (3, 0), both guests
+       flood held pages: each partition must hold exactly 2 with core quotas
+       of 15, and each core exactly 1 with core quotas of 1.
+     - TR-5
+   * - ``alloc_swap_keeps_leader``
+     - Host partition at maximum 4 under ADUE. Core 0 holds four walkers with
+       every read held, the youngest a plain load walk of clean page X. Core
+       1's transactional load of X follows it, and core 2's miss then must
+       start within 48 cycles by a swap, which must not take X's walk. When
+       X's leaf is let go, core 1 is answered, its END commits with no abort,
+       X's leaf is read once and its only write is core 0's CAS of A.
+     - TR-6
+   * - ``dtlb_full_rate``
+     - Core 0's DTLB streams 40 L1 hits on each lane, loads and stores, while
+       one and then two misses wait at the home. Both lanes must take a
+       lookup in every cycle, and every hit is answered in 2 cycles. With a
+       third miss out, ready must stay low on both lanes for 60 cycles and
+       nothing is taken, and once the first miss is answered the stream
+       resumes at two lookups a cycle.
+     - TR-4
+   * - ``ctx_registered``
+     - Two spaces map one address to different pages. On each lane, a lookup
+       of either space is presented with ``ctx_i`` at that space in the cycle
+       before and at the other space in its own cycle, first as an L1 miss
+       and then as a hit. It must be accepted at once and translated to its
+       own space's page.
+     - TR-4
 
 A/D updating tests
 ------------------
