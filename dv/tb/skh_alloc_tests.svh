@@ -1,10 +1,7 @@
 // Two-cycle walker allocation, swaps, charged counts and port timing, included in tb_top
 
-// Cycles from a lookup's acceptance to the first read of its walk when the
-// walk can start at once: about 8 to find the L2 miss, 1 for the queue's
-// second intake cycle, 3 to walk_start_valid, 1 for the walk-cache grant
-// and 2 to the memory port, so some 16. A start dropped and judged again
-// costs two more. The bound leaves room for that and for the REQ arbiter.
+// Lookup accepted to the first read of a walk that starts at once, about 16
+// cycles by the specified timing, with room for a dropped start
 localparam int ALLOC_START_BOUND = 48;
 
 // Cycles between the two counter reads of a walker measurement
@@ -186,13 +183,16 @@ task automatic alloc_expect_start(int core, int first, skh_lookup item, string w
   fail($sformatf("%s: core %0d got no walker within %0d cycles of its lookup", what, core, ALLOC_START_BOUND));
 endtask
 
-// Any core's outstanding reads above quota for grace cycles while another
-// core below its quota has a miss waiting, and the cores together above
-// maximum for grace cycles
+// Requests out above the core quota while another core below it waits, or
+// above the partition maximum, for alloc_grace cycles
 bit alloc_stop;
 int alloc_violations;
+int alloc_quota;
+int alloc_maximum;
+int alloc_grace;
 
-task automatic alloc_watch(int quota, int maximum, int grace);
+// Reads its settings from module variables, since it runs forked
+task automatic alloc_watch();
   int run[MAX_CORES];
   int total_run;
   foreach (run[c]) run[c] = 0;
@@ -205,26 +205,26 @@ task automatic alloc_watch(int quota, int maximum, int grace);
       bit other;
       total += alloc_out[c];
       other = 1'b0;
-      for (int d = 0; d < CORES; d++) if (d != c && alloc_waiting(d) && alloc_out[d] < quota) other = 1'b1;
-      if (alloc_out[c] > quota && other) run[c]++;
+      for (int d = 0; d < CORES; d++) if (d != c && alloc_waiting(d) && alloc_out[d] < alloc_quota) other = 1'b1;
+      if (alloc_out[c] > alloc_quota && other) run[c]++;
       else run[c] = 0;
-      if (run[c] == grace) begin
+      if (run[c] == alloc_grace) begin
         alloc_violations++;
         fail($sformatf("core %0d had %0d walker requests out for %0d cycles against a quota of %0d while another core waited",
-                       c, alloc_out[c], grace, quota));
+                       c, alloc_out[c], alloc_grace, alloc_quota));
       end
     end
-    if (total > maximum) total_run++;
+    if (total > alloc_maximum) total_run++;
     else total_run = 0;
-    if (total_run == grace) begin
+    if (total_run == alloc_grace) begin
       alloc_violations++;
       fail($sformatf("the partition had %0d walker requests out for %0d cycles against a maximum of %0d",
-                     total, grace, maximum));
+                     total, alloc_grace, alloc_maximum));
     end
   end
 endtask
 
-// TR-1. Core v floods alone and holds walkers beyond its quota, and the
+// Core v floods alone and holds walkers beyond its quota, and the
 // other cores' misses then take them by swaps while v's walks end, go stale
 // under shootdowns of their pages, or send CASes of clean pages, at random
 // offsets. Every answer is checked, and quotas and the maximum are watched.
@@ -243,7 +243,6 @@ task automatic test_alloc_victim_race();
   skh_ctx_t contexts[MAX_CORES];
   int rounds;
   int swept;
-  int grace;
   int next_page[MAX_CORES];
   if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 40;
   ample_credits();
@@ -254,11 +253,13 @@ task automatic test_alloc_victim_race();
     contexts[c] = with_adue(spaces[c].ctx(), 1'b1, 1'b0);
     next_page[c] = 0;
   end
-  grace = 160 + 40;
+  alloc_quota = int'(DEF_CORE_QUOTA);
+  alloc_maximum = MAXIMUM;
+  alloc_grace = 160 + 40;
   alloc_stop = 1'b0;
   alloc_violations = 0;
   fork
-    alloc_watch(int'(DEF_CORE_QUOTA), MAXIMUM, grace);
+    alloc_watch();
   join_none
 
   swept = 0;
@@ -363,7 +364,7 @@ task automatic test_alloc_victim_race();
   min_checks = rounds * 7 + 8 * CORES;
 endtask
 
-// TR-2. Cores 0 and 1 in the host partition at a maximum of 3, cores 2 and 3
+// Cores 0 and 1 in the host partition at a maximum of 3, cores 2 and 3
 // in partition 2 with quota 1 and maximum 3. Core 0 takes the host's three
 // walkers alone, partition 2 then takes the other three, which are younger
 // and beyond its quota, and every read is held at the home. Core 1's misses
@@ -439,7 +440,7 @@ task automatic test_alloc_swap_at_max();
   min_checks = 4 + 2 * 4 + 2;
 endtask
 
-// TR-3. The host partition (cores 0 and 1) and partition 2 (cores 2 and 3)
+// The host partition (cores 0 and 1) and partition 2 (cores 2 and 3)
 // both at quota 3 with maximum WALKERS. Core 0 takes four walkers alone,
 // partition 2 takes the two free ones and one of core 0's, and with every
 // read held both partitions sit at their quotas with misses waiting. Core
@@ -515,7 +516,7 @@ task automatic test_alloc_swap_at_quota();
   min_checks = 4 + 2 * 4 + 2 + 48;
 endtask
 
-// TR-5. Guests A (cores 0 and 1) and B (cores 2 and 3) walk at full rate
+// Guests A (cores 0 and 1) and B (cores 2 and 3) walk at full rate
 // while the partition table moves their VMIDs between partitions every few
 // dozen cycles. Afterwards, with every partition at quota and maximum 2 and
 // every read held, each partition that floods must hold exactly two
@@ -606,7 +607,7 @@ task automatic test_alloc_part_rewrite();
   min_checks = 200;
 endtask
 
-// TR-6. Host partition at a maximum of 4. Core 0 holds all four walkers,
+// Host partition at a maximum of 4. Core 0 holds all four walkers,
 // the youngest a plain load walk of clean page X under ADUE whose leaf read
 // the home holds. Core 1's transactional load of X follows that walk, and
 // core 2's miss then forces a swap. The swap must take another of core 0's
@@ -690,7 +691,7 @@ task automatic test_alloc_swap_keeps_leader();
   min_checks = 3 + 3;
 endtask
 
-// TR-4. Core 0's DTLB at full rate on pages it holds, with misses held at
+// Core 0's DTLB at full rate on pages it holds, with misses held at
 // the home. With one and with two misses out both lanes must take a lookup
 // every cycle, and with three ready must be low on both lanes.
 task automatic dtlb_burst(skh_space space, bit [63:0] hits[$], int count, output skh_lookup lanes[2][$]);
@@ -799,7 +800,7 @@ task automatic test_dtlb_full_rate();
   min_checks = 8 + 3 + 6 * 40;
 endtask
 
-// TR-4, context. The same address is mapped to another page in a second
+// The same address is mapped to another page in a second
 // space, and a lookup is presented with ctx_i switched to the other space in
 // the cycle it is accepted. It must be translated with the context of the
 // cycle before, first as an L1 miss and then as a hit, on every lane.
