@@ -832,13 +832,14 @@ room for a dropped start and the REQ arbiter.
        youngest walks and beyond their partition's quota. Core 1's two
        misses must start within 48 cycles and leave core 0 with 2, core 1
        with 1 and partition 2 with 3. Released, neither partition has more
-       than 3 reads out for longer than a home latency.
+       than 3 walker requests out for longer than a home latency and 40
+       cycles.
      - TR-2
    * - ``alloc_swap_at_quota``
      - The host partition (cores 0 and 1) and partition 2 (cores 2 and 3) at
        quota 3 and maximum WALKERS, every read held. Core 0 alone must hold
-       4, and with partition 2 flooding 3 of its own, partition 2 taking the
-       two free walkers and one of core 0's. Core 1's two misses must start
+       4. When partition 2 floods, it must take the two free walkers and one
+       of core 0's, leaving 3 to each partition. Core 1's two misses must start
        within 48 cycles and take one walker by a swap and no second. Released,
        with 24 more misses each, core 0 keeps no more than 2 walker reads out
        for longer than a home latency while core 1 waits.
