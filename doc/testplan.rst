@@ -823,7 +823,7 @@ room for a dropped start and the REQ arbiter.
        the cores together more than 4. Afterwards a probe on every core k:
        core k+1 floods four held pages alone and must hold exactly 4, then
        core k's four held misses must start within 48 cycles and leave
-       exactly 2 to each.
+       exactly 2 to each, and two misses of core k+2 must then get none.
      - TR-1
    * - ``alloc_swap_at_max``
      - Cores 0 and 1 in the host partition at quota 3 and maximum 3, cores 2

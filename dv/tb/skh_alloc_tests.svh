@@ -229,8 +229,9 @@ endtask
 // under shootdowns of their pages, or send CASes of clean pages, at random
 // offsets. Every answer is checked, and quotas and the maximum are watched.
 // Afterwards a swap probe for each core shows that the counts came back to
-// the truth: core j floods alone and must hold exactly the maximum, then
-// core k's misses must take two of them by swaps at once.
+// the truth: core j floods alone and must hold exactly the maximum, core
+// k's misses must take two of them by swaps at once, and a third core's
+// misses must then get none.
 typedef struct {
   int at;
   int core;
@@ -336,6 +337,7 @@ task automatic test_alloc_victim_race();
   // Swap probes
   for (int k = 0; k < CORES; k++) begin
     int j;
+    int m;
     int held[MAX_CORES];
     int first;
     skh_lookup item;
@@ -358,10 +360,22 @@ task automatic test_alloc_victim_race();
     for (int c = 0; c < CORES; c++) begin
       alloc_expect(what, $sformatf("core %0d", c), held[c], c == j || c == k ? int'(DEF_CORE_QUOTA) : 0);
     end
+
+    // A third core gets nothing: the partition is at its maximum and no
+    // core holds more than its quota
+    m = (k + 2) % CORES;
+    vas = alloc_held_pages(spaces[m], 64'h0000_0000_7800_0000 + 64'(k) * 64'h20_0000, 2);
+    alloc_post_all(m, contexts[m], vas, what);
+    wait_cycles(4 * ALLOC_START_BOUND);
+    alloc_settle(what);
+    alloc_held({what, ", third core waiting"}, held);
+    for (int c = 0; c < CORES; c++) begin
+      alloc_expect(what, $sformatf("core %0d", c), held[c], c == j || c == k ? int'(DEF_CORE_QUOTA) : 0);
+    end
     alloc_release_all();
     wait_all_idle();
   end
-  min_checks = rounds * 7 + 8 * CORES;
+  min_checks = rounds * 7 + 10 * CORES;
 endtask
 
 // Cores 0 and 1 in the host partition at a maximum of 3, cores 2 and 3
