@@ -628,6 +628,11 @@ the L1 found the miss, when no other lookup competes for its L2 bank. These
 are the figures the testbench measures. Lookups that translate without an
 entry, and non-canonical addresses, are answered in cycle 2.
 
+A miss that the L2 TLB accepts in cycle t and that misses there is merged,
+given an entry or parked in cycle t+5, and a new entry waits for a walker
+from cycle t+6. An L1 miss that needs a walk thus waits for a walker from
+cycle 8 at the earliest, counted from its lookup.
+
 Walk latency depends on memory. On top of the memory's latency, a walk spends
 three cycles between its entry starting to wait and ``walk_start_valid``, two
 between issuing each PTE read and showing it to the memory port, four between

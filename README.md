@@ -47,7 +47,8 @@ These parts are built and run at the top level for every core, with
   transactional-use marks, the TLB-capacity abort and the invalidation port.
 * The shared L2 TLB: four banks of 8-way RAM with read-modify-write fills, a
   32-entry superpage array, the 64-entry context table with one-cycle
-  retirement and a background scrubber, the 16-entry miss queue with merging,
+  retirement and a background scrubber, the 16-entry miss queue with merging
+  and a two-cycle intake of each lane's miss,
   per-core caps that bound only misses needing an entry, a replay queue for
   misses that find no room, and partition way and group masks. A miss that
   cannot merge with the oldest entry of its page and context follows it
@@ -168,6 +169,7 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Mutants | every one killed, proved equivalent or waived (two at most) | 49 rows: 44 killed, 3 proved equivalent (M007, M011, M017), 2 waived (M012, M038), none survive; M018 and M040 to M042 left the table because their lines are gone | `make mutants` |
 | Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | not measured (see Known issues) | `make coverage` |
 | make ci on a clone, eight cores | 30 minutes | 21 min 53 s for `.ci/run` with its package installs; two cores not measured | `make ci` |
+| Setup slack of the L2 TLB alone, 8 cores, 2,048 entries, unit constraints, before placement | no negative slack | worst -230.4 ps, 2,452 failing endpoints (-469.4 ps and 21,304 before the two-cycle miss intake and the registered scrub and probe); 369,704 cells, 56,124 registers | `make synth SYN_TOP=skh_l2tlb SYN_PARAMS="CORES=8 L2TLB_ENTRIES=2048" SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc"` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -712.5 ps, 41,443 failing endpoints; 1,824,936 cells, 332,185 registers, 305,845.5 um2 | `make synth` |
 | Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for skh_adupd (at four cores), skh_mport, skh_fair, skh_shoot, skh_txctl and the L2 TLB bank with its four RAM macros; other units not laid out | `make pnr` |
 | Reduced top netlist (2 cores, 512 entries, 2 walkers) | passes a top-level test, every control output known after reset from X | `top_random` passes and matches the RTL run, 208 of 208 reset checks | `make gates` |
@@ -215,7 +217,12 @@ Features and checks not complete:
 Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
 
 * Timing. The full-size build misses 1.875 ns at the slow corner before
-  placement by 712.5 ps, with 41,443 failing endpoints. Before this build's
+  placement by 712.5 ps, with 41,443 failing endpoints. The L2 TLB alone now
+  misses by 230.4 ps under the unit constraints. Its worst paths run from
+  input ports (the L1 request's context into the context-table search, and
+  a command into the table's live numbers), from the fill engine into the
+  superpage array, and from the done queue into the miss queue's
+  allocation (-106.9 ps). Before this build's
   timing work it missed by 583.5 ps with more than 100,000 failing endpoints
   (an earlier build missed by 459.5 ps). The walker pool's shared ports, the
   register block's counter events, the snoop fan-out and merged result, the
@@ -280,6 +287,12 @@ Known weaknesses of what is built:
   and fills no L2 entry, so each follower of it walks.
 * A miss never merges into, or follows, the entry whose result is at the head
   of the done path, which can cost an extra walk.
+* The rule that two entries of one page, context and walk key never both wait
+  or walk unless one follows the other holds where entries are made, and the
+  checker asserts it there. An entry that goes back to waiting (a stale
+  result at the head of the done path, a following entry whose lookup
+  misses, or a store follower released with its load leader) can still wait
+  beside such an entry made meanwhile, and both are walked.
 * A host whose partition quota is 0 beside tenants flooding at their quotas
   waits for the flood (about 11,000 cycles in `top_walk_max_host`). A
   PART_QUOTA write that gives only the quota sets the maximum to 1.
