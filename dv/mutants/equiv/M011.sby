@@ -1,9 +1,10 @@
 # M011: the default of retired_num in skh_l2tlb_ctxtab, against the context
-# table alone. The scrub number is compared only under scrub valid. Inside the
-# table it is used under scrub valid (rtl/skh_l2tlb_ctxtab.v:233), and its
-# other readers, the banks and the superpage array, match it only together
-# with scrub valid (rtl/skh_l2tlb_bank.v:368, rtl/skh_l2tlb_sparray.v:177).
-# Every other output and register is compared unmasked.
+# table alone. The scrub number is registered as scrub_num_q and compared only
+# under scrub valid. Inside the table it is used under scrub valid
+# (rtl/skh_l2tlb_ctxtab.v:207 and 243), and its other readers, the banks and
+# the superpage array, match it only together with scrub valid
+# (rtl/skh_l2tlb_bank.v:379, rtl/skh_l2tlb_sparray.v:177). Every other output
+# and register is compared unmasked.
 
 [options]
 mode bmc
