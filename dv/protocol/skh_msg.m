@@ -6,7 +6,7 @@ const
   VALUES: 2;
   QDEPTH: 2;
   THRESHOLD: 1;
-  DELAY_LIMIT: 2;
+  DELAY_LIMIT: 1;
   GRANT_TIMEOUT: 1;
   -- The token unit's retry table has eight entries, which one line and two
   -- queued requests never fill, so the model keeps one to reach a full table.
@@ -22,6 +22,10 @@ const
   -- Which holder retried each request, for the one-retrier check. It adds
   -- to the states of the three-core run, so the walker run turns it on.
   RETRIER_CHECK: false;
+  -- Data caches fetch the line at any time. Both runs turn this off, so a
+  -- cache fetches only for a transactional load that waits for it, which
+  -- keeps each run within five minutes.
+  PLAIN_READS: false;
 
   -- Protocol rules under check. Setting one to false replays the plan as
   -- first written, and the checker then finds the counterexample for it.
@@ -89,6 +93,10 @@ type
     data: Value;
     result: boolean;
     retry: boolean;
+    -- a RETRY judged and not yet reported to the token unit, and whether
+    -- the check found an entry of its own for the request
+    report: boolean;
+    report_hit: boolean;
   end;
 
   WsEntry: record
@@ -303,15 +311,15 @@ begin
   return exists e: Entry do isundefined(retry_table[e].line) end;
 end;
 
-procedure table_take(l: Line; a: Agent);
+procedure table_take(l: Line; a: Agent; hit: boolean; old: boolean);
 var done: boolean;
 begin
-  done := table_cur_hit(l, a);
+  done := hit;
   for e: Entry do
     if !done & isundefined(retry_table[e].line) then
       retry_table[e].line := l;
       retry_table[e].agent := a;
-      retry_table[e].old := false;
+      retry_table[e].old := old;
       done := true;
     end;
   end;
@@ -462,6 +470,54 @@ begin
     undefine s;
     s.result := false;
     s.retry := false;
+    s.report := false;
+  end;
+end;
+
+-- Snoop check of one core and its act on the merged result
+
+procedure check_snoop(c: Core; l: Line);
+var vrd: Verdict;
+var saved: BlockSnoop;
+begin
+  vrd := judge(c, l);
+  snoop[c][l].verdict := vrd;
+  if vrd = VrdData then
+    snoop[c][l].data := core[c].ws[l].data;
+  end;
+  if vrd = VrdRetry & isundefined(core[c].timer) then
+    core[c].timer := 0;
+  end;
+  if vrd = VrdRetry then
+    snoop[c][l].report := true;
+    snoop[c][l].report_hit := table_cur_hit(l, snoop[c][l].requester);
+    -- one holder transaction only retries a request
+    if RETRIER_CHECK then
+      if !isundefined(home[l].cur.retrier) then
+        if home[l].cur.retrier != c | home[l].cur.retrier_gone then
+          error "request retried by a second holder";
+        end;
+      end;
+      home[l].cur.retrier := c;
+      home[l].cur.retrier_gone := false;
+    end;
+  end;
+  if !MERGE_BEFORE_ACT then
+    saved := snoop[c][l];
+    act(c, l, false);
+    snoop[c][l] := saved;
+  end;
+end;
+
+procedure take_result(c: Core; l: Line);
+begin
+  if MERGE_BEFORE_ACT then
+    act(c, l, snoop[c][l].retry);
+  else
+    undefine snoop[c][l];
+    snoop[c][l].result := false;
+    snoop[c][l].retry := false;
+    snoop[c][l].report := false;
   end;
 end;
 
@@ -551,6 +607,7 @@ begin
       undefine snoop[c][l];
       snoop[c][l].result := false;
       snoop[c][l].retry := false;
+      snoop[c][l].report := false;
       cache[c][l].state := CacheI;
       undefine cache[c][l].data;
       cache[c][l].fill := false;
@@ -675,6 +732,7 @@ ruleset c: Core do
 
     rule "cache miss"
       room(l) & cache[c][l].state = CacheI & !cache[c][l].fill
+      & (PLAIN_READS | (!isundefined(core[c].cache_read) & core[c].cache_read = l))
     ==>
     begin
       cache[c][l].fill := true;
@@ -699,55 +757,18 @@ ruleset c: Core do
       enqueue(l, block_agent(c), WriteBack, core[c].ws[l].data);
     end;
 
-    -- Snoop check and merged result
-
-      rule "snoop check"
-      !isundefined(snoop[c][l].op) & isundefined(snoop[c][l].verdict) & !snoop[c][l].result
-    ==>
-    var vrd: Verdict;
-    var saved: BlockSnoop;
-    begin
-      vrd := judge(c, l);
-      snoop[c][l].verdict := vrd;
-      if vrd = VrdData then
-        snoop[c][l].data := core[c].ws[l].data;
-      end;
-      if vrd = VrdRetry & isundefined(core[c].timer) then
-        core[c].timer := 0;
-      end;
-      if vrd = VrdRetry then
-        if RETRY_TABLE then
-          table_take(l, snoop[c][l].requester);
-        end;
-        -- one holder transaction only retries a request
-        if RETRIER_CHECK then
-          if !isundefined(home[l].cur.retrier) then
-            if home[l].cur.retrier != c | home[l].cur.retrier_gone then
-              error "request retried by a second holder";
-            end;
-          end;
-          home[l].cur.retrier := c;
-          home[l].cur.retrier_gone := false;
-        end;
-      end;
-      if !MERGE_BEFORE_ACT then
-        saved := snoop[c][l];
-        act(c, l, false);
-        snoop[c][l] := saved;
-      end;
-    end;
-
-    rule "snoop result"
-      snoop[c][l].result
+    -- the set reports its RETRY to the token unit a cycle after the check.
+    -- The report uses the check's lookup, and an entry it takes is old if
+    -- the holder has released since.
+    rule "retry report"
+      snoop[c][l].report
     ==>
     begin
-      if MERGE_BEFORE_ACT then
-        act(c, l, snoop[c][l].retry);
-      else
-        undefine snoop[c][l];
-        snoop[c][l].result := false;
-        snoop[c][l].retry := false;
+      snoop[c][l].report := false;
+      if RETRY_TABLE then
+        table_take(l, snoop[c][l].requester, snoop[c][l].report_hit, !core[c].holder);
       end;
+      undefine snoop[c][l].report_hit;
     end;
 
   end;
@@ -777,8 +798,11 @@ end;
 -- Token, granted to any requester (covers round-robin)
 
 ruleset c: Core do
+  -- a grant comes two cycles after a release at the earliest, so never
+  -- before the report of a RETRY judged by the last holder
   rule "token grant"
     isundefined(grant) & token_req[c]
+    & forall d: Core do forall l: Line do !snoop[d][l].report end end
   ==>
   begin
     grant := c;
@@ -826,10 +850,37 @@ ruleset l: Line do
     home[l].phase := HomeSnoop;
   end;
 
+  -- Every core judges a snoop in the cycle after its broadcast and acts on
+  -- the merged result in the cycle it arrives, so each is one step here. A
+  -- core that holds its check for its commit judges after the commit step.
+  rule "snoop checks"
+    exists c: Core do
+      !isundefined(snoop[c][l].op) & isundefined(snoop[c][l].verdict) & !snoop[c][l].result
+    end
+  ==>
+  begin
+    for c: Core do
+      if !isundefined(snoop[c][l].op) & isundefined(snoop[c][l].verdict) & !snoop[c][l].result then
+        check_snoop(c, l);
+      end;
+    end;
+  end;
+
+  rule "snoop results"
+    exists c: Core do snoop[c][l].result end
+  ==>
+  begin
+    for c: Core do
+      if snoop[c][l].result then
+        take_result(c, l);
+      end;
+    end;
+  end;
+
   -- skh_mport waits for every verdict before any core acts
   rule "home merge"
     home[l].phase = HomeSnoop & caches_done(l)
-    & forall c: Core do !isundefined(snoop[c][l].verdict) end
+    & forall c: Core do !isundefined(snoop[c][l].verdict) & !snoop[c][l].report end
   ==>
   var retry: boolean;
   var data: boolean;

@@ -3,10 +3,13 @@
 const
   DELAY_LIMIT: 3;
   RESNOOP: 2;
-  MERGE_MAX: 2;
+  -- the merged result comes from a register, two cycles after the verdict
+  -- at the earliest and one cycle later while another core holds its check
+  MERGE_MIN: 2;
+  MERGE_MAX: 3;
   INVAL_MAX: 4;
   QDEPTH: 2;
-  AGE_MAX: DELAY_LIMIT + 2 * (2 * RESNOOP + INVAL_MAX + 3 + MERGE_MAX);
+  AGE_MAX: DELAY_LIMIT + 2 * (2 * RESNOOP + INVAL_MAX + 4 + MERGE_MAX);
 
   -- Protocol rules under check. Setting one to false replays the plan as
   -- first written, and the checker then finds the counterexample for it.
@@ -67,8 +70,11 @@ var
   ws_data: Value;
   id_busy: boolean;
   load: LoadStage;
+  fan: SnoopIn;
   s0: SnoopIn;
   s1: VerdictReg;
+  -- a RETRY judged in the last cycle, reported to the token unit in this one
+  report: boolean;
   holder: boolean;
   timer: 0..DELAY_LIMIT;
 
@@ -141,13 +147,6 @@ end;
 -- who gave the last RETRY: 0 another core's holder transaction, 1 our
 -- holder transaction, 2 an earlier one of ours, 3 an earlier one of another
 -- core
-function holder_id(ours: boolean): 0..3;
-begin
-  if ours then
-    return 1;
-  end;
-  return 0;
-end;
 
 -- Core helpers
 
@@ -282,8 +281,10 @@ begin
   undefine ws_data;
   id_busy := false;
   undefine load;
+  undefine fan;
   undefine s0;
   undefine s1;
+  report := false;
   holder := false;
   undefine timer;
   res_valid := false;
@@ -326,6 +327,22 @@ ruleset op: CoreOp; v: Value; take_token: boolean do
   begin
     had_res := res_valid;
     retry := res_retry;
+
+    -- the RETRY of the last cycle takes its retry-table entry now, as if
+    -- in the judging cycle
+    if report then
+      report := false;
+      if cur.retried then
+        if cur.retrier != 1 then
+          error "request retried by a second holder";
+        end;
+      end;
+      cur.retried := true;
+      cur.retrier := 1;
+      if isundefined(cur.age) then
+        cur.age := 0;
+      end;
+    end;
 
     -- decision and snoop hold from start-of-cycle state
     decide := tx = TxEnd & ws != WsPend & isundefined(load);
@@ -371,6 +388,9 @@ ruleset op: CoreOp; v: Value; take_token: boolean do
       if vrd = VrdRetry & isundefined(timer) then
         timer := 0;
       end;
+      if vrd = VrdRetry then
+        report := true;
+      end;
       undefine s0;
       if !MERGE_BEFORE_ACT then
         -- act on our own verdict at once
@@ -385,6 +405,12 @@ ruleset op: CoreOp; v: Value; take_token: boolean do
       end;
     elsif !isundefined(s1.wait) & !had_res then
       s1.wait := s1.wait + 1;
+    end;
+
+    -- the broadcast register feeds the snoop input register
+    if !isundefined(fan.op) & isundefined(s0.op) then
+      s0 := fan;
+      undefine fan;
     end;
 
     -- merged result
@@ -584,9 +610,10 @@ end;
 
 procedure send_snoop(op: SnpOp; who: Who);
 begin
-  assert isundefined(s0.op) & isundefined(s1.verdict) "snoop sent before the last one finished";
-  s0.op := op;
-  s0.who := who;
+  assert isundefined(fan.op) & isundefined(s0.op) & isundefined(s1.verdict)
+    "snoop sent before the last one finished";
+  fan.op := op;
+  fan.who := who;
   phase := HomeSnoop;
 end;
 
@@ -640,7 +667,7 @@ end;
 ruleset third_retry: boolean do
   rule "merge"
     phase = HomeSnoop & !isundefined(s1.verdict) & !res_valid & !cache_inval
-    & isundefined(s0.op)
+    & isundefined(s0.op) & s1.wait >= MERGE_MIN & !report
     & (!third_retry | (!holder & (isundefined(cur.age) | cur.age < DELAY_LIMIT)
                        & (!RETRY_TABLE | !cur.retried | cur.retrier = 0)))
   ==>
@@ -655,13 +682,16 @@ ruleset third_retry: boolean do
 
     if retry then
       r := cur;
+      if s1.verdict != VrdRetry then
+        if r.retried & r.retrier != 0 then
+          error "request retried by a second holder";
+        end;
+        r.retrier := 0;
+        r.retried := true;
+      end;
       if isundefined(r.age) then
         r.age := 0;
-      elsif r.retrier != holder_id(s1.verdict = VrdRetry) then
-        error "request retried by a second holder";
       end;
-      r.retrier := holder_id(s1.verdict = VrdRetry);
-      r.retried := true;
       if RETRY_TO_BACK then
         r.holder_behind := false;
         queue[count] := r;
