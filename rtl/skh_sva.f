@@ -18,5 +18,6 @@ rtl/sva/skh_shoot_chk.sv
 rtl/sva/skh_txctl_chk.sv
 rtl/sva/skh_txset_chk.sv
 rtl/sva/skh_walk_chk.sv
+rtl/sva/skh_walk_stale_chk.sv
 rtl/sva/skh_wcache_array_chk.sv
 rtl/sva/skh_wcache_chk.sv

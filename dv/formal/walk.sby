@@ -1,0 +1,27 @@
+# Walker: covered walks neither fill nor answer fillable before a re-read,
+# one walker with the abort inputs of two cores, bounded to 20 cycles
+
+[tasks]
+bounded
+cover
+
+[options]
+bounded: mode bmc
+bounded: depth 20
+cover: mode cover
+cover: depth 20
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I include -G CORES=2 skh_walk_ad.v skh_walk_engine.v walk_prop.sv --top skh_walk_engine
+prep -top skh_walk_engine
+memory_map
+opt -fast
+
+[files]
+include ../../rtl/include
+../../rtl/skh_walk_ad.v
+../../rtl/skh_walk_engine.v
+walk_prop.sv
