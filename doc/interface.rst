@@ -1111,27 +1111,26 @@ How the acknowledge is proved
 
 The acknowledge rule above is too large to prove on the whole block, so we
 split it into properties of single units. Each is stated on its own unit with
-every input free except for the assumptions in the table, at two cores and
-at sizes cut down as far as the logic allows (``make formal``). Each property
-also appears as a concurrent assertion in the unit's bound checker, so every
-simulation checks it as well. The shootdown unit's, the L1's and the context
-table's properties are proved. The walk caches' proof has not finished, the
-superpage array's proof does not run, and the walker pool's property has
-neither a proof nor an assertion yet. The README gives the state of each.
+every input free except for the assumptions in the table, at two cores and at
+sizes cut down as far as the logic allows, and ``make formal`` proves them all.
+Each property also appears as a concurrent assertion in the unit's bound
+checker, so every simulation checks it as well.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 44 40
+   :widths: 14 40 26 20
 
    * - unit
      - property
      - assumes of its neighbours
+     - proof
    * - shootdown unit
      - A command is acknowledged only in the cycle after the L1 of every core,
        the L2 and the walker pool have answered it, and an error ack goes only
        to a command that was never broadcast.
      - Each target answers each broadcast command once, with its tag, at any
        time after the broadcast.
+     - two cores, PDR
    * - L1 TLB
      - The answer comes exactly three cycles after the broadcast, with its tag.
        After the apply cycle no valid entry is in the command's scope, except a
@@ -1140,6 +1139,8 @@ neither a proof nor an assertion yet. The README gives the state of each.
        the shootdown reason in the next cycle, one cycle before the answer.
      - Refills carry pages of 4 KiB, 2 MiB or 1 GiB. The L2 answers no refill
        that a command applied up to the refill's answer cycle covers.
+     - entry array at four entries and two lanes, k-induction; answer timing
+       on the whole TLB with both arrays cut out, PDR
    * - L2 context table
      - After the apply cycle of an ASID, VMID, GPA or GLOBAL command, no number
        of an entry in its scope is live, and after GLOBAL no entry is valid. A
@@ -1148,6 +1149,8 @@ neither a proof nor an assertion yet. The README gives the state of each.
        cycle retired it. A valid entry has a live number of its own, and no two
        valid entries share a key.
      - None.
+     - eight entries (one a partition group), 16 numbers, two lookup ports,
+       k-induction of depth 1
    * - L2 superpage array
      - After a probe no valid entry of a number in the probe's scope maps the
        probed address, after a scrub no valid entry has the scrubbed number, and
@@ -1155,33 +1158,65 @@ neither a proof nor an assertion yet. The README gives the state of each.
        edge.
      - The fill engine writes only live numbers, and drops a fill whose
        context a command matched from its search to its write.
+     - eight entries (one a partition group), 16 numbers, k-induction of
+       depth 1
    * - walk caches
      - After the apply cycle no valid entry is in the command's scope. No fill
        presented up to the apply cycle is written after it, and a lookup whose
        compare or select meets the apply cycle answers a miss.
      - The walkers present no fill of a walk that a command made stale.
-   * - walker pool
-     - A walk in the command's scope is stale from the apply cycle, and neither
-       fills nor offers a fillable result until it has re-read its PTEs after
-       the apply cycle.
-     - Walk-cache answers after the apply cycle, as the walk-cache property
-       gives.
+     - eight entries in each cache (one a partition group), two walkers,
+       k-induction of depth 3
+   * - walker
+     - From the apply cycle of a command that covers its walk, the walker
+       offers no result with fill set until it has issued a PTE read after the
+       apply cycle or gone back to the start of the walk. Until then it
+       presents no walk-cache fill either, unless the command is an address
+       command.
+     - The done port offers a walker only its own result, takes only an
+       offered one and keeps offering it until it is taken.
+     - one walker with the abort inputs of two cores, bounded to 20 cycles
+       from reset
 
-Together these give the rule. When the issuer sees the acknowledge, every L1
-has cleared the entries in scope two cycles earlier, and any refill it took
-since was answered by the L2 after the L2's apply cycle. A retired context
-number can no longer be reached by a lookup, so the L2 banks and the superpage
-array cannot hit an entry of the command's contexts, and the number is handed
-out again only after the scrubber has cleared its entries. An address command
-reaches the superpage array through the probe and the banks through their
-probe of one row. The walk caches hold nothing in scope, and no stale walk
-fills them or the L2. Every marked entry in scope raised the abort one cycle
-before the L1's answer, and the transaction controller takes it at that edge
-unless the transaction has already passed its commit decision, which is the
-case described under Service and acknowledge.
+A command covers a walk when the walk is in the command's scope by the last
+column of the shootdown table and holds something the command could have
+changed: a PTE read or in flight, or a walk-cache entry of a kind the command
+clears. An address command covers a walk only while the walk's deepest
+stage-1 PTE could be the leaf that maps the address, as described above, so a
+table PTE that was in flight at its apply cycle may still be filled into the
+stage-1 walk cache. A walk that has read nothing, such as one that found its
+whole translation in the G-stage walk cache, has nothing to re-read and is
+not covered by a command that leaves that cache alone.
 
-The banks' probe and scrub, the L2 pipeline's stale marks, the fill engine
-and the walker pool are checked by simulation only.
+Together these give the rule. The shootdown unit acknowledges a command only
+after every L1, the L2 and the walker pool have answered it, and each of them
+answers only after its apply cycle. When the issuer sees the acknowledge,
+every L1 has cleared the entries in scope two cycles earlier, and any refill
+it took since was answered by the L2 after the L2's apply cycle. A retired
+context number can no longer be reached by a lookup, so the L2 banks and the
+superpage array cannot hit an entry of the command's contexts, and the number
+is handed out again only after the scrubber has cleared its entries. An
+address command reaches the superpage array through the probe and the banks
+through their probe of one row. The walk caches hold nothing in scope after
+the apply cycle and drop every fill that meets it. A covered walk fills
+neither the walk caches nor the L2 until it has read its PTEs again after the
+apply cycle, and those reads go through walk caches that hold nothing in
+scope, so every PTE it then uses was read after the command. Every marked
+entry in scope raised the abort one cycle before the L1's answer, and the
+transaction controller takes it at that edge unless the transaction has
+already passed its commit decision, which is the case described under Service
+and acknowledge.
+
+The walk caches' assumption is the walker's property, and the L1's assumption
+about refills is the L2 pipeline's watch of offered results, which simulation
+checks. The done port is that of ``skh_walk``, whose checker asserts that an
+offered result stays offered, unchanged, until it is taken. The walker's proof is bounded: it shows that no trace of up to 20
+cycles from reset breaks the property, which is long enough for a walk to be
+loaded, hit in the walk caches, read a PTE, be made stale in any state and
+re-read, but it is not a proof for every length.
+
+The banks' probe and scrub, the L2 pipeline's stale marks and the fill engine
+are checked by simulation only.
 
 Cluster channels
 ----------------
