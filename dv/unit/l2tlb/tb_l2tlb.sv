@@ -2570,6 +2570,7 @@ module tb_l2tlb;
     int page;
     int k;
     int leader;
+    int shift;
     int met_answer;
     int met_command;
     quiet_knobs();
@@ -2578,10 +2579,18 @@ module tb_l2tlb;
     met_command = 0;
 
     // The leader's answer: a transactional miss of another core that
-    // compared as a follower must not follow an entry that has gone
-    for (int offset = -8; offset <= 8; offset++) begin
+    // compared as a follower must not follow an entry that has gone. The
+    // miss is sent against the release of the leader's result. The first try
+    // moves it by the distance between its S4 and the leader's answer, and
+    // later ones by a cycle toward it, since both move a little from try to
+    // try.
+    shift = 0;
+    for (int attempt = 0; attempt < 16; attempt++) begin
       string phase;
-      phase = $sformatf("intake, leader answers at offset %0d", offset);
+      longint answered_at;
+      longint s4_at;
+      bit missed;
+      phase = $sformatf("intake, leader answers, try %0d", attempt);
       requests.delete();
       page = fresh_page(k, 1'b0);
       hold_done = 1'b1;
@@ -2589,22 +2598,42 @@ module tb_l2tlb;
       wait_walks(k, page, walks_of(k, page) + 1, phase);
       leader = -1;
       for (int e = 0; e < MQ_ENTRIES; e++) if (dut.u_mq.state_q[e] == 3'd2) leader = e;
-      if (offset < 0) begin
+      answered_at = -1;
+      fork
+        begin
+          int waited = 0;
+          while (!(dut.dn_accept && int'(dut.dn_mq) == leader) && waited < 400) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (waited < 400) answered_at = cycle + 1;
+        end
+      join_none
+      if (shift < 0) begin
         requests.push_back(issue(1, k, page, 1'b1, 0));
-        settle(-offset);
+        settle(-shift);
         hold_done = 1'b0;
       end else begin
         hold_done = 1'b0;
-        settle(offset);
+        settle(shift);
         requests.push_back(issue(1, k, page, 1'b1, 0));
       end
       wait_accepted(requests[1], phase);
-      before_cycle(requests[1].accepted + INTAKE_SECOND);
-      if (dut.dn_accept && int'(dut.dn_mq) == leader && dut.s4_miss[lane_of(requests[1])]) begin
-        met_answer++;
-      end
+      s4_at = requests[1].accepted + INTAKE_FIRST;
+      before_cycle(s4_at + 1);
+      missed = dut.s4_miss[lane_of(requests[1])];
       foreach (requests[i]) wait_answer(requests[i], phase);
       wait_idle(phase);
+      if (debug) begin
+        $display("[%0d] %s: S4 in %0d, leader answered in %0d, missed %0d", cycle, phase, s4_at,
+                 answered_at, missed);
+      end
+      if (answered_at == s4_at && missed) met_answer++;
+      if (answered_at >= 0 && answered_at - s4_at > -20 && answered_at - s4_at < 20) begin
+        if (attempt == 0) shift = shift + int'(answered_at - s4_at);
+        else if (answered_at > s4_at) shift++;
+        else if (answered_at < s4_at) shift--;
+      end
     end
 
     // A command that changes the page of a walk that the miss merges into
