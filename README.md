@@ -257,6 +257,10 @@ Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
   when the flooded context makes no lookups, and 63.3% when it also walks,
   because the flooded context's stale walks hold walkers. The first figure
   moves with timing: it was 12.1% with the L1 change that was taken out.
+* `top_sd_tx_random_w8`, since the L2 TLB takes misses in two cycles. A
+  snoop hits a committed write-set line that is draining and is answered
+  ACK_DATA, which the interface specification requires, but the test keeps
+  the home model's check that every snoop is answered ACK.
 * Lookups under the shootdown latency test's command rate, measured in an
   earlier build: with ASID and VMID commands every few cycles each walk is
   made stale about nine times, and of 225 lookups 153 took more than 40
