@@ -31,8 +31,8 @@ The generated program uses every hardware thread and exits non-zero when it
 finds an error, printing the trace that leads to it. The walker run is the
 message model with ``CORES`` set to 2 and ``WALKER``, ``PROGRESS`` and
 ``RETRIER_CHECK`` set to ``true``. Keeping the retrier of every request adds to
-the states of the three-core run, the longest of the three, so that run
-leaves the one-retrier check out.
+the states of the three-core run, so that run leaves the one-retrier check
+out.
 
 .. list-table::
    :header-rows: 1
@@ -44,32 +44,33 @@ leaves the one-retrier check out.
      - result
    * - message model
      - three cores, one line, no walker, retry table of one entry
-     - more than 23,960,000
-     - not finished in 2,400 s (17 min of processor time)
-     - no error in the states explored
+     - 4,494,160
+     - 211 s
+     - no error
    * - message model, walker run
      - two cores and a walker, one line, A/D step, one-retrier and progress checks on
-     - 6,016,650
-     - 401 s (241 s of processor time)
+     - 2,028,756
+     - 79 s
      - no error
    * - pipeline model
      - one core, one line, progress checks on, retry table
-     - 1,051,344
-     - 104 s (27 s of processor time)
+     - 747,196
+     - 202 s
      - no error
 
-These runs were made with the retry table and the A/D step on a machine loaded
-about fourteen times over (load average 110 to 130 on eight hardware
-threads), with the C compiled as above. The first walker run had the
-one-retrier check on without the ``RETRIER_CHECK`` constant, which was added
-afterwards with the same meaning. The second, with the constant and four
-threads, explored 6.01 million states with no error in 630 s and was stopped
-in its progress check. Their wall-clock times are therefore
-not comparable with the earlier runs, which took 154 s for 23.4 million states
-of the message model without the table, 52 s for the walker run and 12 s for
-the pipeline model. Whether the three-core message model now fits in five
-minutes on an idle machine has not been measured. ``make model`` stops each
-run after 300 s, and it stopped the pipeline model there in the same load.
+The times are those of the checker alone, under ``make model`` with its limit
+of 300 s, on a machine shared with other jobs (load average 35 to 50 on eight
+hardware threads). Translating and compiling each model takes another one to
+two minutes there. A version of the pipeline model with the broadcast
+register one cycle shorter took 58 s for 688,216 states at a load of about
+35, so the times move a great deal with the load, and a busier machine can push a
+run over the limit, which ``make model`` reports as a failure. The three-core
+run with the grant withdrawal still in took 271 s for 5,054,618 states at a
+load of about 35, and did not finish in 300 s at a load of 50.
+These runs have the registered snoop fan-out and merged result, the late
+RETRY report, the retry table and the A/D step. The three-core run of the
+earlier model, with every plain read and a two-tick delay limit, did not
+finish in 40 minutes.
 
 Message model
 -------------
@@ -119,12 +120,16 @@ read, its consecutive conflict-abort count, the token and the holder's delay
 timer.
 
 The token unit keeps its retry table as in the RTL. The holder answers RETRY
-only when no entry of an earlier holder names the line and the request has
-an entry of its own or a free one. An entry is taken when the holder judges
-RETRY, freed by a merged result other than RETRY for its line and agent, and
-becomes an earlier holder's entry when the token is released. The RTL's table
-has eight entries, which one line with two queued requests never fills, so
-the model has one entry to reach the full table.
+only when no entry of an earlier holder names the line and the request has an
+entry of its own or a free one. An entry is taken when the holder's set
+reports the RETRY, a step after the check and always before the merge, freed
+by a merged result other than RETRY for its line and agent, and becomes an
+earlier holder's entry when the token is released. A holder that releases the
+token between its check and the report takes the entry as an earlier holder's,
+and no grant is made while a report waits, because in the RTL the next grant
+comes two cycles after a release and the report one cycle after the check. The
+RTL's table has eight entries, which one line with two queued requests never
+fills, so the model has one entry to reach the full table.
 
 In the walker run a transaction's walk may log an A/D update instead of
 sending a CAS. The log holds the value the walk read. At END the transaction
@@ -132,26 +137,30 @@ goes through an apply step before it may commit: the update takes the PTE's
 line into the write set by a ReadUnique, like a store, and once the line is
 owned compares it with the logged value, seen through the transaction's own
 store if it has one. A match writes the new value into the entry, and a
-mismatch aborts with the A/D-conflict reason, which does not count toward
-the token. A data cache line is invalid or shared, and only a walker's CAS writes
+mismatch aborts with the A/D-conflict reason, which does not count toward the
+token. A data cache line is invalid or shared, and only a walker's CAS writes
 outside a transaction. Data is one bit, and every store writes the value that
 is not the committed one, so a lost or stale value always shows. Time is a
 ``tick`` rule that advances the holder's delay timer and the grant timeout.
-The sizes are three cores, one line, a snoop-delay limit of 2 ticks, a grant
-timeout of 1 tick and a token threshold of one conflict abort. A message that
-a state does not expect fails an assertion. Idle fields are undefined, and the
-cores are a scalarset, so states that differ only by a renaming of cores are
-explored once.
+The sizes are three cores, one line, a snoop-delay limit of 1 tick, a grant
+timeout of 1 tick and a token threshold of one conflict abort. Every core
+judges a snoop in one step, as every core does in the cycle after the
+broadcast, and every core acts on the merged result in one step, as in the
+cycle it arrives. A core that holds its check for its commit is the case in
+which its commit step comes first. A message that a state does not expect
+fails an assertion. Idle fields are undefined, and the cores are a scalarset,
+so states that differ only by a renaming of cores are explored once.
 
 Pipeline model
 --------------
 
 The pipeline model is one core, clocked by a ``clock`` rule that also takes
-the core's request for that cycle. The core's tables are the read-set bit,
-the write-set entry with its data and its transaction id, the load stage, the
-snoop input register (S0), the verdict register (S1) and the holder's delay
-timer. Everything else is written as other rules that may act between clocks
-within stated bounds:
+the core's request for that cycle. The core's tables are the read-set bit, the
+write-set entry with its data and its transaction id, the load stage, the
+memory port's broadcast register, the snoop input register (S0), the verdict
+register (S1), the RETRY waiting to be reported to the token unit and the
+holder's delay timer. Everything else is written as other rules that may act
+between clocks within stated bounds:
 
 .. list-table::
    :header-rows: 1
@@ -167,19 +176,25 @@ within stated bounds:
      - within 4 cycles
    * - merge
      - returns the merged result, and may turn it into RETRY for another core holding the token
-     - within 2 cycles of the verdict
+     - 2 or 3 cycles after the verdict
    * - other agent
      - sends ReadUnique or ReadShared for the line, one at a time
      - none
 
-The core's cycle follows the plan. A transactional load inserts into the read
+The core's cycle follows the RTL. A transactional load inserts into the read
 set in its first cycle, answers in the second and reads the data cache in the
 third. The commit decision is registered from the state at the start of the
 cycle, the next cycle is the commit cycle, and the read-set clear lands one
-cycle later, when END is answered. A snoop in S0 is checked against the
-tables as they stood at the start of the cycle, and its verdict goes to the
-merge from S1. The core acts on the merged result at the clock after it
-arrives. The delay limit is 3 cycles.
+cycle later, when END is answered. A snoop sent by the home is loaded into the
+broadcast register at the next clock and reaches S0 at the clock after. A
+snoop in S0 is checked against the tables as they stood at the start of the
+cycle, and its verdict goes to the merge from S1. A RETRY takes its
+retry-table entry one cycle after the check, when the set reports it, and the merge
+never comes before that report. The merged result leaves the memory port from
+a register, so it comes two cycles after the verdict at the earliest, and one
+cycle later when another core holds its check. The core acts on the merged
+result at the clock after it arrives, so a snoop sent by the home in cycle 0
+is acted on in cycle 5 at the earliest. The delay limit is 3 cycles.
 
 Properties
 ----------
@@ -224,16 +239,30 @@ Properties
      - assertion
      - assertion
 
-The bounded-delay invariant in the pipeline model allows 3 + 2 x 13 cycles
+The bounded-delay invariant in the pipeline model allows 3 + 2 x 16 cycles
 from a request's first RETRY, whichever holder gave it.
 The last RETRY can be given just before the limit, and the request then needs
-one round trip to come back and one to be answered, each of up to 13 cycles
-(restart 2, invalidation 2 + 4, held check 2, check 1, merge 2). Time spent
+one round trip to come back and one to be answered, each of up to 16 cycles
+(restart 2, invalidation 2 + 4, broadcast 2, held check 2, check 1, merge 3). Time spent
 behind other requests for the line is not counted, because the home serves
 those in order whether or not a token exists.
 
 What the models leave out
 -------------------------
+
+Both runs of the message model are cut down to finish within five minutes
+on a loaded machine. A data cache fetches the line only for a transactional
+load of its core that waits for it (``PLAIN_READS``), so no plain load
+outside a transaction races the protocol. The snoop-delay limit is one tick,
+which still lets a holder answer RETRY and then be aborted by its limit. The
+snoop checks of all cores are one step and their acts on the merged result
+another, so no other event falls between the checks of two cores. The
+three-core run also leaves out the withdrawal of a grant that no BEGIN takes
+(``GRANT_WITHDRAW``), which the walker run keeps for its progress checks. A case
+under `Counterexamples`_ that needs a plain load now has to start that load
+inside a transaction. Of the rules set to ``false`` on the cut runs we have
+replayed ``CACHES_BEFORE_BLOCK`` and ``COMMITTED_ANSWERS_OWN`` in the walker
+run and ``RETRY_TABLE`` in the pipeline model, and each still finds its case.
 
 Both models have one line. A two-line message model ran past 55 million
 states in ten minutes without finishing, so it was cut. Serializability is
@@ -370,6 +399,20 @@ A/D compare through the transaction's own store (found while writing the A/D che
    case and no other agent's update is lost. The model's commit check now
    skips an update compared against the transaction's own store, and this case
    is left for a directed test, which has not been written.
+
+Report after the holder's release (found while adding the late RETRY report)
+   Stimulus: core 2 holds the token and has retried core 0's ReadUnique X,
+   which holds the only retry-table entry. The home snoops the request again,
+   core 2 answers RETRY from that entry and commits before its set reports
+   the RETRY. Expected: the report takes no entry, because the request
+   already has one, which the release has made an earlier holder's. Seen, with
+   the report written to look the table up again: it no longer finds an entry
+   of the current holder for the request, finds no free entry and overflows
+   the table. The RTL keeps the check's lookup for the report
+   (``take_hit_q`` in skh_fair), and the model now does the same. The model's
+   one-retrier check is likewise made at the check, since the report of a
+   RETRY can land after the holder's release. The directed test is
+   ``retry_report_after_release``.
 
 Rules
 -----

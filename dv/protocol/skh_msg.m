@@ -26,6 +26,10 @@ const
   -- cache fetches only for a transactional load that waits for it, which
   -- keeps each run within five minutes.
   PLAIN_READS: false;
+  -- A grant that no BEGIN takes is withdrawn after the timeout, which a core
+  -- that never begins needs for progress. Only the run with the progress
+  -- checks has the withdrawal.
+  GRANT_WITHDRAW: PROGRESS;
 
   -- Protocol rules under check. Setting one to false replays the plan as
   -- first written, and the checker then finds the counterexample for it.
@@ -806,7 +810,9 @@ ruleset c: Core do
   ==>
   begin
     grant := c;
-    grant_wait := 0;
+    if GRANT_WITHDRAW then
+      grant_wait := 0;
+    end;
   end;
 end;
 

@@ -9,7 +9,7 @@ const
   MERGE_MAX: 3;
   INVAL_MAX: 4;
   QDEPTH: 2;
-  AGE_MAX: DELAY_LIMIT + 2 * (2 * RESNOOP + INVAL_MAX + 4 + MERGE_MAX);
+  AGE_MAX: DELAY_LIMIT + 2 * (2 * RESNOOP + INVAL_MAX + 5 + MERGE_MAX);
 
   -- Protocol rules under check. Setting one to false replays the plan as
   -- first written, and the checker then finds the counterexample for it.
@@ -70,7 +70,10 @@ var
   ws_data: Value;
   id_busy: boolean;
   load: LoadStage;
+  -- a snoop leaves the home into the broadcast register at a clock, and
+  -- reaches S0 at the next
   fan: SnoopIn;
+  fan_loaded: boolean;
   s0: SnoopIn;
   s1: VerdictReg;
   -- a RETRY judged in the last cycle, reported to the token unit in this one
@@ -282,6 +285,7 @@ begin
   id_busy := false;
   undefine load;
   undefine fan;
+  fan_loaded := false;
   undefine s0;
   undefine s1;
   report := false;
@@ -408,9 +412,12 @@ ruleset op: CoreOp; v: Value; take_token: boolean do
     end;
 
     -- the broadcast register feeds the snoop input register
-    if !isundefined(fan.op) & isundefined(s0.op) then
+    if fan_loaded & isundefined(s0.op) then
       s0 := fan;
       undefine fan;
+      fan_loaded := false;
+    elsif !isundefined(fan.op) then
+      fan_loaded := true;
     end;
 
     -- merged result

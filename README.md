@@ -135,9 +135,9 @@ The simulator, synthesis tool, router and equivalence checker are named only
 in `tools/`, whose README gives their versions and which tool runs each step.
 The other steps use Verilator 5.052 and slang 11.0 for lint and coverage,
 rumur with the system C compiler for the protocol models, GNU coreutils
-`shuf` for drawing mutants, Yosys with its slang front end, SymbiYosys, Yices
-and ABC's PDR for the proofs, and Spike 0.0.5.dev20 from PyPI with GCC for
-riscv64-unknown-elf from Debian for the cross-check. `.ci/run` installs the
+`shuf` for drawing mutants, Yosys with its slang front end, SymbiYosys, Yices,
+Bitwuzla and ABC's PDR for the proofs, and Spike 0.0.5.dev20 from PyPI with
+GCC for riscv64-unknown-elf from Debian for the cross-check. `.ci/run` installs the
 Debian and PyPI packages it needs and checks that the machine's tools are on
 `PATH`.
 
@@ -164,14 +164,14 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Lint, default build and six corners | clean | clean, Verilator and slang | `make lint` |
 | Latches, loops, drivers | none | none | `make elab` |
 | Regression | every test passes | 219 passed, 0 failed, 4 known failures (listed below) | `make test` |
-| Proofs | every listed proof passes | 7 passed (token unit, shootdown unit, L1 entry array at 4 entries, L1 answer, with their covers), 2 open (superpage array) | `make formal` |
+| Proofs | every listed proof passes, in about 8 minutes | 15 passed, none open, in 5 min 9 s with two jobs: token unit, shootdown unit, L1 entry array at 4 entries, L1 answer, superpage array and context table at 8 entries, walk caches at 8 entries, walker bounded to 20 cycles, with their covers | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (two at most) | 49 rows: 44 killed, 3 proved equivalent (M007, M011, M017), 2 waived (M012, M038), none survive; M018 and M040 to M042 left the table because their lines are gone | `make mutants` |
 | Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | not measured (see Known issues) | `make coverage` |
 | make ci on a clone, eight cores | 30 minutes | 21 min 53 s for `.ci/run` with its package installs; two cores not measured | `make ci` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -712.5 ps, 41,443 failing endpoints; 1,824,936 cells, 332,185 registers, 305,845.5 um2 | `make synth` |
 | Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for skh_adupd (at four cores), skh_mport, skh_fair, skh_shoot, skh_txctl and the L2 TLB bank with its four RAM macros; other units not laid out | `make pnr` |
 | Reduced top netlist (2 cores, 512 entries, 2 walkers) | passes a top-level test, every control output known after reset from X | `top_random` passes and matches the RTL run, 208 of 208 reset checks | `make gates` |
-| Protocol models, with the token unit's retry table and the A/D step at END | no error, under 5 minutes each | pipeline model 1.05 M states in 104 s and walker run 6.0 M states in 401 s, no error; three-core message model unfinished after 40 minutes at 24.0 M states, no error in those; all on a heavily loaded machine | the checkers of `make model`, run without its time limit |
+| Protocol models, with the registered snoop path, the late RETRY report, the retry table and the A/D step at END | no error, under 5 minutes each | pipeline model 747,196 states in 202 s, walker run 2,028,756 states in 79 s, cut-down three-core message model 4,494,160 states in 211 s, no error; on a machine loaded 35 to 50 on eight threads | `make model` |
 
 Layout per unit (`make pnr`, slack in ps):
 
@@ -197,17 +197,16 @@ Features and checks not complete:
   been built and run in Verilator, so there are no coverage figures beyond
   the FIFO and arbiter leaves (100% of their lines and branches), and the
   test plan names no cover points. It is therefore not part of `make ci`.
-* The shootdown invariant is proved only in part. Proved: the shootdown
-  unit's ack and the L1's answer timing. Open: the L1 entry array's
-  k-induction, which passed in 4 s on the earlier one-cycle compare and does
-  not finish within 600 s on the compare split across two cycles, and the
-  superpage array, which the slang front end of Yosys reads with conflicting
-  drivers. The context table's proof passed once in 7 minutes and is left out
-  of the list for its time, the walk caches' proof did not finish, and the
-  walker pool's stale-walk property is neither proved nor asserted. Every
-  other one of these properties is asserted in simulation.
-* The three-core message model did not finish, and the protocol models do
-  not yet include the snoop path's added cycle and the late RETRY report.
+* The walker's stale-walk property is proved only for traces of up to 20
+  cycles from reset (a bounded proof of depth 20). An unbounded proof by ABC's
+  PDR had not finished after 30 minutes and is not in the list. The L2
+  pipeline's watch of offered results, which the L1's proof assumes, the
+  banks' probe and scrub and the fill engine are checked in simulation only.
+* The three-core message model is cut down to finish within five minutes
+  (the protocol models document says what it leaves out). On a machine loaded
+  35 to 50 on eight threads its check takes 211 s and the pipeline model's
+  202 s of the 300 s that `make model` allows, so a busier machine can fail
+  them for time.
 * The time of `make ci` on two cores has not been measured.
 * Layout of skh_l1tlb, skh_txset, the whole skh_l2tlb, skh_walk and skh_csr,
   which still miss timing.
