@@ -1164,7 +1164,8 @@ checker, so every simulation checks it as well.
      - After the apply cycle no valid entry is in the command's scope. No fill
        presented up to the apply cycle is written after it, and a lookup whose
        compare or select meets the apply cycle answers a miss.
-     - The walkers present no fill of a walk that a command made stale.
+     - The walkers present no fill of a walk that a command covers, except
+       a table PTE that an address command does not order.
      - eight entries in each cache (one a partition group), two walkers,
        k-induction of depth 3
    * - walker
@@ -1210,10 +1211,11 @@ and acknowledge.
 The walk caches' assumption is the walker's property, and the L1's assumption
 about refills is the L2 pipeline's watch of offered results, which simulation
 checks. The done port is that of ``skh_walk``, whose checker asserts that an
-offered result stays offered, unchanged, until it is taken. The walker's proof is bounded: it shows that no trace of up to 20
-cycles from reset breaks the property, which is long enough for a walk to be
-loaded, hit in the walk caches, read a PTE, be made stale in any state and
-re-read, but it is not a proof for every length.
+offered result stays offered, unchanged, until it is taken. The walker's
+proof is bounded: no trace of up to 20 cycles from reset breaks the property.
+That is long enough for a walk to be loaded, read a PTE, be covered by a
+command and offer its result (7 cycles in the cover trace) or issue its
+re-read (10 cycles), but it is not a proof for every length.
 
 The banks' probe and scrub, the L2 pipeline's stale marks and the fill engine
 are checked by simulation only.
