@@ -1806,8 +1806,8 @@ only while core ``c``'s set shows no request to the memory port and waits for
 no ReadUnique data, and waits in its walker's place meanwhile. While a compare-and-set of core ``c`` is shown to the memory
 port or waits for its answer, every request of the set is held back
 (``set_req_hold`` of ``skh_adupd`` masks the set's request valid toward the
-memory port). The hold covers WriteBacks as well, so that it comes straight
-from a register, and it never withdraws a request already shown.
+memory port). The hold covers WriteBacks as well, so that it comes from
+registers through a few gates, and it never withdraws a request already shown.
 
 A compare-and-set to a line of the core's own write set would abort the
 transaction, so the lines of the log get one more rule. From the cycle after
@@ -1829,12 +1829,15 @@ to its start or gives up its walker) and which walkers begin a new walk
 pulses ``ad_drop`` only after its last update was answered, and only when
 its walk has logged an update since it was allocated. Each log entry keeps
 the walker that made it and whether that walk alone made it. The entry is
-shared once an update of another walker merges into it, and it is no longer
-the walk's own once its walker pulses ``ad_start``. While the log is in the
-logging phase, ``ad_drop`` removes every entry that is the walk's own, in the
-same cycle, so a deferred update handled in that cycle already finds the
-place free and no entry to merge with. Entries handed over, or in a log
-past ``ad_apply``, are never removed.
+shared once an update of another walker merges into it. ``skh_adupd``
+registers both pulses and acts on them in the cycle after the pulse. In that
+cycle an entry stops being the walk's own when its walker pulsed
+``ad_start``, and, while the log is still in the logging phase, ``ad_drop``
+removes every entry that is the walk's own. A deferred update handled in that
+cycle already finds the place free and no entry to merge with, while one
+handled in the pulse cycle itself can still merge and so share the entry,
+which then stays. Entries handed over, or in a log past ``ad_apply``, are
+never removed.
 
 Shootdown broadcast
 ~~~~~~~~~~~~~~~~~~~

@@ -163,9 +163,12 @@ module skh_adupd #(
     end
   end
 
+  wire head_load = !head_valid_q || req_pop;
+  wire [REQ_W-1:0] head_next = spare_valid_q ? spare_q : req_in;
+
   always @(posedge clk) begin
-    if (!head_valid_q || req_pop) begin
-      head_q <= spare_valid_q ? spare_q : req_in;
+    if (head_load) begin
+      head_q <= head_next;
       if (spare_valid_q && req_take) begin
         spare_q <= req_in;
       end
@@ -277,7 +280,7 @@ module skh_adupd #(
   // A CAS waits while its core's set shows a request or has a ReadUnique out,
   // and the set's requests wait while a CAS of the core is out, because the
   // set would take the CAS's snoop for that of its own ReadUnique. The hold
-  // covers WriteBacks too, so that it comes from a register alone.
+  // covers WriteBacks too, so that it comes from registers alone.
   wire head_cas = req_valid && !req_log;
   wire head_free = !(|((cas_hold | ru_busy) & core_sel));
 
@@ -444,53 +447,61 @@ module skh_adupd #(
     end
   end
 
-  // Compare value and core of the answered CAS
+  // Compare value of the answered CAS
   reg [PTE_VALUE_W-1:0] rsp_cmp;
-  reg [CORE_W-1:0] rsp_core;
 
   always @(*) begin
-    rsp_cmp  = {PTE_VALUE_W{1'b0}};
-    rsp_core = {CORE_W{1'b0}};
+    rsp_cmp = {PTE_VALUE_W{1'b0}};
     for (w = 0; w < WALKERS; w = w + 1) begin
       if (rsp_walker == w[WK_W-1:0]) begin
-        rsp_cmp  = out_cmp_q[w];
-        rsp_core = out_core_q[w];
+        rsp_cmp = out_cmp_q[w];
       end
     end
   end
 
-  // CASes of each core shown or out
-  localparam CAS_CNT_W = WK_W + 1;
+  // Restarts and new walks, registered at the input
+  // The pulses come from the walkers' shootdown checks and the allocator, and
+  // each clears state in every entry of every log, so we take them a cycle
+  // late. A walker pulses either one only with no update outstanding, and its
+  // next update reaches a log two cycles later at the earliest.
+  reg [WALKERS-1:0] drop_q;
+  reg [WALKERS-1:0] start_q;
 
-  generate
-    for (gc = 0; gc < CORES; gc = gc + 1) begin : g_cas_count
-      reg [CAS_CNT_W-1:0] count_q;
-      wire up = cas_move && (move_core == gc);
-      wire down = mp_rsp_valid_i && (rsp_core == gc);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          count_q <= {CAS_CNT_W{1'b0}};
-        end else if (up && !down) begin
-          count_q <= count_q + 1'b1;
-        end else if (down && !up) begin
-          count_q <= count_q - 1'b1;
-        end
-      end
-
-      assign set_req_hold_o[gc] = count_q != {CAS_CNT_W{1'b0}};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_q  <= {WALKERS{1'b0}};
+      start_q <= {WALKERS{1'b0}};
+    end else begin
+      drop_q  <= wk_drop_i;
+      start_q <= wk_start_i;
     end
-  endgenerate
+  end
 
   // Deferred logs
+  // Each log works from its own copy of the head, loaded only with requests
+  // of its core, so the head's fields do not fan out to every entry of every
+  // log. The copy of the head's core always equals the head.
+  wire [CORE_W-1:0] next_core = head_next[REQ_W-2-WK_W-:CORE_W];
   wire [CORES*ADS_W-1:0] log_status;
   reg [ADS_W-1:0] log_status_sel;
 
   generate
     for (gc = 0; gc < CORES; gc = gc + 1) begin : g_log
       reg [WALKERS-1:0] out_mine;
+      reg [WK_W-1:0] copy_walker_q;
+      reg [PA_W-1:0] copy_addr_q;
+      reg [PTE_VALUE_W-1:0] copy_old_q;
+      reg [PTE_VALUE_W-1:0] copy_new_q;
       integer m;
 
+      always @(posedge clk) begin
+        if (head_load && (next_core == gc)) begin
+          copy_walker_q <= head_next[REQ_W-2-:WK_W];
+          copy_addr_q   <= head_next[2*PTE_VALUE_W+:PA_W];
+          copy_old_q    <= head_next[PTE_VALUE_W+:PTE_VALUE_W];
+          copy_new_q    <= head_next[0+:PTE_VALUE_W];
+        end
+      end
 
       always @(*) begin
         for (m = 0; m < WALKERS; m = m + 1) begin
@@ -498,16 +509,19 @@ module skh_adupd #(
         end
       end
 
+      // A CAS of the core shown or out holds the set
+      assign set_req_hold_o[gc] = (cas_valid_q && (cas_core_q == gc)) || (|out_mine);
+
       skh_adupd_log #(
           .WALKERS(WALKERS)
       ) u_log (
           .clk(clk),
           .rst_n(rst_n),
           .log_valid_i(log_take && !head_dead && core_sel[gc]),
-          .log_walker_i(req_walker),
-          .log_addr_i(req_addr),
-          .log_old_i(req_old),
-          .log_new_i(req_new),
+          .log_walker_i(copy_walker_q),
+          .log_addr_i(copy_addr_q),
+          .log_old_i(copy_old_q),
+          .log_new_i(copy_new_q),
           .log_status_o(log_status[gc*ADS_W+:ADS_W]),
           .abort_req_o(tx_abort_req_o[gc]),
           .abort_reason_o(tx_abort_reason_o[gc*ABR_W+:ABR_W]),
@@ -520,14 +534,14 @@ module skh_adupd #(
           .ts_addr_o(ts_addr_o[gc*PA_W+:PA_W]),
           .ts_cmp_o(ts_cmp_o[gc*PTE_VALUE_W+:PTE_VALUE_W]),
           .ts_new_o(ts_new_o[gc*PTE_VALUE_W+:PTE_VALUE_W]),
-          .cas_addr_i(req_addr),
+          .cas_addr_i(copy_addr_q),
           .cas_hold_o(cas_hold[gc]),
           .shown_valid_i(cas_valid_q && (cas_core_q == gc)),
           .shown_addr_i(cas_addr_q),
           .out_valid_i(out_mine),
           .out_line_i(out_line_q),
-          .walk_drop_i(wk_drop_i),
-          .walk_start_i(wk_start_i),
+          .walk_drop_i(drop_q),
+          .walk_start_i(start_q),
           .park_valid_i(head_park ? ({{(WALKERS - 1) {1'b0}}, 1'b1} << req_walker) : {WALKERS{1'b0}}),
           .park_line_equal_i(park_line_equal),
           .park_hold_o(park_hold[gc*WALKERS+:WALKERS])

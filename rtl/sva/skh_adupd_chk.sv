@@ -216,8 +216,8 @@ module skh_adupd_chk #(
         wk_rsp_status_o
     );
 
-  // The log drops a restarted walk's entries at once, so the restart must
-  // come after the walk's last update was answered
+  // The log drops a restarted walk's entries in the next cycle, so the
+  // restart must come after the walk's last update was answered
   a_drop_idle :
   assert property ((wk_drop_i & busy_q) == '0)
   else $error("walk restart with an A/D request of its walker outstanding");

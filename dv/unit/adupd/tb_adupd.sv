@@ -232,6 +232,10 @@ module tb_adupd;
   logic [WALKERS-1:0] p_drop;
   logic [WALKERS-1:0] p_start;
 
+  // Restart and new-walk pulses act in the cycle after they are shown
+  logic [WALKERS-1:0] pp_drop;
+  logic [WALKERS-1:0] pp_start;
+
   function automatic void log_clear(int c);
     for (int e = 0; e < ADLOG_ENTRIES; e++) m_log[c][e].valid = 1'b0;
   endfunction
@@ -280,10 +284,10 @@ module tb_adupd;
       // Entries of restarted walks go first, in the logging phase only
       if (m_phase[c] == PH_LOG) begin
         for (int e = 0; e < ADLOG_ENTRIES; e++) begin
-          if (m_log[c][e].valid && m_log[c][e].own && p_drop[m_log[c][e].owner]) begin
+          if (m_log[c][e].valid && m_log[c][e].own && pp_drop[m_log[c][e].owner]) begin
             m_log[c][e].valid = 1'b0;
             n_drops++;
-          end else if (m_log[c][e].valid && p_drop[m_log[c][e].owner]) begin
+          end else if (m_log[c][e].valid && pp_drop[m_log[c][e].owner]) begin
             n_kept++;
           end
         end
@@ -345,7 +349,7 @@ module tb_adupd;
         if (e == written) begin
         end else if (e == merged && m_log[c][e].owner != log_walker) begin
           m_log[c][e].own = 1'b0;
-        end else if (p_start[m_log[c][e].owner]) begin
+        end else if (pp_start[m_log[c][e].owner]) begin
           m_log[c][e].own = 1'b0;
         end
       end
@@ -500,6 +504,8 @@ module tb_adupd;
     p_ts_new   <= ts_new;
     p_drop     <= wk_drop;
     p_start    <= wk_start;
+    pp_drop    <= p_drop;
+    pp_start   <= p_start;
   end
 
   // Home answers and port readiness, driven after the edge
@@ -1140,6 +1146,42 @@ module tb_adupd;
     request(0, 1'b1, c, pte_addr(4), mem_read(pte_addr(4)), mem_read(pte_addr(4)) | BIT_D, status);
     pulse_drop(0);
     expect_handed(c, 0, "restart that logs nothing");
+    tx_commit(c);
+
+    // A restart acts in the cycle after its pulse. Another walker's update
+    // of the PTE handled in that cycle finds the place free and logs only
+    // its own bits.
+    tx_begin(c);
+    handed[c].delete();
+    request(0, 1'b1, c, pte_addr(3), v0, v0 | BIT_A, status);
+    fork
+      send(1, 1'b1, c, pte_addr(3), v0, v0 | BIT_D);
+      pulse_drop(0);
+    join
+    wait_answer(1, 50, status);
+    expect_status("update handled as the restart acts", status, ADS_OK);
+    expect_handed(c, 1, "update handled as the restart acts");
+    if (handed[c].size() == 1 && handed[c][0].want !== (v0 | BIT_D))
+      fail("update handled as the restart acts merged into the dropped entry");
+    tx_commit(c);
+
+    // One handled in the pulse cycle still merges, which shares the entry,
+    // so the restart keeps it
+    tx_begin(c);
+    handed[c].delete();
+    request(0, 1'b1, c, pte_addr(3), v0, v0 | BIT_A, status);
+    fork
+      send(1, 1'b1, c, pte_addr(3), v0, v0 | BIT_D);
+      begin
+        @(posedge clk);
+        pulse_drop(0);
+      end
+    join
+    wait_answer(1, 50, status);
+    expect_status("update handled in the restart's pulse cycle", status, ADS_OK);
+    expect_handed(c, 1, "update handled in the restart's pulse cycle");
+    if (handed[c].size() == 1 && handed[c][0].want !== (v0 | BIT_A | BIT_D))
+      fail("update handled in the restart's pulse cycle lost the merged bits");
     tx_commit(c);
 
     // An entry shared with another walk stays, as does one of a finished walk
