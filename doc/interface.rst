@@ -610,7 +610,11 @@ of an entry already present rewrites that entry. Otherwise it takes the lowest
 free entry of the walk-cache groups of the walk's partition (PART_MASK, with the
 partition taken from the partition table as in the L2), and when those are
 full, the first of their entries at or after a replacement pointer, which then
-moves past it. A fill whose partition has no group is dropped.
+moves past it. The pointer moves in the cycle after the victim is picked, so a
+fill picked in that cycle still searches from the earlier position and skips
+only the entry being written. That gives the same victim unless the two fills
+come from partitions with different groups. A fill whose partition has no
+group is dropped.
 
 Shootdowns clear entries as the walk-cache column of the shootdown table says,
 in the apply cycle. A lookup whose compare or select falls in an apply cycle

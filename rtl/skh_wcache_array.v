@@ -270,6 +270,7 @@ module skh_wcache_array (
 
   // Fill write stage
   reg wr_valid_q;
+  reg wr_moves_q;
   reg wr_virt_q;
   reg [VMID_W-1:0] wr_vmid_q;
   reg [ASID_W-1:0] wr_asid_q;
@@ -280,8 +281,8 @@ module skh_wcache_array (
   reg [DATA_W-1:0] wr_data_q;
   reg [ENTRIES-1:0] pointer_mask_q;
 
-  // Fill compare against the entries and the write in flight
-  wire [VPN_W-1:0] fl_key = fl_key_i & level_mask(fl_level_i);
+  // Fill compare against the entries and the write in flight. The caller
+  // gives the key masked at the fill's level.
   reg [ENTRIES-1:0] fl_same;
   reg [ENTRIES-1:0] allowed;
 
@@ -289,40 +290,42 @@ module skh_wcache_array (
     for (e = 0; e < ENTRIES; e = e + 1) begin
       fl_same[e] = valid_q[e] && !wr_target_q[e] && (virt_q[e] == fl_virt_i) &&
           (vmid_q[e] == fl_vmid_i) && (asid_q[e] == fl_asid_i) && (sv48_q[e] == fl_sv48_i) &&
-          (level_q[e] == fl_level_i) && (leaf_q[e] == fl_leaf_i) && (key_q[e] == fl_key);
+          (level_q[e] == fl_level_i) && (leaf_q[e] == fl_leaf_i) && (key_q[e] == fl_key_i);
       allowed[e] = fl_groups_i[e/GROUP_SIZE] && !wr_target_q[e];
     end
   end
 
   wire fl_in_flight = wr_valid_q && (wr_virt_q == fl_virt_i) && (wr_vmid_q == fl_vmid_i) &&
       (wr_asid_q == fl_asid_i) && (wr_sv48_q == fl_sv48_i) && (wr_level_q == fl_level_i) &&
-      (wr_leaf_q == fl_leaf_i) && (wr_key_q == fl_key);
+      (wr_leaf_q == fl_leaf_i) && (wr_key_q == fl_key_i);
 
-  // Victim: a free allowed entry, else the next allowed one from the pointer.
-  // The pointer is kept as a mask of the entries at or above it as well.
+  // Replacement pointer, kept as a mask of the entries at or above it. A fill
+  // that took its victim at or after the pointer moves the pointer past the
+  // victim in its write cycle, from the write target register. A fill picked
+  // in that cycle still sees the pointer before the move, and skips the victim
+  // only because the write in flight is never allowed.
+  wire [ENTRIES-1:0] wr_above = above_lowest(wr_target_q);
+
+  // Victim: a free allowed entry, else the next allowed one from the pointer,
+  // picked from registers beside the key compare. Fills never leave two
+  // entries with one tag, so the compare hits one entry at most and is used
+  // as the target without a search.
   wire [ENTRIES-1:0] free = allowed & ~valid_q;
   wire [ENTRIES-1:0] from_pointer = allowed & pointer_mask_q;
-  wire [INDEX_W:0] same_pick = lowest(fl_same);
-  wire [INDEX_W:0] free_pick = lowest(free);
-  wire [INDEX_W:0] pointer_pick = lowest(from_pointer);
-  wire [INDEX_W:0] wrap_pick = lowest(allowed);
-  wire [INDEX_W:0] target_pick = same_pick[INDEX_W] ? same_pick :
-      free_pick[INDEX_W] ? free_pick : pointer_pick[INDEX_W] ? pointer_pick : wrap_pick;
-  wire [INDEX_W-1:0] target_index = target_pick[INDEX_W-1:0];
-  wire [ENTRIES-1:0] target = {{(ENTRIES - 1) {1'b0}}, target_pick[INDEX_W]} << target_index;
-  wire fl_take = fl_valid_i && !inv_valid_i && !fl_in_flight && target_pick[INDEX_W];
-
-  // The pointer moves past the victim, to every entry above the lowest one
-  // of its candidates, and wraps to all entries past the last. Both masks
-  // come from the candidates alone, off the path of the key compare.
-  wire [ENTRIES-1:0] pointer_above = above_lowest(from_pointer);
-  wire [ENTRIES-1:0] wrap_above = above_lowest(allowed);
-  wire [ENTRIES-1:0] victim_above = (|from_pointer) ? pointer_above : wrap_above;
-  wire [ENTRIES-1:0] next_pointer_mask = (|victim_above) ? victim_above : {ENTRIES{1'b1}};
+  wire [ENTRIES-1:0] free_first = free & ~above_lowest(free);
+  wire [ENTRIES-1:0] pointer_first = from_pointer & ~above_lowest(from_pointer);
+  wire [ENTRIES-1:0] wrap_first = allowed & ~above_lowest(allowed);
+  wire fl_same_any = |fl_same;
+  wire free_any = |free;
+  wire [ENTRIES-1:0] victim = free_any ? free_first : (|from_pointer) ? pointer_first : wrap_first;
+  wire [ENTRIES-1:0] target = fl_same_any ? fl_same : victim;
+  wire fl_take = fl_valid_i && !inv_valid_i && !fl_in_flight && (fl_same_any || (|allowed));
+  wire fl_moves = !fl_same_any && !free_any;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_valid_q <= 1'b0;
+      wr_moves_q <= 1'b0;
       wr_target_q <= {ENTRIES{1'b0}};
       wr_virt_q <= 1'b0;
       wr_vmid_q <= {VMID_W{1'b0}};
@@ -335,19 +338,20 @@ module skh_wcache_array (
       pointer_mask_q <= {ENTRIES{1'b1}};
     end else begin
       wr_valid_q  <= fl_take;
+      wr_moves_q  <= fl_take && fl_moves;
       wr_target_q <= fl_take ? target : {ENTRIES{1'b0}};
       if (fl_take) begin
         wr_virt_q  <= fl_virt_i;
         wr_vmid_q  <= fl_vmid_i;
         wr_asid_q  <= fl_asid_i;
         wr_sv48_q  <= fl_sv48_i;
-        wr_key_q   <= fl_key;
+        wr_key_q   <= fl_key_i;
         wr_level_q <= fl_level_i;
         wr_leaf_q  <= fl_leaf_i;
         wr_data_q  <= fl_data_i;
       end
-      if (fl_take && !same_pick[INDEX_W] && !free_pick[INDEX_W]) begin
-        pointer_mask_q <= next_pointer_mask;
+      if (wr_moves_q) begin
+        pointer_mask_q <= (|wr_above) ? wr_above : {ENTRIES{1'b1}};
       end
     end
   end

@@ -14,6 +14,8 @@ module skh_wcache_array_chk #(
     key_q,
     level_q,
     wr_target_q,
+    fl_valid_i,
+    fl_same,
     rsp_hit_o
 );
 
@@ -32,6 +34,8 @@ module skh_wcache_array_chk #(
   input logic [VPN_W-1:0] key_q[ENTRIES];
   input logic [LVL_W-1:0] level_q[ENTRIES];
   input logic [ENTRIES-1:0] wr_target_q;
+  input logic fl_valid_i;
+  input logic [ENTRIES-1:0] fl_same;
   input logic rsp_hit_o;
 
   default clocking cb @(posedge clk);
@@ -91,6 +95,11 @@ module skh_wcache_array_chk #(
   assert property (inv_valid_i |=> wr_target_q == '0 ##1 wr_target_q == '0)
   else $error("walk-cache write landed after the apply cycle");
 
+  // The fill uses its compare as the target, which needs one tag an entry
+  a_fill_same_once :
+  assert property (fl_valid_i |-> $onehot0(fl_same))
+  else $error("fill tag held by entries %h", fl_same);
+
   a_miss_over_apply :
   assert property (inv_valid_i |=> !rsp_hit_o ##1 !rsp_hit_o)
   else $error("walk-cache hit answered over an apply cycle");
@@ -112,5 +121,7 @@ bind skh_wcache_array skh_wcache_array_chk #(
     .key_q(key_q),
     .level_q(level_q),
     .wr_target_q(wr_target_q),
+    .fl_valid_i(fl_valid_i),
+    .fl_same(fl_same),
     .rsp_hit_o(rsp_hit_o)
 );

@@ -723,6 +723,38 @@ module tb_wcache;
     shootdown(make_cmd(SDT_GLOBAL, 0, 0, 0, '0));
   endtask
 
+  // Fills in consecutive cycles into a full group. Each takes its victim
+  // from the pointer, and a fill picked in the cycle after another one moved
+  // the pointer still gets the next entry.
+  task automatic phase_back_to_back();
+    req_t r;
+    req_t reqs[WALKERS];
+    shootdown(make_cmd(SDT_GLOBAL, 0, 0, 0, '0));
+    for (int i = 0; i < GROUP_SIZE + 3; i++) begin
+      r = random_req(1'b0);
+      r.key[35:27] = 9'(300 + i);
+      r.part = 3;
+      fill_one(0, r);
+    end
+    for (int w = 0; w < WALKERS; w++) begin
+      reqs[w] = random_req(1'b0);
+      reqs[w].key[35:27] = 9'(400 + w);
+      reqs[w].part = 3;
+      drive_fill(w, reqs[w]);
+    end
+    for (int t = 0; t < 4 * WALKERS && fl_valid != '0; t++) begin
+      bit [WALKERS-1:0] taken;
+      #1 taken = fl_grant;
+      foreach (reqs[w]) if (taken[w]) model_fill(reqs[w]);
+      @(posedge clk);
+      #1 fl_valid = fl_valid & ~taken;
+    end
+    if (fl_valid != '0) fail("back-to-back fills not all granted");
+    fl_valid = '0;
+    repeat (4) @(negedge clk);
+    sweep("back-to-back fills");
+  endtask
+
   // Main
   initial begin
     cfg = '0;
@@ -765,6 +797,8 @@ module tb_wcache;
     phase_apply_races();
     $display("cycle %0d: %s", cycle, "phase_concurrent");
     phase_concurrent();
+    $display("cycle %0d: %s", cycle, "phase_back_to_back");
+    phase_back_to_back();
     $display("cycle %0d: %s", cycle, "phase_random");
     phase_random(OPS);
 
