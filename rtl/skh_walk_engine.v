@@ -676,46 +676,25 @@ module skh_walk_engine (
   // Fill candidates at the check of a read
   // A leaf is filled only once its A/D update is in memory, and a walk that
   // logged an update fills nothing.
-  wire check_clean = (state_q == ST_CHECK) && !err_q && !stale_q && !inv_hit && !dead_q &&
-      !abort_hit && !logged_q;
-  wire s1_fill = check_clean && (phase_q == PHASE_S1) && !s1_fault && !pte_leaf && pte_ppn_cacheable;
-  wire g_fill = check_clean && (phase_q == PHASE_G) && !g_fault && !pte_ppn_wide && !ad_start &&
+  // A command's hit or an abort in the check cycle clears the fill, so the
+  // fill's fields are loaded without those two terms.
+  wire check_kept = (state_q == ST_CHECK) && !err_q && !stale_q && !dead_q && !logged_q;
+  wire s1_fill_shape = check_kept && (phase_q == PHASE_S1) && !s1_fault && !pte_leaf &&
+      pte_ppn_cacheable;
+  wire g_fill_shape = check_kept && (phase_q == PHASE_G) && !g_fault && !pte_ppn_wide && !ad_start &&
       (!pte_leaf || final_q || !g_implicit_denied);
+  wire s1_fill = s1_fill_shape && !inv_hit && !abort_hit;
+  wire g_fill = g_fill_shape && !inv_hit && !abort_hit;
 
   // Walk sequence
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
       mq_q <= {MQ_W{1'b0}};
-      tx_q <= 1'b0;
       core_q <= {CORE_W{1'b0}};
       part_q <= {PART_W{1'b0}};
       dead_q <= 1'b0;
       stale_q <= 1'b0;
-      vpn_q <= {VPN_W{1'b0}};
-      virt_q <= 1'b0;
-      s1_on_q <= 1'b0;
-      s1_sv48_q <= 1'b0;
-      s1_root_q <= {PTE_PPN_W{1'b0}};
-      asid_q <= {ASID_W{1'b0}};
-      g_on_q <= 1'b0;
-      g_sv48_q <= 1'b0;
-      g_root_q <= {(PTE_PPN_W - 2) {1'b0}};
-      vmid_q <= {VMID_W{1'b0}};
-      accmask_q <= {ACCMASK_W{1'b0}};
-      priv_q <= PRIV_U;
-      sum_q <= 1'b0;
-      mxr_q <= 1'b0;
-      vsum_q <= 1'b0;
-      vmxr_q <= 1'b0;
-      adue_q <= 1'b0;
-      hadue_q <= 1'b0;
-      ad_cur_q <= 1'b0;
-      ad_log_q <= 1'b0;
-      ad_addr_q <= {PA_W{1'b0}};
-      ad_old_q <= {PTE_VALUE_W{1'b0}};
-      ad_new_q <= {PTE_VALUE_W{1'b0}};
-      ad_pos_q <= {POS_W{1'b0}};
       logged_q <= 1'b0;
       imp_perm_q <= {PERM_W{1'b0}};
       imp_pos_q <= {POS_W{1'b0}};
@@ -723,12 +702,9 @@ module skh_walk_engine (
       final_q <= 1'b0;
       s1_level_q <= {LVL_W{1'b0}};
       g_level_q <= {LVL_W{1'b0}};
-      gpa_q <= {TADDR_W{1'b0}};
-      addr_q <= {PA_W{1'b0}};
       s1_global_q <= 1'b0;
       s1_leaf_q <= 6'd0;
       g_leaf_q <= {PERM_W{1'b0}};
-      hpa_q <= {PPN_W{1'b0}};
       fault_q <= FLT_NONE;
       gpa_imp_q <= 1'b0;
       lk_sent_q <= 1'b0;
@@ -796,26 +772,7 @@ module skh_walk_engine (
       end
       case (state_q)
         ST_LOAD: begin
-          vpn_q <= ld_vpn_i;
-          virt_q <= ld_virt;
-          tx_q <= ld_tx_i;
           dead_q <= ld_abort;
-          s1_on_q <= ld_s1_on;
-          s1_sv48_q <= (ld_s1mode == ATP_SV48);
-          s1_root_q <= ld_s1root;
-          asid_q <= ld_s1_on ? ld_asid : {ASID_W{1'b0}};
-          g_on_q <= ld_g_on;
-          g_sv48_q <= (ld_gmode == ATP_SV48);
-          g_root_q <= ld_groot;
-          vmid_q <= ld_virt ? ld_vmid : {VMID_W{1'b0}};
-          accmask_q <= ld_accmask_i;
-          priv_q <= ld_ctx_i[CTX_PRIV_LSB+:PRIV_W];
-          sum_q <= ld_ctx_i[CTX_SUM];
-          mxr_q <= ld_ctx_i[CTX_MXR];
-          vsum_q <= ld_ctx_i[CTX_VSUM];
-          vmxr_q <= ld_ctx_i[CTX_VMXR];
-          adue_q <= ld_ctx_i[CTX_ADUE];
-          hadue_q <= ld_ctx_i[CTX_HADUE];
           fault_q <= FLT_NONE;
           state_q <= ld_abort ? ST_DONE : ST_START;
         end
@@ -846,7 +803,6 @@ module skh_walk_engine (
             state_q <= ST_S1LOOK;
           end else if (virt_q) begin
             s1_global_q <= 1'b1;
-            gpa_q <= {{(TADDR_W - 12 - VPN_W) {1'b0}}, vpn_q, 12'h000};
             final_q <= 1'b1;
             state_q <= ST_XLATE;
           end else begin
@@ -869,11 +825,9 @@ module skh_walk_engine (
               s1_issued_q <= 1'b0;
               s1_global_q <= s1_rsp_global_i;
               s1_level_q <= s1_hit_next;
-              gpa_q <= s1_hit_table;
               state_q <= ST_XLATE;
             end else begin
               s1_level_q <= s1_top;
-              gpa_q <= {s1_root_q, table_index(vpn_q[35:0], s1_top), 3'b000};
               state_q <= ST_XLATE;
             end
           end
@@ -898,10 +852,8 @@ module skh_walk_engine (
             gpa_imp_q <= !final_q;
             state_q   <= ST_DONE;
           end else if (final_q) begin
-            hpa_q   <= gpa_q[PA_W-1:12];
             state_q <= ST_DONE;
           end else begin
-            addr_q  <= gpa_q[PA_W-1:0];
             phase_q <= PHASE_S1;
             state_q <= ST_ISSUE;
           end
@@ -919,7 +871,6 @@ module skh_walk_engine (
             end else if (g_rsp_hit_i && !g_rsp_leaf_i) begin
               used_g_q <= 1'b1;
               g_level_q <= g_hit_next;
-              addr_q <= g_hit_table;
               phase_q <= PHASE_G;
               state_q <= ST_ISSUE;
             end else if (g_rsp_hit_i && g_hit_usable) begin
@@ -928,20 +879,17 @@ module skh_walk_engine (
               imp_perm_q <= g_rsp_perm_i;
               if (final_q) begin
                 g_leaf_q <= g_rsp_perm_i;
-                hpa_q <= g_hit_hpa;
                 state_q <= ST_DONE;
               end else if (g_hit_denied) begin
                 fault_q   <= FLT_GUEST_PAGE;
                 gpa_imp_q <= 1'b1;
                 state_q   <= ST_DONE;
               end else begin
-                addr_q  <= {g_hit_hpa, gpa_q[11:0]};
                 phase_q <= PHASE_S1;
                 state_q <= ST_ISSUE;
               end
             end else begin
               g_level_q <= g_top;
-              addr_q <= g_root_addr;
               phase_q <= PHASE_G;
               state_q <= ST_ISSUE;
             end
@@ -984,22 +932,8 @@ module skh_walk_engine (
           if (!ad_start) begin
             count_q <= count_q + 1'b1;
           end
-          if (ad_imp) begin
-            ad_cur_q  <= 1'b0;
-            ad_addr_q <= trail_addr_q[imp_pos_q];
-            ad_old_q  <= trail_pte_q[imp_pos_q];
-            ad_new_q  <= trail_pte_q[imp_pos_q] | ad_bits(1'b1, 1'b1);
-            ad_pos_q  <= imp_pos_q;
-            ad_log_q  <= tx_q;
-            state_q   <= ST_UPDATE;
-          end else if (ad_start) begin
-            ad_cur_q  <= 1'b1;
-            ad_addr_q <= addr_q;
-            ad_old_q  <= pte_q;
-            ad_new_q  <= pte_q | ad_bits(cur_set_a, cur_set_d);
-            ad_pos_q  <= count_q;
-            ad_log_q  <= tx_q;
-            state_q   <= ST_UPDATE;
+          if (ad_start) begin
+            state_q <= ST_UPDATE;
           end else if (err_q) begin
             fault_q   <= FLT_ACCESS;
             gpa_imp_q <= !((phase_q == PHASE_G) && final_q);
@@ -1012,7 +946,6 @@ module skh_walk_engine (
               s1_global_q <= s1_global_q || pte_g;
               s1_issued_q <= 1'b0;
               s1_level_q <= s1_next_level;
-              gpa_q <= s1_next_table;
               state_q <= ST_XLATE;
             end else if (imp_denied) begin
               fault_q   <= FLT_GUEST_PAGE;
@@ -1021,7 +954,6 @@ module skh_walk_engine (
             end else begin
               s1_global_q <= s1_global_q || pte_g;
               s1_leaf_q <= {pte_d, pte_a, pte_u, pte_x, pte_w, pte_r};
-              gpa_q <= {s1_final_gppn, 12'h000};
               final_q <= 1'b1;
               state_q <= ST_XLATE;
             end
@@ -1047,16 +979,13 @@ module skh_walk_engine (
               state_q   <= ST_DONE;
             end else if (!pte_leaf) begin
               g_level_q <= g_next_level;
-              addr_q <= g_next_table;
               state_q <= ST_ISSUE;
             end else if (final_q) begin
               g_leaf_q <= pte_perm;
-              hpa_q <= g_hpa;
               state_q <= ST_DONE;
             end else begin
               imp_perm_q <= pte_perm;
               imp_pos_q <= count_q;
-              addr_q <= {g_hpa, gpa_q[11:0]};
               phase_q <= PHASE_S1;
               state_q <= ST_ISSUE;
             end
@@ -1114,6 +1043,179 @@ module skh_walk_engine (
     end
   end
 
+  // Context of the walk, taken in ST_LOAD
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vpn_q <= {VPN_W{1'b0}};
+      virt_q <= 1'b0;
+      tx_q <= 1'b0;
+      s1_on_q <= 1'b0;
+      s1_sv48_q <= 1'b0;
+      s1_root_q <= {PTE_PPN_W{1'b0}};
+      asid_q <= {ASID_W{1'b0}};
+      g_on_q <= 1'b0;
+      g_sv48_q <= 1'b0;
+      g_root_q <= {(PTE_PPN_W - 2) {1'b0}};
+      vmid_q <= {VMID_W{1'b0}};
+      accmask_q <= {ACCMASK_W{1'b0}};
+      priv_q <= PRIV_U;
+      sum_q <= 1'b0;
+      mxr_q <= 1'b0;
+      vsum_q <= 1'b0;
+      vmxr_q <= 1'b0;
+      adue_q <= 1'b0;
+      hadue_q <= 1'b0;
+    end else if ((state_q == ST_LOAD) && !alloc_i && !done_i) begin
+      vpn_q <= ld_vpn_i;
+      virt_q <= ld_virt;
+      tx_q <= ld_tx_i;
+      s1_on_q <= ld_s1_on;
+      s1_sv48_q <= (ld_s1mode == ATP_SV48);
+      s1_root_q <= ld_s1root;
+      asid_q <= ld_s1_on ? ld_asid : {ASID_W{1'b0}};
+      g_on_q <= ld_g_on;
+      g_sv48_q <= (ld_gmode == ATP_SV48);
+      g_root_q <= ld_groot;
+      vmid_q <= ld_virt ? ld_vmid : {VMID_W{1'b0}};
+      accmask_q <= ld_accmask_i;
+      priv_q <= ld_ctx_i[CTX_PRIV_LSB+:PRIV_W];
+      sum_q <= ld_ctx_i[CTX_SUM];
+      mxr_q <= ld_ctx_i[CTX_MXR];
+      vsum_q <= ld_ctx_i[CTX_VSUM];
+      vmxr_q <= ld_ctx_i[CTX_VMXR];
+      adue_q <= ld_ctx_i[CTX_ADUE];
+      hadue_q <= ld_ctx_i[CTX_HADUE];
+    end
+  end
+
+  // Addresses and result page
+  // A shootdown never writes these registers, it only holds a write back. So
+  // we work out the write from the walk's state alone and cancel it with the
+  // command's hit at the end, which keeps the command's compare off the walk
+  // sequence above. The conditions follow the branches of that sequence.
+  // The hold is requeue, stale_restart, stale_reread or a lookup answer
+  // taken for a redo, each the command's hit with a term of the walk. A dying
+  // walk writes nothing either way.
+  wire restart_kind = (used_s1_q && inv_s1) || (used_g_q && inv_g);
+  wire hold_settled = !present_i && !dead_q && (
+      (over_i && (state_q != ST_UPDATE)) ||
+      (!looking && restart_kind && (state_q != ST_UPDATE)) ||
+      (!looking && !restart_kind && (reading || ((state_q == ST_DONE) && (count_q != {POS_W{1'b0}})))));
+  wire hold_looking = ((state_q == ST_S1LOOK) && (restart_kind || inv_s1)) ||
+      ((state_q == ST_GLOOK) && (restart_kind || inv_g));
+  wire hold_on_hit = busy && (state_q != ST_LOAD) && (hold_settled || hold_looking);
+  wire walk_hold = inv_valid_i && inv_match && hold_on_hit;
+  wire walk_step = !alloc_i && !done_i && !dies;
+  wire check_on = (state_q == ST_CHECK) && !ad_imp && !ad_start && !err_q;
+  wire g_leaf_usable = g_rsp_hit_i && g_rsp_leaf_i && g_hit_usable;
+  reg gpa_write;
+  reg [TADDR_W-1:0] gpa_next;
+  reg addr_write;
+  reg [PA_W-1:0] addr_next;
+  reg hpa_write;
+  reg [PPN_W-1:0] hpa_next;
+
+  always @(*) begin
+    gpa_write = 1'b0;
+    gpa_next = gpa_q;
+    addr_write = 1'b0;
+    addr_next = addr_q;
+    hpa_write = 1'b0;
+    hpa_next = hpa_q;
+    case (state_q)
+      ST_START: begin
+        gpa_write = !s1_on_q && virt_q;
+        gpa_next  = {{(TADDR_W - 12 - VPN_W) {1'b0}}, vpn_q, 12'h000};
+      end
+      ST_S1LOOK: begin
+        gpa_write = s1_rsp_take && !redo_q;
+        gpa_next  = s1_hit_ok ? s1_hit_table : {s1_root_q, table_index(vpn_q[35:0], s1_top), 3'b000};
+      end
+      ST_XLATE: begin
+        addr_write = !g_on_q && !(|gpa_q[TADDR_W-1:PA_W]) && !final_q;
+        addr_next  = gpa_q[PA_W-1:0];
+        hpa_write  = !g_on_q && !(|gpa_q[TADDR_W-1:PA_W]) && final_q;
+        hpa_next   = gpa_q[PA_W-1:12];
+      end
+      ST_GLOOK: begin
+        hpa_write  = g_rsp_take && !redo_q && g_leaf_usable && final_q;
+        hpa_next   = g_hit_hpa;
+        addr_write = g_rsp_take && !redo_q && !(g_leaf_usable && (final_q || g_hit_denied));
+        if (g_rsp_hit_i && !g_rsp_leaf_i) begin
+          addr_next = g_hit_table;
+        end else if (g_leaf_usable) begin
+          addr_next = {g_hit_hpa, gpa_q[11:0]};
+        end else begin
+          addr_next = g_root_addr;
+        end
+      end
+      ST_CHECK: begin
+        if (phase_q == PHASE_S1) begin
+          gpa_write = check_on && !s1_fault && (!pte_leaf || !imp_denied);
+          gpa_next  = !pte_leaf ? s1_next_table : {s1_final_gppn, 12'h000};
+        end else begin
+          addr_write = check_on && !g_fault && !(pte_leaf && !final_q && g_implicit_denied) &&
+              !pte_ppn_wide && (!pte_leaf || !final_q);
+          addr_next = !pte_leaf ? g_next_table : {g_hpa, gpa_q[11:0]};
+          hpa_write = check_on && !g_fault && !pte_ppn_wide && pte_leaf && final_q;
+          hpa_next = g_hpa;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gpa_q <= {TADDR_W{1'b0}};
+      addr_q <= {PA_W{1'b0}};
+      hpa_q <= {PPN_W{1'b0}};
+    end else if (walk_step && !walk_hold) begin
+      if (gpa_write) begin
+        gpa_q <= gpa_next;
+      end
+      if (addr_write) begin
+        addr_q <= addr_next;
+      end
+      if (hpa_write) begin
+        hpa_q <= hpa_next;
+      end
+    end
+  end
+
+  // Update request, read only in ST_UPDATE. A check that a command or an
+  // abort holds back leaves ST_UPDATE unreached, and the check that does
+  // reach it writes the request again, so the request is loaded at every
+  // check that starts one.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_cur_q <= 1'b0;
+      ad_log_q <= 1'b0;
+      ad_addr_q <= {PA_W{1'b0}};
+      ad_old_q <= {PTE_VALUE_W{1'b0}};
+      ad_new_q <= {PTE_VALUE_W{1'b0}};
+      ad_pos_q <= {POS_W{1'b0}};
+    end else if (ad_start) begin
+      // An implicit access's table page first, else the PTE just checked
+      if (ad_imp) begin
+        ad_cur_q  <= 1'b0;
+        ad_addr_q <= trail_addr_q[imp_pos_q];
+        ad_old_q  <= trail_pte_q[imp_pos_q];
+        ad_new_q  <= trail_pte_q[imp_pos_q] | ad_bits(1'b1, 1'b1);
+        ad_pos_q  <= imp_pos_q;
+        ad_log_q  <= tx_q;
+      end else begin
+        ad_cur_q  <= 1'b1;
+        ad_addr_q <= addr_q;
+        ad_old_q  <= pte_q;
+        ad_new_q  <= pte_q | ad_bits(cur_set_a, cur_set_d);
+        ad_pos_q  <= count_q;
+        ad_log_q  <= tx_q;
+      end
+    end
+  end
+
   // Sent update, cleared by its answer
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1129,37 +1231,13 @@ module skh_walk_engine (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fl_valid_q <= 1'b0;
-      fl_gstage_q <= 1'b0;
-      fl_key_q <= {VPN_W{1'b0}};
-      fl_level_q <= {LVL_W{1'b0}};
-      fl_leaf_q <= 1'b0;
-      fl_ppn_q <= {GPPN_W{1'b0}};
-      fl_global_q <= 1'b0;
-      fl_perm_q <= {PERM_W{1'b0}};
       fl_fresh_q <= 1'b0;
     end else if (alloc_i || inv_hit || dies || (state_q == ST_START) || (ad_ok && ad_log_q)) begin
       fl_valid_q <= 1'b0;
       fl_fresh_q <= 1'b0;
-    end else if (s1_fill) begin
+    end else if (s1_fill || g_fill) begin
       fl_valid_q <= 1'b1;
       fl_fresh_q <= 1'b1;
-      fl_gstage_q <= 1'b0;
-      fl_key_q <= vpn_q;
-      fl_level_q <= s1_level_q;
-      fl_leaf_q <= 1'b0;
-      fl_ppn_q <= pte_ppn[GPPN_W-1:0];
-      fl_global_q <= s1_global_q || pte_g;
-      fl_perm_q <= {PERM_W{1'b0}};
-    end else if (g_fill) begin
-      fl_valid_q <= 1'b1;
-      fl_fresh_q <= 1'b1;
-      fl_gstage_q <= 1'b1;
-      fl_key_q <= gpa_q[GPA_W-1:12];
-      fl_level_q <= g_level_q;
-      fl_leaf_q <= pte_leaf;
-      fl_ppn_q <= {{(GPPN_W - PPN_W) {1'b0}}, pte_ppn[PPN_W-1:0]};
-      fl_global_q <= 1'b0;
-      fl_perm_q <= pte_perm;
     end else begin
       // A grant seen now took the fill shown last cycle, so a fill loaded
       // in that cycle is still to go.
@@ -1167,6 +1245,34 @@ module skh_walk_engine (
       if (fl_grant_i && !fl_fresh_q) begin
         fl_valid_q <= 1'b0;
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fl_gstage_q <= 1'b0;
+      fl_key_q <= {VPN_W{1'b0}};
+      fl_level_q <= {LVL_W{1'b0}};
+      fl_leaf_q <= 1'b0;
+      fl_ppn_q <= {GPPN_W{1'b0}};
+      fl_global_q <= 1'b0;
+      fl_perm_q <= {PERM_W{1'b0}};
+    end else if (s1_fill_shape) begin
+      fl_gstage_q <= 1'b0;
+      fl_key_q <= vpn_q;
+      fl_level_q <= s1_level_q;
+      fl_leaf_q <= 1'b0;
+      fl_ppn_q <= pte_ppn[GPPN_W-1:0];
+      fl_global_q <= s1_global_q || pte_g;
+      fl_perm_q <= {PERM_W{1'b0}};
+    end else if (g_fill_shape) begin
+      fl_gstage_q <= 1'b1;
+      fl_key_q <= gpa_q[GPA_W-1:12];
+      fl_level_q <= g_level_q;
+      fl_leaf_q <= pte_leaf;
+      fl_ppn_q <= {{(GPPN_W - PPN_W) {1'b0}}, pte_ppn[PPN_W-1:0]};
+      fl_global_q <= 1'b0;
+      fl_perm_q <= pte_perm;
     end
   end
 
@@ -1205,7 +1311,6 @@ module skh_walk_engine (
       out_q <= {OUT_W{1'b0}};
       differ_q <= 1'b0;
       err_q <= 1'b0;
-      pte_q <= {PTE_VALUE_W{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) begin
         slot_pos_q[s]  <= {POS_W{1'b0}};
         slot_word_q[s] <= 3'd0;
@@ -1250,17 +1355,11 @@ module skh_walk_engine (
           slot_live_q[free_slot] <= 1'b1;
         end
         out_q <= out_q + out_add - out_sub;
-        if (ad_ok && ad_cur_q) begin
-          pte_q <= ad_new_q;
-        end
         if ((state_q == ST_ISSUE) && !batch_open_q) begin
           differ_q <= 1'b0;
           err_q <= 1'b0;
         end else if (chk_live) begin
           if (chk_current) begin
-            if (chk_beat_q) begin
-              pte_q <= chk_word_q;
-            end
             if (chk_last_q && chk_err_q) begin
               err_q <= 1'b1;
             end
@@ -1277,17 +1376,37 @@ module skh_walk_engine (
     end
   end
 
+  // Current PTE, read only in ST_CHECK. A restarted walk checks a read of
+  // its own before it gets there, so the PTE is written without the restart.
+  wire pte_checked = !((state_q == ST_ISSUE) && !batch_open_q) && chk_valid_q && chk_current &&
+      chk_beat_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pte_q <= {PTE_VALUE_W{1'b0}};
+    end else if (pte_checked) begin
+      pte_q <= chk_word_q;
+    end else if (ad_ok && ad_cur_q) begin
+      pte_q <= ad_new_q;
+    end
+  end
+
   // Kept addresses and values are read only below count_q. A written update
   // goes into the trail, so a later re-read expects the new value, while a
-  // logged one leaves memory and the trail as they were.
+  // logged one leaves memory and the trail as they were. The word and the
+  // current address are written without the shootdown terms, because the
+  // word is read only under chk_valid_q and the entry at count_q only after
+  // its own read is issued.
+  wire push_offered = issuing && slot_free_any && req_ready_i;
+
   always @(posedge clk) begin
-    if (rsp_live && rsp_word_beat) begin
+    if (rsp_valid_i && rsp_word_beat) begin
       chk_word_q <= rsp_word;
     end
     if (ad_ok && !ad_log_q) begin
       trail_pte_q[ad_pos_q] <= ad_new_q;
     end
-    if (push_live && issue_current) begin
+    if (push_offered && issue_current) begin
       trail_addr_q[count_q] <= addr_q;
     end
     if (chk_live && chk_current && chk_beat_q) begin
