@@ -58,6 +58,14 @@ report_design_area > $out_dir/area.rpt
 report_cell_usage -flat > $out_dir/cells.rpt
 report_estimate > $out_dir/estimate.rpt
 
+# Paths that start at an input port, to an output port and to a register, so
+# that a path through the block and deep logic behind an input stand out
+set port_inputs [all_inputs -no_clocks]
+report_checks -from $port_inputs -to [all_outputs] -path_count 100000 -format end -as_given > $out_dir/ports_through.rpt
+report_checks -from $port_inputs -to [all_outputs] -path_count 20 -as_given > $out_dir/ports_through_full.rpt
+report_checks -from $port_inputs -to [all_registers -data_pins] -path_count 100000 -format end -as_given > $out_dir/ports_in.rpt
+report_checks -from $port_inputs -to [all_registers -data_pins] -path_count 20 -as_given > $out_dir/ports_in_full.rpt
+
 # Cells, registers, area and setup slack by unit, the first level of the
 # hierarchy below the top, in ps
 proc unit_of {name} {
