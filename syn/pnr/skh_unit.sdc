@@ -31,6 +31,16 @@ set chip_ports [dict create \
   skh_csr {
     psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i
     prdata_o pready_o pslverr_o irq_o
+  } \
+  skh_txctl {
+    txop_valid_i txop_ready_o txop_op_i txop_code_i txop_rsp_valid_o
+    txop_rsp_status_o txop_rsp_depth_o txab_valid_o txab_reason_o txab_code_o
+    txab_retry_o txab_token_o
+  } \
+  skh_txset {
+    txa_req_valid_i txa_req_ready_o txa_req_store_i txa_req_addr_i
+    txa_req_size_i txa_req_wdata_i txa_req_mask_i txa_req_tag_i
+    txa_rsp_valid_o txa_rsp_tag_o txa_rsp_status_o txa_rsp_rdata_o
   }]
 # Synthesis gives the design as an object and the router as its name
 set unit [current_design]
