@@ -144,59 +144,25 @@ module skh_txctl #(
   reg                grant_q;
   reg                release_q;
 
-  // Operation decode
-  wire               op_take;
-  wire               op_begin;
-  wire               op_end;
-  wire               op_abort;
-  wire               op_test;
-
-  assign op_take  = txop_valid_i && txop_ready_o;
-  assign op_begin = op_take && (txop_op_i == TXOP_BEGIN);
-  assign op_end   = op_take && (txop_op_i == TXOP_END);
-  assign op_abort = op_take && (txop_op_i == TXOP_ABORT);
-  assign op_test  = op_take && (txop_op_i == TXOP_TEST);
-
-  // Abort sources
+  // Abort sources outside the operation port
   wire tx_live;
   wire ext_abort;
-  wire nest_abort;
-  wire own_abort;
-  wire abort_go;
+  reg [ABR_W-1:0] ext_reason;
 
   assign tx_live = (state_q == ST_RUN) || (state_q == ST_APPLY) || (state_q == ST_OWN);
   assign ext_abort = tx_live && (ts_abort_req_i || l1_abort_req_i || ad_abort_req_i);
-  assign nest_abort = (state_q == ST_RUN) && op_begin && (depth_q == DEPTH_TOP);
-  assign own_abort = (state_q == ST_RUN) && (op_abort || nest_abort);
-  assign abort_go = ext_abort || own_abort;
 
   // One reason when sources meet. The txset goes first, so that a conflict
   // always reaches the token counter, then the L1, then the A/D log, then the
   // core's own operation.
-  reg [ABR_W-1:0] abort_reason;
-  reg [CODE_W-1:0] abort_code;
-  reg abort_retry;
-
   always @(*) begin
-    abort_code = {CODE_W{1'b0}};
-    if (ts_abort_req_i && tx_live) begin
-      abort_reason = ts_abort_reason_i;
-    end else if (l1_abort_req_i && tx_live) begin
-      abort_reason = l1_abort_reason_i;
-    end else if (ad_abort_req_i && tx_live) begin
-      abort_reason = ad_abort_reason_i;
-    end else if (op_abort) begin
-      abort_reason = ABR_EXPLICIT;
-      abort_code   = txop_code_i;
+    if (ts_abort_req_i) begin
+      ext_reason = ts_abort_reason_i;
+    end else if (l1_abort_req_i) begin
+      ext_reason = l1_abort_reason_i;
     end else begin
-      abort_reason = ABR_NESTING;
+      ext_reason = ad_abort_reason_i;
     end
-
-    case (abort_reason)
-      ABR_CONFLICT, ABR_SHOOTDOWN, ABR_AD_CONFLICT: abort_retry = 1'b1;
-      ABR_EXPLICIT: abort_retry = abort_code[CODE_W-1];
-      default: abort_retry = 1'b0;
-    endcase
   end
 
   // Commit decision from registered txset state. ts_hold_o follows
@@ -212,208 +178,350 @@ module skh_txctl #(
   wire grant_fell;
   wire token_wait;
   wire begin_holder;
-  wire holder_start;
-  wire conflict_abort;
   wire [CNT_W-1:0] conflicts_next;
-  wire token_ask;
 
   assign grant_fell = grant_q && !tok_grant_i && !holder_q;
   assign token_wait = tok_req_q && !grant_fell;
   assign begin_holder = tok_req_q && tok_grant_i;
-  assign holder_start = (state_q == ST_TOKEN) || ((state_q == ST_IDLE) && op_begin);
-
-  // The holder returns its token when it aborts, so its conflicts are not
-  // counted. A grant that falls before a BEGIN took it drops the request too,
-  // so the next BEGIN does not wait for a grant that will never come.
-  assign conflict_abort = abort_go && !holder_q && (abort_reason == ABR_CONFLICT);
   assign conflicts_next = (conflicts_q == CNT_MAX) ? CNT_MAX : conflicts_q + 1'b1;
-  assign token_ask = conflict_abort && (cfg_tok_thr_i != {CNT_W{1'b0}})
-      && (conflicts_next >= cfg_tok_thr_i);
 
-  // State, depth and answers
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q      <= ST_IDLE;
-      depth_q      <= {DEPTH_W{1'b0}};
-      rsp_valid_q  <= 1'b0;
-      rsp_status_q <= TXST_OK;
-      rsp_depth_q  <= {DEPTH_W{1'b0}};
-    end else begin
-      rsp_valid_q <= 1'b0;
+  // Next state for each kind of operation
+  // Each kind is worked out from registers and unit inputs alone, and the
+  // decoded operation picks one of them last. So the operation port reaches
+  // the flops through its decode and one mux, not through the whole state
+  // machine.
+  localparam KINDS = 5;
+  localparam K_NONE = 0;
+  localparam K_BEGIN = 1;
+  localparam K_END = 2;
+  localparam K_ABORT = 3;
+  localparam K_TEST = 4;
+  localparam NEXT_W = ST_W + 2 * DEPTH_W + TXST_W + ABR_W + CODE_W + CNT_W + 8;
 
-      case (state_q)
-        ST_IDLE: begin
-          if (op_begin) begin
-            if (token_wait && !tok_grant_i) begin
-              state_q <= ST_TOKEN;
-            end else begin
-              state_q      <= ST_RUN;
-              depth_q      <= DEPTH_ONE;
-              rsp_valid_q  <= 1'b1;
-              rsp_status_q <= TXST_OK;
-              rsp_depth_q  <= DEPTH_ONE;
+  wire [NEXT_W-1:0] next_of_kind[0:KINDS-1];
+
+  genvar kind;
+  generate
+    for (kind = 0; kind < KINDS; kind = kind + 1) begin : g_kind
+      wire kind_take = (kind != K_NONE);
+      wire kind_begin = (kind == K_BEGIN);
+      wire kind_end = (kind == K_END);
+      wire kind_abort = (kind == K_ABORT);
+      wire kind_test = (kind == K_TEST);
+
+      wire nest_abort = (state_q == ST_RUN) && kind_begin && (depth_q == DEPTH_TOP);
+      wire own_abort = (state_q == ST_RUN) && (kind_abort || nest_abort);
+      wire abort_go = ext_abort || own_abort;
+
+      reg [ABR_W-1:0] abort_reason;
+      reg [CODE_W-1:0] abort_code;
+      reg abort_retry;
+
+      always @(*) begin
+        abort_code = {CODE_W{1'b0}};
+        if (ext_abort) begin
+          abort_reason = ext_reason;
+        end else if (kind_abort) begin
+          abort_reason = ABR_EXPLICIT;
+          abort_code   = txop_code_i;
+        end else begin
+          abort_reason = ABR_NESTING;
+        end
+
+        case (abort_reason)
+          ABR_CONFLICT, ABR_SHOOTDOWN, ABR_AD_CONFLICT: abort_retry = 1'b1;
+          ABR_EXPLICIT: abort_retry = abort_code[CODE_W-1];
+          default: abort_retry = 1'b0;
+        endcase
+      end
+
+      // The holder returns its token when it aborts, so its conflicts are
+      // not counted. A grant that falls before a BEGIN took it drops the
+      // request too, so the next BEGIN does not wait for a grant that will
+      // never come.
+      wire holder_start = (state_q == ST_TOKEN) || ((state_q == ST_IDLE) && kind_begin);
+      wire conflict_abort = abort_go && !holder_q && (abort_reason == ABR_CONFLICT);
+      wire token_ask = conflict_abort && (cfg_tok_thr_i != {CNT_W{1'b0}})
+          && (conflicts_next >= cfg_tok_thr_i);
+      wire holder_end = holder_q && (abort_go || (state_q == ST_COMMIT));
+
+      // State, depth and answers
+      reg [ST_W-1:0] state;
+      reg [DEPTH_W-1:0] depth;
+      reg rsp_valid;
+      reg [TXST_W-1:0] rsp_status;
+      reg [DEPTH_W-1:0] rsp_depth;
+
+      always @(*) begin
+        state      = state_q;
+        depth      = depth_q;
+        rsp_valid  = 1'b0;
+        rsp_status = rsp_status_q;
+        rsp_depth  = rsp_depth_q;
+
+        case (state_q)
+          ST_IDLE: begin
+            if (kind_begin) begin
+              if (token_wait && !tok_grant_i) begin
+                state = ST_TOKEN;
+              end else begin
+                state      = ST_RUN;
+                depth      = DEPTH_ONE;
+                rsp_valid  = 1'b1;
+                rsp_status = TXST_OK;
+                rsp_depth  = DEPTH_ONE;
+              end
+            end else if (kind_take) begin
+              rsp_valid  = 1'b1;
+              rsp_status = (kind_test) ? TXST_OK : TXST_NOT_IN_TX;
+              rsp_depth  = {DEPTH_W{1'b0}};
             end
-          end else if (op_take) begin
-            rsp_valid_q  <= 1'b1;
-            rsp_status_q <= (op_test) ? TXST_OK : TXST_NOT_IN_TX;
-            rsp_depth_q  <= {DEPTH_W{1'b0}};
           end
-        end
 
-        ST_TOKEN: begin
-          if (tok_grant_i) begin
-            state_q      <= ST_RUN;
-            depth_q      <= DEPTH_ONE;
-            rsp_valid_q  <= 1'b1;
-            rsp_status_q <= TXST_OK;
-            rsp_depth_q  <= DEPTH_ONE;
-          end
-        end
-
-        // A BEGIN or END that meets an abort is answered aborted. ABORT and
-        // TEST are answered OK at depth 0, as if the abort came first.
-        ST_RUN: begin
-          if (abort_go) begin
-            state_q      <= ST_IDLE;
-            depth_q      <= {DEPTH_W{1'b0}};
-            rsp_valid_q  <= op_take;
-            rsp_status_q <= (op_begin || op_end) ? TXST_ABORTED : TXST_OK;
-            rsp_depth_q  <= {DEPTH_W{1'b0}};
-          end else if (op_end && (depth_q == DEPTH_ONE)) begin
-            state_q <= ST_APPLY;
-          end else if (op_take) begin
-            if (op_begin) begin
-              depth_q <= depth_q + 1'b1;
-            end else if (op_end) begin
-              depth_q <= depth_q - 1'b1;
+          ST_TOKEN: begin
+            if (tok_grant_i) begin
+              state      = ST_RUN;
+              depth      = DEPTH_ONE;
+              rsp_valid  = 1'b1;
+              rsp_status = TXST_OK;
+              rsp_depth  = DEPTH_ONE;
             end
-            rsp_valid_q  <= 1'b1;
-            rsp_status_q <= TXST_OK;
-            rsp_depth_q  <= op_begin ? depth_q + 1'b1 : op_end ? depth_q - 1'b1 : depth_q;
           end
-        end
 
-        ST_APPLY: begin
-          if (ext_abort) begin
-            state_q      <= ST_IDLE;
-            depth_q      <= {DEPTH_W{1'b0}};
-            rsp_valid_q  <= 1'b1;
-            rsp_status_q <= TXST_ABORTED;
-            rsp_depth_q  <= {DEPTH_W{1'b0}};
-          end else if (ad_applied_i) begin
-            state_q <= ST_OWN;
+          // A BEGIN or END that meets an abort is answered aborted. ABORT
+          // and TEST are answered OK at depth 0, as if the abort came first.
+          ST_RUN: begin
+            if (abort_go) begin
+              state      = ST_IDLE;
+              depth      = {DEPTH_W{1'b0}};
+              rsp_valid  = kind_take;
+              rsp_status = (kind_begin || kind_end) ? TXST_ABORTED : TXST_OK;
+              rsp_depth  = {DEPTH_W{1'b0}};
+            end else if (kind_end && (depth_q == DEPTH_ONE)) begin
+              state = ST_APPLY;
+            end else if (kind_take) begin
+              if (kind_begin) begin
+                depth = depth_q + 1'b1;
+              end else if (kind_end) begin
+                depth = depth_q - 1'b1;
+              end
+              rsp_valid  = 1'b1;
+              rsp_status = TXST_OK;
+              rsp_depth  = depth;
+            end
           end
-        end
 
-        ST_OWN: begin
-          if (ext_abort) begin
-            state_q      <= ST_IDLE;
-            depth_q      <= {DEPTH_W{1'b0}};
-            rsp_valid_q  <= 1'b1;
-            rsp_status_q <= TXST_ABORTED;
-            rsp_depth_q  <= {DEPTH_W{1'b0}};
-          end else if (ready_to_commit) begin
-            state_q <= ST_COMMIT;
+          ST_APPLY: begin
+            if (ext_abort) begin
+              state      = ST_IDLE;
+              depth      = {DEPTH_W{1'b0}};
+              rsp_valid  = 1'b1;
+              rsp_status = TXST_ABORTED;
+              rsp_depth  = {DEPTH_W{1'b0}};
+            end else if (ad_applied_i) begin
+              state = ST_OWN;
+            end
           end
-        end
 
-        // Commit cycle. Abort requests seen here are ignored, because the
-        // commit point has been decided.
-        ST_COMMIT: begin
-          state_q <= ST_CLEAR;
-          depth_q <= {DEPTH_W{1'b0}};
-        end
-
-        // The L1 clear lands at the end of the first cycle here
-        ST_CLEAR: begin
-          if (clear_done) begin
-            state_q      <= ST_IDLE;
-            rsp_valid_q  <= 1'b1;
-            rsp_status_q <= TXST_OK;
-            rsp_depth_q  <= {DEPTH_W{1'b0}};
+          ST_OWN: begin
+            if (ext_abort) begin
+              state      = ST_IDLE;
+              depth      = {DEPTH_W{1'b0}};
+              rsp_valid  = 1'b1;
+              rsp_status = TXST_ABORTED;
+              rsp_depth  = {DEPTH_W{1'b0}};
+            end else if (ready_to_commit) begin
+              state = ST_COMMIT;
+            end
           end
+
+          // Commit cycle. Abort requests seen here are ignored, because the
+          // commit point has been decided.
+          ST_COMMIT: begin
+            state = ST_CLEAR;
+            depth = {DEPTH_W{1'b0}};
+          end
+
+          // The L1 clear lands at the end of the first cycle here
+          ST_CLEAR: begin
+            if (clear_done) begin
+              state      = ST_IDLE;
+              rsp_valid  = 1'b1;
+              rsp_status = TXST_OK;
+              rsp_depth  = {DEPTH_W{1'b0}};
+            end
+          end
+
+          default: begin
+            state = ST_IDLE;
+            depth = {DEPTH_W{1'b0}};
+          end
+        endcase
+      end
+
+      // Abort event, A/D apply, conflict count and token request
+      wire [ABR_W-1:0] event_reason = abort_go ? abort_reason : abort_reason_q;
+      wire [CODE_W-1:0] event_code = abort_go ? abort_code : abort_code_q;
+      wire event_retry = abort_go ? abort_retry : abort_retry_q;
+      wire event_token = abort_go ? token_ask : abort_token_q;
+      wire apply = (state_q == ST_RUN) && kind_end && (depth_q == DEPTH_ONE) && !abort_go;
+      reg [CNT_W-1:0] conflicts;
+      reg tok_req;
+      reg holder;
+
+      always @(*) begin
+        if (state_q == ST_COMMIT) begin
+          conflicts = {CNT_W{1'b0}};
+        end else if (conflict_abort) begin
+          conflicts = conflicts_next;
+        end else begin
+          conflicts = conflicts_q;
         end
 
-        default: begin
-          state_q <= ST_IDLE;
-          depth_q <= {DEPTH_W{1'b0}};
+        if (holder_end) begin
+          tok_req = 1'b0;
+        end else if (token_ask) begin
+          tok_req = 1'b1;
+        end else if (grant_fell) begin
+          tok_req = 1'b0;
+        end else begin
+          tok_req = tok_req_q;
         end
-      endcase
+
+        if (abort_go || (state_q == ST_COMMIT)) begin
+          holder = 1'b0;
+        end else if (begin_holder && holder_start) begin
+          holder = 1'b1;
+        end else begin
+          holder = holder_q;
+        end
+      end
+
+      assign next_of_kind[kind] = {
+        state,
+        depth,
+        rsp_valid,
+        rsp_status,
+        rsp_depth,
+        abort_go,
+        event_reason,
+        event_code,
+        event_retry,
+        event_token,
+        apply,
+        conflicts,
+        tok_req,
+        holder,
+        holder_end
+      };
+    end
+  endgenerate
+
+  // Operation pick
+  wire op_take;
+  wire [KINDS-1:0] op_kind;
+  integer k;
+  reg [NEXT_W-1:0] next;
+
+  assign op_take = txop_valid_i && txop_ready_o;
+  assign op_kind[K_NONE] = !op_take;
+  assign op_kind[K_BEGIN] = op_take && (txop_op_i == TXOP_BEGIN);
+  assign op_kind[K_END] = op_take && (txop_op_i == TXOP_END);
+  assign op_kind[K_ABORT] = op_take && (txop_op_i == TXOP_ABORT);
+  assign op_kind[K_TEST] = op_take && (txop_op_i == TXOP_TEST);
+
+  always @(*) begin
+    next = {NEXT_W{1'b0}};
+    for (k = 0; k < KINDS; k = k + 1) begin
+      if (op_kind[k]) begin
+        next = next | next_of_kind[k];
+      end
     end
   end
 
-  // Ready after reset
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alive_q <= 1'b0;
-    end else begin
-      alive_q <= 1'b1;
-    end
-  end
+  wire [ST_W-1:0] state_next;
+  wire [DEPTH_W-1:0] depth_next;
+  wire rsp_valid_next;
+  wire [TXST_W-1:0] rsp_status_next;
+  wire [DEPTH_W-1:0] rsp_depth_next;
+  wire abort_next;
+  wire [ABR_W-1:0] abort_reason_next;
+  wire [CODE_W-1:0] abort_code_next;
+  wire abort_retry_next;
+  wire abort_token_next;
+  wire apply_next;
+  wire [CNT_W-1:0] conflicts_kept;
+  wire tok_req_next;
+  wire holder_next;
+  wire release_next;
 
-  // Abort event
+  assign {
+    state_next,
+    depth_next,
+    rsp_valid_next,
+    rsp_status_next,
+    rsp_depth_next,
+    abort_next,
+    abort_reason_next,
+    abort_code_next,
+    abort_retry_next,
+    abort_token_next,
+    apply_next,
+    conflicts_kept,
+    tok_req_next,
+    holder_next,
+    release_next
+  } = next;
+
+  // State, answers, abort event and token registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      state_q        <= ST_IDLE;
+      depth_q        <= {DEPTH_W{1'b0}};
+      rsp_valid_q    <= 1'b0;
+      rsp_status_q   <= TXST_OK;
+      rsp_depth_q    <= {DEPTH_W{1'b0}};
       abort_q        <= 1'b0;
       abort_reason_q <= ABR_NONE;
       abort_code_q   <= {CODE_W{1'b0}};
       abort_retry_q  <= 1'b0;
       abort_token_q  <= 1'b0;
+      apply_q        <= 1'b0;
+      conflicts_q    <= {CNT_W{1'b0}};
+      tok_req_q      <= 1'b0;
+      holder_q       <= 1'b0;
+      release_q      <= 1'b0;
     end else begin
-      abort_q <= abort_go;
-      if (abort_go) begin
-        abort_reason_q <= abort_reason;
-        abort_code_q   <= abort_code;
-        abort_retry_q  <= abort_retry;
-        abort_token_q  <= token_ask;
-      end
+      state_q        <= state_next;
+      depth_q        <= depth_next;
+      rsp_valid_q    <= rsp_valid_next;
+      rsp_status_q   <= rsp_status_next;
+      rsp_depth_q    <= rsp_depth_next;
+      abort_q        <= abort_next;
+      abort_reason_q <= abort_reason_next;
+      abort_code_q   <= abort_code_next;
+      abort_retry_q  <= abort_retry_next;
+      abort_token_q  <= abort_token_next;
+      apply_q        <= apply_next;
+      conflicts_q    <= conflicts_kept;
+      tok_req_q      <= tok_req_next;
+      holder_q       <= holder_next;
+      release_q      <= release_next;
     end
   end
 
-  // A/D apply and commit clears
+  // Ready after reset, commit clears and the grant seen
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      apply_q        <= 1'b0;
+      alive_q        <= 1'b0;
       commit_clear_q <= 1'b0;
       clear_seen_q   <= 1'b0;
+      grant_q        <= 1'b0;
     end else begin
-      apply_q        <= (state_q == ST_RUN) && op_end && (depth_q == DEPTH_ONE) && !abort_go;
+      alive_q        <= 1'b1;
       commit_clear_q <= (state_q == ST_COMMIT);
       clear_seen_q   <= (state_q == ST_COMMIT) && ts_clear_done_i;
-    end
-  end
-
-  // Conflict count and serialization token
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      conflicts_q <= {CNT_W{1'b0}};
-      tok_req_q   <= 1'b0;
-      holder_q    <= 1'b0;
-      grant_q     <= 1'b0;
-      release_q   <= 1'b0;
-    end else begin
-      grant_q   <= tok_grant_i;
-      release_q <= holder_q && (abort_go || (state_q == ST_COMMIT));
-
-      if (state_q == ST_COMMIT) begin
-        conflicts_q <= {CNT_W{1'b0}};
-      end else if (conflict_abort) begin
-        conflicts_q <= conflicts_next;
-      end
-
-      if (holder_q && (abort_go || (state_q == ST_COMMIT))) begin
-        tok_req_q <= 1'b0;
-      end else if (token_ask) begin
-        tok_req_q <= 1'b1;
-      end else if (grant_fell) begin
-        tok_req_q <= 1'b0;
-      end
-
-      if (abort_go || (state_q == ST_COMMIT)) begin
-        holder_q <= 1'b0;
-      end else if (begin_holder && holder_start) begin
-        holder_q <= 1'b1;
-      end
+      grant_q        <= tok_grant_i;
     end
   end
 
