@@ -202,18 +202,20 @@ module skh_txset #(
   end
 
   // Pair intake
-  wire pair_in_ready;
+  // The lanes are written into the free slot of a two-pair queue in every
+  // cycle, so the access inputs reach their flops through one mux and
+  // txa_req_valid_i only moves the pointers. A transfer waits apart in a
+  // register of its own. Lanes taken in the same cycle go ahead of it, and no
+  // lane is taken while it waits, so it lands after every access taken before
+  // or with it.
+  localparam PAIR_SLOTS = 2;
+
   wire next_valid;
   wire [PAIR_W-1:0] next_pair;
   wire next_load;
   wire pair_pop;
   reg [PAIR_W-1:0] pair_in;
-  wire lanes_in = |txa_req_valid_i;
-  wire ad_in = ad_valid_i & ~lanes_in;
 
-  // A transfer rides lane 0 as an 8-byte store whose bytes are written only
-  // after the compare. Its compare value travels in lane 1's data field,
-  // which is free because lane 1 is not valid in such a pair.
   always @(*) begin
     pair_in = {PAIR_W{1'b0}};
     for (h = 0; h < 2; h = h + 1) begin
@@ -225,21 +227,8 @@ module skh_txset #(
       pair_in[h*LN_W+LN_STORE] = txa_req_store_i[h];
       pair_in[h*LN_W+LN_VALID] = txa_req_valid_i[h];
     end
-    if (ad_in) begin
-      pair_in[LN_TAG+:TXA_TAG_W] = {TXA_TAG_W{1'b0}};
-      pair_in[LN_MASK+:WORD_BYTES] = {WORD_BYTES{1'b1}};
-      pair_in[LN_DATA+:WORD_W] = ad_new_i;
-      pair_in[LN_SIZE+:TXA_SIZE_W] = 2'd3;
-      pair_in[LN_ADDR+:PA_W] = ad_addr_i;
-      pair_in[LN_STORE] = 1'b1;
-      pair_in[LN_VALID] = 1'b1;
-      pair_in[LN_W+LN_DATA+:WORD_W] = ad_cmp_i;
-      pair_in[LN_W+LN_STORE] = 1'b0;
-      pair_in[LN_W+LN_VALID] = 1'b0;
-    end
     pair_in[PAIR_ACTIVE] = ctl_active_i;
     pair_in[PAIR_GEN+:GEN_W] = gen_q;
-    pair_in[PAIR_AD] = ad_in;
   end
 
   // Intake stays closed in reset and for the first cycle after it
@@ -253,26 +242,96 @@ module skh_txset #(
     end
   end
 
-  skh_fifo #(
-      .WIDTH(PAIR_W),
-      .DEPTH(2)
-  ) u_pairs (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid_i(intake_open_q && (lanes_in || ad_valid_i)),
-      .in_ready_o(pair_in_ready),
-      .in_data_i(pair_in),
-      .out_valid_o(next_valid),
-      .out_ready_i(next_load),
-      .out_data_o(next_pair),
-      .count_o(pair_count)
-  );
+  // Pair queue
+  reg [PAIR_W-1:0] slot_q[0:PAIR_SLOTS-1];
+  reg slot_wr_q;
+  reg slot_rd_q;
+  reg [1:0] pair_count_q;
+  reg ad_held_q;
 
-  assign txa_req_ready_o = {2{pair_in_ready && intake_open_q}};
+  wire pairs_full = pair_count_q[1];
+  wire pairs_queued = |pair_count_q;
+  wire lanes_take = intake_open_q & ~pairs_full & ~ad_held_q & (|txa_req_valid_i);
+  wire lanes_pop = next_load & pairs_queued;
 
-  // A transfer yields to the lanes in the same cycle, so it lands after every
-  // access already taken in.
-  assign ad_ready_o = pair_in_ready & intake_open_q & ~lanes_in;
+  always @(posedge clk) begin
+    if (!pairs_full) begin
+      slot_q[slot_wr_q] <= pair_in;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_wr_q <= 1'b0;
+      slot_rd_q <= 1'b0;
+      pair_count_q <= 2'd0;
+    end else begin
+      if (lanes_take) begin
+        slot_wr_q <= ~slot_wr_q;
+      end
+      if (lanes_pop) begin
+        slot_rd_q <= ~slot_rd_q;
+      end
+      if (lanes_take && !lanes_pop) begin
+        pair_count_q <= pair_count_q + 2'd1;
+      end else if (lanes_pop && !lanes_take) begin
+        pair_count_q <= pair_count_q - 2'd1;
+      end
+    end
+  end
+
+  assign pair_count = pair_count_q;
+  assign txa_req_ready_o = {2{intake_open_q & ~pairs_full & ~ad_held_q}};
+
+  // Transfer register
+  reg [PA_W-1:0] ad_addr_q;
+  reg [WORD_W-1:0] ad_cmp_q;
+  reg [WORD_W-1:0] ad_new_q;
+  reg ad_active_q;
+  reg [GEN_W-1:0] ad_gen_q;
+  reg [PAIR_W-1:0] ad_pair;
+
+  assign ad_ready_o = intake_open_q & ~ad_held_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_held_q <= 1'b0;
+    end else if (ad_valid_i && ad_ready_o) begin
+      ad_held_q <= 1'b1;
+    end else if (next_load && !pairs_queued) begin
+      ad_held_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ad_ready_o) begin
+      ad_addr_q   <= ad_addr_i;
+      ad_cmp_q    <= ad_cmp_i;
+      ad_new_q    <= ad_new_i;
+      ad_active_q <= ctl_active_i;
+      ad_gen_q    <= gen_q;
+    end
+  end
+
+  // A transfer rides lane 0 as an 8-byte store whose bytes are written only
+  // after the compare. Its compare value travels in lane 1's data field,
+  // which is free because lane 1 is not valid in such a pair.
+  always @(*) begin
+    ad_pair = {PAIR_W{1'b0}};
+    ad_pair[LN_MASK+:WORD_BYTES] = {WORD_BYTES{1'b1}};
+    ad_pair[LN_DATA+:WORD_W] = ad_new_q;
+    ad_pair[LN_SIZE+:TXA_SIZE_W] = 2'd3;
+    ad_pair[LN_ADDR+:PA_W] = ad_addr_q;
+    ad_pair[LN_STORE] = 1'b1;
+    ad_pair[LN_VALID] = 1'b1;
+    ad_pair[LN_W+LN_DATA+:WORD_W] = ad_cmp_q;
+    ad_pair[PAIR_ACTIVE] = ad_active_q;
+    ad_pair[PAIR_GEN+:GEN_W] = ad_gen_q;
+    ad_pair[PAIR_AD] = 1'b1;
+  end
+
+  assign next_valid = pairs_queued | ad_held_q;
+  assign next_pair = pairs_queued ? slot_q[slot_rd_q] : ad_pair;
 
   // Access stage
   // The queue head is compared against both tables here and enters the

@@ -350,11 +350,14 @@ module skh_txset_wset (
       req_entry_q <= {ENT_W{1'b0}};
     end else if (req_load) begin
       req_valid_q <= ru_go | wb_go;
-      if (ru_go) begin
+      // The request is picked from the candidates alone. A snoop result, an
+      // abort or a stop of this cycle reaches only the valid, so the late
+      // inputs do not steer the line mux.
+      if (|ru_cand) begin
         req_op_q <= REQ_READ_UNIQUE;
         req_line_q <= tag_q[ru_pick];
         req_entry_q <= ru_pick;
-      end else if (wb_go) begin
+      end else begin
         req_op_q <= REQ_WRITE_BACK;
         req_line_q <= tag_q[wb_pick];
         req_entry_q <= wb_pick;

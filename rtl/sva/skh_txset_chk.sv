@@ -18,6 +18,7 @@ module skh_txset_chk #(
     ctl_clear_done_o,
     ad_valid_i,
     ad_ready_o,
+    ad_held,
     ad_end,
     mp_req_valid_o,
     mp_req_ready_i,
@@ -88,6 +89,7 @@ module skh_txset_chk #(
 
   input logic ad_valid_i;
   input logic ad_ready_o;
+  input logic ad_held;
   input logic ad_end;
 
   input logic mp_req_valid_o;
@@ -323,8 +325,8 @@ module skh_txset_chk #(
   else $error("core %0d: ownership shown with a transfer not done", CORE_ID);
 
   a_ad_after_lanes :
-  assert property (ad_valid_i && ad_ready_o |-> txa_req_valid_i == '0)
-  else $error("core %0d: transfer taken in a cycle with lane accesses", CORE_ID);
+  assert property (ad_held |-> txa_req_ready_o == '0)
+  else $error("core %0d: lane accesses taken while a transfer waits", CORE_ID);
 
   a_clear_done :
   assert property (ctl_clear_done_o |-> rs_valid == '0)
@@ -470,6 +472,7 @@ bind skh_txset skh_txset_chk #(
     .ctl_clear_done_o(ctl_clear_done_o),
     .ad_valid_i(ad_valid_i),
     .ad_ready_o(ad_ready_o),
+    .ad_held(ad_held_q),
     .ad_end((ex_pop & ex_ad) | (lane_go[0] & pair_ad & ~need_ex[0])),
     .mp_req_valid_o(mp_req_valid_o),
     .mp_req_ready_i(mp_req_ready_i),
