@@ -108,6 +108,10 @@ module skh_mport #(
   localparam WJ_DEPTH = 4;
   localparam WJ_W = 1 + CORE_W + CAS_W;
   localparam WJ_CNT_W = $clog2(WJ_DEPTH + 1);
+  localparam WJ_PTR_W = $clog2(WJ_DEPTH);
+  localparam [WJ_CNT_W-1:0] WJ_FULL = WJ_DEPTH;
+  localparam [WJ_CNT_W-1:0] WJ_CNT_ONE = 1;
+  localparam [WJ_PTR_W-1:0] WJ_PTR_ONE = 1;
   localparam [CREDIT_W-1:0] CREDIT_ONE = 1;
   localparam [CREDIT_W-1:0] CREDIT_TWO = 2;
   localparam [WEIGHT_W-1:0] WEIGHT_ONE = 1;
@@ -258,6 +262,7 @@ module skh_mport #(
   wire [CORES-1:0] tx_is_wb;
   wire [CORES-1:0] core_req;
   wire [CORES*SRC_N-1:0] core_pick;
+  wire [CORES-1:0] core_wb;
   wire [CORES*WEIGHT_W-1:0] core_weight;
   reg [CORES*SRC_W-1:0] src_last_q;
 
@@ -304,6 +309,7 @@ module skh_mport #(
       end
 
       assign core_pick[gc*SRC_N+:SRC_N] = pick;
+      assign core_wb[gc] = pick[SRC_TX] & tx_is_wb[gc];
     end
   endgenerate
 
@@ -326,7 +332,6 @@ module skh_mport #(
 
   // Granted request
   reg [CORE_W-1:0] gnt_core;
-  reg [WEIGHT_W-1:0] gnt_weight;
   reg [SRC_N-1:0] gnt_src;
   reg [REQOP_W-1:0] gnt_tx_op;
   reg [LINE_W-1:0] gnt_tx_line;
@@ -334,7 +339,6 @@ module skh_mport #(
 
   always @(*) begin
     gnt_core = {CORE_W{1'b0}};
-    gnt_weight = {WEIGHT_W{1'b0}};
     gnt_src = {SRC_N{1'b0}};
     gnt_tx_op = {REQOP_W{1'b0}};
     gnt_tx_line = {LINE_W{1'b0}};
@@ -342,7 +346,6 @@ module skh_mport #(
     for (i = 0; i < CORES; i = i + 1) begin
       if (core_gnt[i]) begin
         gnt_core = gnt_core | i[CORE_W-1:0];
-        gnt_weight = gnt_weight | core_weight[i*WEIGHT_W+:WEIGHT_W];
         gnt_src = gnt_src | core_pick[i*SRC_N+:SRC_N];
         gnt_tx_op = gnt_tx_op | tx_req_op_i[i*REQOP_W+:REQOP_W];
         gnt_tx_line = gnt_tx_line | tx_req_line_i[i*LINE_W+:LINE_W];
@@ -359,7 +362,8 @@ module skh_mport #(
   assign take_wk = grant & gnt_src[SRC_WALK];
   assign take_ad = grant & gnt_src[SRC_ADUPD];
   assign take_tx = grant & gnt_src[SRC_TX];
-  assign take_wb = take_tx & (gnt_tx_op == REQ_WRITE_BACK);
+  // A WriteBack is known from each core's pick ahead of the grant
+  assign take_wb = |(core_gnt & core_wb);
 
   assign wk_req_ready_o = take_wk;
   assign ad_req_ready_o = take_ad;
@@ -368,12 +372,34 @@ module skh_mport #(
   // Weighted bursts
   // The arbiter pointer stays on a core for as many back-to-back grants as
   // its weight allows. A grant to another core starts a new burst.
+  // Each core's count and end of burst are worked out from registers ahead
+  // of the grant, which then only picks them.
   reg  [  CORE_W-1:0] burst_core_q;
   reg  [WEIGHT_W-1:0] burst_count_q;
-  wire [WEIGHT_W-1:0] burst_used;
+  reg  [WEIGHT_W-1:0] burst_used;
+  wire [CORES*WEIGHT_W-1:0] core_used;
+  wire [CORES-1:0] core_burst_end;
 
-  assign burst_used = (gnt_core == burst_core_q) ? burst_count_q + WEIGHT_ONE : WEIGHT_ONE;
-  assign advance = grant & (burst_used >= gnt_weight);
+  generate
+    for (gc = 0; gc < CORES; gc = gc + 1) begin : g_burst
+      localparam [CORE_W-1:0] CORE_ID = gc;
+      wire [WEIGHT_W-1:0] used = (burst_core_q == CORE_ID) ? burst_count_q + WEIGHT_ONE : WEIGHT_ONE;
+
+      assign core_used[gc*WEIGHT_W+:WEIGHT_W] = used;
+      assign core_burst_end[gc] = used >= core_weight[gc*WEIGHT_W+:WEIGHT_W];
+    end
+  endgenerate
+
+  always @(*) begin
+    burst_used = {WEIGHT_W{1'b0}};
+    for (i = 0; i < CORES; i = i + 1) begin
+      if (core_gnt[i]) begin
+        burst_used = burst_used | core_used[i*WEIGHT_W+:WEIGHT_W];
+      end
+    end
+  end
+
+  assign advance = |(core_gnt & core_burst_end);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -394,17 +420,48 @@ module skh_mport #(
   // Credit accounting
   // Credits are taken at the grant, one cycle ahead of the REQ beat, and
   // the WDAT credits of every beat are reserved together with it.
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [CREDIT_W-1:0] wdat_taken;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign wdat_taken = take_wb ? CREDIT_TWO : (take_ad ? CREDIT_ONE : {CREDIT_W{1'b0}});
+
+  // Every count the cycle can end with is formed from the registers, and the
+  // returned credit and the grant only pick one. So a credit input reaches
+  // its counter through a mux, not through an adder.
+  wire [CREDIT_W-1:0] req_credits_up = req_credits_q + CREDIT_ONE;
+  wire [CREDIT_W-1:0] req_credits_down = req_credits_q - CREDIT_ONE;
+  wire [CREDIT_W-1:0] wdat_credits_up = wdat_credits_q + CREDIT_ONE;
+  wire [CREDIT_W-1:0] wdat_credits_down = wdat_credits_q - CREDIT_ONE;
+  wire [CREDIT_W-1:0] wdat_credits_down2 = wdat_credits_q - CREDIT_TWO;
+  reg [CREDIT_W-1:0] wdat_credits_kept;
+  reg [CREDIT_W-1:0] wdat_credits_back;
+
+  always @(*) begin
+    if (take_wb) begin
+      wdat_credits_kept = wdat_credits_down2;
+      wdat_credits_back = wdat_credits_down;
+    end else if (take_ad) begin
+      wdat_credits_kept = wdat_credits_down;
+      wdat_credits_back = wdat_credits_q;
+    end else begin
+      wdat_credits_kept = wdat_credits_q;
+      wdat_credits_back = wdat_credits_up;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_credits_q  <= {CREDIT_W{1'b0}};
       wdat_credits_q <= {CREDIT_W{1'b0}};
     end else begin
-      req_credits_q <= req_credits_q + {{(CREDIT_W - 1) {1'b0}}, req_credit_i} - {{(CREDIT_W - 1) {1'b0}}, grant};
-      wdat_credits_q <= wdat_credits_q + {{(CREDIT_W - 1) {1'b0}}, wdat_credit_i} - wdat_taken;
+      if (req_credit_i && !grant) begin
+        req_credits_q <= req_credits_up;
+      end else if (grant && !req_credit_i) begin
+        req_credits_q <= req_credits_down;
+      end
+      wdat_credits_q <= wdat_credit_i ? wdat_credits_back : wdat_credits_kept;
     end
   end
 
@@ -452,26 +509,51 @@ module skh_mport #(
   // WDAT jobs in REQ order
   wire wj_out_valid;
   wire [WJ_W-1:0] wj_out_data;
-  wire [WJ_CNT_W-1:0] wj_count;
   wire wj_pop;
   wire wj_is_cas;
   wire [CORE_W-1:0] wj_core;
   wire [CAS_W-1:0] wj_cas;
 
-  skh_fifo #(
-      .WIDTH(WJ_W),
-      .DEPTH(WJ_DEPTH)
-  ) u_wdat_jobs (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid_i(take_ad | take_wb),
-      .in_ready_o(wj_in_ready),
-      .in_data_i({take_ad, (take_ad ? ad_req_core_i : gnt_core), ad_req_new_i, ad_req_cmp_i}),
-      .out_valid_o(wj_out_valid),
-      .out_ready_i(wj_pop),
-      .out_data_o(wj_out_data),
-      .count_o(wj_count)
-  );
+  // The free slot at the write pointer is written in every cycle, so the
+  // compare-and-set values reach their flops through one mux and the grant
+  // only moves the pointer. A grant that needs WDAT always finds a free slot.
+  reg [WJ_W-1:0] wj_slot_q[0:WJ_DEPTH-1];
+  reg [WJ_PTR_W-1:0] wj_wr_q;
+  reg [WJ_PTR_W-1:0] wj_rd_q;
+  reg [WJ_CNT_W-1:0] wj_count_q;
+  wire wj_push = take_ad | take_wb;
+  wire [WJ_CNT_W-1:0] wj_count_up = wj_count_q + WJ_CNT_ONE;
+  wire [WJ_CNT_W-1:0] wj_count_down = wj_count_q - WJ_CNT_ONE;
+
+  assign wj_in_ready = (wj_count_q != WJ_FULL);
+  assign wj_out_valid = (wj_count_q != {WJ_CNT_W{1'b0}});
+  assign wj_out_data = wj_slot_q[wj_rd_q];
+
+  always @(posedge clk) begin
+    if (wj_in_ready) begin
+      wj_slot_q[wj_wr_q] <= {take_ad, (take_ad ? ad_req_core_i : gnt_core), ad_req_new_i, ad_req_cmp_i};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wj_wr_q <= {WJ_PTR_W{1'b0}};
+      wj_rd_q <= {WJ_PTR_W{1'b0}};
+      wj_count_q <= {WJ_CNT_W{1'b0}};
+    end else begin
+      if (wj_push) begin
+        wj_wr_q <= wj_wr_q + WJ_PTR_ONE;
+      end
+      if (wj_pop) begin
+        wj_rd_q <= wj_rd_q + WJ_PTR_ONE;
+      end
+      if (wj_push && !wj_pop) begin
+        wj_count_q <= wj_count_up;
+      end else if (wj_pop && !wj_push) begin
+        wj_count_q <= wj_count_down;
+      end
+    end
+  end
 
   assign {wj_is_cas, wj_core, wj_cas} = wj_out_data;
 
@@ -670,8 +752,7 @@ module skh_mport #(
     ad_req_addr_i[2:0],
     tx_id_core,
     cfg_i[CFG_WT_LSB-1:0],
-    cfg_i[CFG_W-1:CFG_WT_LSB+CORES*WEIGHT_W],
-    wj_count
+    cfg_i[CFG_W-1:CFG_WT_LSB+CORES*WEIGHT_W]
   };
 
 endmodule

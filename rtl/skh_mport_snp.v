@@ -77,6 +77,10 @@ module skh_mport_snp #(
   localparam [SLOT_W:0] SLOTS_FULL = SNP_SLOTS;
   localparam SNPQ_W = SNPOP_W + LINE_W + AGENT_W + SNP_ID_W;
   localparam SNPQ_CNT_W = $clog2(SNP_CREDITS + 1);
+  localparam SNPQ_PTR_W = $clog2(SNP_CREDITS);
+  localparam [SNPQ_CNT_W-1:0] SNPQ_FULL = SNP_CREDITS;
+  localparam [SNPQ_CNT_W-1:0] SNPQ_CNT_ONE = 1;
+  localparam [SNPQ_PTR_W-1:0] SNPQ_PTR_ONE = 1;
   localparam OWED_W = $clog2(SNP_CREDITS + 1);
   localparam [OWED_W-1:0] OWED_FULL = SNP_CREDITS;
 
@@ -95,29 +99,51 @@ module skh_mport_snp #(
   integer d;
 
   // Snoop buffer
+  // The free slot at the write pointer is written in every cycle, so the SNP
+  // inputs reach their flops through one mux and snp_valid_i only moves the
+  // pointer. A snoop is sent only with a credit, so it always finds the slot.
+  reg [SNPQ_W-1:0] snpq_slot_q[0:SNP_CREDITS-1];
+  reg [SNPQ_PTR_W-1:0] snpq_wr_q;
+  reg [SNPQ_PTR_W-1:0] snpq_rd_q;
+  reg [SNPQ_CNT_W-1:0] snpq_count_q;
   wire snpq_in_ready;
   wire snpq_out_valid;
   wire [SNPQ_W-1:0] snpq_out_data;
-  wire [SNPQ_CNT_W-1:0] snpq_count;
   wire snp_take;
+  wire snpq_push;
   wire fan_fire;
 
   assign snp_take = snp_valid_i & link_active_i;
+  assign snpq_in_ready = (snpq_count_q != SNPQ_FULL);
+  assign snpq_push = snp_take & snpq_in_ready;
+  assign snpq_out_valid = (snpq_count_q != {SNPQ_CNT_W{1'b0}});
+  assign snpq_out_data = snpq_slot_q[snpq_rd_q];
 
-  skh_fifo #(
-      .WIDTH(SNPQ_W),
-      .DEPTH(SNP_CREDITS)
-  ) u_snpq (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid_i(snp_take),
-      .in_ready_o(snpq_in_ready),
-      .in_data_i({snp_op_i, snp_line_i, snp_src_i, snp_id_i}),
-      .out_valid_o(snpq_out_valid),
-      .out_ready_i(fan_fire),
-      .out_data_o(snpq_out_data),
-      .count_o(snpq_count)
-  );
+  always @(posedge clk) begin
+    if (snpq_in_ready) begin
+      snpq_slot_q[snpq_wr_q] <= {snp_op_i, snp_line_i, snp_src_i, snp_id_i};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snpq_wr_q <= {SNPQ_PTR_W{1'b0}};
+      snpq_rd_q <= {SNPQ_PTR_W{1'b0}};
+      snpq_count_q <= {SNPQ_CNT_W{1'b0}};
+    end else begin
+      if (snpq_push) begin
+        snpq_wr_q <= snpq_wr_q + SNPQ_PTR_ONE;
+      end
+      if (fan_fire) begin
+        snpq_rd_q <= snpq_rd_q + SNPQ_PTR_ONE;
+      end
+      if (snpq_push && !fan_fire) begin
+        snpq_count_q <= snpq_count_q + SNPQ_CNT_ONE;
+      end else if (fan_fire && !snpq_push) begin
+        snpq_count_q <= snpq_count_q - SNPQ_CNT_ONE;
+      end
+    end
+  end
 
   // Credit return
   // The owed count starts at the full buffer size, so the first credits go
@@ -408,10 +434,5 @@ module skh_mport_snp #(
   assign srsp_resp_o = srsp_resp_q;
   assign srsp_beat_o = srsp_beat_q;
   assign srsp_data_o = srsp_data_q;
-
-  // Buffer status left unread
-  // The home sends no snoop without a credit, so the buffer is never full
-  // when one arrives.
-  wire snpq_unused = ^{snpq_count, snpq_in_ready};
 
 endmodule
