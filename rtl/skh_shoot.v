@@ -105,8 +105,11 @@ module skh_shoot #(
           && (req_type != SDT_ASID) && (req_type != SDT_VMID) && (req_type != SDT_GPA)
           && (req_type != SDT_GLOBAL);
 
+      // The command register follows the port while the core has nothing
+      // outstanding, so the command fields reach it through one mux and the
+      // valid only starts the command.
       always @(posedge clk) begin
-        if (accept[core]) begin
+        if (sd_req_ready_o[core]) begin
           cmd_q[core][SDC_TYPE_LSB+:SDT_W] <= req_type;
           cmd_q[core][SDC_VIRT] <= sd_req_virt_i[core];
           cmd_q[core][SDC_VMID_LSB+:VMID_W] <= sd_req_vmid_i[core*VMID_W+:VMID_W];
