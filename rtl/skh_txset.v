@@ -471,7 +471,10 @@ module skh_txset #(
 
   // Stage decisions
   wire [1:0] need_ex;
-  wire [1:0] wait_line;
+  wire [1:0] need_live;
+  wire [1:0] wait_live;
+  wire [1:0] go_live;
+  wire [1:0] go_dead;
   wire [1:0] lane_go;
   wire [1:0] lane_answer;
   wire [1:0] lane_alloc;
@@ -492,13 +495,14 @@ module skh_txset #(
       wire killed = ln_killed[gl];
       wire alloc_ok = ~ws_spec[gl] & ~ws_busy[gl] & ws_free_avail;
 
-      assign need_ex[gl] = ~killed & (store ? (ws_spec[gl] | alloc_ok) : (rs_ok[gl] & ws_spec[gl]));
-      assign wait_line[gl] = ~killed & store & ~ws_spec[gl] & (ws_busy[gl] | (~ws_free_avail & ~ws_spec_full));
+      assign need_live[gl] = store ? (ws_spec[gl] | alloc_ok) : (rs_ok[gl] & ws_spec[gl]);
+      assign wait_live[gl] = store & ~ws_spec[gl] & (ws_busy[gl] | (~ws_free_avail & ~ws_spec_full));
+      assign need_ex[gl] = ~killed & need_live[gl];
       assign lane_free[gl] = ~(ex_valid & (ex[EX_LANE] == LANE));
       assign lane_answer[gl] = lane_go[gl] & ~need_ex[gl];
-      assign lane_alloc[gl] = lane_go[gl] & ~killed & store & alloc_ok;
-      assign read_cap[gl] = lane_go[gl] & ~killed & ~store & ~rs_ok[gl];
-      assign write_cap[gl] = lane_go[gl] & ~killed & store & ~ws_spec[gl] & ~ws_busy[gl] & ~ws_free_avail & ws_spec_full;
+      assign lane_alloc[gl] = go_live[gl] & ~killed & store & alloc_ok;
+      assign read_cap[gl] = go_live[gl] & ~killed & ~store & ~rs_ok[gl];
+      assign write_cap[gl] = go_live[gl] & ~killed & store & ~ws_spec[gl] & ~ws_busy[gl] & ~ws_free_avail & ws_spec_full;
     end
   endgenerate
 
@@ -506,12 +510,20 @@ module skh_txset #(
   // allocation and no line that lane 0 is storing to.
   wire pair_clash = ln_store[0] & (ln_store[1] | same_line);
 
-  assign lane_go[0] = ln_valid[0] & ~stage_stall & ~wait_line[0] & (need_ex[0] ? ex_in_ready : lane_free[0]);
-  assign lane_go[1] = ln_valid[1] & ~stage_stall & ~wait_line[1] & (~ln_valid[0] | lane_go[0])
-      & (need_ex[1] ? (ex_in_ready & ~(lane_go[0] & need_ex[0])) : lane_free[1])
-      & ~(lane_go[0] & pair_clash);
+  // The lanes are decided twice, for a live pair and for a killed one, and
+  // the kill picks one last. It comes late from the controller and the snoop
+  // result, and a killed lane needs no queue slot or line.
+  assign go_live[0] = ln_valid[0] & ~stage_stall & ~wait_live[0] & (need_live[0] ? ex_in_ready : lane_free[0]);
+  assign go_live[1] = ln_valid[1] & ~stage_stall & ~wait_live[1] & (~ln_valid[0] | go_live[0])
+      & (need_live[1] ? (ex_in_ready & ~(go_live[0] & need_live[0])) : lane_free[1])
+      & ~(go_live[0] & pair_clash);
 
-  assign rs_ins = lane_go & rs_look;
+  assign go_dead[0] = ln_valid[0] & ~stage_stall & lane_free[0];
+  assign go_dead[1] = ln_valid[1] & ~stage_stall & (~ln_valid[0] | go_dead[0]) & lane_free[1]
+      & ~(go_dead[0] & pair_clash);
+
+  assign lane_go = ln_killed[0] ? go_dead : go_live;
+  assign rs_ins = go_live & rs_look;
 
   wire [1:0] lane_done = done_q | lane_go | ~{pair_q[LN_W+LN_VALID], pair_q[LN_VALID]};
 
@@ -535,8 +547,8 @@ module skh_txset #(
   assign ws_alloc_line = alloc_lane ? ln_line[LINE_W+:LINE_W] : ln_line[0+:LINE_W];
 
   // Execution queue
-  wire ex_push = |(lane_go & need_ex);
-  wire ex_lane = ~(lane_go[0] & need_ex[0]);
+  wire ex_push = |(go_live & need_ex);
+  wire ex_lane = ~(go_live[0] & need_ex[0]);
   wire ex_pop;
   reg [EX_W-1:0] ex_in;
 

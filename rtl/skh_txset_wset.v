@@ -306,19 +306,12 @@ module skh_txset_wset (
   reg [LINE_W-1:0] req_line_q;
   reg [ENT_W-1:0] req_entry_q;
 
-  reg [WSET_LINES-1:0] take_now;
-
-  always @(*) begin
-    take_now = {WSET_LINES{1'b0}};
-    take_now[take_entry_i] = take_i;
-  end
-
   // A WriteBack still waiting here has not reached the home, so a snoop that
   // takes its line withdraws it. The request slot is then free for the
   // ReadUnique of a store that waits for the line, which cannot wait behind
   // a WriteBack held up for WDAT credits.
   wire wb_busy = req_valid_q & (req_op_q == REQ_WRITE_BACK);
-  wire wb_drop = wb_busy & ~mp_req_ready_i & take_now[req_entry_q];
+  wire wb_drop = wb_busy & ~mp_req_ready_i & take_i & (take_entry_i == req_entry_q);
   wire req_load = ~req_valid_q | mp_req_ready_i | wb_drop;
   wire [WSET_LINES-1:0] ru_cand = ru_need_q & is_spec;
   wire [WSET_LINES-1:0] wb_cand = is_commit & ~gone_q;
@@ -327,7 +320,8 @@ module skh_txset_wset (
   reg [ENT_W-1:0] wb_pick;
 
   // A line being taken now is not loaded, so no WriteBack waits for a freed entry
-  wire wb_go = req_load & ~(|ru_cand) & wd_idle_i & ~wb_busy & (|wb_cand) & ~take_now[wb_pick];
+  wire wb_go = req_load & ~(|ru_cand) & wd_idle_i & ~wb_busy & (|wb_cand)
+      & ~(take_i & (take_entry_i == wb_pick));
 
   always @(*) begin
     ru_pick = {ENT_W{1'b0}};
