@@ -779,7 +779,9 @@ has not arrived waits for it.
 Accesses take effect in the order they are accepted, and two accesses accepted
 in one cycle take effect lane 0 first, so a load on lane 1 sees the bytes of a
 store on lane 0 in the same cycle. A deferred A/D transfer at END that is
-offered in the same cycle as an access is taken after it. A load to a line
+offered in the same cycle as an access is taken after it. A taken transfer
+waits in a register of its own until it enters the access stage, and
+``txa_req_ready_o`` stays low meanwhile, so no later access can pass it. A load to a line
 that the running transaction has written is always answered DATA, waiting for
 the fill when it needs bytes that were not stored. A load to a line that a previous transaction
 committed and that is still draining is answered CACHE.
