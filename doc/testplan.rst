@@ -995,3 +995,49 @@ END was taken, with a ReadUnique of its line by the core after END and no CAS.
        with A, and D for the store, written through the write set and never by
        CAS.
      - 2R-4
+
+Cover points
+------------
+
+The corner cases below are cover properties of ``tb_cover``, which is placed
+in ``tb_top`` beside the design and reads its internal signals. ``make
+coverage`` fails when one of them is never hit by the regression, unless the
+known-shortfall list gives the reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - cover point
+     - hit when
+   * - ``cover_stale_walk_after_ack``
+     - A walk that a shootdown matched is answered after that shootdown's
+       acknowledge, so the walk re-read its PTEs instead of returning the old
+       translation.
+   * - ``cover_ad_race_abort``
+     - A transaction whose first store to a clean page logged D aborts at END
+       with the A/D-conflict reason, because another core's plain store set D
+       by CAS first.
+   * - ``cover_gpa_marked_same_vm``
+     - A GPA command is applied while an L1 holds a marked entry of the
+       command's VMID.
+   * - ``cover_gpa_marked_other_vm``
+     - A GPA command is applied while an L1 holds a marked guest entry of
+       another VMID, which the command must leave alone.
+   * - ``cover_gpa_marked_both_vms``
+     - Both of the above in the same apply cycle.
+   * - ``cover_dtlb_49th_mark``
+     - A DTLB refill for a transaction finds all 48 entries marked (the 49th
+       marked translation).
+   * - ``cover_itlb_33rd_mark``
+     - The same for the ITLB with all 32 entries marked.
+   * - ``cover_holder_shot_down``
+     - The token holder's transaction is aborted by a shootdown of one of its
+       own marked entries.
+   * - ``cover_miss_queue_full``
+     - All 16 miss-queue entries are allocated.
+   * - ``cover_swap_at_maximum``
+     - A walker is taken from a walk of a partition at its walker maximum and
+       given to a waiting miss of the same partition (a swap).
+   * - ``cover_reset_in_traffic``
+     - ``rst_n`` falls while walks are in flight.

@@ -7,5 +7,6 @@
 dv/env/skh_tb_pkg.sv
 dv/tb/skh_tb_if.sv
 dv/tb/skh_top_env_pkg.sv
+dv/tb/tb_cover.sv
 dv/tb/tb_top.sv
 dv/tb/skh_regs_dpi.c

@@ -213,6 +213,17 @@ module tb_top;
       .irq_o(irq)
   );
 
+  tb_cover #(
+      .CORES  (CORES),
+      .WALKERS(WALKERS)
+  ) cover_points (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sd_ack_valid(sd_ack_valid),
+      .txab_valid(txab_valid),
+      .txab_reason(txab_reason)
+  );
+
   // Per-core port groups
   virtual skh_core_if core_vif[CORES];
 
