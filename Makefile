@@ -46,10 +46,13 @@ MODELS = $(wildcard $(MODEL_DIR)/*.m)
 
 export SIM_CHECK SIM_RUN SIM_BATCH SIM_ROW
 
-# Coverage build in Verilator, one a testbench configuration
-COVERAGE_BUILD = verilator --binary --timing --assert --coverage-line --coverage-user \
-  -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique
-export COVERAGE_BUILD
+# Coverage build in Verilator, one a testbench configuration. Line coverage
+# includes the branch points. The run script compiles the C++ itself, with
+# COVERAGE_CXX_OPT, so that the compiles of all builds share the jobs.
+COVERAGE_BUILD = verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
+  -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique dv/coverage/bench.vlt
+COVERAGE_CXX_OPT = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+export COVERAGE_BUILD COVERAGE_CXX_OPT
 
 .PHONY: ci lint test isa elab formal coverage synth pnr gates gates-sim model mutants tools-check clean
 

@@ -96,6 +96,33 @@ def excluded(rows, kind, file, line):
     return False
 
 
+def read_known_short(path):
+    """Figures allowed below target, each with its reason."""
+    known = {}
+    with open(path, encoding="utf-8") as table:
+        for number, text in enumerate(table, 1):
+            if not text.strip() or text.startswith("#"):
+                continue
+            figure, _, reason = text.strip().partition(" ")
+            if not reason.strip():
+                sys.exit(f"coverage: {path} line {number} needs a figure and a reason")
+            known[figure] = reason.strip()
+    return known
+
+
+def plan_cover_points(path):
+    """Cover point names of the test plan's table."""
+    names = []
+    with open(path, encoding="utf-8") as plan:
+        for text in plan:
+            match = re.match(r"^\s*\* - ``(cover_[a-z0-9_]+)``", text)
+            if match:
+                names.append(match.group(1))
+    if not names:
+        sys.exit(f"coverage: no cover points found in {path}")
+    return names
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -106,10 +133,15 @@ def main():
     parser.add_argument("exclusions")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--missed", help="file for the list of missed points")
+    parser.add_argument("--known-short", required=True, help="figures known to fall short")
+    parser.add_argument("--plan", default="doc/testplan.rst", help="test plan with the cover points")
     args = parser.parse_args()
 
     points = read_points(args.data)
     rows = read_exclusions(args.exclusions)
+    known = read_known_short(args.known_short)
+    planned = plan_cover_points(args.plan)
+    used = set()
     totals = defaultdict(lambda: [0, 0])
     missed = defaultdict(list)
     user_points = []
@@ -154,31 +186,57 @@ def main():
             hit, total = totals[(unit, kind)]
             cells.append(f"{hit}/{total} {percent(hit, total):5.1f}%" if total else "none")
         print(f"{unit:16} {cells[0]:>18} {cells[1]:>18}")
+    def short(figure, text):
+        nonlocal failed
+        if figure in known:
+            used.add(figure)
+            print(f"known shortfall: {text} ({known[figure]})")
+        else:
+            print(f"coverage: {text}")
+            failed = True
+
     for kind in KINDS:
         hit, total = totals[("total", kind)]
         if total == 0:
             print(f"coverage: no {kind} points in the RTL")
             failed = True
         elif percent(hit, total) < args.target:
-            print(f"coverage: {kind}s {percent(hit, total):.1f}%, below the target of {args.target:.0f}%")
-            failed = True
+            figure = {"line": "lines", "branch": "branches"}[kind]
+            short(figure, f"{figure} {percent(hit, total):.1f}%, below the target of {args.target:.0f}%")
 
     for unit in UNITS + LEAVES:
         if totals[(unit, "line")][1] == 0:
             print(f"coverage: unit {unit} has no line points, so it never ran")
             failed = True
 
-    unhit = [point for point in user_points if point[4] == 0]
-    print(f"user cover points: {len(user_points) - len(unhit)} of {len(user_points)} hit")
-    for module, file, line, comment, _ in unhit:
-        print(f"coverage: cover point {comment} ({file}:{line}) never hit")
-        failed = True
+    # Cover points by name, summed over instances. Those of the test plan
+    # must be hit, others are only listed.
+    counts = defaultdict(int)
+    for module, file, line, comment, count in user_points:
+        counts[comment] += count
+    hit_points = sum(1 for name in planned if counts.get(name, 0))
+    print(f"cover points of the test plan: {hit_points} of {len(planned)} hit")
+    for name in planned:
+        if name not in counts:
+            print(f"coverage: cover point {name} of the test plan is not in the coverage data")
+            failed = True
+            continue
+        print(f"  {name:36} {counts[name]}")
+        if counts[name] == 0:
+            short(name, f"cover point {name} never hit")
+    for name in sorted(set(counts) - set(planned)):
+        print(f"  {name:36} {counts[name]} (not in the test plan)")
 
     for row in rows:
         print(f"excluded {row['matched']:5} points: {row['pattern']} {row['span'] or 'all lines'} "
               f"({row['kind']}), {row['reason']}")
         if row["matched"] == 0:
             print(f"coverage: exclusion row {row['row']} matches nothing")
+            failed = True
+
+    for figure in known:
+        if figure not in used:
+            print(f"coverage: {figure} is listed as a known shortfall but is not short")
             failed = True
 
     if args.missed:

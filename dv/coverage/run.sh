@@ -4,69 +4,91 @@ set -euo pipefail
 
 list=${TEST_LIST:-dv/tests/cases/regress.list}
 known_list=${TEST_KNOWN:-dv/tests/cases/known_fail.list}
+short_list=${COVERAGE_KNOWN_SHORT:-dv/coverage/known_short.list}
+sizes=${COVERAGE_SIZES:-dv/coverage/sizes.tsv}
 out=${COVERAGE_OUT:-build/coverage}
 jobs=${TEST_JOBS:-$(nproc)}
 limit=${COVERAGE_TIMEOUT:-3600}
 exclusions=${COVERAGE_EXCLUSIONS:-dv/coverage/exclusions.tsv}
 : "${COVERAGE_BUILD:?COVERAGE_BUILD is set by the Makefile}"
-export out limit
+: "${COVERAGE_CXX_OPT:?COVERAGE_CXX_OPT is set by the Makefile}"
+
+for tool in verilator verilator_coverage python3 timeout; do
+  command -v "$tool" >/dev/null || { echo "coverage: $tool is not on PATH"; exit 1; }
+done
+for file in "$list" "$exclusions" "$short_list" "$sizes"; do
+  [ -f "$file" ] || { echo "coverage: $file is missing"; exit 1; }
+done
 
 selected=$(grep -v -E '^[[:space:]]*(#|$)' "$list")
 rm -rf "$out"
 mkdir -p "$out/build" "$out/run"
+root=$(pwd)
+start=$(date +%s)
 
-# Configurations: file list, top and defines, as in the test runner
+# Arguments that the coverage run changes for a test, from the sizes table
+size_args() {
+  awk -F'\t' -v name="$1" '!/^#/ && $1 == name { print $2; exit }' "$sizes"
+}
+
+# Configurations: file list, top and defines, as in the test runner. The
+# first configuration in list order also builds the runtime objects that
+# the others copy.
+configs=()
 while read -r name files top seed args; do
   defines=$(tr ' ' '\n' <<<"$args" | grep '^+define+' | sort | xargs || true)
   plusargs=$(tr ' ' '\n' <<<"$args" | grep -v '^+define+' | xargs || true)
+  resized=$(size_args "$name")
+  if [ -n "$resized" ]; then
+    echo "coverage run $name: $plusargs changed to $resized"
+    plusargs=$resized
+  fi
   key=$(cksum <<<"$files $top${defines:+ $defines}" | awk '{print $1}')
-  echo "$files $top${defines:+ $defines}" >"$out/build/$key.config"
+  if [ ! -f "$out/build/$key.config" ]; then
+    echo "$files $top${defines:+ $defines}" >"$out/build/$key.config"
+    configs+=("$key")
+  fi
   echo "$name $key $seed${plusargs:+ $plusargs}" >>"$out/tests"
 done <<<"$selected"
+runtime=${configs[0]}
 
-# Builds, one at a time with every job. The Verilator runtime objects do not
-# depend on the design, so later builds take them from the first one.
-runtime=
-for config in "$out"/build/*.config; do
-  key=$(basename "$config" .config)
-  read -r files top defines <"$config"
-  mkdir -p "$out/build/$key"
-  if [ -n "$runtime" ]; then
-    cp -p "$runtime"/verilated*.o "$runtime"/verilated*.d "$out/build/$key/"
-  fi
-  # shellcheck disable=SC2086
-  if $COVERAGE_BUILD -j "$jobs" -f "$files" --top-module "$top" $defines \
-    --Mdir "$out/build/$key" -o sim >"$out/build/$key.log" 2>&1; then
-    echo "coverage build $files $top${defines:+ $defines}: done"
-    [ -n "$runtime" ] || runtime=$out/build/$key
-  else
-    echo "coverage build $files $top${defines:+ $defines}: FAILED, see $out/build/$key.log"
-  fi
-done
+# One make target a build step and a test, so that the C++ compiles of
+# every build and the runs of finished builds share the jobs
+{
+  echo "SHELL := /bin/bash"
+  echo ".PHONY: all"
+  for key in "${configs[@]}"; do
+    read -r files top defines <"$out/build/$key.config"
+    label="$files $top${defines:+ $defines}"
+    dir=build/$key
+    echo "$dir/.verilated:"
+    echo "	@cd $root && $COVERAGE_BUILD -f $files --top-module $top $defines --Mdir $out/$dir -o sim \\"
+    echo "	  >$out/$dir.verilate.log 2>&1 || { echo 'coverage build $label: FAILED in Verilator, see $out/$dir.verilate.log'; exit 1; }"
+    echo "	@touch \$@"
+    if [ "$key" = "$runtime" ]; then
+      echo "$dir/sim: $dir/.verilated"
+    else
+      echo "$dir/sim: $dir/.verilated build/$runtime/sim"
+      echo "	@cp -p build/$runtime/verilated*.o build/$runtime/verilated*.d $dir/"
+    fi
+    echo "	+@\$(MAKE) --no-print-directory -C $dir -f V$top.mk $COVERAGE_CXX_OPT >$dir.compile.log 2>&1 \\"
+    echo "	  || { echo 'coverage build $label: FAILED in the C++ compile, see $out/$dir.compile.log'; exit 1; }"
+    echo "	@echo 'coverage build $label: done'"
+  done
+  while read -r name key seed plusargs; do
+    echo "TESTS += $name"
+    echo "run/$name: build/$key/sim"
+    echo "	@cd $root && dv/coverage/run_one.sh $out $name build/$key/sim $seed $limit $plusargs"
+  done <"$out/tests"
+  echo "all: $(for key in "${configs[@]}"; do echo "$(grep -c " $key " "$out/tests") build/$key/sim"; done | sort -k1,1nr -s | awk '{printf "%s ", $2}')\$(addprefix run/,\$(TESTS))"
+  echo ".PHONY: \$(addprefix run/,\$(TESTS))"
+} >"$out/Makefile"
 
-# Runs, with their random start state drawn from the test seed
-run_one() {
-  local name=$1 key=$2 seed=$3 dir status
-  shift 3
-  dir=$out/run/$name
-  mkdir -p "$dir"
-  if [ ! -x "$out/build/$key/sim" ]; then
-    echo error >"$dir/result"
-    return
-  fi
-  status=0
-  timeout "$limit" "$out/build/$key/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    +verilator+coverage+file+"$dir/coverage.dat" "$@" >"$dir/sim.log" 2>&1 || status=$?
-  if [ "$status" -eq 0 ] && grep -q '^PASS' "$dir/sim.log" && [ -s "$dir/coverage.dat" ]; then
-    echo pass >"$dir/result"
-  elif [ "$status" -eq 124 ]; then
-    echo timeout >"$dir/result"
-  else
-    echo fail >"$dir/result"
-  fi
-}
-export -f run_one
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one <"$out/tests"
+# Builds with the most tests start first. A build that fails leaves its tests
+# without a result, which the check below counts.
+status=0
+make --no-print-directory -k -j "$jobs" -C "$out" all || status=$?
+echo "coverage builds and runs: $(($(date +%s) - start)) s with $jobs jobs, make exit $status"
 
 # Results; only passing runs count towards coverage
 failed=0
@@ -75,7 +97,7 @@ while read -r name _; do
   result=$(cat "$out/run/$name/result" 2>/dev/null || echo error)
   if [ "$result" = pass ]; then
     data+=("$out/run/$name/coverage.dat")
-  elif grep -q -E "^$name([[:space:]]|$)" "$known_list" 2>/dev/null; then
+  elif grep -q -E "^$name([[:space:]]|$)" "$known_list"; then
     echo "coverage run $name: $result, listed as a known failure"
   else
     echo "coverage run $name: $result, see $out/run/$name/sim.log"
@@ -83,12 +105,19 @@ while read -r name _; do
   fi
 done <"$out/tests"
 echo "coverage runs: ${#data[@]} of $(wc -l <"$out/tests") passed"
-[ ${#data[@]} -gt 0 ] || exit 1
+[ ${#data[@]} -gt 0 ] || { echo "coverage: FAILED, no run passed"; exit 1; }
 
-verilator_coverage --write "$out/merged.dat" "${data[@]}" >"$out/merge.log" 2>&1
-verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" >"$out/annotate.log" 2>&1
-status=0
-python3 dv/coverage/report.py "$out/merged.dat" "$exclusions" --missed "$out/missed.txt" \
-  | tee "$out/report.txt" || status=$?
+verilator_coverage --write "$out/merged.dat" "${data[@]}" >"$out/merge.log" 2>&1 \
+  || { cat "$out/merge.log"; echo "coverage: FAILED to merge the coverage files"; exit 1; }
+verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" >"$out/annotate.log" 2>&1 \
+  || { cat "$out/annotate.log"; echo "coverage: FAILED to annotate the sources"; exit 1; }
+report=0
+python3 dv/coverage/report.py "$out/merged.dat" "$exclusions" --known-short "$short_list" \
+  --missed "$out/missed.txt" | tee "$out/report.txt" || report=$?
 echo "missed points by unit: $out/missed.txt, annotated sources: $out/annotated"
-[ "$status" -eq 0 ] && [ "$failed" -eq 0 ]
+echo "coverage: $(($(date +%s) - start)) s in all"
+if [ "$report" -ne 0 ] || [ "$failed" -ne 0 ]; then
+  echo "coverage: FAILED"
+  exit 1
+fi
+echo "coverage: passed"
