@@ -137,12 +137,13 @@ module tb_cover #(
     end
   end
 
-  // Reset taken while walks are in flight
-  logic walks_before_reset;
+  // Reset taken while walks are in flight. The flags start clear, so the
+  // reset at time 1, before the first clock, never counts.
+  logic walks_before_reset = 1'b0;
   always @(posedge clk) walks_before_reset <= |tb_top.dut.u_walk.walk_busy_o;
 
-  logic reset_in_traffic;
-  logic reset_seen;
+  logic reset_in_traffic = 1'b0;
+  logic reset_seen = 1'b0;
   always @(negedge rst_n) reset_seen = walks_before_reset;
   always @(posedge clk) begin
     reset_in_traffic <= reset_seen;
