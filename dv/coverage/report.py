@@ -2,6 +2,7 @@
 """Line, branch and user coverage of the RTL by unit, from a merged coverage file."""
 import argparse
 import fnmatch
+import glob
 import re
 import sys
 from collections import defaultdict
@@ -123,6 +124,18 @@ def plan_cover_points(path):
     return names
 
 
+def has_blocks(unit):
+    """Whether a unit's sources hold procedural blocks, which carry line points."""
+    sources = glob.glob(f"rtl/{unit}.v") + glob.glob(f"rtl/{unit}_*.v")
+    if not sources:
+        sys.exit(f"coverage: no sources of unit {unit} in rtl/")
+    for source in sources:
+        with open(source, encoding="utf-8") as text:
+            if re.search(r"\balways\b", text.read()):
+                return True
+    return False
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -204,8 +217,9 @@ def main():
             figure = {"line": "lines", "branch": "branches"}[kind]
             short(figure, f"{figure} {percent(hit, total):.1f}%, below the target of {args.target:.0f}%")
 
+    # A unit of continuous assignments alone has no points
     for unit in UNITS + LEAVES:
-        if totals[(unit, "line")][1] == 0:
+        if totals[(unit, "line")][1] == 0 and has_blocks(unit):
             print(f"coverage: unit {unit} has no line points, so it never ran")
             failed = True
 
@@ -220,6 +234,7 @@ def main():
         if name not in counts:
             print(f"coverage: cover point {name} of the test plan is not in the coverage data")
             failed = True
+            used.add(name)
             continue
         print(f"  {name:36} {counts[name]}")
         if counts[name] == 0:
