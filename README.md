@@ -122,11 +122,20 @@ top-level tests listed in `dv/tests/cases/regress.list`, then `make isa`),
   waived row.
 
 Outside CI, `make coverage` builds each configuration once in Verilator with
-line, branch and user coverage, runs every listed test from it and reports
-the RTL's coverage by unit and in total, with the exclusions and their
-reasons in `dv/coverage/exclusions.tsv`. `make model` runs the protocol
-models of `dv/protocol/`. `make synth` synthesizes the full-size default build
-and times it before placement, with figures for each unit. `make pnr` lays out
+line, branch and user coverage and runs every listed test from its build. The
+builds and runs are targets of one generated makefile, so the C++ compiles of
+all builds and the runs of finished builds share the jobs (`TEST_JOBS`,
+every CPU by default). It reports the RTL's coverage by unit and in total,
+with the exclusions and their reasons in `dv/coverage/exclusions.tsv`, and
+the hits of the test plan's cover points. It fails when a build, a run or the
+merge fails, when a report section is missing or a line of the data cannot be
+read, or when a figure is below its target, unless
+`dv/coverage/known_short.list` gives the reason. Tests whose arguments the
+coverage run changes are listed in `dv/coverage/sizes.tsv`.
+
+`make model` runs the protocol models of `dv/protocol/`. `make synth`
+synthesizes the full-size default build and times it before placement, with
+figures for each unit. `make pnr` lays out
 the units of `PNR_UNITS` (see [syn/pnr/README.rst](syn/pnr/README.rst)), and
 `make gates` synthesizes the top at two cores, 512 L2 TLB entries and two
 walkers and runs `top_random` and a reset check on that netlist.
@@ -166,7 +175,7 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Regression | every test passes | 219 passed, 0 failed, 4 known failures (listed below) | `make test` |
 | Proofs | every listed proof passes | 7 passed (token unit, shootdown unit, L1 entry array at 4 entries, L1 answer, with their covers), 2 open (superpage array) | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (two at most) | 49 rows: 44 killed, 3 proved equivalent (M007, M011, M017), 2 waived (M012, M038), none survive; M018 and M040 to M042 left the table because their lines are gone | `make mutants` |
-| Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | not measured (see Known issues) | `make coverage` |
+| Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | not measured over the regression (see Known issues); `top_latency` and `top_random` alone give 77.9% of lines and 77.0% of branches | `make coverage` |
 | make ci on a clone, eight cores | 30 minutes | 21 min 53 s for `.ci/run` with its package installs; two cores not measured | `make ci` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -712.5 ps, 41,443 failing endpoints; 1,824,936 cells, 332,185 registers, 305,845.5 um2 | `make synth` |
 | Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for skh_adupd (at four cores), skh_mport, skh_fair, skh_shoot, skh_txctl and the L2 TLB bank with its four RAM macros; other units not laid out | `make pnr` |
@@ -193,10 +202,16 @@ top carry the top's 20% and 60%.
 
 Features and checks not complete:
 
-* Coverage. `make coverage` is built, but the top-level testbench has not yet
-  been built and run in Verilator, so there are no coverage figures beyond
-  the FIFO and arbiter leaves (100% of their lines and branches), and the
-  test plan names no cover points. It is therefore not part of `make ci`.
+* Coverage. `make coverage` builds and runs the top-level testbench in
+  Verilator, but it has not yet run over the whole regression, and it is not
+  part of `make ci` because it does not fit CI's time. Each of the eight
+  top-level configurations needs about 5 CPU-minutes in Verilator and 15 in
+  the C++ compile (at -O0, which compiles fastest), so the builds alone take
+  some 160 CPU-minutes, and the design runs at about 100 cycles a
+  CPU-second (`top_random`, 12,616 cycles, takes 124 s). These figures were
+  taken on a machine loaded to about 40 on 8 CPUs. `cover_swap_at_maximum`
+  cannot be hit by this build's walker allocation, which has no swap, and is
+  listed in `dv/coverage/known_short.list`.
 * The shootdown invariant is proved only in part. Proved: the shootdown
   unit's ack and the L1's answer timing. Open: the L1 entry array's
   k-induction, which passed in 4 s on the earlier one-cycle compare and does
