@@ -334,57 +334,36 @@ module skh_walk_alloc (
     end
   end
 
-  // Entry of every partition and core pair, round-robin over the waiting
-  // entries of the core from its own priority mask, so that a miss requeued
-  // again and again is not passed over. A mask moves only with a start, and
-  // the pick cycle never follows a start, so the entry judged here is still
-  // the round-robin's choice in the pick cycle.
-  reg [MQ_ENTRIES-1:0] entry_prio_q[0:CORES-1];
-  reg [MQ_ENTRIES-1:0] pair_req;
-  reg [MQ_ENTRIES-1:0] pair_masked;
-  reg [PARTS*CORES*MQ_W-1:0] pair_entry_d;
-
-  always @(*) begin
-    for (p = 0; p < PARTS; p = p + 1) begin
-      for (c = 0; c < CORES; c = c + 1) begin
-        for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-          pair_req[e] = waiting[e] && entry_part[e*PARTS+p] && entry_core[e*CORES+c];
-        end
-        pair_masked = pair_req & entry_prio_q[c];
-        pair_entry_d[(p*CORES+c)*MQ_W+:MQ_W] = {MQ_W{1'b0}};
-        for (e = MQ_ENTRIES - 1; e >= 0; e = e - 1) begin
-          if ((|pair_masked) ? pair_masked[e] : pair_req[e]) begin
-            pair_entry_d[(p*CORES+c)*MQ_W+:MQ_W] = e[MQ_W-1:0];
-          end
-        end
-      end
-    end
-  end
-
+  reg [MQ_ENTRIES-1:0] wait_q;
   reg [MQ_ENTRIES*WALKERS-1:0] take_q;
   reg [MQ_ENTRIES-1:0] cancel_q;
   reg [MQ_ENTRIES*CORE_W-1:0] core_q;
   reg [MQ_ENTRIES*PART_W-1:0] part_q;
+  reg [MQ_ENTRIES*CORES-1:0] core_hot_q;
+  reg [MQ_ENTRIES*PARTS-1:0] part_hot_q;
   reg [PARTS*CORES-1:0] core_req_q;
-  reg [PARTS*CORES*MQ_W-1:0] pair_entry_q;
   reg [WALKERS-1:0] over_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      wait_q <= {MQ_ENTRIES{1'b0}};
       take_q <= {(MQ_ENTRIES * WALKERS) {1'b0}};
       cancel_q <= {MQ_ENTRIES{1'b0}};
       core_q <= {(MQ_ENTRIES * CORE_W) {1'b0}};
       part_q <= {(MQ_ENTRIES * PART_W) {1'b0}};
+      core_hot_q <= {(MQ_ENTRIES * CORES) {1'b0}};
+      part_hot_q <= {(MQ_ENTRIES * PARTS) {1'b0}};
       core_req_q <= {(PARTS * CORES) {1'b0}};
-      pair_entry_q <= {(PARTS * CORES * MQ_W) {1'b0}};
       over_q <= {WALKERS{1'b0}};
     end else begin
+      wait_q <= waiting;
       take_q <= take_d;
       cancel_q <= cancel_d;
       core_q <= mq_core_i;
       part_q <= mq_part_i;
+      core_hot_q <= entry_core;
+      part_hot_q <= entry_part;
       core_req_q <= core_req_d;
-      pair_entry_q <= pair_entry_d;
       over_q <= over;
     end
   end
@@ -397,6 +376,7 @@ module skh_walk_alloc (
   reg [PARTS-1:0] part_req;
   wire [PARTS-1:0] part_gnt;
   wire [PARTS*CORES-1:0] core_gnt_all;
+  reg [CORES-1:0] core_gnt;
   wire advance;
 
   skh_rr_arb #(
@@ -428,7 +408,35 @@ module skh_walk_alloc (
     for (p = 0; p < PARTS; p = p + 1) begin
       part_req[p] = |core_req_q[p*CORES+:CORES];
     end
+    core_gnt = {CORES{1'b0}};
+    for (p = 0; p < PARTS; p = p + 1) begin
+      if (part_gnt[p]) begin
+        core_gnt = core_gnt_all[p*CORES+:CORES];
+      end
+    end
   end
+
+  // Entry of the chosen core and partition, round-robin so that a miss
+  // requeued again and again is not passed over
+  reg  [MQ_ENTRIES-1:0] pick_req;
+  wire [MQ_ENTRIES-1:0] pick_gnt;
+
+  always @(*) begin
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      pick_req[e] = wait_q[e] && (|(part_hot_q[e*PARTS+:PARTS] & part_gnt)) &&
+          (|(core_hot_q[e*CORES+:CORES] & core_gnt));
+    end
+  end
+
+  skh_rr_arb #(
+      .N(MQ_ENTRIES)
+  ) u_entry_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_i(pick_req),
+      .advance_i(advance),
+      .gnt_o(pick_gnt)
+  );
 
   // Checks of every entry beside the arbiters. A victim that ended, went
   // stale or sent its compare-and-set since the judge cycle drops the start,
@@ -454,7 +462,6 @@ module skh_walk_alloc (
     end
   end
 
-  // Entry of the granted pair, then its registered walker and checks
   reg [MQ_W-1:0] pick_mq;
   reg [WALKERS-1:0] pick_walker;
   reg [CORE_W-1:0] pick_core;
@@ -464,21 +471,24 @@ module skh_walk_alloc (
 
   always @(*) begin
     pick_mq = {MQ_W{1'b0}};
-    for (p = 0; p < PARTS; p = p + 1) begin
-      for (c = 0; c < CORES; c = c + 1) begin
-        if (part_gnt[p] && core_gnt_all[p*CORES+c]) begin
-          pick_mq = pair_entry_q[(p*CORES+c)*MQ_W+:MQ_W];
-        end
+    pick_walker = {WALKERS{1'b0}};
+    pick_core = {CORE_W{1'b0}};
+    pick_part = {PART_W{1'b0}};
+    pick_ok = 1'b0;
+    pick_cancel = 1'b0;
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      if (pick_gnt[e]) begin
+        pick_mq = e[MQ_W-1:0];
+        pick_walker = take_q[e*WALKERS+:WALKERS];
+        pick_core = core_q[e*CORE_W+:CORE_W];
+        pick_part = part_q[e*PART_W+:PART_W];
+        pick_ok = entry_ok[e];
+        pick_cancel = entry_cancel[e];
       end
     end
-    pick_walker = take_q[pick_mq*WALKERS+:WALKERS];
-    pick_core = core_q[pick_mq*CORE_W+:CORE_W];
-    pick_part = part_q[pick_mq*PART_W+:PART_W];
-    pick_ok = entry_ok[pick_mq];
-    pick_cancel = entry_cancel[pick_mq];
   end
 
-  wire pick_any = |part_req;
+  wire pick_any = |pick_req;
   wire start = pick_on && pick_any && pick_ok;
   wire [WALKERS-1:0] start_walker = start ? pick_walker : {WALKERS{1'b0}};
 
@@ -547,7 +557,6 @@ module skh_walk_alloc (
       end
       for (c = 0; c < CORES; c = c + 1) begin
         core_count_q[c] <= {COUNT_W{1'b0}};
-        entry_prio_q[c] <= {MQ_ENTRIES{1'b1}};
       end
       for (p = 0; p < PARTS; p = p + 1) begin
         part_count_q[p] <= {COUNT_W{1'b0}};
@@ -566,11 +575,6 @@ module skh_walk_alloc (
       end
       for (c = 0; c < CORES; c = c + 1) begin
         core_count_q[c] <= start ? core_next_start[c] : core_next[c];
-        if (start && (pick_core == c[CORE_W-1:0])) begin
-          for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-            entry_prio_q[c][e] <= (e[MQ_W-1:0] > pick_mq);
-          end
-        end
       end
       for (p = 0; p < PARTS; p = p + 1) begin
         part_count_q[p] <= start ? part_next_start[p] : part_next[p];
