@@ -1470,7 +1470,10 @@ module skh_walk_engine (
   assign lk_gstage_o = lk_gstage;
   assign lk_virt_o = virt_q;
   assign lk_vmid_o = vmid_q;
-  assign lk_asid_o = lk_gstage ? {ASID_W{1'b0}} : asid_q;
+  // The pool takes the fill's ASID from here as well, and a stage-1 fill can
+  // still wait for its grant in ST_GLOOK, so the ASID is the walk's own in
+  // every state. The G-stage cache has no ASID.
+  assign lk_asid_o = asid_q;
   assign lk_sv48_o = lk_gstage ? g_sv48_q : s1_sv48_q;
   assign lk_key_o = lk_gstage ? gpa_q[GPA_W-1:12] : vpn_q;
   assign fl_valid_o = fl_valid_q;
