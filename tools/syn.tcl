@@ -54,6 +54,7 @@ report_worst_slack -as_given > $out_dir/worst_slack.rpt
 report_checks -path_count 10 -format end -as_given > $out_dir/worst_paths.rpt
 report_checks -path_count 10 -as_given > $out_dir/worst_paths_full.rpt
 report_checks -path_count 100000 -slack_max 0 -format end -as_given > $out_dir/failing.rpt
+report_checks -from [all_inputs -no_clocks] -to [all_outputs] -path_count 100000 -format end -as_given > $out_dir/io_paths.rpt
 report_design_area > $out_dir/area.rpt
 report_cell_usage -flat > $out_dir/cells.rpt
 report_estimate > $out_dir/estimate.rpt

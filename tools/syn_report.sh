@@ -13,6 +13,10 @@ for report in results worst_slack worst_paths failing area units; do
   }
 done
 
+# Paths from an input port to an output port, in builds that report them
+io_report=
+[ -f "$dir/io_paths.rpt" ] && io_report=$dir/io_paths.rpt
+
 awk -v dir="$dir" '
   function bad(file, text) {
     printf "synth report: cannot read %s: %s\n", file, text
@@ -42,6 +46,14 @@ awk -v dir="$dir" '
 
   FILENAME ~ /area.rpt$/ {
     if ($0 !~ /^area [0-9.]+$/) bad(FILENAME, $0)
+    next
+  }
+
+  FILENAME ~ /io_paths.rpt$/ {
+    io_seen = 1
+    if ($0 == "" || $0 == "no path is found") next
+    if (!match($0, /^Endpoint [^ ]+, slack -?[0-9.]+, from [^ ]+$/)) bad(FILENAME, $0)
+    io_paths++
     next
   }
 
@@ -90,6 +102,7 @@ awk -v dir="$dir" '
     }
     printf "synth: worst setup slack %.1f ps, %d failing endpoints\n", worst_given, failing_sum
     printf "synth: %d cells, %d of them registers, area %.1f um2\n", cells, registers, area
+    if (io_seen) printf "synth: %d output ports reached straight from an input port\n", io_paths
     print "synth: worst paths (slack in ps, start, end)"
     for (i = 1; i <= paths; i++) printf "  %9.1f  %s  ->  %s\n", path_slack[i], path_start[i], path_end[i]
     if (failing_count > failing_sum) {
@@ -107,7 +120,7 @@ awk -v dir="$dir" '
     printf "  %-20s %9.1f %7d %9d %8d %10.1f\n", "total", worst_given, failing_sum, cells, registers, area
     exit worst_given < 0 ? 2 : 0
   }
-' "$dir/results.rpt" "$dir/worst_slack.rpt" "$dir/area.rpt" "$dir/worst_paths.rpt" "$dir/failing.rpt" "$dir/units.rpt" || {
+' "$dir/results.rpt" "$dir/worst_slack.rpt" "$dir/area.rpt" "$dir/worst_paths.rpt" "$dir/failing.rpt" "$dir/units.rpt" $io_report || {
   status=$?
   [ "$status" -eq 2 ] && echo "synth: FAILED, setup slack is negative"
   exit 1
