@@ -638,10 +638,30 @@ The DTLB accepts two lookups a cycle and the ITLB one. A lookup that misses
 waits in a miss buffer (four in the DTLB, two in the ITLB). Ready is computed
 from registered occupancy that already counts the misses that the lookups
 accepted in the cycle before may take, through a few gates and no input of
-the same cycle. So the DTLB keeps ``dtlb_req_ready_o`` high on both lanes
-while at least two of its miss buffers are free, with one or two misses
-outstanding, and drops it when fewer are free. The ITLB keeps ready high while
-one miss buffer is free.
+the same cycle. A lookup accepted in cycle t-1 is still being compared in
+cycle t and may take a miss buffer at the end of it, so it counts as busy. In
+cycle t a TLB raises ready on its lanes when all of the following hold:
+
+* its free miss buffers, less its lookups accepted in cycle t-1, number at
+  least its lanes (two for the DTLB, one for the ITLB),
+* none of its lookups waits to be looked up again (a miss that found no free
+  buffer, or a lookup parked by a commit),
+* the lane has no miss answer waiting for its answer slot (per lane),
+* the transaction controller held no lookups in cycle t-1.
+
+So the DTLB keeps ``dtlb_req_ready_o`` high on both lanes while at least two
+of its miss buffers are free in this count, and every lookup it accepts finds
+a free miss buffer. With no miss outstanding it takes two lookups every
+cycle, with one or two misses outstanding two lookups every other cycle, and
+with three none. The ITLB takes one lookup every cycle with no miss
+outstanding and one every other cycle with one outstanding.
+
+The transaction controller holds lookups in the cycles of a commit (see
+Transactions). Because ready sees the hold one cycle late, a lookup can be
+accepted in the first cycle of a commit. The L1 parks it in its second cycle
+and looks it up again once the hold has ended, so it sees the entries after
+the commit's clears, and a hit is answered three cycles after the last cycle
+of the hold at the earliest.
 
 No path runs combinationally from an input of ``skh_top`` to an output. Every
 output is driven from flops through a few gates at most, and every input
@@ -709,8 +729,9 @@ seven.
      - status OK, depth d
 
 BEGIN at depth 0 waits for the serialization token when the core has
-requested it, and no BEGIN or transactional lookup is accepted until the
-clears of the previous commit have landed.
+requested it, and no BEGIN is accepted until the clears of the previous
+commit have landed. A lookup accepted in the first cycle of the commit is
+parked in the L1 until the clears have landed (see Timing).
 
 Abort reasons
 ~~~~~~~~~~~~~

@@ -33,6 +33,12 @@ The bench is made of these parts:
        to the block, every cache has given the line up.
    * - core models
      - The translation side issues lookups on both DTLB lanes and the ITLB.
+       It drives the context of the next lookups while no lane presents, and
+       presents them from the next cycle on, because the block takes a
+       lookup's context one cycle before the lookup. Every later lookup waits
+       that cycle too, until the lanes drain, so lookups queued a cycle apart
+       are still presented a cycle apart. In reset it drives the context of
+       its first queued lookup.
        The transaction side issues BEGIN, END, ABORT and TEST, transactional
        accesses on both lanes, and plain loads and stores through the core's
        data cache. A CACHE answer is followed by a read of the core's own data

@@ -173,6 +173,17 @@ module skh_l1tlb #(
 
   wire [D_LANES*ACC_W-1:0] dtlb_acc;
 
+  // Context register
+  // The context feeds the compares of both arrays and the checks of every
+  // lane, so a lookup uses ctx_i from the cycle before it is taken. The
+  // register loads in every cycle, reset included, so the first lookup after
+  // reset uses the context driven in the last cycle of reset.
+  reg  [        CTX_W-1:0] ctx_q;
+
+  always @(posedge clk) begin
+    ctx_q <= ctx_i;
+  end
+
   assign dtlb_acc[0+:ACC_W] = dtlb_req_store_i[0] ? ACC_STORE : ACC_LOAD;
   assign dtlb_acc[ACC_W+:ACC_W] = dtlb_req_store_i[1] ? ACC_STORE : ACC_LOAD;
 
@@ -196,7 +207,7 @@ module skh_l1tlb #(
       .rsp_fault_o(dtlb_rsp_fault_o),
       .rsp_gpa_o(dtlb_rsp_gpa_o),
       .rsp_aborted_o(dtlb_rsp_aborted_o),
-      .ctx_i(ctx_i),
+      .ctx_i(ctx_q),
       .tx_active_i(tx_active_i),
       .tx_hold_i(tx_hold_i),
       .tx_commit_i(tx_commit_i),
@@ -244,7 +255,7 @@ module skh_l1tlb #(
       .rsp_fault_o(itlb_rsp_fault_o),
       .rsp_gpa_o(itlb_rsp_gpa_o),
       .rsp_aborted_o(itlb_rsp_aborted_o),
-      .ctx_i(ctx_i),
+      .ctx_i(ctx_q),
       .tx_active_i(tx_active_i),
       .tx_hold_i(tx_hold_i),
       .tx_commit_i(tx_commit_i),

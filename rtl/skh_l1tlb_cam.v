@@ -1,13 +1,15 @@
 // L1 TLB entry array
 // A fully associative array of combined entries held in flops, with one
 // compare port per lookup lane. Cycle 0 compares every entry's page number
-// against the lane's address and registers the hits with the lane's context;
-// cycle 1 completes each hit with the context compare, reads the first hit
-// entry out and may set its transactional-use mark. One refill a cycle is
-// written into a free entry, else into a round-robin victim among the unmarked
-// entries, and an entry of the same page and context is dropped at the same
-// edge and hands its mark to the new one. Shootdown commands and transaction
-// commit or abort clear entries and flags in place.
+// and context against the lane's key and registers the hits. Cycle 1 checks
+// every entry's permissions and address for each lane beside the pick of the
+// first hit, so the pick selects finished results, and the hit entry may get
+// its transactional-use mark.
+// One refill a cycle is written into a free entry, else into a round-robin
+// victim among the unmarked entries, and an entry of the same page and
+// context is dropped at the same edge and hands its mark to the new one.
+// Shootdown commands and transaction commit or abort clear entries and flags
+// in place.
 module skh_l1tlb_cam #(
     parameter ENTRIES = 48,
     parameter LANES   = 2
@@ -20,9 +22,18 @@ module skh_l1tlb_cam #(
     look_vmid_i,
     look_asid_i,
     look_s1en_i,
-    sel_plain_i,
+    look_plain_i,
+    sel_offset_i,
+    sel_acc_i,
+    sel_priv_i,
+    sel_virt_i,
+    sel_sum_i,
+    sel_mxr_i,
+    sel_vsum_i,
+    sel_vmxr_i,
     sel_hit_o,
-    sel_entry_o,
+    sel_ok_o,
+    sel_paddr_o,
     sel_hold_i,
     mark_set_i,
     fill_valid_i,
@@ -39,21 +50,33 @@ module skh_l1tlb_cam #(
 
   `include "skh_defs.vh"
 
+  localparam OFFSET_W = 30;
+
   input wire clk;
   input wire rst_n;
 
-  // Cycle 0 keys
+  // Cycle 0 keys. Only the page number may come late from a port, every
+  // context field comes from a register.
   input wire [LANES-1:0] look_valid_i;
   input wire [LANES*VPN_W-1:0] look_vpn_i;
   input wire [LANES-1:0] look_virt_i;
   input wire [LANES*VMID_W-1:0] look_vmid_i;
   input wire [LANES*ASID_W-1:0] look_asid_i;
   input wire [LANES-1:0] look_s1en_i;
+  input wire [LANES-1:0] look_plain_i;
 
-  // Cycle 1 read-out and marks
-  input wire [LANES-1:0] sel_plain_i;
+  // Cycle 1 checks, read-out and marks
+  input wire [LANES*OFFSET_W-1:0] sel_offset_i;
+  input wire [LANES*ACC_W-1:0] sel_acc_i;
+  input wire [LANES*PRIV_W-1:0] sel_priv_i;
+  input wire [LANES-1:0] sel_virt_i;
+  input wire [LANES-1:0] sel_sum_i;
+  input wire [LANES-1:0] sel_mxr_i;
+  input wire [LANES-1:0] sel_vsum_i;
+  input wire [LANES-1:0] sel_vmxr_i;
   output wire [LANES-1:0] sel_hit_o;
-  output wire [LANES*L1E_W-1:0] sel_entry_o;
+  output wire [LANES-1:0] sel_ok_o;
+  output wire [LANES*PA_W-1:0] sel_paddr_o;
   input wire [LANES-1:0] sel_hold_i;
   input wire [LANES-1:0] mark_set_i;
 
@@ -71,22 +94,6 @@ module skh_l1tlb_cam #(
 
   input wire tx_commit_i;
   input wire tx_abort_i;
-
-  function [ENTRIES-1:0] first_one;
-    input [ENTRIES-1:0] vector;
-    reg [ENTRIES-1:0] found;
-    reg seen;
-    integer bit_index;
-    begin
-      seen  = 1'b0;
-      found = {ENTRIES{1'b0}};
-      for (bit_index = 0; bit_index < ENTRIES; bit_index = bit_index + 1) begin
-        found[bit_index] = vector[bit_index] && !seen;
-        seen = seen || vector[bit_index];
-      end
-      first_one = found;
-    end
-  endfunction
 
   // Bit i is set when any bit below i is set
   function [ENTRIES-1:0] any_below;
@@ -122,45 +129,43 @@ module skh_l1tlb_cam #(
     end
   endfunction
 
-  reg  [       L1E_W-1:0] entry_q       [0:ENTRIES-1];
-  reg  [     ENTRIES-1:0] valid_q;
-  reg  [     ENTRIES-1:0] mark_q;
-  reg  [     ENTRIES-1:0] deferred_q;
-  reg  [     ENTRIES-1:0] hit_s1_q      [  0:LANES-1];
-  reg  [       LANES-1:0] key_virt_q;
-  reg  [LANES*VMID_W-1:0] key_vmid_q;
-  reg  [LANES*ASID_W-1:0] key_asid_q;
-  reg  [       LANES-1:0] key_s1en_q;
+  reg  [     L1E_W-1:0] entry_q       [      0:ENTRIES-1];
+  reg  [   ENTRIES-1:0] valid_q;
+  reg  [   ENTRIES-1:0] mark_q;
+  reg  [   ENTRIES-1:0] deferred_q;
+  reg  [   ENTRIES-1:0] hit_s1_q      [        0:LANES-1];
 
-  wire [     ENTRIES-1:0] look_match    [  0:LANES-1];
-  wire [     ENTRIES-1:0] ctx_match     [  0:LANES-1];
-  wire [     ENTRIES-1:0] hit_now       [  0:LANES-1];
-  wire [     ENTRIES-1:0] hit_sel       [  0:LANES-1];
-  wire [     ENTRIES-1:0] inv_hit;
-  wire [     ENTRIES-1:0] fill_over;
-  reg  [     ENTRIES-1:0] hold;
-  reg  [     ENTRIES-1:0] mark_now;
-  reg  [ LANES*L1E_W-1:0] sel_entry;
+  wire [   ENTRIES-1:0] look_match    [        0:LANES-1];
+  wire [   ENTRIES-1:0] hit_sel       [        0:LANES-1];
+  wire [   ENTRIES-1:0] hit_live      [        0:LANES-1];
+  wire [   ENTRIES-1:0] inv_hit;
+  wire [   ENTRIES-1:0] fill_over;
+  reg  [   ENTRIES-1:0] hold;
+  reg  [   ENTRIES-1:0] mark_now;
+  wire [   ENTRIES-1:0] entry_ok      [        0:LANES-1];
+  wire [      PA_W-1:0] entry_paddr   [0:LANES*ENTRIES-1];
+  reg  [LANES*PA_W-1:0] sel_paddr;
+  reg  [     LANES-1:0] sel_ok;
 
-  wire [     ENTRIES-1:0] free_first;
-  wire [     ENTRIES-1:0] victim_req;
-  wire [     ENTRIES-1:0] victim_masked;
-  wire [     ENTRIES-1:0] victim_gnt;
-  reg  [     ENTRIES-1:0] victim_prio_q;
-  wire [     ENTRIES-1:0] fill_target;
-  wire [     ENTRIES-1:0] fill_changed;
-  wire                    any_free;
-  wire                    fill_write;
-  wire                    fill_inherit;
+  wire [   ENTRIES-1:0] free_first;
+  wire [   ENTRIES-1:0] victim_req;
+  wire [   ENTRIES-1:0] victim_masked;
+  wire [   ENTRIES-1:0] victim_gnt;
+  reg  [   ENTRIES-1:0] victim_prio_q;
+  wire [   ENTRIES-1:0] fill_target;
+  wire [   ENTRIES-1:0] fill_changed;
+  wire                  any_free;
+  wire                  fill_write;
+  wire                  fill_inherit;
 
-  wire [       SDT_W-1:0] inv_type;
-  wire                    inv_virt;
-  wire [      VMID_W-1:0] inv_vmid;
-  wire [      ASID_W-1:0] inv_asid;
-  wire [       VPN_W-1:0] inv_vpn;
+  wire [     SDT_W-1:0] inv_type;
+  wire                  inv_virt;
+  wire [    VMID_W-1:0] inv_vmid;
+  wire [    ASID_W-1:0] inv_asid;
+  wire [     VPN_W-1:0] inv_vpn;
 
-  wire [       VPN_W-1:0] fill_vpn;
-  wire [      PGSZ_W-1:0] fill_size;
+  wire [     VPN_W-1:0] fill_vpn;
+  wire [    PGSZ_W-1:0] fill_size;
 
   genvar k;
   genvar lane;
@@ -192,18 +197,42 @@ module skh_l1tlb_cam #(
       wire              inv_addr_hit;
       reg               inv_match;
 
-      // Lookup keys. The context comes from the core's CSRs late in cycle 0,
-      // so only the page number is compared there and the context is compared
-      // in cycle 1 against the registered key.
+      // Lookup keys. The context compare runs from registers beside the page
+      // compare. A plain lookup must not use a translation whose A/D update
+      // is only logged, because that update vanishes if the transaction aborts.
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-        assign look_match[lane][k] = valid_q[k] && look_valid_i[lane] && page_match(
+        wire ctx_match = (virt == look_virt_i[lane])
+            && (!virt || (vmid == look_vmid_i[lane*VMID_W+:VMID_W]))
+            && (is_global || (asid == look_asid_i[lane*ASID_W+:ASID_W]))
+            && (s1en == look_s1en_i[lane]);
+
+        assign look_match[lane][k] = valid_q[k] && look_valid_i[lane] && ctx_match
+            && !(deferred_q[k] && look_plain_i[lane]) && page_match(
             vpn, look_vpn_i[lane*VPN_W+:VPN_W], size
         );
+      end
 
-        assign ctx_match[lane][k] = (virt == key_virt_q[lane])
-            && (!virt || (vmid == key_vmid_q[lane*VMID_W+:VMID_W]))
-            && (is_global || (asid == key_asid_q[lane*ASID_W+:ASID_W]))
-            && (s1en == key_s1en_q[lane]);
+      // Cycle 1 checks of this entry for every lane
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_check
+        wire s1_ok;
+        wire g_ok;
+
+        skh_l1tlb_perm u_perm (
+            .entry_i(entry_q[k]),
+            .offset_i(sel_offset_i[lane*OFFSET_W+:OFFSET_W]),
+            .acc_i(sel_acc_i[lane*ACC_W+:ACC_W]),
+            .priv_i(sel_priv_i[lane*PRIV_W+:PRIV_W]),
+            .virt_i(sel_virt_i[lane]),
+            .sum_i(sel_sum_i[lane]),
+            .mxr_i(sel_mxr_i[lane]),
+            .vsum_i(sel_vsum_i[lane]),
+            .vmxr_i(sel_vmxr_i[lane]),
+            .s1_ok_o(s1_ok),
+            .g_ok_o(g_ok),
+            .paddr_o(entry_paddr[lane*ENTRIES+k])
+        );
+
+        assign entry_ok[lane][k] = s1_ok && g_ok;
       end
 
       // Shootdown scope
@@ -242,7 +271,7 @@ module skh_l1tlb_cam #(
           valid_q[k]    <= 1'b0;
           mark_q[k]     <= 1'b0;
           deferred_q[k] <= 1'b0;
-        end else if (fill_write && fill_target[k]) begin
+        end else if (fill_changed[k]) begin
           valid_q[k]    <= 1'b1;
           mark_q[k]     <= (fill_mark_i || fill_inherit) && !tx_commit_i && !tx_abort_i;
           deferred_q[k] <= fill_deferred_i && !tx_commit_i && !tx_abort_i;
@@ -263,7 +292,7 @@ module skh_l1tlb_cam #(
       end
 
       always @(posedge clk) begin
-        if (fill_write && fill_target[k]) begin
+        if (fill_changed[k]) begin
           entry_q[k] <= fill_entry_i;
         end
       end
@@ -276,7 +305,7 @@ module skh_l1tlb_cam #(
     mark_now = {ENTRIES{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
       if (sel_hold_i[l]) begin
-        hold = hold | hit_now[l];
+        hold = hold | hit_s1_q[l];
       end
       if (mark_set_i[l]) begin
         mark_now = mark_now | hit_sel[l];
@@ -290,10 +319,11 @@ module skh_l1tlb_cam #(
   // refill's own compare reaches only the few flops of the entries it
   // replaces and never the write enables of the whole array.
   assign any_free = |(~valid_q);
-  assign free_first = first_one(~valid_q);
+  assign free_first = ~valid_q & ~any_below(~valid_q);
 
   // An entry hit by a transactional lookup in cycle 1 may be marked at this
-  // edge, so it is kept out of the victims too.
+  // edge, so it is kept out of the victims too. We hold every entry that hit,
+  // not only the one picked, so the victim does not wait for the pick.
   assign victim_req = valid_q & ~mark_q & ~hold;
 
   // Round-robin victim, in the order of skh_rr_arb. We build it from
@@ -306,11 +336,13 @@ module skh_l1tlb_cam #(
       victim_req
   ));
 
+  // The entries above the grant are those above the lowest request that
+  // won, so the mask comes from the same prefix ORs as the grant.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       victim_prio_q <= {ENTRIES{1'b1}};
     end else if (fill_write && !any_free && (|victim_req)) begin
-      victim_prio_q <= any_below(victim_gnt);
+      victim_prio_q <= (|victim_masked) ? any_below(victim_masked) : any_below(victim_req);
     end
   end
 
@@ -318,10 +350,12 @@ module skh_l1tlb_cam #(
   assign fill_full_o  = !any_free && !(|victim_req);
   assign fill_write   = fill_valid_i && !fill_full_o;
   assign fill_inherit = |(fill_over & (mark_q | mark_now));
-  assign fill_changed = fill_write ? fill_target : {ENTRIES{1'b0}};
+  // With no free entry and no victim the target is empty, so the write
+  // enables need not wait for fill_full_o
+  assign fill_changed = {ENTRIES{fill_valid_i}} & fill_target;
 
-  // Cycle 0 page hits, dropped when the entry is rewritten at the same edge.
-  // The lookup address arrives late in cycle 0, so the pick among several
+  // Cycle 0 hits, dropped when the entry is rewritten at the same edge. The
+  // page number comes late from the lookup port, so the pick among several
   // hits waits for cycle 1.
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_hit
@@ -333,35 +367,29 @@ module skh_l1tlb_cam #(
         end
       end
 
-      always @(posedge clk) begin
-        key_virt_q[lane] <= look_virt_i[lane];
-        key_vmid_q[lane*VMID_W+:VMID_W] <= look_vmid_i[lane*VMID_W+:VMID_W];
-        key_asid_q[lane*ASID_W+:ASID_W] <= look_asid_i[lane*ASID_W+:ASID_W];
-        key_s1en_q[lane] <= look_s1en_i[lane];
-      end
-
-      // Cycle 1 hits
-      // A plain lookup must not use a translation whose A/D update is only
-      // logged, because that update vanishes if the transaction aborts.
-      assign hit_now[lane]   = hit_s1_q[lane] & ctx_match[lane] & valid_q &
-          ~(deferred_q & {ENTRIES{sel_plain_i[lane]}});
-      assign hit_sel[lane]   = first_one(hit_now[lane]);
-      assign sel_hit_o[lane] = |hit_now[lane];
+      // Cycle 1 pick, by the log-depth prefix OR. A hit whose entry a
+      // shootdown or abort cleared at the edge is lost.
+      assign hit_live[lane]  = hit_s1_q[lane] & valid_q;
+      assign hit_sel[lane]   = hit_live[lane] & ~any_below(hit_live[lane]);
+      assign sel_hit_o[lane] = |hit_live[lane];
     end
   endgenerate
 
-  // Cycle 1 read-out
+  // Cycle 1 read-out of the picked entry's results
   always @(*) begin
-    sel_entry = {(LANES * L1E_W) {1'b0}};
+    sel_paddr = {(LANES * PA_W) {1'b0}};
+    sel_ok = {LANES{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
       for (i = 0; i < ENTRIES; i = i + 1) begin
         if (hit_sel[l][i]) begin
-          sel_entry[l*L1E_W+:L1E_W] = sel_entry[l*L1E_W+:L1E_W] | entry_q[i];
+          sel_paddr[l*PA_W+:PA_W] = sel_paddr[l*PA_W+:PA_W] | entry_paddr[l*ENTRIES+i];
+          sel_ok[l] = sel_ok[l] | entry_ok[l][i];
         end
       end
     end
   end
 
-  assign sel_entry_o = sel_entry;
+  assign sel_paddr_o = sel_paddr;
+  assign sel_ok_o = sel_ok;
 
 endmodule

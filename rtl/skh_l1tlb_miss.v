@@ -19,6 +19,7 @@ module skh_l1tlb_miss #(
     alloc_ctx_i,
     alloc_ok_o,
     any_free_o,
+    free_o,
     lane_free_i,
     pending_lane_o,
     answer_valid_o,
@@ -68,6 +69,7 @@ module skh_l1tlb_miss #(
   input wire [LANES*CTX_W-1:0] alloc_ctx_i;
   output wire [LANES-1:0] alloc_ok_o;
   output wire any_free_o;
+  output wire [BUFS-1:0] free_o;
 
   // Answers toward the lanes
   input wire [LANES-1:0] lane_free_i;
@@ -174,6 +176,8 @@ module skh_l1tlb_miss #(
   wire [       PA_W-1:0] new_paddr        [ 0:BUFS-1];
   wire [      FLT_W-1:0] new_fault        [ 0:BUFS-1];
   wire [      GPA_W-1:0] new_gpa          [ 0:BUFS-1];
+  wire [       PA_W-1:0] walk_paddr       [ 0:BUFS-1];
+  wire [      GPA_W-1:0] walk_gpa         [ 0:BUFS-1];
   wire [       BUFS-1:0] new_aborted;
   wire [       BUFS-1:0] lane_pick        [0:LANES-1];
   reg  [LANES*TAG_W-1:0] answer_tag;
@@ -181,6 +185,8 @@ module skh_l1tlb_miss #(
   reg  [LANES*FLT_W-1:0] answer_fault;
   reg  [LANES*GPA_W-1:0] answer_gpa;
   reg  [      LANES-1:0] answer_aborted;
+  reg  [       PA_W-1:0] pick_paddr;
+  reg  [      GPA_W-1:0] pick_gpa;
 
   genvar b;
   genvar lane;
@@ -201,6 +207,7 @@ module skh_l1tlb_miss #(
 
   assign alloc_ok_o = alloc_ok;
   assign any_free_o = |(~busy_q);
+  assign free_o = ~busy_q;
 
   // Request port
   assign send_want  = busy_q & need_q & ~sent_q & ~dead_q;
@@ -364,6 +371,8 @@ module skh_l1tlb_miss #(
 
       assign new_gpa[b] = (new_fault[b] == FLT_GUEST_PAGE) ? g_gpa : {GPA_W{1'b0}};
       assign new_paddr[b] = (new_aborted[b] || (new_fault[b] != FLT_NONE)) ? {PA_W{1'b0}} : paddr;
+      assign walk_paddr[b] = paddr;
+      assign walk_gpa[b] = g_gpa;
 
       assign refill_fault[b] = new_answer[b] && named[b] && tx_q[b] && (new_fault[b] != FLT_NONE);
 
@@ -464,6 +473,9 @@ module skh_l1tlb_miss #(
     end
   endgenerate
 
+  // Answer read-out. A new answer's address is zeroed after the pick, from
+  // the picked fault and abort, so the refill ids fan out to the pick alone
+  // and not to every address bit ahead of it.
   always @(*) begin
     answer_tag     = {(LANES * TAG_W) {1'b0}};
     answer_paddr   = {(LANES * PA_W) {1'b0}};
@@ -471,21 +483,29 @@ module skh_l1tlb_miss #(
     answer_gpa     = {(LANES * GPA_W) {1'b0}};
     answer_aborted = {LANES{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
+      pick_paddr = {PA_W{1'b0}};
+      pick_gpa   = {GPA_W{1'b0}};
       for (i = 0; i < BUFS; i = i + 1) begin
         if (lane_pick[l][i]) begin
           answer_tag[l*TAG_W+:TAG_W] = answer_tag[l*TAG_W+:TAG_W] | tag_q[i];
           if (pending_q[i]) begin
-            answer_paddr[l*PA_W+:PA_W] = answer_paddr[l*PA_W+:PA_W] | answer_paddr_q[i];
+            pick_paddr = pick_paddr | answer_paddr_q[i];
+            pick_gpa = pick_gpa | answer_gpa_q[i];
             answer_fault[l*FLT_W+:FLT_W] = answer_fault[l*FLT_W+:FLT_W] | answer_fault_q[i];
-            answer_gpa[l*GPA_W+:GPA_W] = answer_gpa[l*GPA_W+:GPA_W] | answer_gpa_q[i];
             answer_aborted[l] = answer_aborted[l] | answer_aborted_q[i];
           end else begin
-            answer_paddr[l*PA_W+:PA_W] = answer_paddr[l*PA_W+:PA_W] | new_paddr[i];
+            pick_paddr = pick_paddr | walk_paddr[i];
+            pick_gpa = pick_gpa | walk_gpa[i];
             answer_fault[l*FLT_W+:FLT_W] = answer_fault[l*FLT_W+:FLT_W] | new_fault[i];
-            answer_gpa[l*GPA_W+:GPA_W] = answer_gpa[l*GPA_W+:GPA_W] | new_gpa[i];
             answer_aborted[l] = answer_aborted[l] | new_aborted[i];
           end
         end
+      end
+      if (!answer_aborted[l] && (answer_fault[l*FLT_W+:FLT_W] == FLT_NONE)) begin
+        answer_paddr[l*PA_W+:PA_W] = pick_paddr;
+      end
+      if (answer_fault[l*FLT_W+:FLT_W] == FLT_GUEST_PAGE) begin
+        answer_gpa[l*GPA_W+:GPA_W] = pick_gpa;
       end
     end
   end

@@ -3,6 +3,7 @@
 // answered in cycle 2 when it hits or needs no entry. A miss takes a free miss
 // buffer. When none is free it waits in a two-deep replay queue of its lane,
 // and new lookups are held off until every replay queue of this TLB is empty.
+// Ready comes from registers and keeps a free buffer for every lookup it lets in.
 // Miss answers use the lane's response register in cycles where the lane has
 // no hit to return, and the lane stops taking lookups while one is waiting.
 module skh_l1tlb_tlb #(
@@ -74,6 +75,7 @@ module skh_l1tlb_tlb #(
   output wire [LANES*GPA_W-1:0] rsp_gpa_o;
   output wire [LANES-1:0] rsp_aborted_o;
 
+  // Registered context, one cycle behind the core's ctx_i
   input wire [CTX_W-1:0] ctx_i;
 
   // Transaction controller
@@ -112,6 +114,8 @@ module skh_l1tlb_tlb #(
   output wire abort_fault_o;
 
   localparam REPLAY_W = CTX_W + TAG_W + 1 + ACC_W + VA_W;
+  localparam OFFSET_W = 30;
+  localparam COUNT_W = 4;
 
   function atp_on;
     input [ATP_MODE_W-1:0] mode;
@@ -120,80 +124,118 @@ module skh_l1tlb_tlb #(
     end
   endfunction
 
-  reg                     alive_q;
+  reg                       alive_q;
+  reg                       tx_hold_q;
+  wire [          BUFS-1:0] buf_free;
+  reg  [       COUNT_W-1:0] free_count;
+  reg  [       COUNT_W-1:0] stage1_count;
+  wire                      room;
 
   // Replay queues
-  reg  [       LANES-1:0] replay_valid0_q;
-  reg  [       LANES-1:0] replay_valid1_q;
-  reg  [       LANES-1:0] replay_dead0_q;
-  reg  [       LANES-1:0] replay_dead1_q;
-  reg  [    REPLAY_W-1:0] replay_data0_q  [0:LANES-1];
-  reg  [    REPLAY_W-1:0] replay_data1_q  [0:LANES-1];
+  reg  [         LANES-1:0] replay_valid0_q;
+  reg  [         LANES-1:0] replay_valid1_q;
+  reg  [         LANES-1:0] replay_dead0_q;
+  reg  [         LANES-1:0] replay_dead1_q;
+  reg  [      REPLAY_W-1:0] replay_data0_q  [0:LANES-1];
+  reg  [      REPLAY_W-1:0] replay_data1_q  [0:LANES-1];
 
   // Lookup stage 1
-  reg  [       LANES-1:0] s1_valid_q;
-  reg  [       LANES-1:0] s1_tx_q;
-  reg  [       LANES-1:0] s1_dead_q;
-  reg  [        VA_W-1:0] s1_vaddr_q      [0:LANES-1];
-  reg  [       ACC_W-1:0] s1_acc_q        [0:LANES-1];
-  reg  [       TAG_W-1:0] s1_tag_q        [0:LANES-1];
-  reg  [       CTX_W-1:0] s1_ctx_q        [0:LANES-1];
+  reg  [         LANES-1:0] s1_valid_q;
+  reg  [         LANES-1:0] s1_tx_q;
+  reg  [         LANES-1:0] s1_dead_q;
+  reg  [         LANES-1:0] s1_held_q;
+  reg  [          VA_W-1:0] s1_vaddr_q      [0:LANES-1];
+  reg  [         ACC_W-1:0] s1_acc_q        [0:LANES-1];
+  reg  [         TAG_W-1:0] s1_tag_q        [0:LANES-1];
+  reg  [         CTX_W-1:0] s1_ctx_q        [0:LANES-1];
 
   // Response registers
-  reg  [       LANES-1:0] rsp_valid_q;
-  reg  [       LANES-1:0] rsp_aborted_q;
-  reg  [       TAG_W-1:0] rsp_tag_q       [0:LANES-1];
-  reg  [        PA_W-1:0] rsp_paddr_q     [0:LANES-1];
-  reg  [       FLT_W-1:0] rsp_fault_q     [0:LANES-1];
-  reg  [       GPA_W-1:0] rsp_gpa_q       [0:LANES-1];
+  reg  [         LANES-1:0] rsp_valid_q;
+  reg  [         LANES-1:0] rsp_aborted_q;
+  reg  [         TAG_W-1:0] rsp_tag_q       [0:LANES-1];
+  reg  [          PA_W-1:0] rsp_paddr_q     [0:LANES-1];
+  reg  [         FLT_W-1:0] rsp_fault_q     [0:LANES-1];
+  reg  [         GPA_W-1:0] rsp_gpa_q       [0:LANES-1];
 
-  wire [       LANES-1:0] s0_valid;
-  wire [       LANES-1:0] replay_go;
-  wire [ LANES*VPN_W-1:0] look_vpn;
-  wire [       LANES-1:0] look_virt;
-  wire [LANES*VMID_W-1:0] look_vmid;
-  wire [LANES*ASID_W-1:0] look_asid;
-  wire [       LANES-1:0] look_s1en;
+  wire [         LANES-1:0] s0_valid;
+  wire [         LANES-1:0] replay_go;
+  wire [   LANES*VPN_W-1:0] look_vpn;
+  wire [         LANES-1:0] look_virt;
+  wire [  LANES*VMID_W-1:0] look_vmid;
+  wire [  LANES*ASID_W-1:0] look_asid;
+  wire [         LANES-1:0] look_s1en;
+  wire [         LANES-1:0] look_plain;
 
-  wire [       LANES-1:0] sel_hit;
-  wire [ LANES*L1E_W-1:0] sel_entry;
-  wire [       LANES-1:0] sel_hold;
-  wire [       LANES-1:0] mark_set;
+  wire [         LANES-1:0] sel_hit;
+  wire [         LANES-1:0] sel_ok;
+  wire [    LANES*PA_W-1:0] sel_paddr;
+  wire [LANES*OFFSET_W-1:0] sel_offset;
+  wire [  LANES*PRIV_W-1:0] sel_priv;
+  wire [         LANES-1:0] sel_virt;
+  wire [         LANES-1:0] sel_sum;
+  wire [         LANES-1:0] sel_mxr;
+  wire [         LANES-1:0] sel_vsum;
+  wire [         LANES-1:0] sel_vmxr;
+  wire [   LANES*ACC_W-1:0] sel_acc;
+  wire [         LANES-1:0] sel_hold;
+  wire [         LANES-1:0] mark_set;
 
-  wire [       LANES-1:0] s1_answer;
-  wire [       LANES-1:0] s1_miss;
-  wire [       LANES-1:0] s1_fault_abort;
-  wire [       LANES-1:0] alloc_ok;
-  wire                    any_free;
-  wire [       LANES-1:0] pending_lane;
-  wire [       LANES-1:0] answer_valid;
-  wire [ LANES*TAG_W-1:0] answer_tag;
-  wire [  LANES*PA_W-1:0] answer_paddr;
-  wire [ LANES*FLT_W-1:0] answer_fault;
-  wire [ LANES*GPA_W-1:0] answer_gpa;
-  wire [       LANES-1:0] answer_aborted;
-  wire [  LANES*VA_W-1:0] alloc_vaddr;
-  wire [ LANES*ACC_W-1:0] alloc_acc;
-  wire [ LANES*TAG_W-1:0] alloc_tag;
-  wire [ LANES*CTX_W-1:0] alloc_ctx;
+  wire [         LANES-1:0] s1_answer;
+  wire [         LANES-1:0] s1_miss;
+  wire [         LANES-1:0] s1_park;
+  wire [         LANES-1:0] s1_fault_abort;
+  wire [         LANES-1:0] alloc_ok;
+  wire                      any_free;
+  wire [         LANES-1:0] pending_lane;
+  wire [         LANES-1:0] answer_valid;
+  wire [   LANES*TAG_W-1:0] answer_tag;
+  wire [    LANES*PA_W-1:0] answer_paddr;
+  wire [   LANES*FLT_W-1:0] answer_fault;
+  wire [   LANES*GPA_W-1:0] answer_gpa;
+  wire [         LANES-1:0] answer_aborted;
+  wire [    LANES*VA_W-1:0] alloc_vaddr;
+  wire [   LANES*ACC_W-1:0] alloc_acc;
+  wire [   LANES*TAG_W-1:0] alloc_tag;
+  wire [   LANES*CTX_W-1:0] alloc_ctx;
 
-  wire                    fill_valid;
-  wire [       L1E_W-1:0] fill_entry;
-  wire                    fill_mark;
-  wire                    fill_deferred;
-  wire                    fill_full;
-  wire                    replay_busy;
-  wire                    miss_fault;
+  wire                      fill_valid;
+  wire [         L1E_W-1:0] fill_entry;
+  wire                      fill_mark;
+  wire                      fill_deferred;
+  wire                      fill_full;
+  wire                      replay_busy;
+  wire                      miss_fault;
 
   genvar lane;
+  integer b;
+  integer l;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alive_q <= 1'b0;
+      alive_q   <= 1'b0;
+      tx_hold_q <= 1'b0;
     end else begin
-      alive_q <= 1'b1;
+      alive_q   <= 1'b1;
+      tx_hold_q <= tx_hold_i;
     end
   end
+
+  // Room for the lanes' next lookups
+  // Ready comes from registers alone. A lookup in stage 1 may still take a
+  // miss buffer at this edge, so it counts as busy, and each lane keeps one
+  // buffer for the lookup it may take now.
+  always @(*) begin
+    free_count   = {COUNT_W{1'b0}};
+    stage1_count = {COUNT_W{1'b0}};
+    for (b = 0; b < BUFS; b = b + 1) begin
+      free_count = free_count + buf_free[b];
+    end
+    for (l = 0; l < LANES; l = l + 1) begin
+      stage1_count = stage1_count + s1_valid_q[l];
+    end
+  end
+
+  assign room = free_count >= stage1_count + LANES[COUNT_W-1:0];
 
   assign replay_busy = |replay_valid0_q;
 
@@ -224,9 +266,6 @@ module skh_l1tlb_tlb #(
       wire                  dead_now;
       wire                  early;
       wire                  hit_ok;
-      wire                  s1_ok;
-      wire                  g_ok;
-      wire [      PA_W-1:0] hit_paddr;
       wire [     FLT_W-1:0] s1_fault;
       wire [      PA_W-1:0] s1_paddr;
       wire [     GPA_W-1:0] s1_gpa;
@@ -237,7 +276,7 @@ module skh_l1tlb_tlb #(
 
       // Stage 0: the port, or a replay while the port is held off
       assign replay_go[lane] = alive_q && replay_valid0_q[lane] && any_free && !pending_lane[lane];
-      assign req_ready_o[lane] = alive_q && !tx_hold_i && !replay_busy && !pending_lane[lane];
+      assign req_ready_o[lane] = alive_q && !tx_hold_q && !replay_busy && !pending_lane[lane] && room;
       assign accept = req_valid_i[lane] && req_ready_o[lane];
       assign s0_valid[lane] = accept || replay_go[lane];
 
@@ -267,16 +306,19 @@ module skh_l1tlb_tlb #(
       assign look_s1en[lane] = !s0_ctx[CTX_VIRT] || atp_on(
           s0_ctx[CTX_VSATP_LSB+ATP_MODE_LSB+:ATP_MODE_W]
       );
+      assign look_plain[lane] = !s0_tx;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           s1_valid_q[lane] <= 1'b0;
           s1_tx_q[lane]    <= 1'b0;
           s1_dead_q[lane]  <= 1'b0;
+          s1_held_q[lane]  <= 1'b0;
         end else begin
           s1_valid_q[lane] <= s0_valid[lane];
           s1_tx_q[lane]    <= s0_valid[lane] && s0_tx;
           s1_dead_q[lane]  <= s0_dead || (s0_tx && tx_abort_i);
+          s1_held_q[lane]  <= s0_valid[lane] && tx_hold_i;
         end
       end
 
@@ -303,34 +345,32 @@ module skh_l1tlb_tlb #(
       assign dead_now = s1_tx_q[lane] && (s1_dead_q[lane] || !tx_active_i || tx_abort_i);
       assign early = dead_now || bare || noncanon || gpa_wide;
 
-      // Stage 1: hit check
-      skh_l1tlb_perm u_perm (
-          .entry_i(sel_entry[lane*L1E_W+:L1E_W]),
-          .offset_i(vaddr[29:0]),
-          .acc_i(s1_acc_q[lane]),
-          .priv_i(priv),
-          .virt_i(virt),
-          .sum_i(ctx[CTX_SUM]),
-          .mxr_i(ctx[CTX_MXR]),
-          .vsum_i(ctx[CTX_VSUM]),
-          .vmxr_i(ctx[CTX_VMXR]),
-          .s1_ok_o(s1_ok),
-          .g_ok_o(g_ok),
-          .paddr_o(hit_paddr)
-      );
+      // Stage 1: hit check, made in the array for every entry
+      assign sel_offset[lane*OFFSET_W+:OFFSET_W] = vaddr[OFFSET_W-1:0];
+      assign sel_acc[lane*ACC_W+:ACC_W] = s1_acc_q[lane];
+      assign sel_priv[lane*PRIV_W+:PRIV_W] = priv;
+      assign sel_virt[lane] = virt;
+      assign sel_sum[lane] = ctx[CTX_SUM];
+      assign sel_mxr[lane] = ctx[CTX_MXR];
+      assign sel_vsum[lane] = ctx[CTX_VSUM];
+      assign sel_vmxr[lane] = ctx[CTX_VMXR];
 
-      assign hit_ok = sel_hit[lane] && s1_ok && g_ok;
-      assign s1_answer[lane] = s1_valid_q[lane] && (early || hit_ok);
-      assign s1_miss[lane] = s1_valid_q[lane] && !early && !hit_ok;
-      assign sel_hold[lane] = s1_valid_q[lane] && s1_tx_q[lane];
-      assign mark_set[lane] = s1_valid_q[lane] && s1_tx_q[lane] && !early && hit_ok;
+      assign hit_ok = sel_hit[lane] && sel_ok[lane];
+      // A lookup taken in the cycle the commit hold rose waits in the replay
+      // queue, because ready sees the hold one cycle late
+      assign s1_park[lane] = s1_valid_q[lane] && s1_held_q[lane] && !dead_now;
+      assign s1_answer[lane] = s1_valid_q[lane] && !s1_park[lane] && (early || hit_ok);
+      assign s1_miss[lane] = s1_valid_q[lane] && !s1_park[lane] && !early && !hit_ok;
+      assign sel_hold[lane] = s1_tx_q[lane];
+      assign mark_set[lane] = s1_valid_q[lane] && s1_tx_q[lane] && !s1_park[lane] && !early
+          && hit_ok;
 
       assign s1_fault = dead_now ? FLT_NONE
           : (bare && (|vaddr[63:48])) ? FLT_ACCESS
           : noncanon ? FLT_PAGE
           : gpa_wide ? FLT_GUEST_PAGE : FLT_NONE;
       assign s1_paddr = (dead_now || (s1_fault != FLT_NONE)) ? {PA_W{1'b0}}
-          : bare ? vaddr[PA_W-1:0] : hit_paddr;
+          : bare ? vaddr[PA_W-1:0] : sel_paddr[lane*PA_W+:PA_W];
       assign s1_gpa = (s1_fault == FLT_GUEST_PAGE) ? vaddr[GPA_W-1:0] : {GPA_W{1'b0}};
       assign s1_fault_abort[lane] = s1_answer[lane] && s1_tx_q[lane] && !dead_now
           && (s1_fault != FLT_NONE);
@@ -342,7 +382,7 @@ module skh_l1tlb_tlb #(
       assign s1_data = {ctx, s1_tag_q[lane], s1_tx_q[lane], s1_acc_q[lane], vaddr};
 
       // Replay queue: pop from slot 0, push behind what is left
-      assign replay_push = s1_miss[lane] && !alloc_ok[lane];
+      assign replay_push = s1_park[lane] || (s1_miss[lane] && !alloc_ok[lane]);
       assign replay_kill0 = replay_data0_q[lane][VA_W+ACC_W] && tx_abort_i;
       assign replay_kill1 = replay_data1_q[lane][VA_W+ACC_W] && tx_abort_i;
 
@@ -430,9 +470,18 @@ module skh_l1tlb_tlb #(
       .look_vmid_i(look_vmid),
       .look_asid_i(look_asid),
       .look_s1en_i(look_s1en),
-      .sel_plain_i(~s1_tx_q),
+      .look_plain_i(look_plain),
+      .sel_offset_i(sel_offset),
+      .sel_acc_i(sel_acc),
+      .sel_priv_i(sel_priv),
+      .sel_virt_i(sel_virt),
+      .sel_sum_i(sel_sum),
+      .sel_mxr_i(sel_mxr),
+      .sel_vsum_i(sel_vsum),
+      .sel_vmxr_i(sel_vmxr),
       .sel_hit_o(sel_hit),
-      .sel_entry_o(sel_entry),
+      .sel_ok_o(sel_ok),
+      .sel_paddr_o(sel_paddr),
       .sel_hold_i(sel_hold),
       .mark_set_i(mark_set),
       .fill_valid_i(fill_valid),
@@ -462,6 +511,7 @@ module skh_l1tlb_tlb #(
       .alloc_ctx_i(alloc_ctx),
       .alloc_ok_o(alloc_ok),
       .any_free_o(any_free),
+      .free_o(buf_free),
       .lane_free_i(~s1_answer),
       .pending_lane_o(pending_lane),
       .answer_valid_o(answer_valid),

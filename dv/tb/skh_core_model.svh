@@ -20,6 +20,14 @@ class skh_core_model;
   skh_lookup presenting[3];
   skh_ctx_t ctx;
   bit ctx_valid;
+  bit ctx_settling;
+
+  // A new context costs one cycle before its lookups, and every lookup after
+  // it waits that cycle too, so lookups queued a cycle apart are still
+  // presented a cycle apart. lag counts such cycles until the lanes drain.
+  int lag;
+  longint unsigned seen_cycle[longint unsigned];
+  int seen_count[3];
 
   // Outstanding lookups by tag, ITLB and DTLB tags kept apart
   skh_lookup itlb_out[int];
@@ -144,12 +152,15 @@ class skh_core_model;
       fail($sformatf("core %0d: transaction or shootdown event in reset", core));
     end
     in_reset = 1'b1;
+    lag = 0;
 
     // Lookups not yet taken go back to the front of their queue
     for (int lane = 0; lane < 3; lane++) begin
       if (presenting[lane] != null) begin
         release_tag(presenting[lane]);
         lane_queue[lane].push_front(presenting[lane]);
+        seen_cycle[presenting[lane].seq] = 0;
+        seen_count[lane]++;
         presenting[lane] = null;
       end
     end
@@ -165,6 +176,24 @@ class skh_core_model;
     dtlb_out.delete();
     drive_idle_all();
     sd.reset_step();
+
+    // The context of the first lookup goes out in reset already, so that
+    // lookup can be presented in the first cycle after reset
+    settle_ctx_in_reset();
+  endfunction
+
+  function void settle_ctx_in_reset();
+    skh_lookup oldest;
+    for (int lane = 0; lane < 3; lane++) begin
+      if (lane_queue[lane].size() > 0) begin
+        if (oldest == null || lane_queue[lane][0].seq < oldest.seq) oldest = lane_queue[lane][0];
+      end
+    end
+    if (oldest != null) begin
+      ctx = oldest.ctx;
+      ctx_valid = 1'b1;
+      vif.ctx <= skh_pack_ctx(ctx);
+    end
   endfunction
 
   function void sample_answers();
@@ -315,12 +344,24 @@ class skh_core_model;
     else dtlb_next_tag = int'(item.tag);
   endfunction
 
-  // The context is shared by the lanes, so it changes only while no lane presents
+  // The context is shared by the lanes, so it changes only while no lane
+  // presents. The block takes a lookup with ctx_i of the cycle before, so no
+  // lane presents in the cycle the context changes.
   function void present();
     bit any_presenting;
+    bit any_queued;
     skh_lookup oldest;
     any_presenting = 1'b0;
-    for (int lane = 0; lane < 3; lane++) if (presenting[lane] != null) any_presenting = 1'b1;
+    any_queued = 1'b0;
+    for (int lane = 0; lane < 3; lane++) begin
+      if (presenting[lane] != null) any_presenting = 1'b1;
+      if (lane_queue[lane].size() > 0) any_queued = 1'b1;
+      for (int i = seen_count[lane]; i < lane_queue[lane].size(); i++) begin
+        seen_cycle[lane_queue[lane][i].seq] = cycle;
+      end
+      seen_count[lane] = lane_queue[lane].size();
+    end
+    if (!any_presenting && !any_queued) lag = 0;
     if (!any_presenting && !hold) begin
       for (int lane = 0; lane < 3; lane++) begin
         if (lane_queue[lane].size() > 0) begin
@@ -328,6 +369,8 @@ class skh_core_model;
         end
       end
       if (oldest != null) begin
+        ctx_settling = !ctx_valid || oldest.ctx != ctx;
+        if (ctx_settling) lag++;
         ctx = oldest.ctx;
         ctx_valid = 1'b1;
       end
@@ -337,10 +380,13 @@ class skh_core_model;
       skh_lookup item;
       if (presenting[lane] != null || hold || lane_queue[lane].size() == 0) continue;
       item = lane_queue[lane][0];
-      if (!ctx_valid || item.ctx != ctx) continue;
+      if (!ctx_valid || ctx_settling || item.ctx != ctx) continue;
+      if (cycle < seen_cycle[item.seq] + longint'(lag)) continue;
       if (cycle != reset_end_cycle && chance(gap_percent)) continue;
       if (!take_tag(item)) continue;
       void'(lane_queue[lane].pop_front());
+      seen_cycle.delete(item.seq);
+      seen_count[lane]--;
       item.present_cycle = cycle + 1;
       presenting[lane]   = item;
       if (first_after_reset == null && cycle == reset_end_cycle && reset_end_cycle != 0) begin
@@ -348,6 +394,7 @@ class skh_core_model;
       end
     end
 
+    ctx_settling = 1'b0;
     drive();
   endfunction
 

@@ -6,7 +6,9 @@ module skh_l1tlb_chk #(
 ) (
     clk,
     rst_n,
+    dtlb_req_valid_i,
     dtlb_req_ready_o,
+    itlb_req_valid_i,
     itlb_req_ready_o,
     dtlb_rsp_valid_o,
     itlb_rsp_valid_o,
@@ -35,6 +37,8 @@ module skh_l1tlb_chk #(
     lane_hit_answer,
     lane_miss_answer,
     lane_replay_full,
+    lane_port_miss,
+    lane_park,
     d_fill_write,
     d_fill_target,
     d_fill_over,
@@ -46,7 +50,9 @@ module skh_l1tlb_chk #(
     i_fill_over,
     i_valid,
     i_mark,
-    i_inv_hit
+    i_inv_hit,
+    d_hit_sel,
+    i_hit_sel
 );
 
   `include "skh_defs.vh"
@@ -57,7 +63,9 @@ module skh_l1tlb_chk #(
   input logic clk;
   input logic rst_n;
 
+  input logic [D_LANES-1:0] dtlb_req_valid_i;
   input logic [D_LANES-1:0] dtlb_req_ready_o;
+  input logic itlb_req_valid_i;
   input logic itlb_req_ready_o;
   input logic [D_LANES-1:0] dtlb_rsp_valid_o;
   input logic itlb_rsp_valid_o;
@@ -95,6 +103,10 @@ module skh_l1tlb_chk #(
   input logic [ALL_LANES-1:0] lane_miss_answer;
   input logic [ALL_LANES-1:0] lane_replay_full;
 
+  // Stage 1 misses that found no free buffer, and lookups parked by a hold
+  input logic [ALL_LANES-1:0] lane_port_miss;
+  input logic [ALL_LANES-1:0] lane_park;
+
   // Entry arrays
   input logic d_fill_write;
   input logic [D_ENTRIES-1:0] d_fill_target;
@@ -108,6 +120,10 @@ module skh_l1tlb_chk #(
   input logic [I_ENTRIES-1:0] i_valid;
   input logic [I_ENTRIES-1:0] i_mark;
   input logic [I_ENTRIES-1:0] i_inv_hit;
+
+  // Cycle 1 picks, DTLB lane 0, DTLB lane 1 and the ITLB lane
+  input logic [2*D_ENTRIES-1:0] d_hit_sel;
+  input logic [I_ENTRIES-1:0] i_hit_sel;
 
   logic [D_ENTRIES-1:0] d_keep;
   logic [I_ENTRIES-1:0] i_keep;
@@ -149,6 +165,17 @@ module skh_l1tlb_chk #(
       else $error("miss buffer %0d not answered within %0d cycles of its refill", b, ANSWER_BOUND);
     end
   endgenerate
+
+  // Cycle 1 reads out at most one entry a lane
+  a_hit_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      d_hit_sel[0+:D_ENTRIES]
+  ) && $onehot0(
+      d_hit_sel[D_ENTRIES+:D_ENTRIES]
+  ) && $onehot0(
+      i_hit_sel
+  ))
+  else $error("more than one entry picked for a lookup");
 
   // Marked entries are never victims and stay until commit, abort or shootdown
   a_d_victim :
@@ -217,11 +244,32 @@ module skh_l1tlb_chk #(
       tx_abort_req_o |-> tx_abort_reason_o inside {ABR_SHOOTDOWN, ABR_TLB_CAP, ABR_FAULT})
   else $error("abort request with reason %0d", tx_abort_reason_o);
 
-  // Lookup ports
+  // Lookup ports. Ready sees the hold one cycle late, and a lookup taken in
+  // the cycle the hold rises is parked in stage 1.
+  logic [ALL_LANES-1:0] taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= '0;
+    end else begin
+      taken_q <= {itlb_req_valid_i && itlb_req_ready_o, dtlb_req_valid_i & dtlb_req_ready_o};
+    end
+  end
+
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_hold_i |-> dtlb_req_ready_o == 2'b00 && !itlb_req_ready_o)
+      $past(tx_hold_i) |-> dtlb_req_ready_o == 2'b00 && !itlb_req_ready_o)
   else $error("lookup taken while held");
+
+  a_hold_park :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(tx_hold_i) |-> (taken_q & ~lane_park & ~lane_hit_answer) == '0)
+  else $error("lookup taken in the first cycle of a hold looked up while held");
+
+  // Ready keeps a miss buffer for every lookup it lets in
+  a_ready_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (lane_port_miss & taken_q) == '0)
+  else $error("lookups %b taken by ready found no free miss buffer", lane_port_miss & taken_q);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -237,7 +285,9 @@ bind skh_l1tlb skh_l1tlb_chk #(
 ) u_l1tlb_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .dtlb_req_valid_i(dtlb_req_valid_i),
     .dtlb_req_ready_o(dtlb_req_ready_o),
+    .itlb_req_valid_i(itlb_req_valid_i),
     .itlb_req_ready_o(itlb_req_ready_o),
     .dtlb_rsp_valid_o(dtlb_rsp_valid_o),
     .itlb_rsp_valid_o(itlb_rsp_valid_o),
@@ -269,9 +319,13 @@ bind skh_l1tlb skh_l1tlb_chk #(
     .lane_hit_answer({u_itlb.s1_answer, u_dtlb.s1_answer}),
     .lane_miss_answer({u_itlb.answer_valid, u_dtlb.answer_valid}),
     .lane_replay_full({
-      u_itlb.replay_valid1_q & ~u_itlb.replay_go & u_itlb.s1_miss & ~u_itlb.alloc_ok,
-      u_dtlb.replay_valid1_q & ~u_dtlb.replay_go & u_dtlb.s1_miss & ~u_dtlb.alloc_ok
+      u_itlb.replay_valid1_q & ~u_itlb.replay_go
+          & (u_itlb.s1_park | (u_itlb.s1_miss & ~u_itlb.alloc_ok)),
+      u_dtlb.replay_valid1_q & ~u_dtlb.replay_go
+          & (u_dtlb.s1_park | (u_dtlb.s1_miss & ~u_dtlb.alloc_ok))
     }),
+    .lane_port_miss({u_itlb.s1_miss & ~u_itlb.alloc_ok, u_dtlb.s1_miss & ~u_dtlb.alloc_ok}),
+    .lane_park({u_itlb.s1_park, u_dtlb.s1_park}),
     .d_fill_write(u_dtlb.u_cam.fill_write),
     .d_fill_target(u_dtlb.u_cam.fill_target),
     .d_fill_over(u_dtlb.u_cam.fill_over),
@@ -283,5 +337,7 @@ bind skh_l1tlb skh_l1tlb_chk #(
     .i_fill_over(u_itlb.u_cam.fill_over),
     .i_valid(u_itlb.u_cam.valid_q),
     .i_mark(u_itlb.u_cam.mark_q),
-    .i_inv_hit(u_itlb.u_cam.inv_hit)
+    .i_inv_hit(u_itlb.u_cam.inv_hit),
+    .d_hit_sel({u_dtlb.u_cam.hit_sel[1], u_dtlb.u_cam.hit_sel[0]}),
+    .i_hit_sel(u_itlb.u_cam.hit_sel[0])
 );
