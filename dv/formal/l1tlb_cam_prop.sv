@@ -104,15 +104,11 @@ module l1tlb_cam_prop #(
 
   // After the apply cycle only a refill written at its edge may be in scope,
   // because the L2 answered that refill after its own apply cycle
-  always_comb begin
+  always @(posedge clk) begin
     if (started && rst_n) begin
       p_legal_sizes : assert (odd_size == '0);
-      if (applied_q) begin
-        p_cleared : assert (left_over == '0);
-      end
-      if (inv_valid_i && marked_now != '0) begin
-        p_marked_reported : assert (inv_marked_o);
-      end
+      p_cleared : assert (!applied_q || left_over == '0);
+      p_marked_reported : assert (!inv_valid_i || marked_now == '0 || inv_marked_o);
     end
   end
 
