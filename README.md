@@ -168,6 +168,7 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Mutants | every one killed, proved equivalent or waived (two at most) | 49 rows: 44 killed, 3 proved equivalent (M007, M011, M017), 2 waived (M012, M038), none survive; M018 and M040 to M042 left the table because their lines are gone | `make mutants` |
 | Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | not measured (see Known issues) | `make coverage` |
 | make ci on a clone, eight cores | 30 minutes | 21 min 53 s for `.ci/run` with its package installs; two cores not measured | `make ci` |
+| Setup slack of the L1 TLB alone (skh_l1tlb), 533 MHz at the slow corner, before placement, unit port budgets | no negative slack, no path from an input to an output | +34.7 ps, 0 failing endpoints, no input-to-output path; 86,503 cells, 15,536 registers (+42.0 ps with three input-to-output paths, `tx_hold_i` to the ready outputs, before the split compare) | `make synth SYN_TOP=skh_l1tlb SYN_PARAMS=CORE_ID=0 SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc" SYN_DIR=build/synth_l1` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -712.5 ps, 41,443 failing endpoints; 1,824,936 cells, 332,185 registers, 305,845.5 um2 | `make synth` |
 | Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for skh_adupd (at four cores), skh_mport, skh_fair, skh_shoot, skh_txctl and the L2 TLB bank with its four RAM macros; other units not laid out | `make pnr` |
 | Reduced top netlist (2 cores, 512 entries, 2 walkers) | passes a top-level test, every control output known after reset from X | `top_random` passes and matches the RTL run, 208 of 208 reset checks | `make gates` |
@@ -198,11 +199,10 @@ Features and checks not complete:
   the FIFO and arbiter leaves (100% of their lines and branches), and the
   test plan names no cover points. It is therefore not part of `make ci`.
 * The shootdown invariant is proved only in part. Proved: the shootdown
-  unit's ack and the L1's answer timing. Open: the L1 entry array's
-  k-induction, which passed in 4 s on the earlier one-cycle compare and does
-  not finish within 600 s on the compare split across two cycles, and the
-  superpage array, which the slang front end of Yosys reads with conflicting
-  drivers. The context table's proof passed once in 7 minutes and is left out
+  unit's ack, the L1 entry array (at four entries, on the compare split
+  across two cycles) and the L1's answer timing. Open: the superpage array,
+  which the slang front end of Yosys reads with conflicting drivers. The
+  context table's proof passed once in 7 minutes and is left out
   of the list for its time, the walk caches' proof did not finish, and the
   walker pool's stale-walk property is neither proved nor asserted. Every
   other one of these properties is asserted in simulation.
@@ -226,11 +226,20 @@ Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
   one cycle), through the L2 miss queue (-614.8 ps), through skh_adupd
   (-526.9 ps) and through the L1 (-482.3 ps, port paths through the block
   such as `tx_hold_i` to the lookup ready outputs). This is the first of two
-  attempts. The figure was measured with an L1 whose compare was split across
-  its two cycles and whose context input was registered. That L1 change was
-  then taken out, because it made L2 hits in a burst take 9 and 10 cycles
-  (`top_l2_hit_burst`), so this build's L1 is the earlier one, whose CAM
-  compare into the hit register failed by 383 ps in the earlier synthesis.
+  attempts, and the full size has not been synthesized again since the L1
+  took back its split compare and registered its context and ready. The
+  burst of L2 hits that took 9 and 10 cycles with the first split compare
+  came from the core model, which presented two lookups in one cycle after a
+  context change and so queued two misses for the one request port. Alone
+  with unit port budgets the L1 now passes (see Measured results). With the
+  full chip's 60% port budgets it misses by 189.4 ps (456.0 ps before), on
+  paths from `tx_abort_i`, `tx_active_i` and the L2 answer's entry into the
+  answer registers and the cycle 0 hit register. In the last full-size run the refill answer path,
+  from the L2's answer register through the permission check of each miss
+  buffer into the answer register, failed by 394 ps. Registering the L2
+  answer at the L1 would add a cycle to every L2 hit, and registering
+  `tx_abort_i` would move the abort's clears a cycle behind the transaction
+  controller, so both are left as they are.
 * `top_follow_leader_fault_stale_cancel`. A core's walk is not cancelled when
   its quota is written to 0, because every core of the test is in partition
   0, which is at its maximum of six walkers, and by the specification a miss
