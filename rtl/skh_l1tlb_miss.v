@@ -210,7 +210,7 @@ module skh_l1tlb_miss #(
   assign free_o = ~busy_q;
 
   // Request port
-  assign send_want  = busy_q & need_q & ~sent_q & ~dead_q;
+  assign send_want = busy_q & need_q & ~sent_q & ~dead_q;
 
   skh_rr_arb #(
       .N(BUFS)

@@ -276,7 +276,8 @@ module skh_l1tlb_tlb #(
 
       // Stage 0: the port, or a replay while the port is held off
       assign replay_go[lane] = alive_q && replay_valid0_q[lane] && any_free && !pending_lane[lane];
-      assign req_ready_o[lane] = alive_q && !tx_hold_q && !replay_busy && !pending_lane[lane] && room;
+      assign req_ready_o[lane] = alive_q && !tx_hold_q && !replay_busy && !pending_lane[lane]
+          && room;
       assign accept = req_valid_i[lane] && req_ready_o[lane];
       assign s0_valid[lane] = accept || replay_go[lane];
 

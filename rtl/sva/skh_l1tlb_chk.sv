@@ -257,19 +257,24 @@ module skh_l1tlb_chk #(
   end
 
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(tx_hold_i) |-> dtlb_req_ready_o == 2'b00 && !itlb_req_ready_o)
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      tx_hold_i
+  ) |-> dtlb_req_ready_o == 2'b00 && !itlb_req_ready_o)
   else $error("lookup taken while held");
 
   a_hold_park :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(tx_hold_i) |-> (taken_q & ~lane_park & ~lane_hit_answer) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      tx_hold_i
+  ) |-> (taken_q & ~lane_park & ~lane_hit_answer) == '0)
   else $error("lookup taken in the first cycle of a hold looked up while held");
 
   // Ready keeps a miss buffer for every lookup it lets in
   a_ready_room :
   assert property (@(posedge clk) disable iff (!rst_n) (lane_port_miss & taken_q) == '0)
-  else $error("lookups %b taken by ready found no free miss buffer", lane_port_miss & taken_q);
+  else
+    $error(
+        "lookups %b taken by ready found no free miss buffer", $sampled(lane_port_miss & taken_q)
+    );
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
