@@ -20,7 +20,7 @@ class skh_core_model;
   skh_lookup presenting[3];
   skh_ctx_t ctx;
   bit ctx_valid;
-  bit ctx_settling;
+  bit [200:0] ctx_driven;
 
   // A new context costs one cycle before its lookups, and every lookup after
   // it waits that cycle too, so lookups queued a cycle apart are still
@@ -105,7 +105,7 @@ class skh_core_model;
     vif.dtlb_req_store <= '0;
     vif.dtlb_req_tx <= '0;
     vif.dtlb_req_tag <= '0;
-    vif.ctx <= '0;
+    drive_ctx('0);
     sd.drive_idle();
   endfunction
 
@@ -179,21 +179,8 @@ class skh_core_model;
 
     // The context of the first lookup goes out in reset already, so that
     // lookup can be presented in the first cycle after reset
-    settle_ctx_in_reset();
-  endfunction
-
-  function void settle_ctx_in_reset();
-    skh_lookup oldest;
-    for (int lane = 0; lane < 3; lane++) begin
-      if (lane_queue[lane].size() > 0) begin
-        if (oldest == null || lane_queue[lane][0].seq < oldest.seq) oldest = lane_queue[lane][0];
-      end
-    end
-    if (oldest != null) begin
-      ctx = oldest.ctx;
-      ctx_valid = 1'b1;
-      vif.ctx <= skh_pack_ctx(ctx);
-    end
+    pick_ctx();
+    drive_ctx(skh_pack_ctx(ctx));
   endfunction
 
   function void sample_answers();
@@ -345,12 +332,25 @@ class skh_core_model;
   endfunction
 
   // The context is shared by the lanes, so it changes only while no lane
-  // presents. The block takes a lookup with ctx_i of the cycle before, so no
-  // lane presents in the cycle the context changes.
+  // presents. The block registers ctx_i and translates a lookup with the
+  // value of the cycle before its acceptance, so a new context is driven for
+  // a cycle before the first lookup that uses it.
+  function void pick_ctx();
+    skh_lookup oldest;
+    for (int lane = 0; lane < 3; lane++) begin
+      if (lane_queue[lane].size() > 0) begin
+        if (oldest == null || lane_queue[lane][0].seq < oldest.seq) oldest = lane_queue[lane][0];
+      end
+    end
+    if (oldest != null) begin
+      ctx = oldest.ctx;
+      ctx_valid = 1'b1;
+    end
+  endfunction
+
   function void present();
     bit any_presenting;
     bit any_queued;
-    skh_lookup oldest;
     any_presenting = 1'b0;
     any_queued = 1'b0;
     for (int lane = 0; lane < 3; lane++) begin
@@ -363,24 +363,15 @@ class skh_core_model;
     end
     if (!any_presenting && !any_queued) lag = 0;
     if (!any_presenting && !hold) begin
-      for (int lane = 0; lane < 3; lane++) begin
-        if (lane_queue[lane].size() > 0) begin
-          if (oldest == null || lane_queue[lane][0].seq < oldest.seq) oldest = lane_queue[lane][0];
-        end
-      end
-      if (oldest != null) begin
-        ctx_settling = !ctx_valid || oldest.ctx != ctx;
-        if (ctx_settling) lag++;
-        ctx = oldest.ctx;
-        ctx_valid = 1'b1;
-      end
+      pick_ctx();
+      if (ctx_valid && any_queued && ctx_driven != skh_pack_ctx(ctx)) lag++;
     end
 
     for (int lane = 0; lane < 3; lane++) begin
       skh_lookup item;
       if (presenting[lane] != null || hold || lane_queue[lane].size() == 0) continue;
       item = lane_queue[lane][0];
-      if (!ctx_valid || ctx_settling || item.ctx != ctx) continue;
+      if (!ctx_valid || item.ctx != ctx || ctx_driven != skh_pack_ctx(ctx)) continue;
       if (cycle < seen_cycle[item.seq] + longint'(lag)) continue;
       if (cycle != reset_end_cycle && chance(gap_percent)) continue;
       if (!take_tag(item)) continue;
@@ -394,13 +385,26 @@ class skh_core_model;
       end
     end
 
-    ctx_settling = 1'b0;
     drive();
   endfunction
 
+  function void drive_ctx(bit [200:0] value);
+    vif.ctx <= value;
+    ctx_driven = value;
+  endfunction
+
+  // A lookup with present_ctx set shows that context while it is presented,
+  // its own having been driven in the cycle before
   function void drive();
     skh_lookup item;
-    vif.ctx <= skh_pack_ctx(ctx);
+    bit [200:0] value;
+    value = skh_pack_ctx(ctx);
+    for (int lane = 0; lane < 3; lane++) begin
+      if (presenting[lane] != null && presenting[lane].present_ctx_set) begin
+        value = skh_pack_ctx(presenting[lane].present_ctx);
+      end
+    end
+    drive_ctx(value);
     item = presenting[LANE_ITLB];
     vif.itlb_req_valid <= item != null;
     if (item != null) begin
