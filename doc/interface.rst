@@ -637,24 +637,43 @@ the last beat of each read and its check, and one before its result is offered
 The DTLB accepts two lookups a cycle and the ITLB one. A lookup that misses
 waits in a miss buffer (four in the DTLB, two in the ITLB). Ready is computed
 from registered occupancy that already counts the misses that the lookups
-accepted in the cycle before may take, through a few gates and no input of
-the same cycle. A lookup accepted in cycle t-1 is still being compared in
-cycle t and may take a miss buffer at the end of it, so it counts as busy. In
-cycle t a TLB raises ready on its lanes when all of the following hold:
+accepted in the cycle before will take, through a few gates and no input of
+the same cycle. A lookup accepted in cycle t-1 is still in its second cycle in
+cycle t and takes a miss buffer at the end of it if it misses. The first
+cycle registers, for every entry, whether the entry matches the lookup's page
+and context and whether it passes the lookup's checks (permissions, A set,
+and D set for a store), together with whether the lookup translates without
+an entry. In cycle t the lookup counts as a miss unless one of these holds:
 
-* its free miss buffers, less its lookups accepted in cycle t-1, number at
-  least its lanes (two for the DTLB, one for the ITLB),
+* it hit at least one entry that is still valid, and every such entry passes
+  its checks,
+* it translates without an entry or faults on its address (Bare, a
+  non-canonical address, a guest physical address too wide),
+* it is transactional and its transaction had already aborted,
+* it was accepted in the first cycle of a commit hold and will be parked.
+
+When several valid entries match and one of them fails its checks, the lookup
+counts as a miss even if the first, which is the one used, passes. A lookup
+that an abort of cycle t kills still counts, because the abort is an input of
+the same cycle. In cycle t a TLB raises ready on its lanes when all of the
+following hold:
+
+* its free miss buffers, less its lookups of cycle t-1 that count as misses,
+  number at least its lanes (two for the DTLB, one for the ITLB),
 * none of its lookups waits to be looked up again (a miss that found no free
   buffer, or a lookup parked by a commit),
 * the lane has no miss answer waiting for its answer slot (per lane),
 * the transaction controller held no lookups in cycle t-1.
 
-So the DTLB keeps ``dtlb_req_ready_o`` high on both lanes while at least two
-of its miss buffers are free in this count, and every lookup it accepts finds
-a free miss buffer. With no miss outstanding it takes two lookups every
-cycle, with one or two misses outstanding two lookups every other cycle, and
-with three none. The ITLB takes one lookup every cycle with no miss
-outstanding and one every other cycle with one outstanding.
+Every lookup that ready lets in finds a free miss buffer. The DTLB takes two
+lookups every cycle while its lookups hit and at least two miss buffers are
+free, so with one or two misses outstanding. With three outstanding its ready
+is low on both lanes. A pair with one miss in its second cycle keeps ready
+high only with three buffers free, one for its miss and two for the next pair.
+For example, with one miss outstanding the DTLB takes a pair every cycle, and
+after a pair with one miss it has two outstanding and goes on taking pairs
+while they hit. The ITLB takes one lookup every cycle while one buffer is free
+and its lookups hit.
 
 The transaction controller holds lookups in the cycles of a commit (see
 Transactions). Because ready sees the hold one cycle late, a lookup can be

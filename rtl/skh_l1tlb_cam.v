@@ -1,10 +1,10 @@
 // L1 TLB entry array
 // A fully associative array of combined entries held in flops, with one
 // compare port per lookup lane. Cycle 0 compares every entry's page number
-// and context against the lane's key and registers the hits. Cycle 1 checks
-// every entry's permissions and address for each lane beside the pick of the
-// first hit, so the pick selects finished results, and the hit entry may get
-// its transactional-use mark.
+// and context against the lane's key and checks every entry's permissions
+// and A/D bits for the lane's access, and registers both vectors. Cycle 1
+// picks the first hit beside every entry's address, so the pick selects
+// finished results, and the hit entry may get its transactional-use mark.
 // One refill a cycle is written into a free entry, else into a round-robin
 // victim among the unmarked entries, and an entry of the same page and
 // context is dropped at the same edge and hands its mark to the new one.
@@ -23,16 +23,16 @@ module skh_l1tlb_cam #(
     look_asid_i,
     look_s1en_i,
     look_plain_i,
+    look_acc_i,
+    look_priv_i,
+    look_sum_i,
+    look_mxr_i,
+    look_vsum_i,
+    look_vmxr_i,
     sel_offset_i,
-    sel_acc_i,
-    sel_priv_i,
-    sel_virt_i,
-    sel_sum_i,
-    sel_mxr_i,
-    sel_vsum_i,
-    sel_vmxr_i,
     sel_hit_o,
     sel_ok_o,
+    sel_sure_o,
     sel_paddr_o,
     sel_hold_i,
     mark_set_i,
@@ -65,17 +65,19 @@ module skh_l1tlb_cam #(
   input wire [LANES-1:0] look_s1en_i;
   input wire [LANES-1:0] look_plain_i;
 
-  // Cycle 1 checks, read-out and marks
+  // Cycle 0 checks. The access type may come late from a port.
+  input wire [LANES*ACC_W-1:0] look_acc_i;
+  input wire [LANES*PRIV_W-1:0] look_priv_i;
+  input wire [LANES-1:0] look_sum_i;
+  input wire [LANES-1:0] look_mxr_i;
+  input wire [LANES-1:0] look_vsum_i;
+  input wire [LANES-1:0] look_vmxr_i;
+
+  // Cycle 1 read-out and marks
   input wire [LANES*OFFSET_W-1:0] sel_offset_i;
-  input wire [LANES*ACC_W-1:0] sel_acc_i;
-  input wire [LANES*PRIV_W-1:0] sel_priv_i;
-  input wire [LANES-1:0] sel_virt_i;
-  input wire [LANES-1:0] sel_sum_i;
-  input wire [LANES-1:0] sel_mxr_i;
-  input wire [LANES-1:0] sel_vsum_i;
-  input wire [LANES-1:0] sel_vmxr_i;
   output wire [LANES-1:0] sel_hit_o;
   output wire [LANES-1:0] sel_ok_o;
+  output wire [LANES-1:0] sel_sure_o;
   output wire [LANES*PA_W-1:0] sel_paddr_o;
   input wire [LANES-1:0] sel_hold_i;
   input wire [LANES-1:0] mark_set_i;
@@ -134,6 +136,7 @@ module skh_l1tlb_cam #(
   reg  [   ENTRIES-1:0] mark_q;
   reg  [   ENTRIES-1:0] deferred_q;
   reg  [   ENTRIES-1:0] hit_s1_q      [        0:LANES-1];
+  reg  [   ENTRIES-1:0] ok_s1_q       [        0:LANES-1];
 
   wire [   ENTRIES-1:0] look_match    [        0:LANES-1];
   wire [   ENTRIES-1:0] hit_sel       [        0:LANES-1];
@@ -212,7 +215,9 @@ module skh_l1tlb_cam #(
         );
       end
 
-      // Cycle 1 checks of this entry for every lane
+      // Checks of this entry for every lane. The checks take the cycle 0
+      // keys and the address takes the cycle 1 offset, because the checks
+      // need no offset and must be registered for the lane's ready.
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_check
         wire s1_ok;
         wire g_ok;
@@ -220,13 +225,13 @@ module skh_l1tlb_cam #(
         skh_l1tlb_perm u_perm (
             .entry_i(entry_q[k]),
             .offset_i(sel_offset_i[lane*OFFSET_W+:OFFSET_W]),
-            .acc_i(sel_acc_i[lane*ACC_W+:ACC_W]),
-            .priv_i(sel_priv_i[lane*PRIV_W+:PRIV_W]),
-            .virt_i(sel_virt_i[lane]),
-            .sum_i(sel_sum_i[lane]),
-            .mxr_i(sel_mxr_i[lane]),
-            .vsum_i(sel_vsum_i[lane]),
-            .vmxr_i(sel_vmxr_i[lane]),
+            .acc_i(look_acc_i[lane*ACC_W+:ACC_W]),
+            .priv_i(look_priv_i[lane*PRIV_W+:PRIV_W]),
+            .virt_i(look_virt_i[lane]),
+            .sum_i(look_sum_i[lane]),
+            .mxr_i(look_mxr_i[lane]),
+            .vsum_i(look_vsum_i[lane]),
+            .vmxr_i(look_vmxr_i[lane]),
             .s1_ok_o(s1_ok),
             .g_ok_o(g_ok),
             .paddr_o(entry_paddr[lane*ENTRIES+k])
@@ -362,16 +367,22 @@ module skh_l1tlb_cam #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           hit_s1_q[lane] <= {ENTRIES{1'b0}};
+          ok_s1_q[lane]  <= {ENTRIES{1'b0}};
         end else begin
           hit_s1_q[lane] <= look_match[lane] & ~fill_changed;
+          ok_s1_q[lane]  <= entry_ok[lane];
         end
       end
 
       // Cycle 1 pick, by the log-depth prefix OR. A hit whose entry a
       // shootdown or abort cleared at the edge is lost.
-      assign hit_live[lane]  = hit_s1_q[lane] & valid_q;
-      assign hit_sel[lane]   = hit_live[lane] & ~any_below(hit_live[lane]);
+      assign hit_live[lane] = hit_s1_q[lane] & valid_q;
+      assign hit_sel[lane] = hit_live[lane] & ~any_below(hit_live[lane]);
       assign sel_hit_o[lane] = |hit_live[lane];
+
+      // A sure hit has every live hit passing its checks, so the pick passes
+      // too. It needs no pick and serves the lane's ready.
+      assign sel_sure_o[lane] = (|hit_live[lane]) && !(|(hit_live[lane] & ~ok_s1_q[lane]));
     end
   endgenerate
 
@@ -383,7 +394,7 @@ module skh_l1tlb_cam #(
       for (i = 0; i < ENTRIES; i = i + 1) begin
         if (hit_sel[l][i]) begin
           sel_paddr[l*PA_W+:PA_W] = sel_paddr[l*PA_W+:PA_W] | entry_paddr[l*ENTRIES+i];
-          sel_ok[l] = sel_ok[l] | entry_ok[l][i];
+          sel_ok[l] = sel_ok[l] | ok_s1_q[l][i];
         end
       end
     end

@@ -3,7 +3,8 @@
 // answered in cycle 2 when it hits or needs no entry. A miss takes a free miss
 // buffer. When none is free it waits in a two-deep replay queue of its lane,
 // and new lookups are held off until every replay queue of this TLB is empty.
-// Ready comes from registers and keeps a free buffer for every lookup it lets in.
+// Ready comes from registers and keeps a free buffer for every lookup it lets
+// in, counting only the stage 1 lookups that can still take one.
 // Miss answers use the lane's response register in cycles where the lane has
 // no hit to return, and the lane stops taking lookups while one is waiting.
 module skh_l1tlb_tlb #(
@@ -128,7 +129,8 @@ module skh_l1tlb_tlb #(
   reg                       tx_hold_q;
   wire [          BUFS-1:0] buf_free;
   reg  [       COUNT_W-1:0] free_count;
-  reg  [       COUNT_W-1:0] stage1_count;
+  reg  [       COUNT_W-1:0] miss_count;
+  wire [         LANES-1:0] s1_may_miss;
   wire                      room;
 
   // Replay queues
@@ -144,6 +146,9 @@ module skh_l1tlb_tlb #(
   reg  [         LANES-1:0] s1_tx_q;
   reg  [         LANES-1:0] s1_dead_q;
   reg  [         LANES-1:0] s1_held_q;
+  reg  [         LANES-1:0] s1_bare_q;
+  reg  [         LANES-1:0] s1_noncanon_q;
+  reg  [         LANES-1:0] s1_gpa_wide_q;
   reg  [          VA_W-1:0] s1_vaddr_q      [0:LANES-1];
   reg  [         ACC_W-1:0] s1_acc_q        [0:LANES-1];
   reg  [         TAG_W-1:0] s1_tag_q        [0:LANES-1];
@@ -165,18 +170,18 @@ module skh_l1tlb_tlb #(
   wire [  LANES*ASID_W-1:0] look_asid;
   wire [         LANES-1:0] look_s1en;
   wire [         LANES-1:0] look_plain;
+  wire [   LANES*ACC_W-1:0] look_acc;
+  wire [  LANES*PRIV_W-1:0] look_priv;
+  wire [         LANES-1:0] look_sum;
+  wire [         LANES-1:0] look_mxr;
+  wire [         LANES-1:0] look_vsum;
+  wire [         LANES-1:0] look_vmxr;
 
   wire [         LANES-1:0] sel_hit;
   wire [         LANES-1:0] sel_ok;
+  wire [         LANES-1:0] sel_sure;
   wire [    LANES*PA_W-1:0] sel_paddr;
   wire [LANES*OFFSET_W-1:0] sel_offset;
-  wire [  LANES*PRIV_W-1:0] sel_priv;
-  wire [         LANES-1:0] sel_virt;
-  wire [         LANES-1:0] sel_sum;
-  wire [         LANES-1:0] sel_mxr;
-  wire [         LANES-1:0] sel_vsum;
-  wire [         LANES-1:0] sel_vmxr;
-  wire [   LANES*ACC_W-1:0] sel_acc;
   wire [         LANES-1:0] sel_hold;
   wire [         LANES-1:0] mark_set;
 
@@ -221,21 +226,23 @@ module skh_l1tlb_tlb #(
   end
 
   // Room for the lanes' next lookups
-  // Ready comes from registers alone. A lookup in stage 1 may still take a
-  // miss buffer at this edge, so it counts as busy, and each lane keeps one
-  // buffer for the lookup it may take now.
+  // Ready comes from registers alone. A stage 1 lookup may take a miss buffer
+  // at this edge unless it is parked, already dead, answered without an
+  // entry or a sure hit, and each lane keeps one buffer for the lookup it may
+  // take now. A lookup killed by an abort of this cycle still counts, because
+  // the abort is an input.
   always @(*) begin
-    free_count   = {COUNT_W{1'b0}};
-    stage1_count = {COUNT_W{1'b0}};
+    free_count = {COUNT_W{1'b0}};
+    miss_count = {COUNT_W{1'b0}};
     for (b = 0; b < BUFS; b = b + 1) begin
       free_count = free_count + buf_free[b];
     end
     for (l = 0; l < LANES; l = l + 1) begin
-      stage1_count = stage1_count + s1_valid_q[l];
+      miss_count = miss_count + s1_may_miss[l];
     end
   end
 
-  assign room = free_count >= stage1_count + LANES[COUNT_W-1:0];
+  assign room = free_count >= miss_count + LANES[COUNT_W-1:0];
 
   assign replay_busy = |replay_valid0_q;
 
@@ -248,14 +255,11 @@ module skh_l1tlb_tlb #(
       wire [      VA_W-1:0] s0_vaddr;
       wire                  s0_tx;
       wire                  s0_dead;
-
-      wire [     CTX_W-1:0] ctx = s1_ctx_q[lane];
-      wire [      VA_W-1:0] vaddr = s1_vaddr_q[lane];
-      wire [    PRIV_W-1:0] priv = ctx[CTX_PRIV_LSB+:PRIV_W];
-      wire                  virt = ctx[CTX_VIRT];
-      wire [ATP_MODE_W-1:0] satp_mode = ctx[CTX_SATP_LSB+ATP_MODE_LSB+:ATP_MODE_W];
-      wire [ATP_MODE_W-1:0] vsatp_mode = ctx[CTX_VSATP_LSB+ATP_MODE_LSB+:ATP_MODE_W];
-      wire [ATP_MODE_W-1:0] hgatp_mode = ctx[CTX_HGATP_LSB+ATP_MODE_LSB+:ATP_MODE_W];
+      wire [    PRIV_W-1:0] s0_priv = s0_ctx[CTX_PRIV_LSB+:PRIV_W];
+      wire                  s0_virt = s0_ctx[CTX_VIRT];
+      wire [ATP_MODE_W-1:0] satp_mode = s0_ctx[CTX_SATP_LSB+ATP_MODE_LSB+:ATP_MODE_W];
+      wire [ATP_MODE_W-1:0] vsatp_mode = s0_ctx[CTX_VSATP_LSB+ATP_MODE_LSB+:ATP_MODE_W];
+      wire [ATP_MODE_W-1:0] hgatp_mode = s0_ctx[CTX_HGATP_LSB+ATP_MODE_LSB+:ATP_MODE_W];
       wire                  s1_on;
       wire                  g_on;
       wire                  bare;
@@ -263,6 +267,9 @@ module skh_l1tlb_tlb #(
       wire                  canonical;
       wire                  noncanon;
       wire                  gpa_wide;
+
+      wire [     CTX_W-1:0] ctx = s1_ctx_q[lane];
+      wire [      VA_W-1:0] vaddr = s1_vaddr_q[lane];
       wire                  dead_now;
       wire                  early;
       wire                  hit_ok;
@@ -309,17 +316,42 @@ module skh_l1tlb_tlb #(
       );
       assign look_plain[lane] = !s0_tx;
 
+      // Stage 0 checks of the access, made for every entry in the array
+      assign look_acc[lane*ACC_W+:ACC_W] = s0_data[VA_W+:ACC_W];
+      assign look_priv[lane*PRIV_W+:PRIV_W] = s0_priv;
+      assign look_sum[lane] = s0_ctx[CTX_SUM];
+      assign look_mxr[lane] = s0_ctx[CTX_MXR];
+      assign look_vsum[lane] = s0_ctx[CTX_VSUM];
+      assign look_vmxr[lane] = s0_ctx[CTX_VMXR];
+
+      // Stage 0 translation mode and address checks
+      assign s1_on = !s0_virt ? atp_on(satp_mode) : atp_on(vsatp_mode);
+      assign g_on = s0_virt && atp_on(hgatp_mode);
+      assign bare = (s0_priv == PRIV_M) || (!s1_on && !g_on);
+      assign sv48 = s0_virt ? (vsatp_mode == ATP_SV48) : (satp_mode == ATP_SV48);
+      assign canonical = sv48 ? ((&s0_vaddr[63:47]) || !(|s0_vaddr[63:47]))
+          : ((&s0_vaddr[63:38]) || !(|s0_vaddr[63:38]));
+      assign noncanon = !bare && s1_on && !canonical;
+      assign gpa_wide = !bare && !s1_on
+          && ((hgatp_mode == ATP_SV48) ? (|s0_vaddr[63:50]) : (|s0_vaddr[63:41]));
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          s1_valid_q[lane] <= 1'b0;
-          s1_tx_q[lane]    <= 1'b0;
-          s1_dead_q[lane]  <= 1'b0;
-          s1_held_q[lane]  <= 1'b0;
+          s1_valid_q[lane]    <= 1'b0;
+          s1_tx_q[lane]       <= 1'b0;
+          s1_dead_q[lane]     <= 1'b0;
+          s1_held_q[lane]     <= 1'b0;
+          s1_bare_q[lane]     <= 1'b0;
+          s1_noncanon_q[lane] <= 1'b0;
+          s1_gpa_wide_q[lane] <= 1'b0;
         end else begin
-          s1_valid_q[lane] <= s0_valid[lane];
-          s1_tx_q[lane]    <= s0_valid[lane] && s0_tx;
-          s1_dead_q[lane]  <= s0_dead || (s0_tx && tx_abort_i);
-          s1_held_q[lane]  <= s0_valid[lane] && tx_hold_i;
+          s1_valid_q[lane]    <= s0_valid[lane];
+          s1_tx_q[lane]       <= s0_valid[lane] && s0_tx;
+          s1_dead_q[lane]     <= s0_dead || (s0_tx && tx_abort_i);
+          s1_held_q[lane]     <= s0_valid[lane] && tx_hold_i;
+          s1_bare_q[lane]     <= bare;
+          s1_noncanon_q[lane] <= noncanon;
+          s1_gpa_wide_q[lane] <= gpa_wide;
         end
       end
 
@@ -332,31 +364,18 @@ module skh_l1tlb_tlb #(
         end
       end
 
-      // Stage 1: translation mode and address checks
-      assign s1_on = !virt ? atp_on(satp_mode) : atp_on(vsatp_mode);
-      assign g_on = virt && atp_on(hgatp_mode);
-      assign bare = (priv == PRIV_M) || (!s1_on && !g_on);
-      assign sv48 = virt ? (vsatp_mode == ATP_SV48) : (satp_mode == ATP_SV48);
-      assign canonical = sv48 ? ((&vaddr[63:47]) || !(|vaddr[63:47]))
-          : ((&vaddr[63:38]) || !(|vaddr[63:38]));
-      assign noncanon = !bare && s1_on && !canonical;
-      assign gpa_wide = !bare && !s1_on
-          && ((hgatp_mode == ATP_SV48) ? (|vaddr[63:50]) : (|vaddr[63:41]));
-
+      // Stage 1: answers without an entry
       assign dead_now = s1_tx_q[lane] && (s1_dead_q[lane] || !tx_active_i || tx_abort_i);
-      assign early = dead_now || bare || noncanon || gpa_wide;
+      assign early = dead_now || s1_bare_q[lane] || s1_noncanon_q[lane] || s1_gpa_wide_q[lane];
 
-      // Stage 1: hit check, made in the array for every entry
+      // Stage 1: pick of the hit and its address
       assign sel_offset[lane*OFFSET_W+:OFFSET_W] = vaddr[OFFSET_W-1:0];
-      assign sel_acc[lane*ACC_W+:ACC_W] = s1_acc_q[lane];
-      assign sel_priv[lane*PRIV_W+:PRIV_W] = priv;
-      assign sel_virt[lane] = virt;
-      assign sel_sum[lane] = ctx[CTX_SUM];
-      assign sel_mxr[lane] = ctx[CTX_MXR];
-      assign sel_vsum[lane] = ctx[CTX_VSUM];
-      assign sel_vmxr[lane] = ctx[CTX_VMXR];
-
       assign hit_ok = sel_hit[lane] && sel_ok[lane];
+
+      // Stage 1 lookups counted against the free miss buffers
+      assign s1_may_miss[lane] = s1_valid_q[lane] && !s1_held_q[lane]
+          && !(s1_tx_q[lane] && s1_dead_q[lane]) && !s1_bare_q[lane] && !s1_noncanon_q[lane]
+          && !s1_gpa_wide_q[lane] && !sel_sure[lane];
       // A lookup taken in the cycle the commit hold rose waits in the replay
       // queue, because ready sees the hold one cycle late
       assign s1_park[lane] = s1_valid_q[lane] && s1_held_q[lane] && !dead_now;
@@ -367,11 +386,11 @@ module skh_l1tlb_tlb #(
           && hit_ok;
 
       assign s1_fault = dead_now ? FLT_NONE
-          : (bare && (|vaddr[63:48])) ? FLT_ACCESS
-          : noncanon ? FLT_PAGE
-          : gpa_wide ? FLT_GUEST_PAGE : FLT_NONE;
+          : (s1_bare_q[lane] && (|vaddr[63:48])) ? FLT_ACCESS
+          : s1_noncanon_q[lane] ? FLT_PAGE
+          : s1_gpa_wide_q[lane] ? FLT_GUEST_PAGE : FLT_NONE;
       assign s1_paddr = (dead_now || (s1_fault != FLT_NONE)) ? {PA_W{1'b0}}
-          : bare ? vaddr[PA_W-1:0] : sel_paddr[lane*PA_W+:PA_W];
+          : s1_bare_q[lane] ? vaddr[PA_W-1:0] : sel_paddr[lane*PA_W+:PA_W];
       assign s1_gpa = (s1_fault == FLT_GUEST_PAGE) ? vaddr[GPA_W-1:0] : {GPA_W{1'b0}};
       assign s1_fault_abort[lane] = s1_answer[lane] && s1_tx_q[lane] && !dead_now
           && (s1_fault != FLT_NONE);
@@ -472,16 +491,16 @@ module skh_l1tlb_tlb #(
       .look_asid_i(look_asid),
       .look_s1en_i(look_s1en),
       .look_plain_i(look_plain),
+      .look_acc_i(look_acc),
+      .look_priv_i(look_priv),
+      .look_sum_i(look_sum),
+      .look_mxr_i(look_mxr),
+      .look_vsum_i(look_vsum),
+      .look_vmxr_i(look_vmxr),
       .sel_offset_i(sel_offset),
-      .sel_acc_i(sel_acc),
-      .sel_priv_i(sel_priv),
-      .sel_virt_i(sel_virt),
-      .sel_sum_i(sel_sum),
-      .sel_mxr_i(sel_mxr),
-      .sel_vsum_i(sel_vsum),
-      .sel_vmxr_i(sel_vmxr),
       .sel_hit_o(sel_hit),
       .sel_ok_o(sel_ok),
+      .sel_sure_o(sel_sure),
       .sel_paddr_o(sel_paddr),
       .sel_hold_i(sel_hold),
       .mark_set_i(mark_set),

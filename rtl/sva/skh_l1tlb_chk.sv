@@ -39,6 +39,7 @@ module skh_l1tlb_chk #(
     lane_replay_full,
     lane_port_miss,
     lane_park,
+    lane_uncounted_miss,
     d_fill_write,
     d_fill_target,
     d_fill_over,
@@ -106,6 +107,9 @@ module skh_l1tlb_chk #(
   // Stage 1 misses that found no free buffer, and lookups parked by a hold
   input logic [ALL_LANES-1:0] lane_port_miss;
   input logic [ALL_LANES-1:0] lane_park;
+
+  // Stage 1 misses that the ready count left out
+  input logic [ALL_LANES-1:0] lane_uncounted_miss;
 
   // Entry arrays
   input logic d_fill_write;
@@ -276,6 +280,11 @@ module skh_l1tlb_chk #(
         "lookups %b taken by ready found no free miss buffer", $sampled(lane_port_miss & taken_q)
     );
 
+  // A stage 1 lookup that ready did not count never takes a miss buffer
+  a_miss_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_uncounted_miss == '0)
+  else $error("stage 1 misses %b left out of the ready count", $sampled(lane_uncounted_miss));
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {dtlb_req_ready_o, itlb_req_ready_o, dtlb_rsp_valid_o, itlb_rsp_valid_o, l2_req_valid_o}
@@ -331,6 +340,9 @@ bind skh_l1tlb skh_l1tlb_chk #(
     }),
     .lane_port_miss({u_itlb.s1_miss & ~u_itlb.alloc_ok, u_dtlb.s1_miss & ~u_dtlb.alloc_ok}),
     .lane_park({u_itlb.s1_park, u_dtlb.s1_park}),
+    .lane_uncounted_miss({
+      u_itlb.s1_miss & ~u_itlb.s1_may_miss, u_dtlb.s1_miss & ~u_dtlb.s1_may_miss
+    }),
     .d_fill_write(u_dtlb.u_cam.fill_write),
     .d_fill_target(u_dtlb.u_cam.fill_target),
     .d_fill_over(u_dtlb.u_cam.fill_over),
