@@ -168,7 +168,7 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Mutants | every one killed, proved equivalent or waived (two at most) | 49 rows: 44 killed, 3 proved equivalent (M007, M011, M017), 2 waived (M012, M038), none survive; M018 and M040 to M042 left the table because their lines are gone | `make mutants` |
 | Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | not measured (see Known issues) | `make coverage` |
 | make ci on a clone, eight cores | 30 minutes | 21 min 53 s for `.ci/run` with its package installs; two cores not measured | `make ci` |
-| Setup slack of the L1 TLB alone (skh_l1tlb), 533 MHz at the slow corner, before placement, unit port budgets | no negative slack, no path from an input to an output | +34.7 ps, 0 failing endpoints, no input-to-output path; 86,503 cells, 15,536 registers (+42.0 ps with three input-to-output paths, `tx_hold_i` to the ready outputs, before the split compare) | `make synth SYN_TOP=skh_l1tlb SYN_PARAMS=CORE_ID=0 SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc" SYN_DIR=build/synth_l1` |
+| Setup slack of the L1 TLB alone (skh_l1tlb), 533 MHz at the slow corner, before placement, unit port budgets | no negative slack, no path from an input to an output | +12.9 ps, 0 failing endpoints, no input-to-output path; 86,504 cells, 15,673 registers (+34.7 ps before ready counted only the lookups that can still miss, +42.0 ps with three input-to-output paths, `tx_hold_i` to the ready outputs, before the split compare) | `make synth SYN_TOP=skh_l1tlb SYN_PARAMS=CORE_ID=0 SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc" SYN_DIR=build/synth_l1` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -712.5 ps, 41,443 failing endpoints; 1,824,936 cells, 332,185 registers, 305,845.5 um2 | `make synth` |
 | Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for skh_adupd (at four cores), skh_mport, skh_fair, skh_shoot, skh_txctl and the L2 TLB bank with its four RAM macros; other units not laid out | `make pnr` |
 | Reduced top netlist (2 cores, 512 entries, 2 walkers) | passes a top-level test, every control output known after reset from X | `top_random` passes and matches the RTL run, 208 of 208 reset checks | `make gates` |
