@@ -35,7 +35,10 @@ The bench is made of these parts:
      - The translation side issues lookups on both DTLB lanes and the ITLB.
        It changes ``ctx_i`` only while no lane presents, and presents the
        first lookup of a new context a cycle after driving it, since the
-       block translates with the value of the cycle before acceptance.
+       block translates with the value of the cycle before acceptance. Every
+       later lookup waits that cycle too, until the lanes drain, so lookups
+       queued a cycle apart are still presented a cycle apart. In reset it
+       drives the context of its first queued lookup.
        The transaction side issues BEGIN, END, ABORT and TEST, transactional
        accesses on both lanes, and plain loads and stores through the core's
        data cache. A CACHE answer is followed by a read of the core's own data

@@ -22,6 +22,13 @@ class skh_core_model;
   bit ctx_valid;
   bit [200:0] ctx_driven;
 
+  // A new context costs one cycle before its lookups, and every lookup after
+  // it waits that cycle too, so lookups queued a cycle apart are still
+  // presented a cycle apart. lag counts such cycles until the lanes drain.
+  int lag;
+  longint unsigned seen_cycle[longint unsigned];
+  int seen_count[3];
+
   // Outstanding lookups by tag, ITLB and DTLB tags kept apart
   skh_lookup itlb_out[int];
   skh_lookup dtlb_out[int];
@@ -145,12 +152,15 @@ class skh_core_model;
       fail($sformatf("core %0d: transaction or shootdown event in reset", core));
     end
     in_reset = 1'b1;
+    lag = 0;
 
     // Lookups not yet taken go back to the front of their queue
     for (int lane = 0; lane < 3; lane++) begin
       if (presenting[lane] != null) begin
         release_tag(presenting[lane]);
         lane_queue[lane].push_front(presenting[lane]);
+        seen_cycle[presenting[lane].seq] = 0;
+        seen_count[lane]++;
         presenting[lane] = null;
       end
     end
@@ -165,9 +175,12 @@ class skh_core_model;
     itlb_out.delete();
     dtlb_out.delete();
     drive_idle_all();
+    sd.reset_step();
+
+    // The context of the first lookup goes out in reset already, so that
+    // lookup can be presented in the first cycle after reset
     pick_ctx();
     drive_ctx(skh_pack_ctx(ctx));
-    sd.reset_step();
   endfunction
 
   function void sample_answers();
@@ -337,18 +350,34 @@ class skh_core_model;
 
   function void present();
     bit any_presenting;
+    bit any_queued;
     any_presenting = 1'b0;
-    for (int lane = 0; lane < 3; lane++) if (presenting[lane] != null) any_presenting = 1'b1;
-    if (!any_presenting && !hold) pick_ctx();
+    any_queued = 1'b0;
+    for (int lane = 0; lane < 3; lane++) begin
+      if (presenting[lane] != null) any_presenting = 1'b1;
+      if (lane_queue[lane].size() > 0) any_queued = 1'b1;
+      for (int i = seen_count[lane]; i < lane_queue[lane].size(); i++) begin
+        seen_cycle[lane_queue[lane][i].seq] = cycle;
+      end
+      seen_count[lane] = lane_queue[lane].size();
+    end
+    if (!any_presenting && !any_queued) lag = 0;
+    if (!any_presenting && !hold) begin
+      pick_ctx();
+      if (ctx_valid && any_queued && ctx_driven != skh_pack_ctx(ctx)) lag++;
+    end
 
     for (int lane = 0; lane < 3; lane++) begin
       skh_lookup item;
       if (presenting[lane] != null || hold || lane_queue[lane].size() == 0) continue;
       item = lane_queue[lane][0];
       if (!ctx_valid || item.ctx != ctx || ctx_driven != skh_pack_ctx(ctx)) continue;
+      if (cycle < seen_cycle[item.seq] + longint'(lag)) continue;
       if (cycle != reset_end_cycle && chance(gap_percent)) continue;
       if (!take_tag(item)) continue;
       void'(lane_queue[lane].pop_front());
+      seen_cycle.delete(item.seq);
+      seen_count[lane]--;
       item.present_cycle = cycle + 1;
       presenting[lane]   = item;
       if (first_after_reset == null && cycle == reset_end_cycle && reset_end_cycle != 0) begin
