@@ -1838,10 +1838,11 @@ registers both pulses and acts on them in the cycle after the pulse. In that
 cycle an entry stops being the walk's own when its walker pulsed
 ``ad_start``, and, while the log is still in the logging phase, ``ad_drop``
 removes every entry that is the walk's own. A deferred update handled in that
-cycle already finds the place free and no entry to merge with, while one
-handled in the pulse cycle itself can still merge and so share the entry,
-which then stays. Entries handed over, or in a log past ``ad_apply``, are
-never removed.
+cycle already finds the place free and no entry to merge with. It takes the
+freed place even when the log held eight entries, because it is no ninth
+entry. One handled in the pulse cycle itself can still merge and so share the
+entry, which then stays. Entries handed over, or in a log past ``ad_apply``,
+are never removed.
 
 Shootdown broadcast
 ~~~~~~~~~~~~~~~~~~~

@@ -226,7 +226,7 @@ module skh_adupd_log #(
   // Log request
   wire open = tx_active_i && !tx_abort_i && !dead_q && (phase_q == PH_LOG);
   wire same_old = |(hit & old_equal);
-  wire full = &valid_q;
+  wire full = &live;
   reg log_write;
   reg log_merge;
   reg log_abort;

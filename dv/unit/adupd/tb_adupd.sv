@@ -1165,6 +1165,28 @@ module tb_adupd;
       fail("update handled as the restart acts merged into the dropped entry");
     tx_commit(c);
 
+    // With the log full, an update handled as the restart acts takes the
+    // freed place, so it is no ninth entry
+    tx_begin(c);
+    handed[c].delete();
+    request(0, 1'b1, c, pte_addr(3), v0, v0 | BIT_A, status);
+    for (int index = 4; index < 4 + ADLOG_ENTRIES - 1; index++) begin
+      request(1, 1'b1, c, pte_addr(index), mem_read(pte_addr(index)), mem_read(pte_addr(index)
+              ) | BIT_A, status);
+      expect_status("update filling the log", status, ADS_OK);
+    end
+    fork
+      send(1, 1'b1, c, pte_addr(4 + ADLOG_ENTRIES - 1), mem_read(pte_addr(4 + ADLOG_ENTRIES - 1)),
+           mem_read(pte_addr(4 + ADLOG_ENTRIES - 1)) | BIT_A);
+      pulse_drop(0);
+    join
+    wait_answer(1, 50, status);
+    expect_status("update of a full log handled as the restart acts", status, ADS_OK);
+    expect_handed(c, ADLOG_ENTRIES, "update of a full log handled as the restart acts");
+    if (handed[c].size() == ADLOG_ENTRIES && handed[c][0].addr !== pte_addr(4 + ADLOG_ENTRIES - 1))
+      fail("update of a full log handled as the restart acts not in the freed place");
+    tx_commit(c);
+
     // One handled in the pulse cycle still merges, which shares the entry,
     // so the restart keeps it
     tx_begin(c);
