@@ -89,16 +89,25 @@ module skh_adupd_chk #(
 
   localparam [PORT_ID_W-1:0] ID_LAST = PORT_ID_W'(WALKERS - 1);
 
-  wire req_take = wk_req_valid_i && wk_req_ready_o;
-  wire cas_take = mp_req_valid_o && mp_req_ready_i;
+  wire  req_take = wk_req_valid_i && wk_req_ready_o;
+  wire  cas_take = mp_req_valid_o && mp_req_ready_i;
 
   // Reset
   // Sampled on the falling edge, as in the other checkers, because a
   // simulation that starts in reset applies it to the flops only at the first
   // rising edge.
   // verilator lint_off SYNCASYNCNET
+  // First rising edge in reset
+  // Before it the flops still hold their random start values, so the check
+  // begins only once one has been seen.
+  logic reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
   a_reset_quiet :
-  assert property (@(negedge clk) !rst_n |-> !wk_req_ready_o && !wk_rsp_valid_o && !mp_req_valid_o
+  assert property (@(negedge clk) reset_seen_q && !rst_n |-> !wk_req_ready_o && !wk_rsp_valid_o && !mp_req_valid_o
                    && ts_valid_o == '0 && tx_applied_o == '0 && tx_abort_req_o == '0)
   else $error("port not quiet in reset");
   // verilator lint_on SYNCASYNCNET

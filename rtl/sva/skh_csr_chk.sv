@@ -38,8 +38,17 @@ module skh_csr_chk #(
   // The property reads the reset as data, sampled on the falling edge, to
   // check the ready output while it is asserted.
   // verilator lint_off SYNCASYNCNET
+  // First rising edge in reset
+  // Before it the flops still hold their random start values, so the check
+  // begins only once one has been seen.
+  logic reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
   a_reset_not_ready :
-  assert property (@(negedge clk) !rst_n |-> !pready_o)
+  assert property (@(negedge clk) reset_seen_q && !rst_n |-> !pready_o)
   else $error("APB ready in reset");
   // verilator lint_on SYNCASYNCNET
 

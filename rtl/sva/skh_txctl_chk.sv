@@ -97,8 +97,17 @@ module skh_txctl_chk (
   // because a simulation that starts with the reset already low applies it to
   // the flops only at the first rising edge.
   // verilator lint_off SYNCASYNCNET
+  // First rising edge in reset
+  // Before it the flops still hold their random start values, so the check
+  // begins only once one has been seen.
+  logic reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
   a_reset_quiet :
-  assert property (@(negedge clk) !rst_n |-> !txop_ready_o && !txop_rsp_valid_o && !txab_valid_o
+  assert property (@(negedge clk) reset_seen_q && !rst_n |-> !txop_ready_o && !txop_rsp_valid_o && !txab_valid_o
                    && !l1_active_o && !ts_active_o)
   else $error("port not quiet in reset");
   // verilator lint_on SYNCASYNCNET
