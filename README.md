@@ -175,7 +175,7 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Regression | every test passes | 219 passed, 0 failed, 4 known failures (listed below) | `make test` |
 | Proofs | every listed proof passes | 7 passed (token unit, shootdown unit, L1 entry array at 4 entries, L1 answer, with their covers), 2 open (superpage array) | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (two at most) | 49 rows: 44 killed, 3 proved equivalent (M007, M011, M017), 2 waived (M012, M038), none survive; M018 and M040 to M042 left the table because their lines are gone | `make mutants` |
-| Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | not measured over the regression (see Known issues); the leaf and unit tests with `top_latency` and `top_random` give 83.4% of lines and 84.5% of branches, no cover point measured yet | `make coverage` |
+| Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | not measured over the regression (see Known issues); every leaf and unit configuration with 14 passing top-level tests of the default build gives 93.2% of lines and 94.1% of branches, and 5 of the 11 cover points | `make coverage` |
 | make ci on a clone, eight cores | 30 minutes | 21 min 53 s for `.ci/run` with its package installs; two cores not measured | `make ci` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -712.5 ps, 41,443 failing endpoints; 1,824,936 cells, 332,185 registers, 305,845.5 um2 | `make synth` |
 | Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for skh_adupd (at four cores), skh_mport, skh_fair, skh_shoot, skh_txctl and the L2 TLB bank with its four RAM macros; other units not laid out | `make pnr` |
@@ -216,7 +216,12 @@ Features and checks not complete:
   expects (ffff0087 for ffff0086 at offset 4bc, cycle 2212), and
   `txset_ad_unit` counts 17 transfers where it expects 16. Both look like
   races between the bench and the clock edge, which the two simulators
-  order differently, and are not yet explained.
+  order differently, and are not yet explained. Six of 20 top-level tests
+  run so far in Verilator (`top_tx_random`, `top_adtx_race`,
+  `top_adtx_random`, `top_reg_errors`, `top_sd_walk_after_ack`,
+  `top_sd_tx_random`) stop at time 0 on `a_reset_quiet` of the transaction
+  checker, which samples the ports at the first falling edge while the flops
+  still hold their random start values.
 * The shootdown invariant is proved only in part. Proved: the shootdown
   unit's ack and the L1's answer timing. Open: the L1 entry array's
   k-induction, which passed in 4 s on the earlier one-cycle compare and does
