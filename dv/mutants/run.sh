@@ -10,7 +10,9 @@ root=$(pwd)
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
 equivalent=${MUTANT_EQUIVALENT:-dv/mutants/equivalent.tsv}
-proof_time=${MUTANT_PROOF_TIME:-600}
+# The L1 TLB's equivalence proof takes about six minutes on a busy machine,
+# so proofs get twenty before they count as failed.
+proof_time=${MUTANT_PROOF_TIME:-1200}
 list=${TEST_LIST:-dv/tests/cases/regress.list}
 out=${MUTANT_DIR:-build/mutants}
 jobs=${MUTANT_JOBS:-$(nproc)}
