@@ -219,5 +219,5 @@ change lands.
    * - TR-6
      - A swap cancelled core A's plain walk of page X that core B's transactional miss was following. B walked on its own and logged A, A's CAS then set A in memory, and B's END aborted with the A/D-conflict reason.
      - medium
-     - A walk is never taken as a victim while it waits on its CAS or leads a following entry of another core.
+     - A walk is never taken as a victim while it waits on its CAS or leads a transactional following entry of another core. A plain follower waits for a walker when its leader is cancelled, so core quotas still cancel such a leader.
      - ``top_alloc_swap_keeps_leader`` (the followed walk is the youngest of a core at the partition's maximum when another core's miss forces a swap, and B commits with X's leaf read once and A set by one CAS)

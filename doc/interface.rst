@@ -1528,8 +1528,8 @@ key are never both waiting or walking unless one follows the other. The
 second cycle adds one cycle to every walked miss and none to an L2 hit.
 
 ``mq_wait_o`` flags the miss-queue entries waiting for a walker, with their
-core and partition. ``mq_led_o`` flags the entries that lead a following entry
-of another core. It is decoded from the entries' registers alone, and the
+core and partition. ``mq_led_o`` flags the entries that lead a transactional
+following entry of another core. It is decoded from the entries' registers alone, and the
 walker pool must never cancel the walk of a flagged entry. The walker pool takes at most one entry every two cycles with
 ``walk_start_valid``; the L2 drives that entry's fields on ``mq_rd_*`` in the
 same cycle, and the entry stops waiting in the next. ``walk_requeue`` returns
@@ -1665,9 +1665,11 @@ A waiting entry of core c in partition p is eligible as follows:
      - none, the entry is not eligible
 
 A walk is never taken as a victim while it waits on its compare-and-set, or
-while it leads a following entry of another core, because that entry would
-then walk on its own and, if transactional, log an update that the leader's
-compare-and-set makes stale. A partition that cannot grow takes part in the
+while it leads a transactional following entry of another core, because that
+entry would then walk on its own and log an update that the leader's
+compare-and-set makes stale, and its transaction would abort with the
+A/D-conflict reason. A plain following entry of a cancelled leader only waits
+for a walker again, so core and partition quotas still cancel such a leader. A partition that cannot grow takes part in the
 round-robin only through its entries that have a swap, so a swap leaves every
 partition's count unchanged and no other partition sees the miss. Core quotas
 therefore hold inside a partition that cannot grow, the default partition

@@ -264,12 +264,15 @@ module skh_l2tlb_mq #(
     end
   endgenerate
 
-  // Leaders of another core's following entry, from registers alone
+  // Leaders of another core's transactional following entry, from registers
+  // alone. A plain follower of a cancelled leader only waits for a walker
+  // again, so its leader may still be cancelled.
   always @(*) begin
     mq_led_o = {MQ_ENTRIES{1'b0}};
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       for (f = 0; f < MQ_ENTRIES; f = f + 1) begin
-        if ((state_q[f] == ST_FOLLOW) && (lead_q[f] == e[MQ_W-1:0]) && (core_q[f] != core_q[e])) begin
+        if ((state_q[f] == ST_FOLLOW) && tx_q[f] && (lead_q[f] == e[MQ_W-1:0]) &&
+            (core_q[f] != core_q[e])) begin
           mq_led_o[e] = 1'b1;
         end
       end

@@ -223,7 +223,7 @@ module skh_walk_alloc (
 
   // Walks that may be taken
   // A walk is never taken while it waits on its compare-and-set or while it
-  // leads a following entry of another core, which would then walk alone.
+  // leads a transactional following entry of another core.
   reg [  PARTS-1:0] part_beyond;
   reg [  CORES-1:0] charge_core_hot  [0:WALKERS-1];
   reg [WALKERS-1:0] free;

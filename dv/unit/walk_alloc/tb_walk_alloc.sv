@@ -116,7 +116,10 @@ module tb_walk_alloc;
   int hide_in[MQ_ENTRIES];
   int entry_core[MQ_ENTRIES];
   int entry_part[MQ_ENTRIES];
-  bit led[MQ_ENTRIES];
+  // Following entries of other cores, transactional or plain. Only a
+  // transactional one makes its leader show on mq_led.
+  bit led_tx[MQ_ENTRIES];
+  bit led_plain[MQ_ENTRIES];
 
   int core_quota_set[CORES];
   int part_quota_set[PARTS];
@@ -165,7 +168,7 @@ module tb_walk_alloc;
       mq_wait[e] = used[e] && waits[e];
       mq_core[e*CORE_W+:CORE_W] = CORE_W'(entry_core[e]);
       mq_part[e*PART_W+:PART_W] = PART_W'(entry_part[e]);
-      mq_led[e] = used[e] && led[e];
+      mq_led[e] = used[e] && led_tx[e];
     end
     for (int w = 0; w < WALKERS; w++) begin
       wk_busy[w] = busy_of(w);
@@ -230,7 +233,7 @@ module tb_walk_alloc;
       if (!charged[w]) j.any_free = 1'b1;
       j.age[w] = charge_age[w];
       j.movable[w] = charged[w] && cancel_ok_of(w) && !started_last[w] &&
-          !(used[charge_mq[w]] && led[charge_mq[w]]);
+          !(used[charge_mq[w]] && led_tx[charge_mq[w]]);
       for (int c = 0; c < CORES; c++) if (c != charge_core[w] && core_waits[c]) other_core = 1'b1;
       for (int p = 0; p < PARTS; p++) if (p != charge_part[w] && part_waits[p]) other_part = 1'b1;
       j.over[w] = charged[w] &&
@@ -273,7 +276,7 @@ module tb_walk_alloc;
     if (!(used[e] && waits[e]) || entry_core[e] != e_core || entry_part[e] != e_part) return 1'b0;
     if (was_free) return 1'b1;
     if (!busy_of(w)) return 1'b1;
-    return cancel_ok_of(w) && marked_left[w] == 0 && !(used[walker_mq[w]] && led[walker_mq[w]]);
+    return cancel_ok_of(w) && marked_left[w] == 0 && !(used[walker_mq[w]] && led_tx[walker_mq[w]]);
   endfunction
 
   judge_t judged;
@@ -470,7 +473,8 @@ module tb_walk_alloc;
             if (--walker_left[w] <= 0) begin
               phase[w] = WK_IDLE;
               used[walker_mq[w]] = 1'b0;
-              led[walker_mq[w]] = 1'b0;
+              led_tx[walker_mq[w]] = 1'b0;
+              led_plain[walker_mq[w]] = 1'b0;
             end
           end
           default: ;
@@ -491,13 +495,15 @@ module tb_walk_alloc;
       if (!used[e] && rewait_in[e] == 0 && hide_in[e] == 0) begin
         used[e] = 1'b1;
         waits[e] = 1'b1;
-        led[e] = 1'b0;
+        led_tx[e] = 1'b0;
+        led_plain[e] = 1'b0;
         entry_part[e] = miss_parts[$urandom_range(0, miss_parts.size()-1)];
         entry_core[e] = $urandom_range(0, CORES - 1);
       end
     end
     for (int e = 0; e < MQ_ENTRIES; e++) begin
-      if (used[e] && $urandom_range(0, 999) < p_led) led[e] = !led[e];
+      if (used[e] && $urandom_range(0, 999) < p_led) led_tx[e] = !led_tx[e];
+      if (used[e] && $urandom_range(0, 999) < p_led) led_plain[e] = !led_plain[e];
       if (used[e] && !waits[e] && $urandom_range(0, 9999) < p_rewrite) begin
         entry_part[e] = $urandom_range(0, PARTS - 1);
       end
@@ -557,7 +563,8 @@ module tb_walk_alloc;
       if (!used[e] && rewait_in[e] == 0 && hide_in[e] == 0) begin
         used[e] = 1'b1;
         waits[e] = 1'b1;
-        led[e] = 1'b0;
+        led_tx[e] = 1'b0;
+        led_plain[e] = 1'b0;
         entry_part[e] = p;
         entry_core[e] = c;
         count--;
@@ -724,7 +731,8 @@ module tb_walk_alloc;
     drain();
   endtask
 
-  // A walk that leads another core's following entry is never the victim
+  // A walk that leads another core's transactional following entry is never
+  // the victim, and one that leads only plain following entries is
   task automatic test_leader();
     int victim;
     int start_mark;
@@ -733,7 +741,18 @@ module tb_walk_alloc;
     core_quota_set[1] = 1;
     fill_core0(0);
     victim = youngest_of(0);
-    led[walker_mq[victim]] = 1'b1;
+    led_plain[walker_mq[victim]] = 1'b1;
+    add_misses(0, 1, 1);
+    settle(10);
+    if (charge_core[victim] != 1) fail("a walk leading plain following entries was not taken");
+    drain();
+
+    defaults();
+    core_quota_set[0] = 1;
+    core_quota_set[1] = 1;
+    fill_core0(0);
+    victim = youngest_of(0);
+    led_tx[walker_mq[victim]] = 1'b1;
     add_misses(0, 1, 1);
     settle(10);
     if (charge_core[victim] != 0) fail("the leader's walk was taken");
@@ -744,7 +763,7 @@ module tb_walk_alloc;
     core_quota_set[0] = 1;
     core_quota_set[1] = 1;
     fill_core0(0);
-    for (int w = 0; w < WALKERS; w++) led[walker_mq[w]] = 1'b1;
+    for (int w = 0; w < WALKERS; w++) led_tx[walker_mq[w]] = 1'b1;
     start_mark = starts;
     add_misses(0, 1, 1);
     settle(20);
@@ -814,7 +833,7 @@ module tb_walk_alloc;
         rewait_in[walker_mq[victim]] = 2;
       end
       EV_UNWAIT: waits[entry] = 1'b0;
-      EV_LEAD:   led[walker_mq[victim]] = 1'b1;
+      EV_LEAD:   led_tx[walker_mq[victim]] = 1'b1;
       default:   ;
     endcase
     step();
@@ -899,7 +918,8 @@ module tb_walk_alloc;
     foreach (used[e]) begin
       used[e] = 1'b0;
       waits[e] = 1'b0;
-      led[e] = 1'b0;
+      led_tx[e] = 1'b0;
+      led_plain[e] = 1'b0;
       rewait_in[e] = 0;
       hide_in[e] = 0;
       entry_core[e] = 0;
