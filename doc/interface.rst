@@ -1641,10 +1641,18 @@ cancellation fall in one cycle is released once.
 Each partition p has a walker quota (PART_QUOTA[p] bits 3:0) and a walker
 maximum (bits 11:8, 1 to WALKERS), and each core c a walker quota
 (CORE_QUOTA[c]). A partition waits when it has a waiting entry and holds fewer
-walkers than its maximum. Partition p can grow when it holds fewer walkers
-than its maximum, and either fewer than its quota or no other partition waits.
-A partition never holds more walkers than its maximum, even when nothing else
-waits.
+walkers than its maximum, and it waits below its quota when it also holds
+fewer walkers than its quota. Partition p can grow when it holds fewer walkers
+than its maximum, and either fewer than its quota or no other partition waits
+below its quota. A partition never holds more walkers than its maximum, even
+when nothing else waits.
+
+Partitions that are all at or above their quotas therefore share the free
+walkers. For example, two partitions with quota 0 that both miss are both
+walked, and neither holds the other off a free walker. A walk is cancelled
+for a partition quota only for a miss of a partition below its own quota.
+Core quotas are stricter, and while other cores wait no core holds more
+walkers than its quota.
 
 A waiting entry of core c in partition p is eligible as follows:
 
@@ -1656,7 +1664,7 @@ A waiting entry of core c in partition p is eligible as follows:
      - walker it takes
    * - can grow
      - core c holds fewer than CORE_QUOTA[c] walkers, or no entry of another core of a partition that waits is waiting
-     - a free walker, else the youngest walk of a core or partition held beyond its quota while another core or partition waits
+     - a free walker, else the youngest walk held by another core beyond that core's quota or, when partition p is below its quota, by another partition beyond that partition's quota
    * - cannot grow
      - core c holds fewer than CORE_QUOTA[c] walkers, and a walk of partition p is held by another core beyond that core's quota
      - by a swap, the youngest such walk of partition p

@@ -176,17 +176,19 @@ module skh_walk_alloc (
     end
   end
 
-  // Partitions below their maximum, and the cores and partitions whose
-  // misses count as waiting
+  // Partitions below their maximum and below their quota, the cores whose
+  // misses count as waiting, and the partitions that wait below their quota
   reg [PARTS-1:0] part_room;
+  reg [PARTS-1:0] part_under;
   reg [CORES-1:0] core_wait;
   reg [PARTS-1:0] part_wait;
 
   always @(*) begin
     core_wait = {CORES{1'b0}};
     for (p = 0; p < PARTS; p = p + 1) begin
-      part_room[p] = (part_count_q[p] < part_max_q[p*QUOTA_W+:QUOTA_W]);
-      part_wait[p] = part_room[p] && (|wait_pair[p*CORES+:CORES]);
+      part_room[p]  = (part_count_q[p] < part_max_q[p*QUOTA_W+:QUOTA_W]);
+      part_under[p] = (part_count_q[p] < part_quota_q[p*QUOTA_W+:QUOTA_W]);
+      part_wait[p]  = part_room[p] && part_under[p] && (|wait_pair[p*CORES+:CORES]);
       if (part_room[p]) begin
         core_wait = core_wait | wait_pair[p*CORES+:CORES];
       end
@@ -215,8 +217,7 @@ module skh_walk_alloc (
     for (p = 0; p < PARTS; p = p + 1) begin
       part_others = part_wait;
       part_others[p] = 1'b0;
-      part_grow[p] = part_room[p] &&
-          ((part_count_q[p] < part_quota_q[p*QUOTA_W+:QUOTA_W]) || !(|part_others));
+      part_grow[p] = part_room[p] && (part_under[p] || !(|part_others));
       part_over[p] = (part_count_q[p] > part_quota_q[p*QUOTA_W+:QUOTA_W]) && (|part_others);
     end
   end
@@ -260,10 +261,10 @@ module skh_walk_alloc (
 
   // Walks that an entry of partition p and core c may take when p can grow.
   // For an entry that may start, a walk held beyond its core's quota by
-  // another core, or beyond its partition's quota by another partition, is
-  // exactly a walk held beyond a quota while another core or partition waits,
-  // because the entry itself waits. This keeps the counts of waiting misses
-  // out of the choice.
+  // another core, or beyond its partition's quota by another partition while
+  // p is below its own, is exactly a walk held beyond a quota while another
+  // core or partition waits, because the entry itself waits. This keeps the
+  // counts of waiting misses out of the choice.
   reg [PARTS*CORES*WALKERS-1:0] grow_take;
   reg [PARTS*CORES-1:0] swap_pair;
 
@@ -274,7 +275,7 @@ module skh_walk_alloc (
         for (w = 0; w < WALKERS; w = w + 1) begin
           grow_take[(p*CORES+c)*WALKERS+w] =
               (beyond[w] && (charge_core_q[w] != c[CORE_W-1:0])) ||
-              (part_held_beyond[w] && (charge_part_q[w] != p[PART_W-1:0]));
+              (part_held_beyond[w] && part_under[p] && (charge_part_q[w] != p[PART_W-1:0]));
           if (beyond[w] && (charge_part_q[w] == p[PART_W-1:0]) && (charge_core_q[w] != c[CORE_W-1:0])) begin
             swap_pair[p*CORES+c] = 1'b1;
           end
@@ -312,7 +313,8 @@ module skh_walk_alloc (
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       for (w = 0; w < WALKERS; w = w + 1) begin
         entry_take[w] = (beyond[w] && (charge_core_q[w] != mq_core_i[e*CORE_W+:CORE_W])) ||
-            (part_held_beyond[w] && (charge_part_q[w] != mq_part_i[e*PART_W+:PART_W]));
+            (part_held_beyond[w] && (|(entry_part[e*PARTS+:PARTS] & part_under)) &&
+            (charge_part_q[w] != mq_part_i[e*PART_W+:PART_W]));
         swap_take[w] = beyond[w] && (charge_part_q[w] == mq_part_i[e*PART_W+:PART_W]) &&
             (charge_core_q[w] != mq_core_i[e*CORE_W+:CORE_W]);
       end

@@ -355,8 +355,10 @@ module skh_walk_chk (
     core_waits = '0;
     for (int e = 0; e < MQ_ENTRIES; e++) begin
       if (waiting[e] && part_room[mq_part_i[e*PART_W+:PART_W]]) begin
-        part_waits[mq_part_i[e*PART_W+:PART_W]] = 1'b1;
         core_waits[mq_core_i[e*CORE_W+:CORE_W]] = 1'b1;
+        // Only a partition below its quota holds the others back
+        if (count_p[mq_part_i[e*PART_W+:PART_W]] < quota_of(cfg_q, mq_part_i[e*PART_W+:PART_W]))
+          part_waits[mq_part_i[e*PART_W+:PART_W]] = 1'b1;
       end
     end
     for (int w = 0; w < WALKERS; w++) begin

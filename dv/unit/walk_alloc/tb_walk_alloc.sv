@@ -222,8 +222,10 @@ module tb_walk_alloc;
     for (int p = 0; p < PARTS; p++) room[p] = count_part(p) < part_max_seen[p];
     for (int e = 0; e < MQ_ENTRIES; e++) begin
       if (entry_waiting(e) && room[entry_part[e]]) begin
-        part_waits[entry_part[e]] = 1'b1;
         core_waits[entry_core[e]] = 1'b1;
+        // Only a partition below its quota holds the others back
+        if (count_part(entry_part[e]) < part_quota_seen[entry_part[e]])
+          part_waits[entry_part[e]] = 1'b1;
       end
     end
     j.any_free = 1'b0;
@@ -630,6 +632,36 @@ module tb_walk_alloc;
     drain();
   endtask
 
+  // Partitions at their quotas that both wait share the free walkers, quota 0
+  // included
+  task automatic test_parts_at_quota(int quota);
+    int cancel_mark;
+    int first;
+    int second;
+    defaults();
+    if (quota > 0 && WALKERS < 2 * quota + 2) return;
+    set_part(1, quota, WALKERS);
+    set_part(2, quota, WALKERS);
+    hold_walks = 1'b1;
+    add_misses(1, 0, quota);
+    add_misses(2, 1, quota);
+    settle(4 * quota + 8);
+    cancel_mark = cancels;
+    add_misses(1, 0, WALKERS);
+    add_misses(2, 1, WALKERS);
+    settle(3 * WALKERS + 10);
+    first  = held_part(1);
+    second = held_part(2);
+    if (first <= quota || second <= quota || first + second != WALKERS) begin
+      fail($sformatf(
+           "partitions at quota %0d hold %0d and %0d of %0d walkers", quota, first, second, WALKERS
+           ));
+    end
+    if (cancels != cancel_mark)
+      fail($sformatf("walk cancelled between partitions at quota %0d", quota));
+    drain();
+  endtask
+
   // Swap inside a partition at its maximum: core 1 takes core 0's youngest
   // walk, and the partition's count stays at its maximum
   task automatic test_swap_at_max();
@@ -658,8 +690,8 @@ module tb_walk_alloc;
     drain();
   endtask
 
-  // Swap inside a partition at its quota while another partition waits. The
-  // waiting partition is at its own quota with no swap of its own, so its
+  // Swap inside a partition at its quota while another partition waits below
+  // its own. The waiting partition's core is at its core quota, so its
   // entries take no part in the round-robin.
   task automatic test_swap_at_quota();
     int start_mark;
@@ -667,8 +699,9 @@ module tb_walk_alloc;
     if (WALKERS < 4) return;
     core_quota_set[0] = 1;
     core_quota_set[1] = 1;
+    core_quota_set[2] = WALKERS - 2;
     set_part(0, 2, WALKERS);
-    set_part(1, WALKERS - 2, WALKERS);
+    set_part(1, WALKERS - 1, WALKERS);
     hold_walks = 1'b1;
     add_misses(0, 0, 2);
     settle(10);
@@ -888,10 +921,8 @@ module tb_walk_alloc;
   // sets, stale marks, leaders and partition rewrites
   task automatic test_random(int cycles);
     defaults();
-    // Only partition 0 may get quota 0: two partitions at quota 0 that both
-    // wait would hold each other off a free walker for good.
     for (int p = 0; p < PARTS; p++)
-      set_part(p, $urandom_range(p == 0 ? 0 : 1, WALKERS), $urandom_range(1, WALKERS));
+      set_part(p, $urandom_range(0, WALKERS), $urandom_range(1, WALKERS));
     for (int c = 0; c < CORES; c++) core_quota_set[c] = $urandom_range(1, 3);
     miss_parts = '{0, 1, 2, 3};
     p_miss = 60;
@@ -902,7 +933,7 @@ module tb_walk_alloc;
     for (int i = 0; i < cycles; i++) begin
       if (i % 2000 == 1999) begin
         int p = $urandom_range(0, PARTS - 1);
-        set_part(p, $urandom_range(p == 0 ? 0 : 1, WALKERS), $urandom_range(1, WALKERS));
+        set_part(p, $urandom_range(0, WALKERS), $urandom_range(1, WALKERS));
         core_quota_set[$urandom_range(0, CORES-1)] = $urandom_range(1, 3);
       end
       step();
@@ -956,6 +987,8 @@ module tb_walk_alloc;
     rst_n = 1'b1;
 
     test_idle_partitions();
+    test_parts_at_quota(0);
+    test_parts_at_quota(1);
     test_swap_at_max();
     test_swap_at_quota();
     test_rewrite();
