@@ -1842,8 +1842,10 @@ meanwhile.
 The walker pool also tells ``skh_adupd`` which walks gave up what they have
 logged (``ad_drop``, one bit a walker, a pulse in the cycle the walk goes back
 to its start or gives up its walker) and which walkers begin a new walk
-(``ad_start``, one bit a walker, a pulse in the cycle the allocator picks the
-new walk). A walker
+(``ad_start``, one bit a walker, a pulse in the cycle the walker is given the
+new walk, one cycle after the allocator picks it). A cancelled walk's last
+``ad_drop`` comes no later than that cycle, and the new walk's first comes
+after it. A walker
 pulses ``ad_drop`` only after its last update was answered, and only when
 its walk has logged an update since it was allocated. Each log entry keeps
 the walker that made it and whether that walk alone made it. The entry is

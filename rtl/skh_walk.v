@@ -247,10 +247,10 @@ module skh_walk (
   wire [CORE_W-1:0] alloc_core;
   wire [PART_W-1:0] alloc_part;
   wire alloc_cancel;
-  wire [WALKERS-1:0] alloc_start;
 
   // verilator lint_off UNUSEDSIGNAL
   // Read by the bound checker only
+  wire [WALKERS-1:0] alloc_start;
   wire [WALKERS-1:0] wk_charged;
   wire [WALKERS*CORE_W-1:0] wk_charge_core;
   wire [WALKERS*PART_W-1:0] wk_charge_part;
@@ -709,7 +709,12 @@ module skh_walk (
   assign ad_req_addr_o = ad_addr_q;
   assign ad_req_old_o = ad_old_q;
   assign ad_req_new_o = ad_new_q;
-  assign ad_start_o = alloc_start;
+
+  // The A/D start pulse comes from the allocator's start register, in the
+  // cycle the walker is given its walk, to keep the pick out of the A/D log's
+  // paths. The log's entries of the walker's last walk stay its own until
+  // then, and the new walk can log nothing before it.
+  assign ad_start_o = alloc_valid ? alloc_walker : {WALKERS{1'b0}};
 
   // Done port
   // The walker to offer is chosen one cycle ahead into a register, and a
