@@ -1625,9 +1625,10 @@ Walker allocation
 Allocation takes two cycles, and the walker pool starts at most one walk every
 two cycles. In the first cycle the allocator computes, from registered state
 only, which waiting entries are eligible and which walker each would take,
-and registers both. In the second it picks round-robin over the partitions
-with an eligible entry, then over the cores of the chosen partition, then over
-that core's eligible entries, and starts the winner's walk. No path runs from
+chooses round-robin the entry that goes first among the waiting entries of
+each core and partition, and registers all three. In the second it picks
+round-robin over the partitions with an eligible entry, then over the cores
+of the chosen partition, and starts the walk of that core's chosen entry. No path runs from
 one walker's state through the arbiters into another walker or the counts in
 one cycle.
 

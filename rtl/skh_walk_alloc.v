@@ -2,10 +2,11 @@
 // Allocation takes two cycles. The judge cycle works from registers only: it
 // decides for every waiting entry whether it may start and which walker it
 // would take (a free walker, a walk held beyond a quota, or a swap inside a
-// partition that cannot grow) and registers that. The pick cycle runs the
-// partition, core and entry arbiters over the registered eligibility, checks
-// that the winner still waits and that its victim still runs the walk seen
-// in the judge cycle, and starts it. Every walker keeps the core and
+// partition that cannot grow), chooses each partition and core pair's entry
+// round-robin, and registers that. The pick cycle runs the partition and core
+// arbiters over the registered eligibility, checks that the winner still
+// waits and that its victim still runs the walk seen in the judge cycle, and
+// starts it. Every walker keeps the core and
 // partition it was charged to, and the count registers follow the charges.
 module skh_walk_alloc (
     clk,
@@ -87,6 +88,7 @@ module skh_walk_alloc (
 
   integer w;
   integer e;
+  integer f;
   integer c;
   integer p;
 
@@ -336,7 +338,36 @@ module skh_walk_alloc (
     end
   end
 
-  reg [MQ_ENTRIES-1:0] wait_q;
+  // Entry of every partition and core pair, chosen round-robin in the judge
+  // cycle. The mask holds the entries above the last one started, so an
+  // entry goes first when it is inside the mask and the other is not, or
+  // when both are on the same side and it is the lower. The mask moves only
+  // at a start, and the judge of that cycle is never picked from, so the
+  // choice is the one the pick cycle would make.
+  reg [MQ_ENTRIES-1:0] entry_prio_q;
+  reg [MQ_ENTRIES-1:0] chosen;
+  reg same_pair;
+  reg ahead;
+
+  always @(*) begin
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      chosen[e] = waiting[e];
+      for (f = 0; f < MQ_ENTRIES; f = f + 1) begin
+        same_pair = (mq_core_i[f*CORE_W+:CORE_W] == mq_core_i[e*CORE_W+:CORE_W]) &&
+            (mq_part_i[f*PART_W+:PART_W] == mq_part_i[e*PART_W+:PART_W]);
+        if (f < e) begin
+          ahead = entry_prio_q[f] || !entry_prio_q[e];
+        end else begin
+          ahead = entry_prio_q[f] && !entry_prio_q[e];
+        end
+        if ((f != e) && waiting[f] && same_pair && ahead) begin
+          chosen[e] = 1'b0;
+        end
+      end
+    end
+  end
+
+  reg [MQ_ENTRIES-1:0] chosen_q;
   reg [MQ_ENTRIES*WALKERS-1:0] take_q;
   reg [MQ_ENTRIES-1:0] cancel_q;
   reg [MQ_ENTRIES*CORE_W-1:0] core_q;
@@ -348,7 +379,7 @@ module skh_walk_alloc (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wait_q <= {MQ_ENTRIES{1'b0}};
+      chosen_q <= {MQ_ENTRIES{1'b0}};
       take_q <= {(MQ_ENTRIES * WALKERS) {1'b0}};
       cancel_q <= {MQ_ENTRIES{1'b0}};
       core_q <= {(MQ_ENTRIES * CORE_W) {1'b0}};
@@ -358,7 +389,7 @@ module skh_walk_alloc (
       core_req_q <= {(PARTS * CORES) {1'b0}};
       over_q <= {WALKERS{1'b0}};
     end else begin
-      wait_q <= waiting;
+      chosen_q <= chosen;
       take_q <= take_d;
       cancel_q <= cancel_d;
       core_q <= mq_core_i;
@@ -406,39 +437,41 @@ module skh_walk_alloc (
     end
   endgenerate
 
+  // The grants are one-hot, so the selects are AND-OR trees
   always @(*) begin
     for (p = 0; p < PARTS; p = p + 1) begin
       part_req[p] = |core_req_q[p*CORES+:CORES];
     end
     core_gnt = {CORES{1'b0}};
     for (p = 0; p < PARTS; p = p + 1) begin
-      if (part_gnt[p]) begin
-        core_gnt = core_gnt_all[p*CORES+:CORES];
+      core_gnt = core_gnt | (core_gnt_all[p*CORES+:CORES] & {CORES{part_gnt[p]}});
+    end
+  end
+
+  // Entry of the chosen core and partition, from the judge cycle's choice
+  reg [MQ_ENTRIES-1:0] pick_gnt;
+  reg [MQ_ENTRIES-1:0] pick_above;
+
+  always @(*) begin
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      pick_gnt[e] = chosen_q[e] && (|(part_hot_q[e*PARTS+:PARTS] & part_gnt)) &&
+          (|(core_hot_q[e*CORES+:CORES] & core_gnt));
+    end
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      pick_above[e] = 1'b0;
+      for (f = 0; f < e; f = f + 1) begin
+        pick_above[e] = pick_above[e] | pick_gnt[f];
       end
     end
   end
 
-  // Entry of the chosen core and partition, round-robin so that a miss
-  // requeued again and again is not passed over
-  reg  [MQ_ENTRIES-1:0] pick_req;
-  wire [MQ_ENTRIES-1:0] pick_gnt;
-
-  always @(*) begin
-    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-      pick_req[e] = wait_q[e] && (|(part_hot_q[e*PARTS+:PARTS] & part_gnt)) &&
-          (|(core_hot_q[e*CORES+:CORES] & core_gnt));
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_prio_q <= {MQ_ENTRIES{1'b1}};
+    end else if (advance) begin
+      entry_prio_q <= pick_above;
     end
   end
-
-  skh_rr_arb #(
-      .N(MQ_ENTRIES)
-  ) u_entry_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req_i(pick_req),
-      .advance_i(advance),
-      .gnt_o(pick_gnt)
-  );
 
   // Checks of every entry beside the arbiters. A victim that ended, went
   // stale or sent its compare-and-set since the judge cycle drops the start,
@@ -479,19 +512,16 @@ module skh_walk_alloc (
     pick_ok = 1'b0;
     pick_cancel = 1'b0;
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-      if (pick_gnt[e]) begin
-        pick_mq = e[MQ_W-1:0];
-        pick_walker = take_q[e*WALKERS+:WALKERS];
-        pick_core = core_q[e*CORE_W+:CORE_W];
-        pick_part = part_q[e*PART_W+:PART_W];
-        pick_ok = entry_ok[e];
-        pick_cancel = entry_cancel[e];
-      end
+      pick_mq = pick_mq | (e[MQ_W-1:0] & {MQ_W{pick_gnt[e]}});
+      pick_walker = pick_walker | (take_q[e*WALKERS+:WALKERS] & {WALKERS{pick_gnt[e]}});
+      pick_core = pick_core | (core_q[e*CORE_W+:CORE_W] & {CORE_W{pick_gnt[e]}});
+      pick_part = pick_part | (part_q[e*PART_W+:PART_W] & {PART_W{pick_gnt[e]}});
+      pick_ok = pick_ok | (entry_ok[e] && pick_gnt[e]);
+      pick_cancel = pick_cancel | (entry_cancel[e] && pick_gnt[e]);
     end
   end
 
-  wire pick_any = |pick_req;
-  wire start = pick_on && pick_any && pick_ok;
+  wire start = pick_on && pick_ok;
   wire [WALKERS-1:0] start_walker = start ? pick_walker : {WALKERS{1'b0}};
 
   assign advance = start;
