@@ -1318,7 +1318,7 @@ normally. Bits that a register does not define read 0 and ignore writes.
    * - 0x0C4 + 8p
      - PART_QUOTA[p]
      - RW
-     - walker quota, the walkers partition p may hold while another partition waits, 3:0, reset 8; walker maximum 11:8, reset WALKERS, a write of 0 stores 1 and a write above WALKERS stores WALKERS
+     - walker quota, the walkers partition p may hold while another partition waits below its own quota, 3:0, reset 8; walker maximum 11:8, reset WALKERS, a write of 0 stores 1 and a write above WALKERS stores WALKERS
    * - 0x400 + 0x40c + 4k
      - COUNT[c][k]
      - RW, write clears

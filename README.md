@@ -231,20 +231,6 @@ Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
   then taken out, because it made L2 hits in a burst take 9 and 10 cycles
   (`top_l2_hit_burst`), so this build's L1 is the earlier one, whose CAM
   compare into the hit register failed by 383 ps in the earlier synthesis.
-* `top_follow_leader_fault_stale_cancel`. A core's walk is not cancelled when
-  its quota is written to 0, because every core of the test is in partition
-  0, which is at its maximum of six walkers, and by the specification a miss
-  of a partition at its maximum does not count as waiting. So core quotas
-  are not enforced by cancellation inside a partition at its maximum (the
-  test expects they are).
-* `top_quota_cores_c2`, which passed before the walker maxima. Its two cores
-  are in partition 0, which holds all six walkers at its reset maximum, so
-  the waiting core's miss does not count as waiting and the flooding core
-  keeps up to six walkers against its quota of 2. The same rule leaves
-  `top_follow_leader_fault_stale_cancel` failing. A fix would let a miss of
-  a partition at its maximum count as waiting for cancelling a walk of its
-  own partition held beyond a core quota, which keeps the partition at its
-  maximum.
 * `top_sd_flood_other_ctx` and `top_sd_flood_walking`. Under ASID commands
   for one context, another ASID of the same VMID sees its p99 rise 27.7%
   when the flooded context makes no lookups, and 63.3% when it also walks,
