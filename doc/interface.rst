@@ -1406,7 +1406,7 @@ normally. Bits that a register does not define read 0 and ignore writes.
    * - 0x0C4 + 8p
      - PART_QUOTA[p]
      - RW
-     - walker quota, the walkers partition p may hold while another partition waits, 3:0, reset 8; walker maximum 11:8, reset WALKERS, a write of 0 stores 1 and a write above WALKERS stores WALKERS
+     - walker quota, the walkers partition p may hold while another partition waits below its own quota, 3:0, reset 8; walker maximum 11:8, reset WALKERS, a write of 0 stores 1 and a write above WALKERS stores WALKERS
    * - 0x400 + 0x40c + 4k
      - COUNT[c][k]
      - RW, write clears
@@ -1616,8 +1616,8 @@ key are never both waiting or walking unless one follows the other. The
 second cycle adds one cycle to every walked miss and none to an L2 hit.
 
 ``mq_wait_o`` flags the miss-queue entries waiting for a walker, with their
-core and partition. ``mq_led_o`` flags the entries that lead a following entry
-of another core. It is decoded from the entries' registers alone, and the
+core and partition. ``mq_led_o`` flags the entries that lead a transactional
+following entry of another core. It is decoded from the entries' registers alone, and the
 walker pool must never cancel the walk of a flagged entry. The walker pool takes at most one entry every two cycles with
 ``walk_start_valid``; the L2 drives that entry's fields on ``mq_rd_*`` in the
 same cycle, and the entry stops waiting in the next. ``walk_requeue`` returns
@@ -1713,9 +1713,10 @@ Walker allocation
 Allocation takes two cycles, and the walker pool starts at most one walk every
 two cycles. In the first cycle the allocator computes, from registered state
 only, which waiting entries are eligible and which walker each would take,
-and registers both. In the second it picks round-robin over the partitions
-with an eligible entry, then over the cores of the chosen partition, then over
-that core's eligible entries, and starts the winner's walk. No path runs from
+chooses round-robin the entry that goes first among the waiting entries of
+each core and partition, and registers all three. In the second it picks
+round-robin over the partitions with an eligible entry, then over the cores
+of the chosen partition, and starts the walk of that core's chosen entry. No path runs from
 one walker's state through the arbiters into another walker or the counts in
 one cycle.
 
@@ -1729,10 +1730,18 @@ cancellation fall in one cycle is released once.
 Each partition p has a walker quota (PART_QUOTA[p] bits 3:0) and a walker
 maximum (bits 11:8, 1 to WALKERS), and each core c a walker quota
 (CORE_QUOTA[c]). A partition waits when it has a waiting entry and holds fewer
-walkers than its maximum. Partition p can grow when it holds fewer walkers
-than its maximum, and either fewer than its quota or no other partition waits.
-A partition never holds more walkers than its maximum, even when nothing else
-waits.
+walkers than its maximum, and it waits below its quota when it also holds
+fewer walkers than its quota. Partition p can grow when it holds fewer walkers
+than its maximum, and either fewer than its quota or no other partition waits
+below its quota. A partition never holds more walkers than its maximum, even
+when nothing else waits.
+
+Partitions that are all at or above their quotas therefore share the free
+walkers. For example, two partitions with quota 0 that both miss are both
+walked, and neither holds the other off a free walker. A walk is cancelled
+for a partition quota only for a miss of a partition below its own quota.
+Core quotas are stricter, and while other cores wait no core holds more
+walkers than its quota.
 
 A waiting entry of core c in partition p is eligible as follows:
 
@@ -1744,7 +1753,7 @@ A waiting entry of core c in partition p is eligible as follows:
      - walker it takes
    * - can grow
      - core c holds fewer than CORE_QUOTA[c] walkers, or no entry of another core of a partition that waits is waiting
-     - a free walker, else the youngest walk of a core or partition held beyond its quota while another core or partition waits
+     - a free walker, else the youngest walk held by another core beyond that core's quota or, when partition p is below its quota, by another partition beyond that partition's quota
    * - cannot grow
      - core c holds fewer than CORE_QUOTA[c] walkers, and a walk of partition p is held by another core beyond that core's quota
      - by a swap, the youngest such walk of partition p
@@ -1753,9 +1762,11 @@ A waiting entry of core c in partition p is eligible as follows:
      - none, the entry is not eligible
 
 A walk is never taken as a victim while it waits on its compare-and-set, or
-while it leads a following entry of another core, because that entry would
-then walk on its own and, if transactional, log an update that the leader's
-compare-and-set makes stale. A partition that cannot grow takes part in the
+while it leads a transactional following entry of another core, because that
+entry would then walk on its own and log an update that the leader's
+compare-and-set makes stale, and its transaction would abort with the
+A/D-conflict reason. A plain following entry of a cancelled leader only waits
+for a walker again, so core and partition quotas still cancel such a leader. A partition that cannot grow takes part in the
 round-robin only through its entries that have a swap, so a swap leaves every
 partition's count unchanged and no other partition sees the miss. Core quotas
 therefore hold inside a partition that cannot grow, the default partition
@@ -1920,8 +1931,10 @@ meanwhile.
 The walker pool also tells ``skh_adupd`` which walks gave up what they have
 logged (``ad_drop``, one bit a walker, a pulse in the cycle the walk goes back
 to its start or gives up its walker) and which walkers begin a new walk
-(``ad_start``, one bit a walker, a pulse in the cycle the allocator picks the
-new walk). A walker
+(``ad_start``, one bit a walker, a pulse in the cycle the walker is given the
+new walk, one cycle after the allocator picks it). A cancelled walk's last
+``ad_drop`` comes no later than that cycle, and the new walk's first comes
+after it. A walker
 pulses ``ad_drop`` only after its last update was answered, and only when
 its walk has logged an update since it was allocated. Each log entry keeps
 the walker that made it and whether that walk alone made it. The entry is
