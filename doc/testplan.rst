@@ -840,9 +840,11 @@ room for a dropped start and the REQ arbiter.
      - TR-2
    * - ``alloc_swap_at_quota``
      - The host partition (cores 0 and 1) and partition 2 (cores 2 and 3) at
-       quota 3 and maximum WALKERS, every read held. Core 0 alone must hold
-       4. When partition 2 floods, it must take the two free walkers and one
-       of core 0's, leaving 3 to each partition. Core 1's two misses must start
+       quota 3 and maximum WALKERS, every read held, and core 0 at a core
+       quota of 3. Core 0 alone must hold 4. When partition 2 floods, it must
+       take the two free walkers and one of core 0's, leaving 3 to each
+       partition. Core 0's quota then goes back to 2, and the counts must not
+       move. Core 1's two misses must start
        within 48 cycles and take one walker by a swap and no second. Released,
        with 24 more misses each, core 0 keeps no more than 2 walker reads out
        for longer than a home latency while core 1 waits.
@@ -857,7 +859,9 @@ room for a dropped start and the REQ arbiter.
      - TR-5
    * - ``alloc_swap_keeps_leader``
      - Host partition at maximum 4 under ADUE. Core 0 holds four walkers with
-       every read held, the youngest a plain load walk of clean page X. Core
+       every read held (one of them a fetch, so that the DTLB has two misses
+       out and takes X's lookup), the youngest a plain load walk of clean
+       page X. Core
        1's transactional load of X follows it, and core 2's miss then must
        start within 48 cycles by a swap, which must not take X's walk. When
        X's leaf is let go, core 1 is answered, its END commits with no abort,

@@ -489,6 +489,11 @@ task automatic test_alloc_swap_at_quota();
   reg_write(reg_offset("PART_QUOTA", 2), part_quota_value(3, WALKERS), "partition 2 quota");
   for (int c = 2; c < 4; c++) reg_write(reg_offset("CORE_QUOTA", c), 32'hF, "core quota");
 
+  // Core 0 at quota 3 while partition 2 floods. At the default of 2, core
+  // 0's third walk is beyond its quota, and in the judge cycle before the
+  // cancelled entry waits again partition 2 may grow and take it as well.
+  reg_write(reg_offset("CORE_QUOTA", 0), 32'h3, "core 0 quota");
+
   vas = alloc_held_pages(host, 64'h0000_0000_5000_0000, 4);
   alloc_post_all(0, host_ctx, vas, what);
   alloc_settle(what);
@@ -502,6 +507,13 @@ task automatic test_alloc_swap_at_quota();
   end
   alloc_settle(what);
   alloc_held({what, ", both partitions at quota"}, held);
+  alloc_expect(what, "core 0", held[0], 3);
+  alloc_expect(what, "partition 2", held[2] + held[3], 3);
+
+  // Core 0 now holds one walker beyond its quota, and neither partition can grow
+  reg_write(reg_offset("CORE_QUOTA", 0), DEF_CORE_QUOTA, "core 0 quota");
+  wait_cycles(ALLOC_SAMPLE);
+  alloc_held({what, ", core 0 quota back to its reset"}, held);
   alloc_expect(what, "core 0", held[0], 3);
   alloc_expect(what, "partition 2", held[2] + held[3], 3);
 
@@ -652,9 +664,12 @@ task automatic test_alloc_swap_keeps_leader();
   space = new_space(ATP_SV39);
   c = adtx_ctx(space);
 
-  // Core 0's three older walks
+  // Core 0's three older walks. One is a fetch, because the DTLB drops ready
+  // on both lanes with three misses out and would not take X's lookup.
   vas = alloc_held_pages(space, 64'h0000_0000_3000_0000, 3);
-  alloc_post_all(0, c, vas, what);
+  void'(cores[0].lookup(LANE_ITLB, c, vas[0] + 64'h80, SKH_ACC_FETCH));
+  void'(cores[0].lookup(LANE_DTLB0, c, vas[1] + 64'h80, SKH_ACC_LOAD));
+  void'(cores[0].lookup(LANE_DTLB1, c, vas[2] + 64'h80, SKH_ACC_LOAD));
   alloc_settle(what);
 
   // Its youngest, of X
