@@ -178,9 +178,16 @@ Timing and core quota change review
 The change to two-cycle walker allocation with charged counts, the two-cycle
 miss intake, ready from registered occupancy and the registered ``ctx_i`` was
 reviewed before its RTL was written. The top-level tests named below are
-written from the interface specification alone. Tests that the earlier
-single-cycle allocator and L1 fail are listed as known failures until the
-change lands.
+written from the interface specification alone.
+
+Two rules were changed while the RTL was built, and that change has not been
+reviewed. The TR-6 fix first covered every following entry of another core,
+which kept a core's walk through a core quota of 0 while plain followers
+waited on it (``top_follow_leader_fault_stale_cancel``), so it now covers
+transactional followers only. A partition at its quota is held back only by
+another partition that waits below its own quota, because two partitions at
+quota 0 that both waited never walked, even with every walker free (unit
+bench ``walk_alloc_c8``).
 
 .. list-table::
    :header-rows: 1

@@ -42,9 +42,14 @@ These parts are built and run at the top level for every core, with
 2 to 8:
 
 * Per-core L1 TLBs: a 48-entry DTLB with two lookups a cycle and a 32-entry
-  ITLB, hits in two cycles, permission and fault checks of the privileged
-  architecture, Bare and M-mode bypass, four and two miss buffers,
+  ITLB, hits in two cycles with the page and context compare in the first and
+  the pick, permission and fault checks of the privileged architecture in the
+  second, Bare and M-mode bypass, four and two miss buffers,
   transactional-use marks, the TLB-capacity abort and the invalidation port.
+  The context input is registered at the block edge, and ready is computed
+  from registers that already count the misses of the lookups in their second
+  cycle, so the DTLB takes two lookups every cycle while two miss buffers are
+  free.
 * The shared L2 TLB: four banks of 8-way RAM with read-modify-write fills, a
   32-entry superpage array, the 64-entry context table with one-cycle
   retirement and a background scrubber, the 16-entry miss queue with merging
@@ -64,8 +69,13 @@ These parts are built and run at the top level for every core, with
   applied through the write set before the commit point, so an aborted
   transaction leaves no A or D bit in memory. A compare-and-set held for one
   core waits in a place of its walker and never delays another core's.
-* The walker pool: round-robin allocation over partitions and cores, core and
-  partition quotas with cancellation, a walker maximum per partition, single-stage Sv39 and Sv48 walks and
+* The walker pool: allocation in two cycles (eligibility and each miss's
+  walker registered in the first, a round-robin pick over partitions and cores
+  in the second), core and partition quotas with cancellation and swaps inside
+  a partition that cannot grow, a walker maximum per partition, per-walker
+  charges that keep the walker counts right across partition-table rewrites,
+  no cancellation of a walk that a transactional follower of another core
+  waits on, single-stage Sv39 and Sv48 walks and
   nested walks over Sv39x4 and Sv48x4, every fault in the privileged
   architecture's order, every PTE read a coherent ReadOnce, and stale walks
   that re-read their PTEs instead of restarting. A stale walk's miss is
