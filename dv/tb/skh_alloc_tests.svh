@@ -457,9 +457,10 @@ endtask
 // The host partition (cores 0 and 1) and partition 2 (cores 2 and 3)
 // both at quota 3 with maximum WALKERS. Core 0 takes four walkers alone,
 // partition 2 takes the two free ones and one of core 0's, and with every
-// read held both partitions sit at their quotas with misses waiting. Core
-// 1's misses must then take one of core 0's three walkers by a swap, and no
-// more. Released, core 0 keeps no more than its quota while core 1 waits.
+// read held both partitions sit at their quotas with misses waiting. With
+// core 0's quota back at 2, partition 2 takes one more of core 0's walks,
+// and core 1's misses must then take one walker back from partition 2, and
+// no more. Released, core 0 keeps no more than its quota while core 1 waits.
 task automatic test_alloc_swap_at_quota();
   skh_space host;
   skh_guest guest;
@@ -510,12 +511,15 @@ task automatic test_alloc_swap_at_quota();
   alloc_expect(what, "core 0", held[0], 3);
   alloc_expect(what, "partition 2", held[2] + held[3], 3);
 
-  // Core 0 now holds one walker beyond its quota, and neither partition can grow
+  // Core 0 now holds one walker beyond its quota while cores 2 and 3 wait.
+  // Neither partition waits below its quota, so partition 2 can grow and
+  // takes core 0's youngest walk. The host partition then waits below its
+  // quota, which stops partition 2 at four.
   reg_write(reg_offset("CORE_QUOTA", 0), DEF_CORE_QUOTA, "core 0 quota");
   wait_cycles(ALLOC_SAMPLE);
   alloc_held({what, ", core 0 quota back to its reset"}, held);
-  alloc_expect(what, "core 0", held[0], 3);
-  alloc_expect(what, "partition 2", held[2] + held[3], 3);
+  alloc_expect(what, "core 0", held[0], 2);
+  alloc_expect(what, "partition 2", held[2] + held[3], 4);
 
   vas = alloc_held_pages(host, 64'h0000_0000_5100_0000, 2);
   first = follow_log.size();

@@ -1222,6 +1222,9 @@ task automatic test_sd_tx_random();
   int total_commits;
   if (!$value$plusargs("SECTIONS=%d", sections)) sections = 40;
   tx_model.strict = 1'b0;
+  // A snoop that meets a committed line still draining is answered with its
+  // data, so the home must take ACK_DATA here
+  home.expect_ack_only = 1'b0;
   build_random_world(3, 16);
   for (int c = 0; c < CORES; c++) sd_tx_lines[c] = tx_area(4);
   home.latency = $urandom_range(20, 40);
