@@ -205,8 +205,9 @@ Layout per unit (`make pnr`, slack in ps):
 | skh_txctl | CORE_ID=0 | 335 | 40.6 | 0 | 622.3 / 688.6 | 95.8 / 45.1 | equal |
 | skh_l2tlb_bank | CORES=8 SETS=64 | 37,588 | 11,204.1 | 0 | 181.4 / 484.1 | 44.9 / 19.9 | equal |
 
-The units were laid out before the last timing changes of the memory port
-and the token unit. Ports between units carry 30% of the cycle on each side
+The units were laid out on an earlier build, before the timing changes of
+skh_adupd, skh_mport, skh_shoot and skh_txctl in this one, and have not been
+laid out again. Ports between units carry 30% of the cycle on each side
 in the unit constraints, which is the layout's own budget, and ports of the
 top carry the top's 20% and 60%.
 
