@@ -59,10 +59,10 @@ report_design_area > $out_dir/area.rpt
 report_cell_usage -flat > $out_dir/cells.rpt
 report_estimate > $out_dir/estimate.rpt
 
-# Paths that start at an input port, to an output port and to a register, so
-# that a path through the block and deep logic behind an input stand out
+# Paths that start at an input port, to an output port in full (io_paths.rpt
+# lists them all) and to a register, so that a path through the block and
+# deep logic behind an input stand out
 set port_inputs [all_inputs -no_clocks]
-report_checks -from $port_inputs -to [all_outputs] -path_count 100000 -format end -as_given > $out_dir/ports_through.rpt
 report_checks -from $port_inputs -to [all_outputs] -path_count 20 -as_given > $out_dir/ports_through_full.rpt
 report_checks -from $port_inputs -to [all_registers -data_pins] -path_count 100000 -format end -as_given > $out_dir/ports_in.rpt
 report_checks -from $port_inputs -to [all_registers -data_pins] -path_count 20 -as_given > $out_dir/ports_in_full.rpt
