@@ -174,7 +174,7 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Stale-walk progress, four misses of one 1 GiB region, ADDR_ASID into it every 100 cycles | every miss within 2,000 cycles | slowest 687 cycles | `make test T=top_sd_stale_walk_progress_4` |
 | Fairness, 8 cores on 16 lines, 200,000 cycles, token on | every core at least 60% of its equal share | lowest core at 80.6% | `make test T=top_fair_target` |
 | Isolation, VM B's p99 translation latency with VM A flooding, maxima equal to quotas | rise of at most 25%, no VM B abort from VM A | rise of 2.9% (679 to 699 cycles), no VM B abort; host partition quota 0 and maximum 1, VM A quota and maximum 2, VM B 4 | `make test T=top_iso_target` |
-| Isolation on five more seeds, measured on an earlier build with the single-cycle allocator | rise of at most 25% | +2.9%, +2.7%, -0.9%, +2.3%, -1.8% | the simulator command of `make test T=top_iso_target` with seeds 1 to 5 |
+| Isolation on five more seeds | rise of at most 25%, no VM B abort from VM A | +1.3%, +5.7%, 0.0%, +1.4%, +4.9%, no VM B abort | `make test T=top_iso_target` with the test's line given seeds 1 to 5 in a test list of its own |
 | Same workload with the maxima at reset (walkers shared) | reported only | rise of 0.8% (679 to 685 cycles), no VM B abort | `make test T=top_iso_shared` |
 | Group of cores missing on one page | one walk | one walk (3 reads) for every group | `make test T=top_follow_plain`, `T=top_follow_tx` |
 | Core 1's plain walk beside a CAS held for core 0 | its latency alone | 310 cycles, 310 alone | `make test T=top_ad_cas_per_core` |
@@ -187,7 +187,7 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Proofs | every listed proof passes | 15 passed, none open: token unit, shootdown unit, L1 entry array at 4 entries on the split compare, L1 answer, superpage array and context table at 8 entries, walk caches at 8 entries, walker stale-walk property bounded to depth 20, each with its covers; the proofs take 573 s in all, two at a time, inside `make ci` | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (two at most) | 56 rows: 51 killed, 3 proved equivalent (M007, M011, M017), 2 waived (M012, M038), none survive | `make mutants` |
 | Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | not measured over the whole regression; the leaf and unit tests with 20 tests of the default top-level build give 93.2% of lines and 94.1% of branches (skh_csr 78.0% of lines, skh_walk 87.6%, skh_txctl 89.2%), 5 of 11 cover points hit, on the RTL before the two-cycle allocator | `make coverage` |
-| make ci on a clone, eight cores | 30 minutes | 21 min 53 s for `.ci/run` with its package installs; two cores not measured | `make ci` |
+| make ci on a clone, eight cores | 30 minutes | 12 min 47 s for `.ci/run` with its package installs on an otherwise idle machine; two cores not measured | `make ci` |
 | Setup slack of units alone, unit constraints, before placement | no negative slack | skh_l1tlb +12.9 ps, skh_txset +3.9, skh_adupd +149.3, skh_wcache +146.1, walker allocator +35.7 (skh_walk -167.5 in its walk cache), skh_l2tlb -230.4, skh_mport -2.6 | `make synth SYN_TOP=unit SYN_PARAMS=... SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc"` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -371.3 ps, 21,410 failing endpoints, no path from an input to an output; 1,827,504 cells, 339,030 registers, 307,575.3 um2 | `make synth` |
 | Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for skh_adupd (at four cores), skh_mport, skh_fair, skh_shoot, skh_txctl and the L2 TLB bank with its four RAM macros; other units not laid out | `make pnr` |
