@@ -187,7 +187,7 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Proofs | every listed proof passes | 15 passed, none open: token unit, shootdown unit, L1 entry array at 4 entries on the split compare, L1 answer, superpage array and context table at 8 entries, walk caches at 8 entries, walker stale-walk property bounded to depth 20, each with its covers; the proofs take 573 s in all, two at a time, inside `make ci` | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (two at most) | 56 rows: 51 killed, 3 proved equivalent (M007, M011, M017), 2 waived (M012, M038), none survive | `make mutants` |
 | Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | not measured over the whole regression; the leaf and unit tests with 20 tests of the default top-level build give 93.2% of lines and 94.1% of branches (skh_csr 78.0% of lines, skh_walk 87.6%, skh_txctl 89.2%), 5 of 11 cover points hit, on the RTL before the two-cycle allocator | `make coverage` |
-| make ci on a clone, eight cores | 30 minutes | 12 min 47 s for `.ci/run` with its package installs on an otherwise idle machine; two cores not measured | `make ci` |
+| make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 12 min 47 s for `.ci/run` with its package installs on eight cores of an otherwise idle machine; 24 min 40 s on two cores (`taskset -c 0,1`, packages already installed) | `make ci` |
 | Setup slack of units alone, unit constraints, before placement | no negative slack | skh_l1tlb +12.9 ps, skh_txset +3.9, skh_adupd +149.3, skh_wcache +146.1, walker allocator +35.7 (skh_walk -167.5 in its walk cache), skh_l2tlb -230.4, skh_mport -2.6 | `make synth SYN_TOP=unit SYN_PARAMS=... SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc"` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -371.3 ps, 21,410 failing endpoints, no path from an input to an output; 1,827,504 cells, 339,030 registers, 307,575.3 um2 | `make synth` |
 | Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for skh_adupd (at four cores), skh_mport, skh_fair, skh_shoot, skh_txctl and the L2 TLB bank with its four RAM macros; other units not laid out | `make pnr` |
@@ -237,7 +237,6 @@ Features and checks not complete:
   35 to 50 on eight threads its check takes 211 s and the pipeline model's
   202 s of the 300 s that `make model` allows, so a busier machine can fail
   them for time.
-* The time of `make ci` on two cores has not been measured.
 * Layout. The units laid out below were laid out before this build's timing
   changes of skh_adupd, skh_mport, skh_shoot and skh_txctl and have not been
   laid out again. skh_l1tlb, skh_txset, the whole skh_l2tlb, skh_walk and
