@@ -19,7 +19,7 @@ A case is a text file in ``dv/tests/cases/isa``. The testbench
 testbench page-table builder and asks the reference model
 (``skh_ref_model::translate``) for each access. It writes the predictions to
 ``expected.txt`` and the table words, leaf pages and accesses to ``case.h``.
-The program in ``dv/isa`` is then compiled against ``case.h`` and run on Spike.
+The program in ``dv/tests/fixtures/isa`` is then compiled against ``case.h`` and run on Spike.
 In M mode it copies the table words into place, writes satp and prepares every
 page that an access could land in. Then it enters each access at S or U mode
 with the case's SUM and MXR through a probe page, takes the trap that ends it

@@ -27,8 +27,8 @@ cross_check() {
     echo "error: model, see $dir/model.log"
     return
   fi
-  if ! "${cross}gcc" "${cflags[@]}" -T dv/isa/link.ld -I "$dir" -o "$dir/case.elf" \
-    dv/isa/start.S dv/isa/main.c >"$dir/build.log" 2>&1; then
+  if ! "${cross}gcc" "${cflags[@]}" -T dv/tests/fixtures/isa/link.ld -I "$dir" -o "$dir/case.elf" \
+    dv/tests/fixtures/isa/start.S dv/tests/fixtures/isa/main.c >"$dir/build.log" 2>&1; then
     echo "error: program does not build, see $dir/build.log"
     return
   fi
