@@ -23,18 +23,20 @@ awk -v unit="$unit" '
     exit 1
   }
 
-  FILENAME ~ /skh_signoff.rpt$/ {
-    if ($0 ~ /^(setup|hold)_slack (WC|BC) -?[0-9.]+$/) slack[$1 " " $2] = $3
-    else if ($0 ~ /^(cells|nets|routed_nets|drc_markers) [0-9]+$/) figure[$1] = $2
-    else if ($0 ~ /^area [0-9.]+$/) figure[$1] = $2
+  # A line given twice is as unreadable as a garbled one
+  FILENAME ~ /skh_signoff[.]rpt$/ {
+    if ($0 ~ /^(setup|hold)_slack (WC|BC) -?[0-9]+([.][0-9]+)?$/ && !(($1 " " $2) in slack)) slack[$1 " " $2] = $3
+    else if ($0 ~ /^(cells|nets|routed_nets|drc_markers) [0-9]+$/ && !($1 in figure)) figure[$1] = $2
+    else if ($0 ~ /^area [0-9]+([.][0-9]+)?$/ && !($1 in figure)) figure[$1] = $2
     else bad(FILENAME, $0)
     next
   }
 
-  # One block for each violation, opened by its type
-  FILENAME ~ /5_route_drc.rpt$/ {
-    if ($0 ~ /^violation type: /) violations++
-    else if ($0 ~ /^[ \t]+(srcs|bbox|comment|layer): /) ;
+  # One block for each violation: its type, its sources and its box
+  FILENAME ~ /5_route_drc[.]rpt$/ {
+    if ($0 ~ /^[ \t]*violation type: [^ ]/) violations++
+    else if ($0 ~ /^[ \t]+(srcs|comment|congestion information):/) ;
+    else if ($0 ~ /^[ \t]+bbox = [(] [-0-9.]+, [-0-9.]+ [)] - [(] [-0-9.]+, [-0-9.]+ [)] on Layer [^ ]+$/) ;
     else if ($0 ~ /^[ \t]*$/) ;
     else bad(FILENAME, $0)
     next
