@@ -213,6 +213,9 @@ module tb_top;
       .irq_o(irq)
   );
 
+  // The cover points read RTL hierarchy, which the flat netlist of make gates
+  // does not have, so that run leaves them out.
+`ifndef TB_NETLIST
   tb_cover #(
       .CORES  (CORES),
       .WALKERS(WALKERS)
@@ -223,6 +226,7 @@ module tb_top;
       .txab_valid(txab_valid),
       .txab_reason(txab_reason)
   );
+`endif
 
   // Per-core port groups
   virtual skh_core_if core_vif[CORES];
