@@ -140,15 +140,16 @@ synth:
 # out alone, under syn/pnr/skh_unit.sdc. Units past 40,000 cells at full size
 # are built with fewer cores.
 PNR_DIR = $(BUILD)/pnr
-PNR_UNITS ?= skh_adupd skh_mport skh_fair skh_shoot skh_txctl skh_l2tlb_bank
+PNR_UNITS ?= skh_adupd skh_mport skh_fair skh_shoot skh_csr skh_txctl skh_l2tlb_bank
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC := syn/pnr/skh_unit.sdc
 PNR_THREADS ?= 4
 PNR_EQ_BUDGET ?= 1800
-PNR_PARAMS.skh_adupd := CORES=4 WALKERS=6
+PNR_PARAMS.skh_adupd := CORES=2 WALKERS=6
 PNR_PARAMS.skh_mport := CORES=8
 PNR_PARAMS.skh_fair := CORES=8
 PNR_PARAMS.skh_shoot := CORES=8
+PNR_PARAMS.skh_csr := CORES=8 L2TLB_ENTRIES=2048 WALKERS=6
 PNR_PARAMS.skh_txctl := CORE_ID=0
 PNR_PARAMS.skh_l2tlb_bank := CORES=8 SETS=64
 
