@@ -140,15 +140,16 @@ synth:
 # out alone, under syn/pnr/skh_unit.sdc. Units past 40,000 cells at full size
 # are built with fewer cores.
 PNR_DIR = $(BUILD)/pnr
-PNR_UNITS ?= skh_adupd skh_mport skh_fair skh_shoot skh_txctl skh_l2tlb_bank
+PNR_UNITS ?= skh_adupd skh_mport skh_fair skh_shoot skh_csr skh_txctl skh_l2tlb_bank
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC := syn/pnr/skh_unit.sdc
 PNR_THREADS ?= 4
 PNR_EQ_BUDGET ?= 1800
-PNR_PARAMS.skh_adupd := CORES=4 WALKERS=6
+PNR_PARAMS.skh_adupd := CORES=2 WALKERS=6
 PNR_PARAMS.skh_mport := CORES=8
 PNR_PARAMS.skh_fair := CORES=8
 PNR_PARAMS.skh_shoot := CORES=8
+PNR_PARAMS.skh_csr := CORES=8 L2TLB_ENTRIES=2048 WALKERS=6
 PNR_PARAMS.skh_txctl := CORE_ID=0
 PNR_PARAMS.skh_l2tlb_bank := CORES=8 SETS=64
 
@@ -199,7 +200,7 @@ GATES_CORES := 2
 GATES_L2TLB_ENTRIES := 512
 GATES_WALKERS := 2
 GATES_PARAMS = CORES=$(GATES_CORES) L2TLB_ENTRIES=$(GATES_L2TLB_ENTRIES) WALKERS=$(GATES_WALKERS)
-GATES_DEFINES = +define+TB_CORES=$(GATES_CORES) +define+TB_L2TLB_ENTRIES=$(GATES_L2TLB_ENTRIES) +define+TB_WALKERS=$(GATES_WALKERS)
+GATES_DEFINES = +define+TB_CORES=$(GATES_CORES) +define+TB_L2TLB_ENTRIES=$(GATES_L2TLB_ENTRIES) +define+TB_WALKERS=$(GATES_WALKERS) +define+TB_NETLIST
 GATES_TEST ?= top_random
 GATES_CELL_MODELS = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v)) $(PLATFORM_DIR)/verilog/stdcell/empty.v
 GATES_SEED := 7
