@@ -349,11 +349,17 @@ module tb_csr;
       end
 
       // Counters. A cleared counter drops the events of its clear cycle.
+      // The address is decoded only inside the write_done branch, because
+      // the Verilator build calls a function with output arguments on the
+      // right of && even when the left side is false. The model then dropped
+      // a counter's events in every cycle in which paddr pointed at it.
       clear_core = -1;
       clear_index = -1;
-      if (write_done && decode(paddr, clear_core, clear_index) != R_COUNT) begin
-        clear_core = -1;
-        clear_index = -1;
+      if (write_done) begin
+        if (decode(paddr, clear_core, clear_index) != R_COUNT) begin
+          clear_core = -1;
+          clear_index = -1;
+        end
       end
       for (int c = 0; c < CORES; c++) begin
         int busy;
