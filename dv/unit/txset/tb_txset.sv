@@ -338,6 +338,7 @@ module tb_txset;
                          input logic [TXA_DATA_W-1:0] wdata, input logic [TXA_MASK_W-1:0] mask,
                          output logic [TXA_TAG_W-1:0] tag);
     int waited = 0;
+    logic taken;
     tag = TXA_TAG_W'(next_tag);
     next_tag++;
     if (tag_busy[tag]) fail($sformatf("tag %0d reused while outstanding", tag));
@@ -350,13 +351,12 @@ module tb_txset;
     txa_req_wdata[0+:TXA_DATA_W] = wdata;
     txa_req_mask[0+:TXA_MASK_W] = mask;
     txa_req_tag[0+:TXA_TAG_W] = tag;
-    #1;
-    while (!txa_req_ready[0] && waited < TIMEOUT) begin
-      tick();
+    do begin
+      @(posedge clk);
+      taken = txa_req_ready[0];
       waited++;
-    end
-    tick();
-    txa_req_valid = 2'b00;
+    end while (!taken && waited < TIMEOUT);
+    #1 txa_req_valid = 2'b00;
   endtask
 
   task automatic answer(input logic [TXA_TAG_W-1:0] tag, output logic [TXR_W-1:0] status,
@@ -395,22 +395,26 @@ module tb_txset;
     end
   endtask
 
-  // Hand one transfer over, without waiting for its compare
+  // Hand one transfer over, without waiting for its compare. Ready is
+  // sampled at the clock edge, as the unit sees it, here and in access.
+  // Read a step after the edge, it could be read before the same-cycle
+  // store lowered its valid in that step, and Verilator then offered the
+  // transfer for one cycle more, so the unit took it twice.
   task automatic transfer(input logic [PA_W-1:0] addr, input logic [PTE_VALUE_W-1:0] cmp,
                           input logic [PTE_VALUE_W-1:0] value);
     int waited = 0;
+    logic taken;
     ad_valid = 1'b1;
     ad_addr  = addr;
     ad_cmp   = cmp;
     ad_new   = value;
-    #1;
-    while (!ad_ready && waited < TIMEOUT) begin
-      tick();
+    do begin
+      @(posedge clk);
+      taken = ad_ready;
       waited++;
-    end
-    if (!ad_ready) fail("transfer never taken");
-    tick();
-    ad_valid = 1'b0;
+    end while (!taken && waited < TIMEOUT);
+    if (!taken) fail("transfer never taken");
+    #1 ad_valid = 1'b0;
   endtask
 
   task automatic wait_owned();
