@@ -183,45 +183,183 @@ task automatic alloc_expect_start(int core, int first, skh_lookup item, string w
   fail($sformatf("%s: core %0d got no walker within %0d cycles of its lookup", what, core, ALLOC_START_BOUND));
 endtask
 
-// Requests out above the core quota while another core below it waits, or
-// above the partition maximum, for alloc_grace cycles
+// Walkers held during the race come from the walk-cycle counters, read
+// core by core in turn. Each read returns the events before its setup
+// phase, so the difference of two reads of one core is the sum of its
+// walkers over the cycles between their setups. A cancelled walk stops
+// counting as the swap lands, while its read may stay out at the home for a
+// whole home latency, so reads out are no measure of walkers held.
+
+// Cycles from seeing a core wait below its quota until the swaps that it
+// forces must be done
+localparam int ALLOC_SWAP_GRACE = 32;
+
+// A CAS reaches the home within this many cycles of the walker sending it
+localparam int ALLOC_CAS_LEAD = 16;
+
+// Rounds of counter reads compared for the maximum, and cycles of evidence
+// kept for the quota
+localparam int ALLOC_SPANS = 16;
+localparam int ALLOC_HISTORY = 1024;
+
+typedef struct packed {
+  longint unsigned at;
+  bit [MAX_CORES-1:0] pressed;
+  bit [MAX_CORES-1:0] stale;
+  bit [4*MAX_CORES-1:0] cas;
+} alloc_step_t;
+
+typedef struct packed {
+  bit [MAX_CORES-1:0][63:0] at;
+  bit [MAX_CORES-1:0][31:0] walked;
+} alloc_round_t;
+
+typedef struct {
+  int core;
+  longint unsigned first;
+  longint unsigned last;
+  bit [31:0] walked;
+} alloc_window_t;
+
 bit alloc_stop;
-int alloc_violations;
+bit alloc_watch_done;
 int alloc_quota;
 int alloc_maximum;
-int alloc_grace;
+int alloc_stale_core = -1;
+int alloc_violations;
+int alloc_quota_windows;
+int alloc_exempt_windows;
+int alloc_maximum_windows;
+int alloc_press_run[MAX_CORES];
+alloc_step_t alloc_steps[$];
+
+// Per-cycle evidence: which cores another core presses by waiting below its
+// quota, which core's walks may be stale, and the CASes out by core
+task automatic alloc_sample();
+  foreach (alloc_press_run[d]) alloc_press_run[d] = 0;
+  alloc_steps.delete();
+  while (!alloc_watch_done) begin
+    alloc_step_t step;
+    @(posedge clk);
+    step = '0;
+    step.at = cycle;
+    for (int d = 0; d < CORES; d++) begin
+      if (alloc_waiting(d) && alloc_out[d] < alloc_quota) alloc_press_run[d]++;
+      else alloc_press_run[d] = 0;
+    end
+    foreach (home.block_txns[id]) begin
+      skh_home_txn txn;
+      txn = home.block_txns[id];
+      if (txn.op == REQ_CAS && int'(txn.src) < CORES) step.cas[4*int'(txn.src)+:4] += 4'd1;
+    end
+    for (int c = 0; c < CORES; c++) begin
+      for (int d = 0; d < CORES; d++) begin
+        if (d != c && alloc_press_run[d] >= ALLOC_SWAP_GRACE) step.pressed[c] = 1'b1;
+      end
+      step.stale[c] = c == alloc_stale_core;
+    end
+    alloc_steps.push_back(step);
+    if (alloc_steps.size() > ALLOC_HISTORY) void'(alloc_steps.pop_front());
+  end
+endtask
+
+// Core quota over one window. Only a window pressed throughout is checked,
+// with two cycles of slack for where the counter's cycles fall. A walk that
+// waits on its CAS cannot be swapped, so every CAS of the core out near the
+// window adds one walker to the quota. The victim's walks are not checked
+// while they may be stale, because a stale walk keeps its walker until its
+// reads in flight and its re-reads are answered, which depends on the home.
+function automatic void alloc_check_quota(alloc_window_t window);
+  bit pressed;
+  bit stale;
+  int protect;
+  longint unsigned span;
+  if (alloc_steps.size() == 0 || alloc_steps[0].at + ALLOC_SWAP_GRACE + 2 > window.first) return;
+  pressed = 1'b1;
+  stale = 1'b0;
+  protect = 0;
+  foreach (alloc_steps[i]) begin
+    longint unsigned at;
+    at = alloc_steps[i].at;
+    if (at + 2 >= window.first && at < window.last + 2) begin
+      if (!alloc_steps[i].pressed[window.core]) pressed = 1'b0;
+      if (alloc_steps[i].stale[window.core]) stale = 1'b1;
+    end
+    if (at + ALLOC_SWAP_GRACE + 2 >= window.first && at < window.last + ALLOC_CAS_LEAD + 2) begin
+      int cas;
+      cas = int'(alloc_steps[i].cas[4*window.core+:4]);
+      if (cas > protect) protect = cas;
+    end
+  end
+  if (!pressed) return;
+  if (stale) begin
+    alloc_exempt_windows++;
+    return;
+  end
+  span = window.last - window.first;
+  alloc_quota_windows++;
+  if (longint'(window.walked) > longint'(alloc_quota + protect) * longint'(span)) begin
+    alloc_violations++;
+    fail($sformatf("core %0d held %0d walker-cycles in the %0d cycles from %0d while another core waited, above its quota of %0d with %0d CAS walks",
+                   window.core, window.walked, span, window.first, alloc_quota, protect));
+  end
+endfunction
+
+// Partition maximum between two rounds of reads. The cores' windows all
+// lie between the first read of one round and the last of the other.
+function automatic void alloc_check_maximum(alloc_round_t first, alloc_round_t last);
+  longint unsigned span;
+  longint walked;
+  span = last.at[CORES-1] - first.at[0];
+  walked = 0;
+  for (int c = 0; c < CORES; c++) walked += longint'(last.walked[c] - first.walked[c]);
+  alloc_maximum_windows++;
+  if (walked > longint'(alloc_maximum) * longint'(span)) begin
+    alloc_violations++;
+    fail($sformatf("the partition held %0d walker-cycles in the %0d cycles from %0d, above its maximum of %0d",
+                   walked, span, first.at[0], alloc_maximum));
+  end
+endfunction
 
 // Reads its settings from module variables, since it runs forked
 task automatic alloc_watch();
-  int run[MAX_CORES];
-  int total_run;
-  foreach (run[c]) run[c] = 0;
-  total_run = 0;
+  alloc_round_t rounds[$];
+  alloc_window_t pending[$];
+  alloc_watch_done = 1'b0;
+  alloc_violations = 0;
+  alloc_quota_windows = 0;
+  alloc_exempt_windows = 0;
+  alloc_maximum_windows = 0;
+  fork
+    alloc_sample();
+  join_none
   while (!alloc_stop) begin
-    int total;
-    @(posedge clk);
-    total = 0;
+    alloc_round_t now;
     for (int c = 0; c < CORES; c++) begin
-      bit other;
-      total += alloc_out[c];
-      other = 1'b0;
-      for (int d = 0; d < CORES; d++) if (d != c && alloc_waiting(d) && alloc_out[d] < alloc_quota) other = 1'b1;
-      if (alloc_out[c] > alloc_quota && other) run[c]++;
-      else run[c] = 0;
-      if (run[c] == alloc_grace) begin
-        alloc_violations++;
-        fail($sformatf("core %0d had %0d walker requests out for %0d cycles against a quota of %0d while another core waited",
-                       c, alloc_out[c], alloc_grace, alloc_quota));
+      bit [31:0] value;
+      while (apb_busy) @(posedge clk);
+      now.at[c] = cycle;
+      reg_read(count_offset(c, COUNT_WALK_CYCLES), value, "walk cycles");
+      now.walked[c] = value;
+    end
+    if (rounds.size() != 0) begin
+      for (int c = 0; c < CORES; c++) begin
+        pending.push_back('{c, rounds[$].at[c], now.at[c], now.walked[c] - rounds[$].walked[c]});
       end
     end
-    if (total > alloc_maximum) total_run++;
-    else total_run = 0;
-    if (total_run == alloc_grace) begin
-      alloc_violations++;
-      fail($sformatf("the partition had %0d walker requests out for %0d cycles against a maximum of %0d",
-                     total, alloc_grace, alloc_maximum));
+    foreach (rounds[i]) alloc_check_maximum(rounds[i], now);
+    rounds.push_back(now);
+    if (rounds.size() > ALLOC_SPANS) void'(rounds.pop_front());
+    while (pending.size() != 0 && alloc_steps.size() != 0
+           && pending[0].last + ALLOC_CAS_LEAD + 2 < alloc_steps[$].at) begin
+      alloc_check_quota(pending.pop_front());
     end
   end
+
+  // Windows still waiting for their CAS evidence
+  wait_cycles(ALLOC_CAS_LEAD + 4);
+  foreach (pending[i]) alloc_check_quota(pending[i]);
+  alloc_watch_done = 1'b1;
 endtask
 
 // Core v floods alone and holds walkers beyond its quota, and the
@@ -256,9 +394,7 @@ task automatic test_alloc_victim_race();
   end
   alloc_quota = int'(DEF_CORE_QUOTA);
   alloc_maximum = MAXIMUM;
-  alloc_grace = 160 + 40;
   alloc_stop = 1'b0;
-  alloc_violations = 0;
   fork
     alloc_watch();
   join_none
@@ -317,6 +453,7 @@ task automatic test_alloc_victim_race();
         end else begin
           bit [63:0] va;
           va = victim_vas[$urandom_range(victim_vas.size() - 1)];
+          alloc_stale_core = victim;
           void'(sd_cover((victim + 1 + $urandom_range(CORES - 2)) % CORES, SDT_ADDR_ASID,
                          contexts[victim], va, null, "stale victim"));
           swept++;
@@ -325,14 +462,20 @@ task automatic test_alloc_victim_race();
       @(posedge clk);
     end
     wait_all_idle(40000);
+    alloc_stale_core = -1;
   end
   alloc_stop = 1'b1;
+  wait (alloc_watch_done);
   home.latency = 60;
   home.rsp_gap_percent = 0;
   $display("victim race: %0d rounds, %0d shootdowns of victim pages, %0d CASes, %0d quota or maximum violations",
            rounds, swept, home.cas_seen, alloc_violations);
+  $display("victim race: quota checked in %0d windows (%0d more skipped for stale walks), maximum in %0d",
+           alloc_quota_windows, alloc_exempt_windows, alloc_maximum_windows);
   if (home.cas_seen == 0) fail("no victim walk sent a CAS");
   if (swept == 0) fail("no victim walk was shot down");
+  if (alloc_quota_windows == 0) fail("no window had a core waiting below its quota, so the quota was not checked");
+  if (alloc_maximum_windows == 0) fail("the walk-cycle counters were never read, so the maximum was not checked");
 
   // Swap probes
   for (int k = 0; k < CORES; k++) begin
