@@ -225,7 +225,9 @@ bit alloc_stop;
 bit alloc_watch_done;
 int alloc_quota;
 int alloc_maximum;
-int alloc_stale_core = -1;
+skh_sd_cmd alloc_commands[$];
+int alloc_command_cores[$];
+longint unsigned alloc_batch_cut[MAX_CORES];
 int alloc_violations;
 int alloc_quota_windows;
 int alloc_exempt_windows;
@@ -234,9 +236,17 @@ int alloc_press_run[MAX_CORES];
 alloc_step_t alloc_steps[$];
 
 // Per-cycle evidence: which cores another core presses by waiting below its
-// quota, which core's walks may be stale, and the CASes out by core
+// quota, which cores may have stale walks, and the CASes out by core.
+//
+// A walk made stale by a command waits for its reads in flight and then
+// re-reads its PTEs as one batch, and it cannot be swapped meanwhile. So a
+// core may have stale walks while a command of its context is not yet
+// acknowledged, while a read of it that reached the home up to
+// ALLOC_CAS_LEAD cycles after the acknowledge is out, and while a read that
+// may belong to such a batch is out.
 task automatic alloc_sample();
   foreach (alloc_press_run[d]) alloc_press_run[d] = 0;
+  foreach (alloc_batch_cut[c]) alloc_batch_cut[c] = 0;
   alloc_steps.delete();
   while (!alloc_watch_done) begin
     alloc_step_t step;
@@ -252,11 +262,43 @@ task automatic alloc_sample();
       txn = home.block_txns[id];
       if (txn.op == REQ_CAS && int'(txn.src) < CORES) step.cas[4*int'(txn.src)+:4] += 4'd1;
     end
+
+    // Stale walks
+    begin
+      bit open[MAX_CORES];
+      longint unsigned cut[MAX_CORES];
+      foreach (cut[c]) begin
+        open[c] = 1'b0;
+        cut[c] = 0;
+      end
+      foreach (alloc_commands[i]) begin
+        int c;
+        c = alloc_command_cores[i];
+        if (!alloc_commands[i].acked) open[c] = 1'b1;
+        else if (alloc_commands[i].ack_cycle + ALLOC_CAS_LEAD > cut[c]) cut[c] = alloc_commands[i].ack_cycle + ALLOC_CAS_LEAD;
+      end
+      foreach (home.block_txns[id]) begin
+        skh_home_txn txn;
+        int c;
+        txn = home.block_txns[id];
+        c = int'(txn.src);
+        if (txn.op != REQ_READ_ONCE || c >= CORES) continue;
+        if (open[c] || txn.arrive_cycle <= cut[c]) alloc_batch_cut[c] = cycle + ALLOC_CAS_LEAD;
+      end
+      foreach (home.block_txns[id]) begin
+        skh_home_txn txn;
+        int c;
+        txn = home.block_txns[id];
+        c = int'(txn.src);
+        if (txn.op == REQ_READ_ONCE && c < CORES && txn.arrive_cycle <= alloc_batch_cut[c]) step.stale[c] = 1'b1;
+      end
+      for (int c = 0; c < CORES; c++) if (open[c]) step.stale[c] = 1'b1;
+    end
+
     for (int c = 0; c < CORES; c++) begin
       for (int d = 0; d < CORES; d++) begin
         if (d != c && alloc_press_run[d] >= ALLOC_SWAP_GRACE) step.pressed[c] = 1'b1;
       end
-      step.stale[c] = c == alloc_stale_core;
     end
     alloc_steps.push_back(step);
     if (alloc_steps.size() > ALLOC_HISTORY) void'(alloc_steps.pop_front());
@@ -266,9 +308,10 @@ endtask
 // Core quota over one window. Only a window pressed throughout is checked,
 // with two cycles of slack for where the counter's cycles fall. A walk that
 // waits on its CAS cannot be swapped, so every CAS of the core out near the
-// window adds one walker to the quota. The victim's walks are not checked
-// while they may be stale, because a stale walk keeps its walker until its
-// reads in flight and its re-reads are answered, which depends on the home.
+// window adds one walker to the quota. A core that may have had a stale walk
+// up to the swap grace before the window is not checked, because the
+// allocator picks the youngest walk beyond the quota as the victim and
+// drops the swap while that walk is stale.
 function automatic void alloc_check_quota(alloc_window_t window);
   bit pressed;
   bit stale;
@@ -283,6 +326,8 @@ function automatic void alloc_check_quota(alloc_window_t window);
     at = alloc_steps[i].at;
     if (at + 2 >= window.first && at < window.last + 2) begin
       if (!alloc_steps[i].pressed[window.core]) pressed = 1'b0;
+    end
+    if (at + ALLOC_SWAP_GRACE + 2 >= window.first && at < window.last + 2) begin
       if (alloc_steps[i].stale[window.core]) stale = 1'b1;
     end
     if (at + ALLOC_SWAP_GRACE + 2 >= window.first && at < window.last + ALLOC_CAS_LEAD + 2) begin
@@ -453,16 +498,16 @@ task automatic test_alloc_victim_race();
         end else begin
           bit [63:0] va;
           va = victim_vas[$urandom_range(victim_vas.size() - 1)];
-          alloc_stale_core = victim;
-          void'(sd_cover((victim + 1 + $urandom_range(CORES - 2)) % CORES, SDT_ADDR_ASID,
-                         contexts[victim], va, null, "stale victim"));
+          alloc_commands.push_back(sd_cover((victim + 1 + $urandom_range(CORES - 2)) % CORES,
+                                            SDT_ADDR_ASID, contexts[victim], va, null,
+                                            "stale victim"));
+          alloc_command_cores.push_back(victim);
           swept++;
         end
       end
       @(posedge clk);
     end
     wait_all_idle(40000);
-    alloc_stale_core = -1;
   end
   alloc_stop = 1'b1;
   wait (alloc_watch_done);
