@@ -822,21 +822,21 @@ room for a dropped start and the REQ arbiter.
        three ADDR_ASID commands hit the victim's pages. The home latency is
        drawn from 20 to 160 cycles each round. Every answer is checked.
        Throughout the rounds the four walk-cycle counters are read in turn,
-       and the rise of a counter between two reads is the sum of the
-       core's walkers over those cycles. The cores together must never hold
-       more than 4, checked over the span between any two of the last 16
-       rounds of reads. A core must hold no more than its
-       quota between two of its reads while another core has waited below
-       its quota for 48 cycles (16 to see the wait and 32 for the swaps).
-       Each of its CASes out at the home adds one walker, because a walk
-       waiting on its CAS cannot be swapped. The victim is not checked
-       from a round's first ADDR_ASID command to the round's end, because a
-       stale walk keeps its walker until its reads in flight and its
-       re-reads are answered. Both checks must run at least once. Afterwards
-       a probe on every core k:
-       core k+1 floods four held pages alone and must hold exactly 4, then
-       core k's four held misses must start within 48 cycles and leave
-       exactly 2 to each, and two misses of core k+2 must then get none.
+       and the rise of a counter between two reads is the sum of the core's
+       walkers over those cycles. The cores together must never hold more than
+       4, checked over the span between any two of the last 16 rounds of
+       reads. A core must hold no more than its quota between two of its reads
+       while another core has waited below its quota for 48 cycles (16 to see
+       the wait and 32 for the swaps). Each of its CASes out at the home adds
+       one walker, because a walk waiting on its CAS cannot be swapped. A core
+       is not checked from a command of its context until its reads that
+       reached the home within 16 cycles of the acknowledge, and the re-reads
+       that follow them, are answered, nor for 32 cycles after, because a swap
+       whose victim is stale is dropped. Both checks must run at least once.
+       Afterwards a probe on every core k: core k+1 floods four held pages
+       alone and must hold exactly 4, then core k's four held misses must
+       start within 48 cycles and leave exactly 2 to each, and two misses of
+       core k+2 must then get none.
      - TR-1
    * - ``alloc_swap_at_max``
      - Cores 0 and 1 in the host partition at quota 3 and maximum 3, cores 2
