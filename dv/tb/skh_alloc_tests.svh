@@ -194,8 +194,8 @@ endtask
 // forces must be done
 localparam int ALLOC_SWAP_GRACE = 32;
 
-// A CAS reaches the home within this many cycles of the walker sending it
-localparam int ALLOC_CAS_LEAD = 16;
+// A walker request reaches the home within this many cycles of its issue
+localparam int ALLOC_REQUEST_LEAD = 16;
 
 // Rounds of counter reads compared for the maximum, and cycles of evidence
 // kept for the quota
@@ -242,8 +242,8 @@ alloc_step_t alloc_steps[$];
 // re-reads its PTEs as one batch, and it cannot be swapped meanwhile. So a
 // core may have stale walks while a command of its context is not yet
 // acknowledged, while a read of it that reached the home up to
-// ALLOC_CAS_LEAD cycles after the acknowledge is out, and while a read that
-// may belong to such a batch is out.
+// ALLOC_REQUEST_LEAD cycles after the acknowledge is out, and while a read
+// that may belong to such a batch is out.
 task automatic alloc_sample();
   foreach (alloc_press_run[d]) alloc_press_run[d] = 0;
   foreach (alloc_batch_cut[c]) alloc_batch_cut[c] = 0;
@@ -274,8 +274,11 @@ task automatic alloc_sample();
       foreach (alloc_commands[i]) begin
         int c;
         c = alloc_command_cores[i];
-        if (!alloc_commands[i].acked) open[c] = 1'b1;
-        else if (alloc_commands[i].ack_cycle + ALLOC_CAS_LEAD > cut[c]) cut[c] = alloc_commands[i].ack_cycle + ALLOC_CAS_LEAD;
+        if (!alloc_commands[i].acked) begin
+          open[c] = 1'b1;
+        end else if (alloc_commands[i].ack_cycle + ALLOC_REQUEST_LEAD > cut[c]) begin
+          cut[c] = alloc_commands[i].ack_cycle + ALLOC_REQUEST_LEAD;
+        end
       end
       foreach (home.block_txns[id]) begin
         skh_home_txn txn;
@@ -283,14 +286,16 @@ task automatic alloc_sample();
         txn = home.block_txns[id];
         c = int'(txn.src);
         if (txn.op != REQ_READ_ONCE || c >= CORES) continue;
-        if (open[c] || txn.arrive_cycle <= cut[c]) alloc_batch_cut[c] = cycle + ALLOC_CAS_LEAD;
+        if (open[c] || txn.arrive_cycle <= cut[c]) alloc_batch_cut[c] = cycle + ALLOC_REQUEST_LEAD;
       end
       foreach (home.block_txns[id]) begin
         skh_home_txn txn;
         int c;
         txn = home.block_txns[id];
         c = int'(txn.src);
-        if (txn.op == REQ_READ_ONCE && c < CORES && txn.arrive_cycle <= alloc_batch_cut[c]) step.stale[c] = 1'b1;
+        if (txn.op == REQ_READ_ONCE && c < CORES && txn.arrive_cycle <= alloc_batch_cut[c]) begin
+          step.stale[c] = 1'b1;
+        end
       end
       for (int c = 0; c < CORES; c++) if (open[c]) step.stale[c] = 1'b1;
     end
@@ -330,7 +335,7 @@ function automatic void alloc_check_quota(alloc_window_t window);
     if (at + ALLOC_SWAP_GRACE + 2 >= window.first && at < window.last + 2) begin
       if (alloc_steps[i].stale[window.core]) stale = 1'b1;
     end
-    if (at + ALLOC_SWAP_GRACE + 2 >= window.first && at < window.last + ALLOC_CAS_LEAD + 2) begin
+    if (at + ALLOC_SWAP_GRACE + 2 >= window.first && at < window.last + ALLOC_REQUEST_LEAD + 2) begin
       int cas;
       cas = int'(alloc_steps[i].cas[4*window.core+:4]);
       if (cas > protect) protect = cas;
@@ -396,13 +401,13 @@ task automatic alloc_watch();
     rounds.push_back(now);
     if (rounds.size() > ALLOC_SPANS) void'(rounds.pop_front());
     while (pending.size() != 0 && alloc_steps.size() != 0
-           && pending[0].last + ALLOC_CAS_LEAD + 2 < alloc_steps[$].at) begin
+           && pending[0].last + ALLOC_REQUEST_LEAD + 2 < alloc_steps[$].at) begin
       alloc_check_quota(pending.pop_front());
     end
   end
 
   // Windows still waiting for their CAS evidence
-  wait_cycles(ALLOC_CAS_LEAD + 4);
+  wait_cycles(ALLOC_REQUEST_LEAD + 4);
   foreach (pending[i]) alloc_check_quota(pending[i]);
   alloc_watch_done = 1'b1;
 endtask
