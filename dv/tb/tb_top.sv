@@ -488,6 +488,7 @@ module tb_top;
 
     if (is_follow_test(test)) run_follow_test(test);
     else if (is_alloc_test(test)) run_alloc_test(test);
+    else if (is_quota_test(test)) run_quota_test(test);
     else if (test.substr(0, 2) == "sd_") run_sd_test(test);
     else if (is_pc_test(test)) run_pc_test(test);
     else if (is_fix_test(test)) run_fix_test(test);
@@ -528,4 +529,5 @@ module tb_top;
   `include "skh_pc_tests.svh"
   `include "skh_follow_tests.svh"
   `include "skh_alloc_tests.svh"
+  `include "skh_quota_tests.svh"
 endmodule
