@@ -627,6 +627,25 @@ quota was then never put to work.
        reads already out, while another waits. At two cores, because at eight
        cores the miss queue's cap for each core can keep it below four walkers.
      -
+   * - ``quota_zero``
+     - Every lookup must be answered in bounded time whatever the quotas hold.
+       CORE_QUOTA of both cores is written with 0 (it must read back 0), and
+       each core then misses on four fresh Sv48 pages in the same cycle. Each
+       lookup must be answered with the reference model's translation within
+       twice the time of the round's eight walks run one after another. One
+       walk alone takes about 282 cycles at the home's latency of 60 by the
+       Timing section, so the bound is 4,512 cycles. Lookups still open at the
+       bound fail with their core and address, and the quotas are then put
+       back to 2 (or the block is reset) to release them. Then one core at
+       quota 0 beside the other at 2, both ways round, under the same bound,
+       and last the reset quotas with fresh misses and the same pages again.
+       At two cores. It fails and is listed as a known failure, because two
+       waiting cores at quota 0 never become eligible. In
+       ``make test T=top_quota_zero_c2`` 7 of the 8 lookups were still open
+       at the bound, and all 7 were answered within 495 cycles of the quotas
+       going back to 2. The rounds with one core at 0 and with the reset
+       quotas passed.
+     -
    * - ``mask_change``
      - The host partition's way mask goes from 0x0F to 0xF0 while a walk is
        in flight. Pages filled under 0x0F survive 64 fills of the same set
