@@ -224,6 +224,22 @@ module skh_walk_alloc (
     end
   end
 
+  // Cores at quota 0 waiting alone
+  // Two cores at CORE_QUOTA 0 that both wait would hold each other off for
+  // ever, so while every waiting core is at quota 0 and holds no walker, each
+  // of them may take a free walker. Once one holds a walker the others are
+  // held off again until its walk ends.
+  reg [CORES-1:0] core_zero;
+  reg zero_wait;
+
+  always @(*) begin
+    for (c = 0; c < CORES; c = c + 1) begin
+      core_zero[c] = (core_quota_q[c*QUOTA_W+:QUOTA_W] == {QUOTA_W{1'b0}}) &&
+          (core_count_q[c] == {COUNT_W{1'b0}});
+    end
+    zero_wait = !(|(core_wait & ~core_zero));
+  end
+
   // Walks that may be taken
   // A walk is never taken while it waits on its compare-and-set or while it
   // leads a transactional following entry of another core.
@@ -294,8 +310,9 @@ module skh_walk_alloc (
     for (p = 0; p < PARTS; p = p + 1) begin
       for (c = 0; c < CORES; c = c + 1) begin
         if (part_grow[p]) begin
-          core_req_d[p*CORES+c] = wait_pair[p*CORES+c] && core_open[c] &&
-              (any_free || (|grow_take[(p*CORES+c)*WALKERS+:WALKERS]));
+          core_req_d[p*CORES+c] = wait_pair[p*CORES+c] &&
+              ((core_open[c] && (any_free || (|grow_take[(p*CORES+c)*WALKERS+:WALKERS]))) ||
+              (zero_wait && any_free));
         end else begin
           core_req_d[p*CORES+c] = wait_pair[p*CORES+c] && core_under[c] && swap_pair[p*CORES+c];
         end

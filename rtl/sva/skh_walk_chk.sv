@@ -343,6 +343,8 @@ module skh_walk_chk (
     int count_c[CORES];
     int count_p[PARTS];
     logic [CORES-1:0] core_waits;
+    logic [CORES-1:0] core_zero;
+    logic zero_alone;
     for (int c = 0; c < CORES; c++) count_c[c] = int'(core_count[c*COUNT_W+:COUNT_W]);
     for (int p = 0; p < PARTS; p++) count_p[p] = int'(part_count[p*COUNT_W+:COUNT_W]);
     taken = '0;
@@ -361,6 +363,9 @@ module skh_walk_chk (
           part_waits[mq_part_i[e*PART_W+:PART_W]] = 1'b1;
       end
     end
+    // Every waiting core at quota 0 with no walker may take a free walker
+    for (int c = 0; c < CORES; c++) core_zero[c] = core_quota_of(cfg_q, c) == 0 && count_c[c] == 0;
+    zero_alone = (core_waits & ~core_zero) == '0 && wk_charged != '1;
     for (int w = 0; w < WALKERS; w++) begin
       wk_led[w] = mq_led_i[wk_charge_mq[w*MQ_W+:MQ_W]];
       walker_movable[w] = wk_charged[w] && wk_cancel_ok[w] && !started_last[w] &&
@@ -395,7 +400,8 @@ module skh_walk_chk (
         end
       end
       if (grows) begin
-        may_start[e] = waiting[e] && (count_c[c] < core_quota_of(cfg_q, c) || !others_c);
+        may_start[e] = waiting[e] &&
+            (count_c[c] < core_quota_of(cfg_q, c) || !others_c || zero_alone);
       end else begin
         may_start[e] = waiting[e] && count_c[c] < core_quota_of(cfg_q, c);
       end
