@@ -1741,7 +1741,22 @@ walkers. For example, two partitions with quota 0 that both miss are both
 walked, and neither holds the other off a free walker. A walk is cancelled
 for a partition quota only for a miss of a partition below its own quota.
 Core quotas are stricter, and while other cores wait no core holds more
-walkers than its quota.
+walkers than its quota. Cores at CORE_QUOTA 0 are the one exception, because
+two of them that both wait would otherwise hold each other off and never be
+walked. When every core with a waiting entry of a partition that waits has
+CORE_QUOTA 0 and holds no walker, each of these cores is eligible for a free
+walker as if no other core waited. Such an entry never takes a walker by
+cancellation or by a swap, and waits while no walker is free.
+
+Cores at quota 0 that wait on their own therefore take turns through the
+round-robin. For example, cores 2 and 3 have CORE_QUOTA 0 and each has two
+misses waiting in partition 0. Core 2's first miss starts on a free walker.
+Core 2 now holds a walker and still waits, so the exception no longer holds.
+Core 3 is held off by core 2's waiting miss, and core 2 is beyond its quota
+while core 3 waits, so it is held off too. When core 2's walk ends, neither
+core holds a walker and the round-robin starts core 3's first miss next. A
+core at quota 0 whose last miss has started no longer waits, and the other
+cores are then judged by the rule above as usual.
 
 A waiting entry of core c in partition p is eligible as follows:
 
@@ -1754,6 +1769,9 @@ A waiting entry of core c in partition p is eligible as follows:
    * - can grow
      - core c holds fewer than CORE_QUOTA[c] walkers, or no entry of another core of a partition that waits is waiting
      - a free walker, else the youngest walk held by another core beyond that core's quota or, when partition p is below its quota, by another partition beyond that partition's quota
+   * - can grow
+     - a walker is free, and every core with a waiting entry of a partition that waits has CORE_QUOTA 0 and holds no walker
+     - a free walker
    * - cannot grow
      - core c holds fewer than CORE_QUOTA[c] walkers, and a walk of partition p is held by another core beyond that core's quota
      - by a swap, the youngest such walk of partition p
