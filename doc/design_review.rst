@@ -228,3 +228,8 @@ bench ``walk_alloc_c8``).
      - medium
      - A walk is never taken as a victim while it waits on its CAS or leads a transactional following entry of another core. A plain follower waits for a walker when its leader is cancelled, so core quotas still cancel such a leader.
      - ``top_alloc_swap_keeps_leader`` (the followed walk is the youngest of a core at the partition's maximum when another core's miss forces a swap, and B commits with X's leaf read once and A set by one CAS)
+   * - TR-7
+     - Two cores at CORE_QUOTA 0 both had misses waiting. Each counted as another waiting core for the other, so neither was eligible, even with every walker free, and their lookups hung.
+     - high
+     - When every core with a waiting entry of a partition that waits has CORE_QUOTA 0 and holds no walker, each of them may take a free walker, never by cancellation or swap. Such cores take turns, one walk at a time while the holder still waits. This rule was changed while the RTL was built and has not been reviewed.
+     - ``top_quota_zero_c2`` (two cores at quota 0 with four misses each, every lookup answered within the bound of its round's walks in series); unit bench ``walk_alloc_c8`` and ``walk_alloc_c2_w2``
