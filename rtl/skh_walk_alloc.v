@@ -225,9 +225,9 @@ module skh_walk_alloc (
   end
 
   // Cores at quota 0 waiting alone
-  // Two cores at CORE_QUOTA 0 that both wait would hold each other off for
-  // ever, so while every waiting core is at quota 0 and holds no walker, each
-  // of them may take a free walker. Once one holds a walker the others are
+  // Two cores at CORE_QUOTA 0 that both wait hold each other off, so while
+  // every waiting core is at quota 0 with no walker we let each of them take
+  // a free walker, never a victim. Once one holds a walker the others are
   // held off again until its walk ends.
   reg [CORES-1:0] core_zero;
   reg zero_wait;
