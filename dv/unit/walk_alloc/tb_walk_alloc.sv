@@ -147,11 +147,18 @@ module tb_walk_alloc;
   int cancels = 0;
   int swaps = 0;
   int drops = 0;
+  int zero_turns = 0;
   bit alloc_cancel_seen;
 
   function automatic void fail(string what);
     errors++;
     if (errors < 20) $error("cycle %0d: %s", cycle, what);
+  endfunction
+
+  // Outcome of a directed case, printed past the limit of the per-cycle checks
+  function automatic void fail_case(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
   endfunction
 
   function automatic bit busy_of(int w);
@@ -190,6 +197,7 @@ module tb_walk_alloc;
     bit over[WALKERS];
     bit any_free;
     bit grows[MQ_ENTRIES];
+    bit zero_turn[MQ_ENTRIES];
     bit movable[WALKERS];
     longint age[WALKERS];
   } judge_t;
@@ -217,6 +225,7 @@ module tb_walk_alloc;
     bit part_waits[PARTS];
     bit core_waits[CORES];
     bit room[PARTS];
+    bit zero_only;
     foreach (part_waits[p]) part_waits[p] = 1'b0;
     foreach (core_waits[c]) core_waits[c] = 1'b0;
     for (int p = 0; p < PARTS; p++) room[p] = count_part(p) < part_max_seen[p];
@@ -228,6 +237,14 @@ module tb_walk_alloc;
           part_waits[entry_part[e]] = 1'b1;
       end
     end
+
+    // Waiting cores all at quota 0 and holding nothing
+    zero_only = 1'b0;
+    foreach (core_waits[c]) if (core_waits[c]) zero_only = 1'b1;
+    foreach (core_waits[c]) begin
+      if (core_waits[c] && (core_quota_seen[c] != 0 || count_core(c) != 0)) zero_only = 1'b0;
+    end
+
     j.any_free = 1'b0;
     for (int w = 0; w < WALKERS; w++) begin
       bit other_core = 1'b0;
@@ -248,11 +265,19 @@ module tb_walk_alloc;
       bit other_core = 1'b0;
       bit other_part = 1'b0;
       bit any_take = 1'b0;
+      bit core_ok;
       for (int k = 0; k < CORES; k++) if (k != c && core_waits[k]) other_core = 1'b1;
       for (int k = 0; k < PARTS; k++) if (k != p && part_waits[k]) other_part = 1'b1;
       j.grows[e] = room[p] && (count_part(p) < part_quota_seen[p] || !other_part);
+      core_ok = count_core(c) < core_quota_seen[c] || !other_core;
+
+      // A core let in only because every waiting core is at quota 0 and
+      // holds nothing takes a free walker and never a victim.
+      j.zero_turn[e] = j.grows[e] && !core_ok && zero_only;
       for (int w = 0; w < WALKERS; w++) begin
-        if (j.grows[e]) begin
+        if (j.zero_turn[e]) begin
+          j.allowed[e][w] = !charged[w];
+        end else if (j.grows[e]) begin
           j.allowed[e][w] = !charged[w] || (!j.any_free && j.over[w] && j.movable[w]);
         end else begin
           j.allowed[e][w] = j.movable[w] && charge_part[w] == p && charge_core[w] != c &&
@@ -261,8 +286,7 @@ module tb_walk_alloc;
         any_take |= j.allowed[e][w];
       end
       if (j.grows[e]) begin
-        j.may_start[e] = entry_waiting(e) && room[p] &&
-            (count_core(c) < core_quota_seen[c] || !other_core) && any_take;
+        j.may_start[e] = entry_waiting(e) && room[p] && (core_ok || zero_only) && any_take;
       end else begin
         j.may_start[e] = entry_waiting(e) && count_core(c) < core_quota_seen[c] && any_take;
       end
@@ -341,6 +365,7 @@ module tb_walk_alloc;
              ));
       if (!check_judge.grows[e]) swaps++;
     end
+    if (check_judge.zero_turn[e]) zero_turns++;
   endtask
 
   // One cycle: drive, check, then advance the model at the edge
@@ -917,13 +942,154 @@ module tb_walk_alloc;
     drain();
   endtask
 
+  // Cores at CORE_QUOTA 0 that wait together, with free walkers, take turns.
+  // Each core keeps a second miss waiting, so the holder of the turn still
+  // waits and is held to its quota until its walk ends.
+  task automatic test_zero_turns(int group);
+    int order[$];
+    int base;
+    int mark;
+    int guard;
+    int holder;
+    int walker;
+    int held;
+    defaults();
+    if (CORES < group || WALKERS < 2) return;
+    for (int c = 0; c < group; c++) core_quota_set[c] = 0;
+    hold_walks = 1'b1;
+
+    // The allocator registers the quotas, so they settle before the misses
+    settle(2);
+    for (int c = 0; c < group; c++) add_misses(0, c, 2);
+
+    base = starts;
+    for (int turn = 0; turn < 2 * group; turn++) begin
+      mark = base + turn;
+      guard = 0;
+      while (starts == mark && guard < 30) begin
+        step();
+        guard++;
+      end
+      if (starts == mark) begin
+        fail_case($sformatf("%0d cores at quota 0 waiting with free walkers: no start in turn %0d",
+                       group, turn));
+        break;
+      end
+
+      // Nobody else starts while the holder still waits
+      settle(20);
+      holder = -1;
+      walker = -1;
+      held = 0;
+      for (int w = 0; w < WALKERS; w++) begin
+        if (charged[w]) begin
+          held++;
+          walker = w;
+          holder = charge_core[w];
+        end
+      end
+      if (starts != mark + 1 || held != 1 || holder < 0 || holder >= group) begin
+        fail_case($sformatf("%0d cores at quota 0, turn %0d: %0d starts, %0d walkers held",
+                       group, turn, starts - mark, held));
+        break;
+      end
+
+      // Round-robin gives every core a turn before any core's second
+      for (int k = 1; k < group && k <= order.size(); k++) begin
+        if (order[order.size()-k] == holder) begin
+          fail_case($sformatf("%0d cores at quota 0: core %0d walked again after %0d other turns",
+                         group, holder, k - 1));
+        end
+      end
+      order.push_back(holder);
+
+      // End the walk, then give the core a fresh second miss
+      phase[walker] = WK_DONE;
+      walker_left[walker] = 2;
+      guard = 0;
+      while (charged[walker] && charge_core[walker] == holder && starts == mark + 1 && guard < 20) begin
+        step();
+        guard++;
+      end
+      add_misses(0, holder, 1);
+    end
+    drain();
+  endtask
+
+  // With every waiting core at quota 0 and no walker free, the exception
+  // takes no walker: neither by a cancel (partition 1 can grow) nor by a swap
+  // (partition 0 is at its maximum). Core 2 holds every walker beyond its
+  // quota of 1 and no longer waits.
+  task automatic test_zero_no_victim();
+    int mark;
+    int cancel_mark;
+    int filler;
+    int walker;
+    bit victim;
+    defaults();
+    if (CORES < 3) return;
+    filler = 2;
+    core_quota_set[0] = 0;
+    core_quota_set[1] = 0;
+    core_quota_set[filler] = 1;
+    hold_walks = 1'b1;
+    settle(2);
+    add_misses(0, filler, WALKERS);
+    settle(3 * WALKERS + 6);
+    if (held_core(filler) != WALKERS)
+      fail_case($sformatf("core %0d alone holds %0d walkers", filler, held_core(filler)));
+
+    mark = starts;
+    cancel_mark = cancels;
+    victim = 1'b0;
+    for (int c = 0; c < 2; c++) begin
+      add_misses(0, c, 1);
+      add_misses(1, c, 1);
+    end
+    repeat (30) begin
+      step();
+      foreach (judged.over[w]) victim |= judged.over[w] && judged.movable[w];
+    end
+    if (!victim) fail_case("quota 0 without free walkers: no walk was there to take");
+    if (starts != mark)
+      fail_case($sformatf("quota 0 without free walkers: %0d walks taken", starts - mark));
+
+    // A walker that frees goes to one of them, without a cancel
+    walker = youngest_of(filler);
+    phase[walker] = WK_DONE;
+    walker_left[walker] = 2;
+    settle(30);
+    if (starts != mark + 1 || cancels != cancel_mark || held_core(0) + held_core(1) != 1) begin
+      fail_case($sformatf("quota 0, one walker freed: %0d starts, %0d cancels, cores 0 and 1 hold %0d",
+                     starts - mark, cancels - cancel_mark, held_core(0) + held_core(1)));
+    end
+    drain();
+  endtask
+
   // Random misses of all partitions under random quotas, maxima, compare-and-
   // sets, stale marks, leaders and partition rewrites
+  // Core quotas of 1 to 3, with several cores at 0 in one draw of three
+  function automatic void draw_core_quotas();
+    int cores[$];
+    int zeros;
+    for (int c = 0; c < CORES; c++) begin
+      core_quota_set[c] = $urandom_range(1, 3);
+      cores.push_back(c);
+    end
+    if ($urandom_range(0, 2) == 0) begin
+      cores.shuffle();
+      zeros = $urandom_range(2, CORES);
+      for (int i = 0; i < zeros; i++) core_quota_set[cores[i]] = 0;
+    end
+  endfunction
+
   task automatic test_random(int cycles);
+    int turns_before;
     defaults();
+    turns_before = zero_turns;
     for (int p = 0; p < PARTS; p++)
       set_part(p, $urandom_range(0, WALKERS), $urandom_range(1, WALKERS));
-    for (int c = 0; c < CORES; c++) core_quota_set[c] = $urandom_range(1, 3);
+    draw_core_quotas();
     miss_parts = '{0, 1, 2, 3};
     p_miss = 60;
     p_cas = 5;
@@ -934,14 +1100,15 @@ module tb_walk_alloc;
       if (i % 2000 == 1999) begin
         int p = $urandom_range(0, PARTS - 1);
         set_part(p, $urandom_range(0, WALKERS), $urandom_range(1, WALKERS));
-        core_quota_set[$urandom_range(0, CORES-1)] = $urandom_range(1, 3);
+        if ($urandom_range(0, 1) == 0) draw_core_quotas();
+        else core_quota_set[$urandom_range(0, CORES-1)] = $urandom_range(0, 3);
       end
       step();
       foreach (used[e]) used_sum += used[e];
       foreach (charged[w]) busy_sum += charged[w];
     end
-    $display("random: %0.1f entries in use, %0.1f walkers charged on average",
-             real'(used_sum) / cycles, real'(busy_sum) / cycles);
+    $display("random: %0.1f entries in use, %0.1f walkers charged on average, %0d starts by quota 0 turns",
+             real'(used_sum) / cycles, real'(busy_sum) / cycles, zero_turns - turns_before);
     drain();
   endtask
 
@@ -1003,13 +1170,16 @@ module tb_walk_alloc;
     test_race(EV_LEAD);
     test_one_release(1'b0);
     test_one_release(1'b1);
+    test_zero_turns(2);
+    test_zero_turns(3);
+    test_zero_no_victim();
     $display("directed tests: %0d starts, cycle %0d", starts, cycle);
     test_random(40000);
 
-    $display("tb_walk_alloc: %0d starts, %0d cancels, %0d swaps, %0d drops", starts, cancels,
-             swaps, drops);
-    if (starts == 0 || cancels == 0 || swaps == 0 || drops == 0)
-      fail("no start, cancel, swap or drop seen");
+    $display("tb_walk_alloc: %0d starts, %0d cancels, %0d swaps, %0d drops, %0d quota 0 turns",
+             starts, cancels, swaps, drops, zero_turns);
+    if (starts == 0 || cancels == 0 || swaps == 0 || drops == 0 || zero_turns == 0)
+      fail("no start, cancel, swap, drop or quota 0 turn seen");
     if (errors == 0) $display("PASS tb_walk_alloc CORES=%0d WALKERS=%0d", CORES, WALKERS);
     else $fatal(1, "FAIL tb_walk_alloc: %0d errors", errors);
     $finish;
