@@ -972,7 +972,7 @@ module tb_walk_alloc;
       end
       if (starts == mark) begin
         fail_case($sformatf("%0d cores at quota 0 waiting with free walkers: no start in turn %0d",
-                       group, turn));
+                            group, turn));
         break;
       end
 
@@ -990,7 +990,7 @@ module tb_walk_alloc;
       end
       if (starts != mark + 1 || held != 1 || holder < 0 || holder >= group) begin
         fail_case($sformatf("%0d cores at quota 0, turn %0d: %0d starts, %0d walkers held",
-                       group, turn, starts - mark, held));
+                            group, turn, starts - mark, held));
         break;
       end
 
@@ -998,7 +998,7 @@ module tb_walk_alloc;
       for (int k = 1; k < group && k <= order.size(); k++) begin
         if (order[order.size()-k] == holder) begin
           fail_case($sformatf("%0d cores at quota 0: core %0d walked again after %0d other turns",
-                         group, holder, k - 1));
+                              group, holder, k - 1));
         end
       end
       order.push_back(holder);
@@ -1007,7 +1007,7 @@ module tb_walk_alloc;
       phase[walker] = WK_DONE;
       walker_left[walker] = 2;
       guard = 0;
-      while (charged[walker] && charge_core[walker] == holder && starts == mark + 1 && guard < 20) begin
+      while (charged[walker] && starts == mark + 1 && guard < 20) begin
         step();
         guard++;
       end
@@ -1060,8 +1060,8 @@ module tb_walk_alloc;
     walker_left[walker] = 2;
     settle(30);
     if (starts != mark + 1 || cancels != cancel_mark || held_core(0) + held_core(1) != 1) begin
-      fail_case($sformatf("quota 0, one walker freed: %0d starts, %0d cancels, cores 0 and 1 hold %0d",
-                     starts - mark, cancels - cancel_mark, held_core(0) + held_core(1)));
+      fail_case($sformatf("quota 0, a walker freed: %0d starts, %0d cancels, cores 0 and 1 hold %0d",
+                          starts - mark, cancels - cancel_mark, held_core(0) + held_core(1)));
     end
     drain();
   endtask
@@ -1107,8 +1107,9 @@ module tb_walk_alloc;
       foreach (used[e]) used_sum += used[e];
       foreach (charged[w]) busy_sum += charged[w];
     end
-    $display("random: %0.1f entries in use, %0.1f walkers charged on average, %0d starts by quota 0 turns",
-             real'(used_sum) / cycles, real'(busy_sum) / cycles, zero_turns - turns_before);
+    $display("random: %0.1f entries in use, %0.1f walkers charged on average",
+             real'(used_sum) / cycles, real'(busy_sum) / cycles);
+    $display("random: %0d starts in quota 0 turns", zero_turns - turns_before);
     drain();
   endtask
 
