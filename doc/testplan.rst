@@ -642,6 +642,28 @@ quota was then never put to work.
        PART_QUOTA field macros are checked in ``reg_map``. At 6, 8 and 2
        walkers.
      - IR-3
+   * - ``csr_directed``
+     - The register block alone, in its unit bench, with every expected value
+       taken from the register table. Reset values of every register and
+       counter, all ones and all zeros written to every RW register (only the
+       field bits stay), each byte lane alone, writes without strobes, the
+       SNOOP_LIMIT cap judged on the merged value, every walker maximum from 0
+       to 15, address bits 1:0 and all eight PPROT values. Writes to the six
+       RO registers and reads and writes of unmapped words (core slots at or
+       above CORES among them) give PSLVERR and change nothing. Back-to-back
+       transfers keep PSEL high. The error log takes the example of the
+       register description, each kind on its own, overflow, partial W1C,
+       a W1C without lane 0, a new error beside a lone overflow bit, and each
+       IRQ_ENABLE bit alone. Every counter of every core gets its own number
+       of events, a read includes an event of the cycle before its setup
+       phase and not one of the setup phase, a clear drops the events of its
+       own cycle, counters stop at 0xFFFFFFFF (by one event and by several
+       walkers a cycle) and strobed clears of a full counter keep the other
+       bytes. Reset in each of the three cycles of a read and of a write
+       leaves the transfer unanswered and every register at reset. At eight
+       cores with six walkers and 2048 entries, two cores with two walkers and
+       512 entries, and five cores with eight walkers and 1024 entries.
+     -
    * - ``iso_target``
      - VM A (cores 0 to 3) and VM B (cores 4 to 7) are Sv39 guests over
        Sv48x4 in partitions 1 and 2, with split way and group masks, all
