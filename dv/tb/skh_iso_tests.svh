@@ -19,7 +19,7 @@ task automatic run_iso_test(string name);
     "mask_change": test_mask_change();
     "iso_target": test_iso_target(1'b1);
     "iso_shared": test_iso_target(1'b0);
-    default: $fatal(1, "unknown test %s", name);
+    default: run_cov_test(name);
   endcase
 endtask
 

@@ -438,6 +438,7 @@ module tb_top;
   `include "skh_fix_tests.svh"
   `include "skh_ad_tests.svh"
   `include "skh_adtx_tests.svh"
+  `include "skh_cov_tests.svh"
 
   initial begin
     string test;
