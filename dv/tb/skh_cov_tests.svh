@@ -118,18 +118,18 @@ task automatic present_op(int core, bit [1:0] op, bit [7:0] code, output bit [1:
   accepted = tc.op_accept_cycle;
 endtask
 
-// Each operation swept over the read-capacity abort of a transaction at
-// depth two, from the cycle its ninth line is presented to well after the
-// abort event
+// END, ABORT and TEST swept over the read-capacity abort of a transaction
+// at depth two, from the cycle its ninth line is presented to well after the
+// abort event. The model predicts that abort from the ninth line, and allows
+// both answers to an operation taken before the abort event.
 task automatic test_cov_tx_abort_cycle();
   localparam int SWEEP = 24;
-  bit [1:0] ops[4] = '{TXOP_BEGIN, TXOP_END, TXOP_ABORT, TXOP_TEST};
-  int core;
-  int early[4];
-  int late[4];
-  int meets[4];
-
+  bit [1:0] ops[3] = '{TXOP_END, TXOP_ABORT, TXOP_TEST};
   bit [47:0] base;
+  int core;
+  int early[3];
+  int late[3];
+  int meets[3];
 
   // Nine lines of one read-set set, 1 KiB apart
   base = tx_area(16 * 9);
@@ -144,7 +144,6 @@ task automatic test_cov_tx_abort_cycle();
       bit [63:0] value;
       longint unsigned accepted;
       int events;
-      int ended;
 
       events = tx_cores[core].abort_events;
       expect_op(core, TXOP_BEGIN, 8'h00, TXST_OK, 3'd1, "outer BEGIN");
@@ -157,14 +156,14 @@ task automatic test_cov_tx_abort_cycle();
       tx_cores[core].settle();
       tx_cores[core].settle_event();
 
-      // The abort that came is the capacity abort unless an ABORT got in first
+      // The abort is the capacity abort unless an ABORT got in first
       if (tx_cores[core].abort_events != events + 1) begin
-        fail($sformatf("%s %0d cycles after the ninth line: %0d abort events", tx_cores[core].op_name(ops[o]),
+        fail($sformatf("%s %0d cycles after the ninth line: %0d abort events", skh_tx_core::op_name(ops[o]),
                        delay, tx_cores[core].abort_events - events));
       end else if (tx_cores[core].last_reason == ABR_EXPLICIT && ops[o] == TXOP_ABORT) begin
         early[o]++;
       end else if (tx_cores[core].last_reason != ABR_READ_CAP) begin
-        fail($sformatf("%s %0d cycles after the ninth line: abort reason %0d", tx_cores[core].op_name(ops[o]),
+        fail($sformatf("%s %0d cycles after the ninth line: abort reason %0d", skh_tx_core::op_name(ops[o]),
                        delay, tx_cores[core].last_reason));
       end else if (accepted < tx_cores[core].last_abort_cycle) begin
         early[o]++;
@@ -172,21 +171,98 @@ task automatic test_cov_tx_abort_cycle();
         late[o]++;
       end
       if (accepted == tx_cores[core].last_abort_cycle) meets[o]++;
-
-      // A BEGIN after the abort opened a new transaction, which commits empty
-      ended = 0;
-      expect_op(core, TXOP_TEST, 8'h00, TXST_OK, tx_model.depth[core] == 0 ? 3'd0 : 3'(tx_model.depth[core]),
-                "TEST after the sweep step");
-      while (tx_model.depth[core] != 0 && ended < MAX_DEPTH) begin
-        bit [1:0] end_status;
-        tx_cores[core].end_tx(end_status);
-        ended++;
-      end
+      expect_op(core, TXOP_TEST, 8'h00, TXST_OK, 3'd0, "TEST after the abort");
     end
     $display("%s over the read-capacity abort: %0d before, %0d after, %0d in the abort event's cycle",
-             tx_cores[core].op_name(ops[o]), early[o], late[o], meets[o]);
+             skh_tx_core::op_name(ops[o]), early[o], late[o], meets[o]);
     if (early[o] == 0 || late[o] == 0)
-      fail($sformatf("the sweep of %s did not straddle the abort", tx_cores[core].op_name(ops[o])));
+      fail($sformatf("the sweep of %s did not straddle the abort", skh_tx_core::op_name(ops[o])));
   end
+
+  cov_begin_over_conflict();
   drain_and_compare();
+endtask
+
+// BEGIN at depth two swept over a conflict abort, which another core's plain
+// store to the transaction's read line causes. The model is made lenient so
+// that it allows the conflict at any time, and the bench judges the BEGIN by
+// the cycle it was taken in.
+task automatic cov_begin_over_conflict();
+  localparam int WINDOW = 12;
+  int core;
+  int other;
+  int latency;
+  int nested;
+  int refused;
+  int fresh;
+
+  core = 6 % CORES;
+  other = (core + 2) % CORES;
+  tx_model.strict = 1'b0;
+
+  // Cycles from the other core's store to the abort event
+  latency = 0;
+  for (int step = -1; step < 2 * WINDOW; step++) begin
+    bit [47:0] line;
+    bit [1:0] status;
+    bit [2:0] depth;
+    bit [63:0] value;
+    bit stored;
+    longint unsigned start;
+    longint unsigned accepted;
+    int events;
+
+    line = tx_area(1);
+    events = tx_cores[core].abort_events;
+    expect_op(core, TXOP_BEGIN, 8'h00, TXST_OK, 3'd1, "outer BEGIN");
+    expect_op(core, TXOP_BEGIN, 8'h00, TXST_OK, 3'd2, "inner BEGIN");
+    tx_cores[core].load(line, 3, value);
+    stored = 1'b0;
+    start = cycle;
+    fork
+      begin
+        tx_cores[other].plain_store(line, random_word());
+        stored = 1'b1;
+      end
+    join_none
+    if (step < 0) begin
+      while (tx_cores[core].abort_events == events && cycle - start < 3000) @(posedge clk);
+      latency = int'(tx_cores[core].last_abort_cycle - start);
+      $display("conflict abort %0d cycles after the other core's store", latency);
+    end else begin
+      repeat (latency - WINDOW + step) @(posedge clk);
+      present_op(core, TXOP_BEGIN, 8'h00, status, depth, accepted);
+      while (tx_cores[core].abort_events == events && cycle - start < 3000) @(posedge clk);
+      if (tx_cores[core].abort_events != events + 1) begin
+        fail("no conflict abort after the other core's store");
+      end else if (accepted > tx_cores[core].last_abort_cycle) begin
+        if (status != TXST_OK || depth != 3'd1)
+          fail($sformatf("BEGIN after the abort event answered status %0d depth %0d", status, depth));
+        fresh++;
+      end else if (status == TXST_OK && depth == 3'd3) begin
+        nested++;
+      end else if (status == TXST_ABORTED && depth == 3'd0) begin
+        refused++;
+      end else begin
+        fail($sformatf("BEGIN %0d cycles before the abort event answered status %0d depth %0d",
+                       tx_cores[core].last_abort_cycle - accepted, status, depth));
+      end
+      if (tx_cores[core].last_reason != ABR_CONFLICT)
+        fail($sformatf("abort reason %0d, the test wants a conflict", tx_cores[core].last_reason));
+    end
+    wait (stored);
+    tx_cores[core].settle();
+    while (tx_model.depth[core] != 0) begin
+      bit [1:0] end_status;
+      tx_cores[core].end_tx(end_status);
+    end
+
+    // A commit clears the core's count of conflict aborts, which would
+    // otherwise reach the token threshold and stop the conflicts
+    expect_op(core, TXOP_BEGIN, 8'h00, TXST_OK, 3'd1, "BEGIN of an empty transaction");
+    expect_op(core, TXOP_END, 8'h00, TXST_OK, 3'd0, "END of an empty transaction");
+  end
+  tx_model.strict = 1'b1;
+  $display("BEGIN over the conflict abort: %0d nested, %0d refused, %0d after it", nested, refused, fresh);
+  if (nested == 0 || fresh == 0) fail("the BEGIN sweep did not straddle the conflict abort");
 endtask

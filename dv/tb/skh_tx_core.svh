@@ -71,6 +71,8 @@ class skh_tx_core;
   bit want_alt;
   bit [1:0] alt_status;
   bit [2:0] alt_depth;
+  bit want_nested_end;
+  bit [2:0] nested_end_depth;
   bit [1:0] got_status;
   bit [2:0] got_depth;
   bit [2:0] depth_before;
@@ -241,7 +243,13 @@ class skh_tx_core;
       end
 
       // The model predicts an abort when the snoop is sent, so the block may
-      // still take the operation inside the transaction
+      // still take the operation inside the transaction. A nested END taken
+      // before the abort lands closes one level as usual.
+      want_nested_end = 1'b0;
+      if (pending_abort && op_op == TXOP_END && model.current[core].abort_depth > 1) begin
+        want_nested_end  = 1'b1;
+        nested_end_depth = 3'(model.current[core].abort_depth - 1);
+      end
       if (pending_abort && op_op != TXOP_BEGIN) begin
         if (op_op == TXOP_ABORT) model.allow_explicit(core, op_code);
         want_alt   = 1'b1;
@@ -288,7 +296,8 @@ class skh_tx_core;
       alt_depth   = 0;
     end
     if (!(got_status == want_status && got_depth == want_depth) &&
-        !(want_alt && got_status == alt_status && got_depth == alt_depth)) begin
+        !(want_alt && got_status == alt_status && got_depth == alt_depth) &&
+        !(want_nested_end && got_status == TXST_OK && got_depth == nested_end_depth)) begin
       fail($sformatf(
            "core %0d: %s answered status %0d depth %0d, expected %0d depth %0d%s",
            core,
