@@ -227,6 +227,28 @@ Transaction tests
        checked, memory must match the model, and the sum of all counters must
        equal the increments of the committed sections.
      -
+   * - ``cov_tx_depth``
+     - END, ABORT and TEST with nothing open on every core. ABORT at each
+       depth from one to seven, with TEST at every level on the way up,
+       answers OK at depth 0 and gives reason 11 with its code and the retry
+       hint from bit 7, after which TEST answers depth 0, END and ABORT answer
+       not in a transaction, and none of the stores reach memory. END from
+       seven to six and BEGIN back to seven, then an eighth BEGIN aborts with
+       reason 8, no code and no retry hint. A transaction begun right after
+       it commits.
+     -
+   * - ``cov_tx_abort_cycle``
+     - END, ABORT and TEST at depth two presented 0 to 23 cycles after the
+       ninth line of a read-set set, so that they are taken before and after
+       the read-capacity abort lands. A nested END taken before the abort
+       closes one level, and every answer must be one the model allows for
+       its cycle. BEGIN at depth two is swept over a conflict abort from
+       another core's plain store, with the model lenient about the conflict.
+       A BEGIN taken before the abort nests to depth three, one taken in its
+       cycle is answered aborted at depth 0, and one taken after it starts a
+       new transaction at depth 1. Each sweep must see both sides of the
+       abort.
+     -
 
 Fault order and L2 latency
 --------------------------
@@ -265,6 +287,16 @@ faulting walks included.
        merging) far past its miss-queue cap behind a 150-cycle home, beside
        lighter traffic of the other cores. Every lookup is accepted and
        answered exactly once with the right translation.
+   * - ``cov_walk_faults``
+     - At every level of an Sv48 walk and of the G-stage walk of the final
+       address in Sv39x4 and Sv48x4 (vsatp Bare), each case in a root entry
+       of its own: an invalid PTE (all zero, or every flag but V), a pointer
+       with bit 54, 59, 61, 62 or 63 set, a pointer with A, D or U set (and a
+       single-stage pointer with G alone, which translates), a valid leaf,
+       a leaf with W and no R, a leaf with bit 57 set, a superpage leaf whose
+       low PPN bit is set, a top-level Sv48 leaf, and a pointer at the last
+       level. Stage-1 cases give page faults and G-stage cases guest-page
+       faults, and each answer is checked against the reference model too.
 
 Shootdown and walk-cache tests
 ------------------------------

@@ -4,6 +4,7 @@ task automatic run_cov_test(string name);
   case (name)
     "cov_tx_depth": test_cov_tx_depth();
     "cov_tx_abort_cycle": test_cov_tx_abort_cycle();
+    "cov_walk_faults": test_cov_walk_faults();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -265,4 +266,134 @@ task automatic cov_begin_over_conflict();
   tx_model.strict = 1'b1;
   $display("BEGIN over the conflict abort: %0d nested, %0d refused, %0d after it", nested, refused, fresh);
   if (nested == 0 || fresh == 0) fail("the BEGIN sweep did not straddle the conflict abort");
+endtask
+
+// A PTE of one table, written where the table builder put it
+function automatic bit [47:0] table_pte_addr(bit [43:0] root, int levels, bit x4, bit [63:0] va, int level);
+  bit [47:0] addr;
+  addr = pt.pte_addr(root, levels, x4, va, level);
+  if (addr == '1) $fatal(1, "no table of level %0d above %h", level, va);
+  return addr;
+endfunction
+
+int cov_lookups;
+
+function automatic void cov_fault(int core, skh_lane_e lane, skh_ctx_t ctx, bit [63:0] va, skh_acc_e acc,
+                                  bit [1:0] fault, string label);
+  void'(expect_fault(core, lane, ctx, va, acc, fault, label));
+  cov_lookups++;
+endfunction
+
+// Faults of every kind at every level of one walk. Every case takes a root
+// entry of its own (2^stride_log2 bytes apart), so that an invalid upper PTE
+// of one case leaves the others alone.
+task automatic cov_level_faults(bit [43:0] root, int levels, bit x4, skh_ctx_t ctx, bit [63:0] base,
+                                int stride_log2, bit [1:0] fault, string stage);
+  bit [63:0] va;
+  bit [63:0] pte;
+  bit [47:0] addr;
+  bit [7:0] leaf_flags;
+  int step;
+
+  // The G-stage treats every access as a U-mode access
+  leaf_flags = x4 ? PF_RWXAD | PF_U : PF_RWXAD;
+  step = 0;
+
+  for (int level = levels - 1; level >= 0; level--) begin
+    // Invalid PTE on the path, with and without other flag bits
+    for (int kind = 0; kind < 2; kind++) begin
+      va = base + (64'(step++) << stride_log2);
+      pt.set_pte(root, levels, x4, va, level, kind == 0 ? 64'h0 : {10'b0, 44'(data_ppn(12)), 2'b00, 8'hFE});
+      cov_fault(step % CORES, data_lane(), ctx, va + 64'h18, SKH_ACC_LOAD, fault,
+                $sformatf("%s invalid PTE at level %0d", stage, level));
+      cov_fault(step % CORES, LANE_ITLB, ctx, va + 64'h40, SKH_ACC_FETCH, fault,
+                $sformatf("%s invalid PTE at level %0d", stage, level));
+    end
+
+    // Reserved bits, PBMT and N in a pointer above the leaf
+    if (level > 0) begin
+      for (int b = 0; b < 5; b++) begin
+        int bit_index;
+        bit_index = b == 0 ? 54 : b == 1 ? 59 : b == 2 ? 61 : b == 3 ? 62 : 63;
+        va = base + (64'(step++) << stride_log2);
+        pt.map(root, levels, x4, va, data_ppn(12), 12, leaf_flags);
+        addr = table_pte_addr(root, levels, x4, va, level);
+        pte = mem.read64(addr);
+        pte[bit_index] = 1'b1;
+        mem.write64(addr, pte);
+        cov_fault(step % CORES, data_lane(), ctx, va + 64'h8, b % 2 ? SKH_ACC_STORE : SKH_ACC_LOAD, fault,
+                  $sformatf("%s pointer at level %0d with bit %0d", stage, level, bit_index));
+      end
+
+      // A, D or U set in a pointer, and for a single stage G alone, which is allowed
+      for (int b = 0; b < (x4 ? 3 : 4); b++) begin
+        bit [7:0] flag;
+        flag = b == 0 ? PF_A : b == 1 ? PF_D : b == 2 ? PF_U : PF_G;
+        va = base + (64'(step++) << stride_log2);
+        pt.map(root, levels, x4, va, data_ppn(12), 12, leaf_flags);
+        addr = table_pte_addr(root, levels, x4, va, level);
+        pte = mem.read64(addr);
+        pte[7:0] = pte[7:0] | flag;
+        mem.write64(addr, pte);
+        cov_fault(step % CORES, data_lane(), ctx, va + 64'h10, SKH_ACC_LOAD, flag == PF_G ? FLT_NONE : fault,
+                  $sformatf("%s pointer at level %0d with flags %h", stage, level, flag));
+      end
+    end
+
+    // A leaf at this level: valid, W without R, a reserved bit and a PPN
+    // misaligned for the page size. A top-level Sv48 leaf faults whatever it
+    // holds.
+    for (int kind = 0; kind < 4; kind++) begin
+      bit [43:0] ppn;
+      bit [63:0] offset;
+      bit top;
+      top = levels == 4 && level == 3;
+      va = base + (64'(step++) << stride_log2);
+      ppn = level == 0 ? data_ppn(12) : level == 1 ? data_ppn(21) : level == 2 ? data_ppn(30) : 44'h0;
+      offset = level == 0 ? 64'h238 : 64'h1238;
+      case (kind)
+        0: pte = {10'b0, ppn, 2'b00, leaf_flags};
+        1: pte = {10'b0, ppn, 2'b00, leaf_flags & ~PF_R};
+        2: pte = {10'b0000001000, ppn, 2'b00, leaf_flags};
+        default: pte = {10'b0, ppn | 44'h1, 2'b00, leaf_flags};
+      endcase
+      pt.set_pte(root, levels, x4, va, level, pte);
+      if (kind == 0 && !top) begin
+        void'(expect_pa(step % CORES, data_lane(), ctx, va + offset, SKH_ACC_LOAD, {ppn, 12'h0} + 48'(offset),
+                        $sformatf("%s leaf at level %0d", stage, level)));
+        cov_lookups++;
+      end else begin
+        cov_fault(step % CORES, kind == 1 ? LANE_ITLB : data_lane(), ctx, va + offset,
+                  kind == 1 ? SKH_ACC_FETCH : SKH_ACC_LOAD, kind == 3 && level == 0 ? FLT_NONE : fault,
+                  $sformatf("%s leaf at level %0d, case %0d", stage, level, kind));
+      end
+    end
+
+    // A pointer at the last level
+    if (level == 0) begin
+      va = base + (64'(step++) << stride_log2);
+      pt.set_pte(root, levels, x4, va, 0, {10'b0, 44'(data_ppn(12)), 2'b00, PF_V});
+      cov_fault(step % CORES, data_lane(), ctx, va, SKH_ACC_LOAD, fault, $sformatf("%s pointer at the last level", stage));
+    end
+  end
+endtask
+
+// Walk faults of Sv48 and of the G-stage of the final address in Sv39x4 and
+// Sv48x4, at every level
+task automatic test_cov_walk_faults();
+  skh_space space48;
+  skh_guest guest39;
+  skh_guest guest48;
+
+  space48 = new_space(ATP_SV48);
+  guest39 = new_guest(ATP_SV39, 14'h031);
+  guest48 = new_guest(ATP_SV48, 14'h2C4);
+  cov_lookups = 0;
+
+  cov_level_faults(space48.root, 4, 1'b0, space48.ctx(PRIV_S), 64'h0000_1000_0000_0000, 39, FLT_PAGE, "Sv48");
+  cov_level_faults(guest39.root, 3, 1'b1, guest39.ctx(null), 64'h0000_0100_0000_0000, 30, FLT_GUEST_PAGE, "Sv39x4");
+  cov_level_faults(guest48.root, 4, 1'b1, guest48.ctx(null), 64'h0001_0000_0000_0000, 39, FLT_GUEST_PAGE, "Sv48x4");
+  wait_all_idle();
+  min_checks = cov_lookups;
+  $display("walk faults: %0d lookups", cov_lookups);
 endtask
