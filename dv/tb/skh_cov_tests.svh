@@ -5,6 +5,7 @@ task automatic run_cov_test(string name);
     "cov_tx_depth": test_cov_tx_depth();
     "cov_tx_abort_cycle": test_cov_tx_abort_cycle();
     "cov_walk_faults": test_cov_walk_faults();
+    "cov_swap_at_max": test_cov_swap_at_max();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -396,4 +397,62 @@ task automatic test_cov_walk_faults();
   wait_all_idle();
   min_checks = cov_lookups;
   $display("walk faults: %0d lookups", cov_lookups);
+endtask
+
+// A swap inside the host partition at its walker maximum, at eight cores,
+// where a core holds at most two miss-queue entries. Core 0 takes both
+// walkers of a maximum of 2 with CORE_QUOTA 1, so that its second walk is
+// beyond its quota, and core 1's miss must then take that walk by a swap.
+// Core 2's miss finds no walk beyond its core's quota and must wait.
+task automatic test_cov_swap_at_max();
+  skh_space host;
+  skh_ctx_t host_ctx;
+  bit [63:0] vas[$];
+  int held[MAX_CORES];
+  int first;
+  skh_lookup item;
+  string what;
+
+  what = "swap at the host maximum";
+  build_reg_table();
+  follow_logging = 1'b1;
+  for (int c = 0; c < CORES; c++) cores[c].gap_percent = 0;
+  ample_credits();
+  alloc_monitor();
+  host = new_space(ATP_SV39);
+  host_ctx = host.ctx();
+  reg_write(reg_offset("PART_QUOTA", 0), part_quota_value(8, 2), "host quota and maximum");
+  reg_write(reg_offset("CORE_QUOTA", 0), 32'h1, "core 0 quota");
+
+  // Core 0 alone takes the maximum
+  vas = alloc_held_pages(host, 64'h0000_0000_5000_0000, 2);
+  alloc_post_all(0, host_ctx, vas, what);
+  alloc_settle(what);
+  alloc_held({what, ", core 0 alone"}, held);
+  alloc_expect(what, "core 0", held[0], 2);
+
+  // Core 1 swaps with core 0's walk beyond its quota
+  vas = alloc_held_pages(host, 64'h0000_0000_5100_0000, 1);
+  first = follow_log.size();
+  item = cores[1 % CORES].lookup(LANE_DTLB0, host_ctx, vas[0] + 64'h40, SKH_ACC_LOAD);
+  item.label = what;
+  alloc_expect_start(1, first, item, what);
+  alloc_settle(what);
+  alloc_held({what, ", after core 1"}, held);
+  alloc_expect(what, "core 0", held[0], 1);
+  alloc_expect(what, "core 1", held[1], 1);
+
+  // Core 2 has nothing to swap with
+  vas = alloc_held_pages(host, 64'h0000_0000_5200_0000, 1);
+  item = cores[2].lookup(LANE_DTLB1, host_ctx, vas[0] + 64'h40, SKH_ACC_LOAD);
+  item.label = what;
+  alloc_settle(what);
+  alloc_held({what, ", after core 2"}, held);
+  alloc_expect(what, "core 0", held[0], 1);
+  alloc_expect(what, "core 1", held[1], 1);
+  alloc_expect(what, "core 2", held[2], 0);
+
+  alloc_release_all();
+  wait_all_idle();
+  min_checks = 4;
 endtask
