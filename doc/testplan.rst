@@ -882,14 +882,6 @@ room for a dropped start and the REQ arbiter.
        core k's four held misses must start within 48 cycles and leave
        exactly 2 to each, and two misses of core k+2 must then get none.
      - TR-1
-   * - ``cov_swap_at_max``
-     - The same swap at eight cores in the default build, where a core holds
-       at most two miss-queue entries. The host partition has maximum 2 and
-       core 0 has CORE_QUOTA 1, every read held. Core 0 alone must hold both
-       walkers, the second beyond its quota. Core 1's miss must then start
-       within 48 cycles and leave one walker to each, and core 2's miss, which
-       finds no walk beyond its core's quota, must wait with none.
-     -
    * - ``alloc_swap_at_max``
      - Cores 0 and 1 in the host partition at quota 3 and maximum 3, cores 2
        and 3 in partition 2 at quota 1 and maximum 3, every read held. Core 0
@@ -900,6 +892,14 @@ room for a dropped start and the REQ arbiter.
        than 3 walker requests out for longer than a home latency and 40
        cycles.
      - TR-2
+   * - ``cov_swap_at_max``
+     - The swap of ``alloc_swap_at_max`` at eight cores in the default
+       build, where a core holds at most two miss-queue entries. The host
+       partition has maximum 2 and core 0 has CORE_QUOTA 1, every read held. Core 0 alone must hold both
+       walkers, the second beyond its quota. Core 1's miss must then start
+       within 48 cycles and leave one walker to each, and core 2's miss, which
+       finds no walk beyond its core's quota, must wait with none.
+     -
    * - ``alloc_swap_at_quota``
      - The host partition (cores 0 and 1) and partition 2 (cores 2 and 3) at
        quota 3 and maximum WALKERS, every read held, and core 0 at a core
