@@ -340,7 +340,12 @@ module tb_top;
 
   // Flops that start from a random value see their first reset at the first
   // edge when the synchronized reset was already low, so the checks of reset
-  // values begin after cycle 0.
+  // values begin at the second rising edge. They count rising edges of their
+  // own, because cycle counts falling edges and a random start value of clk
+  // can add one at time 0.
+  int unsigned rising_edges = 0;
+  always @(posedge clk) rising_edges <= rising_edges + 1;
+
   always @(posedge clk) begin
     if (cycle > watchdog_limit) begin
       if (home != null) home.dump();
@@ -349,10 +354,10 @@ module tb_top;
     if (rst_n === 1'b1 && !irq_checked_by_test && irq !== 1'b0) begin
       fail("irq_o raised with every interrupt disabled");
     end
-    if (rst_n !== 1'b1 && cycle > 0 && cluster.link_active === 1'b1) begin
+    if (rst_n !== 1'b1 && rising_edges > 0 && cluster.link_active === 1'b1) begin
       fail("link_active_o high in reset");
     end
-    if (rst_n !== 1'b1 && cycle > 0 && pready === 1'b1) fail("pready_o high in reset");
+    if (rst_n !== 1'b1 && rising_edges > 0 && pready === 1'b1) fail("pready_o high in reset");
   end
 
   initial begin
