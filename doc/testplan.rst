@@ -227,6 +227,28 @@ Transaction tests
        checked, memory must match the model, and the sum of all counters must
        equal the increments of the committed sections.
      -
+   * - ``cov_tx_depth``
+     - END, ABORT and TEST with nothing open on every core. ABORT at each
+       depth from one to seven, with TEST at every level on the way up,
+       answers OK at depth 0 and gives reason 11 with its code and the retry
+       hint from bit 7, after which TEST answers depth 0, END and ABORT answer
+       not in a transaction, and none of the stores reach memory. END from
+       seven to six and BEGIN back to seven, then an eighth BEGIN aborts with
+       reason 8, no code and no retry hint. A transaction begun right after
+       it commits.
+     -
+   * - ``cov_tx_abort_cycle``
+     - END, ABORT and TEST at depth two presented 0 to 23 cycles after the
+       ninth line of a read-set set, so that they are taken before and after
+       the read-capacity abort lands. A nested END taken before the abort
+       closes one level, and every answer must be one the model allows for
+       its cycle. BEGIN at depth two is swept over a conflict abort from
+       another core's plain store, with the model lenient about the conflict.
+       A BEGIN taken before the abort nests to depth three, one taken in its
+       cycle is answered aborted at depth 0, and one taken after it starts a
+       new transaction at depth 1. Each sweep must see both sides of the
+       abort.
+     -
 
 Fault order and L2 latency
 --------------------------
@@ -265,6 +287,16 @@ faulting walks included.
        merging) far past its miss-queue cap behind a 150-cycle home, beside
        lighter traffic of the other cores. Every lookup is accepted and
        answered exactly once with the right translation.
+   * - ``cov_walk_faults``
+     - At every level of an Sv48 walk and of the G-stage walk of the final
+       address in Sv39x4 and Sv48x4 (vsatp Bare), each case in a root entry
+       of its own: an invalid PTE (all zero, or every flag but V), a pointer
+       with bit 54, 59, 61, 62 or 63 set, a pointer with A, D or U set (and a
+       single-stage pointer with G alone, which translates), a valid leaf,
+       a leaf with W and no R, a leaf with bit 57 set, a superpage leaf whose
+       low PPN bit is set, a top-level Sv48 leaf, and a pointer at the last
+       level. Stage-1 cases give page faults and G-stage cases guest-page
+       faults, and each answer is checked against the reference model too.
 
 Shootdown and walk-cache tests
 ------------------------------
@@ -661,6 +693,28 @@ quota was then never put to work.
        PART_QUOTA field macros are checked in ``reg_map``. At 6, 8 and 2
        walkers.
      - IR-3
+   * - ``csr_directed``
+     - The register block alone, in its unit bench, with every expected value
+       taken from the register table. Reset values of every register and
+       counter, all ones and all zeros written to every RW register (only the
+       field bits stay), each byte lane alone, writes without strobes, the
+       SNOOP_LIMIT cap judged on the merged value, every walker maximum from 0
+       to 15, address bits 1:0 and all eight PPROT values. Writes to the six
+       RO registers and reads and writes of unmapped words (core slots at or
+       above CORES among them) give PSLVERR and change nothing. Back-to-back
+       transfers keep PSEL high. The error log takes the example of the
+       register description, each kind on its own, overflow, partial W1C,
+       a W1C without lane 0, a new error beside a lone overflow bit, and each
+       IRQ_ENABLE bit alone. Every counter of every core gets its own number
+       of events, a read includes an event of the cycle before its setup
+       phase and not one of the setup phase, a clear drops the events of its
+       own cycle, counters stop at 0xFFFFFFFF (by one event and by several
+       walkers a cycle) and strobed clears of a full counter keep the other
+       bytes. Reset in each of the three cycles of a read and of a write
+       leaves the transfer unanswered and every register at reset. At eight
+       cores with six walkers and 2048 entries, two cores with two walkers and
+       512 entries, and five cores with eight walkers and 1024 entries.
+     -
    * - ``iso_target``
      - VM A (cores 0 to 3) and VM B (cores 4 to 7) are Sv39 guests over
        Sv48x4 in partitions 1 and 2, with split way and group masks, all
@@ -867,6 +921,14 @@ room for a dropped start and the REQ arbiter.
        than 3 walker requests out for longer than a home latency and 40
        cycles.
      - TR-2
+   * - ``cov_swap_at_max``
+     - The swap of ``alloc_swap_at_max`` at eight cores in the default
+       build, where a core holds at most two miss-queue entries. The host
+       partition has maximum 2 and core 0 has CORE_QUOTA 1, every read held. Core 0 alone must hold both
+       walkers, the second beyond its quota. Core 1's miss must then start
+       within 48 cycles and leave one walker to each, and core 2's miss, which
+       finds no walk beyond its core's quota, must wait with none.
+     -
    * - ``alloc_swap_at_quota``
      - The host partition (cores 0 and 1) and partition 2 (cores 2 and 3) at
        quota 3 and maximum WALKERS, every read held, and core 0 at a core
