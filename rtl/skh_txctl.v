@@ -129,6 +129,8 @@ module skh_txctl #(
   reg  [DEPTH_W-1:0] rsp_depth_q;
 
   reg                abort_q;
+  reg                ts_abort_q;
+  reg                ts_active_q;
   reg  [  ABR_W-1:0] abort_reason_q;
   reg  [ CODE_W-1:0] abort_code_q;
   reg                abort_retry_q;
@@ -510,6 +512,20 @@ module skh_txctl #(
     end
   end
 
+  // Copies of the abort and active flags for the transaction set. The shared
+  // abort net also reaches the L1, the L2 and the walkers, so the set gets
+  // flops of its own to keep its wide answer registers off that tree.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ts_abort_q  <= 1'b0;
+      ts_active_q <= 1'b0;
+    end else begin
+      ts_abort_q  <= abort_next;
+      ts_active_q <= (state_next == ST_RUN) || (state_next == ST_APPLY) || (state_next == ST_OWN)
+          || (state_next == ST_COMMIT);
+    end
+  end
+
   // Ready after reset, commit clears and the grant seen
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -549,8 +565,8 @@ module skh_txctl #(
   assign l1_commit_o = commit_clear_q;
   assign l1_abort_o = abort_q;
 
-  assign ts_active_o = tx_active;
-  assign ts_abort_o = abort_q;
+  assign ts_active_o = ts_active_q;
+  assign ts_abort_o = ts_abort_q;
   assign ts_hold_o = ready_to_commit || (state_q == ST_COMMIT);
   assign ts_commit_o = (state_q == ST_COMMIT);
   assign ts_holder_o = holder_q;
