@@ -228,3 +228,25 @@ bench ``walk_alloc_c8``).
      - medium
      - A walk is never taken as a victim while it waits on its CAS or leads a transactional following entry of another core. A plain follower waits for a walker when its leader is cancelled, so core quotas still cancel such a leader.
      - ``top_alloc_swap_keeps_leader`` (the followed walk is the youngest of a core at the partition's maximum when another core's miss forces a swap, and B commits with X's leaf read once and A set by one CAS)
+
+L1 abort timing change
+----------------------
+
+This change was made while the RTL was built for timing and has not been
+reviewed. The rule it changes is in the interface specification, section
+Lookups in the abort cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - LT-1
+     - At full size the controller's abort reached the L1 about 880 ps into the cycle, because the same net runs to the L2, the walker pool, the memory port and the A/D log. The L1 used it to cancel a refill's write and the hit of every rewritten entry, and to decide each stage 1 lookup and miss answer, so setup failed by 371 ps into the registered hit vector.
+     - high
+     - The L1 acts on the abort and active flags of a cycle only through registers. A lookup killed in its second cycle runs on, and its answer is cleared at the output, its miss buffer starts dead, or it is parked dead. Waiting misses are answered aborted from the next cycle, and a killed refill leaves its target entry invalid.
+     - ``top_tx_random``, ``top_tx_tlb_capacity``, ``top_sd_tx_mark``, ``top_adtx_dead_walk``, ``top_pc_abort_same_edge`` and the other transactional top-level tests, with the L1 checker's mark and victim assertions on kept refills; no test aims a lookup at the abort cycle

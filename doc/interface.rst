@@ -658,14 +658,15 @@ an entry. In cycle t the lookup counts as a miss unless one of these holds:
   its checks,
 * it translates without an entry or faults on its address (Bare, a
   non-canonical address, a guest physical address too wide),
-* it is transactional and its transaction had already aborted,
+* it is transactional and its transaction had already aborted or ended in
+  cycle t-1,
 * it was accepted in the first cycle of a commit hold and will be parked.
 
 When several valid entries match and one of them fails its checks, the lookup
-counts as a miss even if the first, which is the one used, passes. A lookup
-that an abort of cycle t kills still counts, because the abort is an input of
-the same cycle. In cycle t a TLB raises ready on its lanes when all of the
-following hold:
+counts as a miss even if the first, which is the one used, passes. A
+transactional lookup whose transaction aborts or ends in cycle t still counts,
+and if it misses it takes its miss buffer (see Lookups in the abort cycle). In
+cycle t a TLB raises ready on its lanes when all of the following hold:
 
 * its free miss buffers, less its lookups of cycle t-1 that count as misses,
   number at least its lanes (two for the DTLB, one for the ITLB),
@@ -730,6 +731,35 @@ At an abort, every transactional miss and walk of the core becomes dead. A
 dead walk finishes its outstanding reads but never logs an update, fills a
 TLB or merges with a later miss, and its requesters are answered with
 ``aborted`` set.
+
+Lookups in the abort cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The controller's abort and active flags reach the L1 late in the cycle,
+because the same abort net also runs to the L2, the walker pool, the memory
+port and the A/D log. So the L1 never steers a lookup, a refill or an answer
+with them in the cycle they change. It registers them with the lookup in its
+first cycle, and a kill in the second cycle (the abort cycle, or the first
+cycle in which the transaction is no longer active) acts only on registers:
+
+* A transactional lookup in its second cycle runs on as if its transaction
+  were live. An answer leaves with ``aborted`` set and no translation or
+  fault, because the kill is registered beside the answer and clears it at
+  the output. A miss takes its miss buffer dead, sends nothing to the L2 and
+  is answered aborted from the next cycle. A lookup that would be parked is
+  parked dead and answered aborted when it is looked up again. The lookup
+  marks no entry and raises no fault abort.
+* A transactional miss still waiting for its refill at an abort is answered
+  aborted from the cycle after the abort, out of its miss buffer.
+* A refill whose every requester is killed in its cycle is written into its
+  target entry, which is left invalid, unmarked and not deferred. So a
+  deferred translation of an aborted transaction never becomes visible, and
+  the refill costs at most the victim it displaced. Entries of the same page
+  stay as they are.
+
+For example, a transactional lookup accepted in cycle t-1 of a transaction
+that aborts at the start of cycle t is answered in cycle t+1 with ``aborted``
+set if it hits, or in cycle t+2 if it misses.
 
 Transactions
 ------------
@@ -1991,7 +2021,11 @@ L1 and the transaction controller
 ``tx_active`` enables marks, ``tx_hold`` stops every lookup, ``tx_commit``
 clears marks and deferred flags, and ``tx_abort`` clears marks, drops deferred
 entries and answers transactional misses as aborted. The L1 raises
-``tx_abort_req`` with the shootdown, TLB-capacity or fault reason.
+``tx_abort_req`` with the shootdown, TLB-capacity or fault reason. The abort
+and active flags of one cycle reach only registers of the L1 (see Lookups in
+the abort cycle). The transaction set takes the same two flags from flops of
+its own in the controller, which hold the same values as the L1's, so that
+its wide answer registers do not hang on the shared abort net.
 
 Snoop fan-out
 ~~~~~~~~~~~~~

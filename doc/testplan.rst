@@ -445,6 +445,13 @@ block, so the cases that need one sweep the snoop over the commit instead.
      - A store to a new line presented from two cycles before to eight after
        a conflict abort. A store answered ABORTED sends no ReadUnique.
      -
+   * - ``tx_abort_lookup_edge``
+     - A transactional DTLB lookup presented from four cycles before to six
+       after an explicit ABORT, on a page the L1 holds and on a new page. Each
+       is answered once, either translated or aborted with no address or
+       fault, some of each, and a new transaction then translates the page
+       and commits.
+     -
    * - ``pc_retry_with_committed_data``
      - Core 0 holds X committed, its WriteBack kept back for want of WDAT
        credits. The holder stores a word of X, whose ReadUnique waits at the

@@ -16,8 +16,9 @@ module skh_l1tlb_cam #(
 ) (
     clk,
     rst_n,
-    look_valid_i,
+    look_replay_i,
     look_vpn_i,
+    look_replay_vpn_i,
     look_virt_i,
     look_vmid_i,
     look_asid_i,
@@ -40,6 +41,7 @@ module skh_l1tlb_cam #(
     fill_entry_i,
     fill_mark_i,
     fill_deferred_i,
+    fill_kill_i,
     fill_full_o,
     inv_valid_i,
     inv_cmd_i,
@@ -55,17 +57,20 @@ module skh_l1tlb_cam #(
   input wire clk;
   input wire rst_n;
 
-  // Cycle 0 keys. Only the page number may come late from a port, every
-  // context field comes from a register.
-  input wire [LANES-1:0] look_valid_i;
+  // Cycle 0 keys. Only the port's page number may come late, every context
+  // field comes from a register. A lane that looks up a replay takes its page
+  // number from look_replay_vpn_i.
+  input wire [LANES-1:0] look_replay_i;
   input wire [LANES*VPN_W-1:0] look_vpn_i;
+  input wire [LANES*VPN_W-1:0] look_replay_vpn_i;
   input wire [LANES-1:0] look_virt_i;
   input wire [LANES*VMID_W-1:0] look_vmid_i;
   input wire [LANES*ASID_W-1:0] look_asid_i;
   input wire [LANES-1:0] look_s1en_i;
   input wire [LANES-1:0] look_plain_i;
 
-  // Cycle 0 checks. The access type may come late from a port.
+  // Cycle 0 checks. The store bit of the access type may come late from a
+  // port.
   input wire [LANES*ACC_W-1:0] look_acc_i;
   input wire [LANES*PRIV_W-1:0] look_priv_i;
   input wire [LANES-1:0] look_sum_i;
@@ -87,6 +92,7 @@ module skh_l1tlb_cam #(
   input wire [L1E_W-1:0] fill_entry_i;
   input wire fill_mark_i;
   input wire fill_deferred_i;
+  input wire fill_kill_i;
   output wire fill_full_o;
 
   // Shootdown
@@ -137,6 +143,8 @@ module skh_l1tlb_cam #(
   reg  [   ENTRIES-1:0] deferred_q;
   reg  [   ENTRIES-1:0] hit_s1_q      [        0:LANES-1];
   reg  [   ENTRIES-1:0] ok_s1_q       [        0:LANES-1];
+  reg  [   ENTRIES-1:0] written_q;
+  wire [   ENTRIES-1:0] hit_now       [        0:LANES-1];
 
   wire [   ENTRIES-1:0] look_match    [        0:LANES-1];
   wire [   ENTRIES-1:0] hit_sel       [        0:LANES-1];
@@ -203,41 +211,70 @@ module skh_l1tlb_cam #(
       // Lookup keys. The context compare runs from registers beside the page
       // compare. A plain lookup must not use a translation whose A/D update
       // is only logged, because that update vanishes if the transaction aborts.
+      // The port's page and a replay's page are compared apart and picked
+      // last, so the port's late address sees no mux before its compare. A
+      // lane with no lookup may match anything, and every reader of the hits
+      // qualifies them with its stage 1 valid.
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         wire ctx_match = (virt == look_virt_i[lane])
             && (!virt || (vmid == look_vmid_i[lane*VMID_W+:VMID_W]))
             && (is_global || (asid == look_asid_i[lane*ASID_W+:ASID_W]))
             && (s1en == look_s1en_i[lane]);
+        wire port_page = page_match(vpn, look_vpn_i[lane*VPN_W+:VPN_W], size);
+        wire replay_page = page_match(vpn, look_replay_vpn_i[lane*VPN_W+:VPN_W], size);
 
-        assign look_match[lane][k] = valid_q[k] && look_valid_i[lane] && ctx_match
-            && !(deferred_q[k] && look_plain_i[lane]) && page_match(
-            vpn, look_vpn_i[lane*VPN_W+:VPN_W], size
-        );
+        assign look_match[lane][k] = valid_q[k] && ctx_match
+            && !(deferred_q[k] && look_plain_i[lane])
+            && (look_replay_i[lane] ? replay_page : port_page);
       end
 
       // Checks of this entry for every lane. The checks take the cycle 0
       // keys and the address takes the cycle 1 offset, because the checks
-      // need no offset and must be registered for the lane's ready.
+      // need no offset and must be registered for the lane's ready. We check
+      // the access both as a load and as a store and let the store bit pick
+      // last, because it comes from the lookup port with most of the cycle
+      // gone.
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_check
-        wire s1_ok;
-        wire g_ok;
+        wire [ACC_W-1:0] acc = look_acc_i[lane*ACC_W+:ACC_W];
+        wire             load_s1_ok;
+        wire             load_g_ok;
+        wire             store_s1_ok;
+        wire             store_g_ok;
+        // verilator lint_off UNUSEDSIGNAL
+        wire [ PA_W-1:0] store_paddr;
+        // verilator lint_on UNUSEDSIGNAL
 
         skh_l1tlb_perm u_perm (
             .entry_i(entry_q[k]),
             .offset_i(sel_offset_i[lane*OFFSET_W+:OFFSET_W]),
-            .acc_i(look_acc_i[lane*ACC_W+:ACC_W]),
+            .acc_i({acc[ACC_W-1:1], 1'b0}),
             .priv_i(look_priv_i[lane*PRIV_W+:PRIV_W]),
             .virt_i(look_virt_i[lane]),
             .sum_i(look_sum_i[lane]),
             .mxr_i(look_mxr_i[lane]),
             .vsum_i(look_vsum_i[lane]),
             .vmxr_i(look_vmxr_i[lane]),
-            .s1_ok_o(s1_ok),
-            .g_ok_o(g_ok),
+            .s1_ok_o(load_s1_ok),
+            .g_ok_o(load_g_ok),
             .paddr_o(entry_paddr[lane*ENTRIES+k])
         );
 
-        assign entry_ok[lane][k] = s1_ok && g_ok;
+        skh_l1tlb_perm u_perm_store (
+            .entry_i(entry_q[k]),
+            .offset_i(sel_offset_i[lane*OFFSET_W+:OFFSET_W]),
+            .acc_i({acc[ACC_W-1:1], 1'b1}),
+            .priv_i(look_priv_i[lane*PRIV_W+:PRIV_W]),
+            .virt_i(look_virt_i[lane]),
+            .sum_i(look_sum_i[lane]),
+            .mxr_i(look_mxr_i[lane]),
+            .vsum_i(look_vsum_i[lane]),
+            .vmxr_i(look_vmxr_i[lane]),
+            .s1_ok_o(store_s1_ok),
+            .g_ok_o(store_g_ok),
+            .paddr_o(store_paddr)
+        );
+
+        assign entry_ok[lane][k] = acc[0] ? (store_s1_ok && store_g_ok) : (load_s1_ok && load_g_ok);
       end
 
       // Shootdown scope
@@ -277,10 +314,10 @@ module skh_l1tlb_cam #(
           mark_q[k]     <= 1'b0;
           deferred_q[k] <= 1'b0;
         end else if (fill_changed[k]) begin
-          valid_q[k]    <= 1'b1;
-          mark_q[k]     <= (fill_mark_i || fill_inherit) && !tx_commit_i && !tx_abort_i;
-          deferred_q[k] <= fill_deferred_i && !tx_commit_i && !tx_abort_i;
-        end else if (inv_hit[k] || (fill_write && fill_over[k])) begin
+          valid_q[k]    <= !fill_kill_i;
+          mark_q[k]     <= (fill_mark_i || fill_inherit) && !fill_kill_i && !tx_commit_i && !tx_abort_i;
+          deferred_q[k] <= fill_deferred_i && !fill_kill_i && !tx_commit_i && !tx_abort_i;
+        end else if (inv_hit[k] || (fill_write && !fill_kill_i && fill_over[k])) begin
           valid_q[k]    <= 1'b0;
           mark_q[k]     <= 1'b0;
           deferred_q[k] <= 1'b0;
@@ -328,7 +365,8 @@ module skh_l1tlb_cam #(
 
   // An entry hit by a transactional lookup in cycle 1 may be marked at this
   // edge, so it is kept out of the victims too. We hold every entry that hit,
-  // not only the one picked, so the victim does not wait for the pick.
+  // not only the one picked and also one rewritten at the last edge, so the
+  // victim waits neither for the pick nor for the drop of stale hits.
   assign victim_req = valid_q & ~mark_q & ~hold;
 
   // Round-robin victim, in the order of skh_rr_arb. We build it from
@@ -359,9 +397,19 @@ module skh_l1tlb_cam #(
   // enables need not wait for fill_full_o
   assign fill_changed = {ENTRIES{fill_valid_i}} & fill_target;
 
-  // Cycle 0 hits, dropped when the entry is rewritten at the same edge. The
-  // page number comes late from the lookup port, so the pick among several
-  // hits waits for cycle 1.
+  // Entries rewritten at the last edge, whose cycle 0 hits are stale. We
+  // drop those hits in cycle 1 rather than at the edge, so the refill's
+  // placement does not sit in front of the compare registers.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= {ENTRIES{1'b0}};
+    end else begin
+      written_q <= fill_changed;
+    end
+  end
+
+  // Cycle 0 hits. The page number comes late from the lookup port, so the
+  // pick among several hits waits for cycle 1.
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_hit
       always @(posedge clk or negedge rst_n) begin
@@ -369,14 +417,16 @@ module skh_l1tlb_cam #(
           hit_s1_q[lane] <= {ENTRIES{1'b0}};
           ok_s1_q[lane]  <= {ENTRIES{1'b0}};
         end else begin
-          hit_s1_q[lane] <= look_match[lane] & ~fill_changed;
+          hit_s1_q[lane] <= look_match[lane];
           ok_s1_q[lane]  <= entry_ok[lane];
         end
       end
 
+      assign hit_now[lane] = hit_s1_q[lane] & ~written_q;
+
       // Cycle 1 pick, by the log-depth prefix OR. A hit whose entry a
       // shootdown or abort cleared at the edge is lost.
-      assign hit_live[lane] = hit_s1_q[lane] & valid_q;
+      assign hit_live[lane] = hit_now[lane] & valid_q;
       assign hit_sel[lane] = hit_live[lane] & ~any_below(hit_live[lane]);
       assign sel_hit_o[lane] = |hit_live[lane];
 

@@ -17,6 +17,7 @@ module skh_l1tlb_miss #(
     alloc_tx_i,
     alloc_tag_i,
     alloc_ctx_i,
+    alloc_kill_i,
     alloc_ok_o,
     any_free_o,
     free_o,
@@ -28,6 +29,7 @@ module skh_l1tlb_miss #(
     answer_fault_o,
     answer_gpa_o,
     answer_aborted_o,
+    answer_kill_o,
     l2_valid_o,
     l2_shown_i,
     l2_ready_i,
@@ -48,6 +50,7 @@ module skh_l1tlb_miss #(
     fill_entry_o,
     fill_mark_o,
     fill_deferred_o,
+    fill_kill_o,
     fill_full_i,
     tx_active_i,
     tx_abort_i,
@@ -67,6 +70,7 @@ module skh_l1tlb_miss #(
   input wire [LANES-1:0] alloc_tx_i;
   input wire [LANES*TAG_W-1:0] alloc_tag_i;
   input wire [LANES*CTX_W-1:0] alloc_ctx_i;
+  input wire [LANES-1:0] alloc_kill_i;
   output wire [LANES-1:0] alloc_ok_o;
   output wire any_free_o;
   output wire [BUFS-1:0] free_o;
@@ -80,6 +84,7 @@ module skh_l1tlb_miss #(
   output wire [LANES*FLT_W-1:0] answer_fault_o;
   output wire [LANES*GPA_W-1:0] answer_gpa_o;
   output wire [LANES-1:0] answer_aborted_o;
+  output wire [LANES-1:0] answer_kill_o;
 
   // L2 request port
   output wire l2_valid_o;
@@ -106,6 +111,7 @@ module skh_l1tlb_miss #(
   output wire [L1E_W-1:0] fill_entry_o;
   output wire fill_mark_o;
   output wire fill_deferred_o;
+  output wire fill_kill_o;
   input wire fill_full_i;
 
   input wire tx_active_i;
@@ -168,8 +174,11 @@ module skh_l1tlb_miss #(
   // Refill and answers
   wire [       BUFS-1:0] named;
   wire [       BUFS-1:0] kill_now;
+  wire [       BUFS-1:0] buf_kill;
+  wire [       BUFS-1:0] owe_abort;
   wire [       BUFS-1:0] new_answer;
   wire [       BUFS-1:0] take;
+  wire [       BUFS-1:0] cap_full;
   wire [       BUFS-1:0] refill_cap;
   wire [       BUFS-1:0] refill_fault;
   wire                   refill_final;
@@ -275,11 +284,23 @@ module skh_l1tlb_miss #(
   // waited. The L2 answers no translation that a command applied up to its
   // answer cycle has reached, and we apply a command one cycle after the L2,
   // which matches the register on its answer.
+  // The abort comes late from the controller, so it never gates the write.
+  // A refill whose every requester is killed in its cycle still takes its
+  // target, and fill_kill_o leaves that entry invalid.
   assign fill_valid_o = refill_valid_i && (refill_fault_i == FLT_NONE) && !refill_aborted_i
-      && (|(named & ~dead_q & ~kill_now));
+      && (|(named & ~dead_q));
+  assign fill_kill_o = !(|(named & ~dead_q & ~kill_now));
   assign fill_entry_o = refill_entry_i;
   assign fill_mark_o = |(named & ~dead_q & ~kill_now & tx_q);
   assign fill_deferred_o = refill_deferred_i;
+
+  // Kills of this cycle, applied at the answer register. A waiting answer
+  // is killed only by an abort, a new one also when the transaction is over.
+  assign buf_kill = (tx_q & {BUFS{tx_abort_i}}) | (kill_now & ~pending_q);
+
+  // A miss still waiting at an abort gets its aborted answer from the next
+  // cycle, out of its answer register
+  assign owe_abort = busy_q & need_q & tx_q & ~dead_q & ~named & {BUFS{tx_abort_i}};
 
   generate
     for (b = 0; b < BUFS; b = b + 1) begin : g_buf
@@ -294,6 +315,7 @@ module skh_l1tlb_miss #(
       wire              shown = l2_shown_i && send_pick[b];
       wire [ LANES-1:0] start_lane;
       wire              start;
+      wire              start_kill;
       reg               need_next;
       reg               pending_next;
       reg  [ CTX_W-1:0] start_ctx;
@@ -307,6 +329,7 @@ module skh_l1tlb_miss #(
       end
 
       assign start = |start_lane;
+      assign start_kill = |(start_lane & alloc_kill_i);
 
       always @(*) begin
         start_ctx   = {CTX_W{1'b0}};
@@ -354,27 +377,30 @@ module skh_l1tlb_miss #(
       end
 
       // New answer of this cycle
-      assign refill_cap[b] = named[b] && !dead_q[b] && !kill_now[b] && tx_q[b]
-          && (refill_fault_i == FLT_NONE) && !refill_aborted_i && fill_full_i;
+      assign cap_full[b] = named[b] && !dead_q[b] && tx_q[b] && (refill_fault_i == FLT_NONE)
+          && !refill_aborted_i && fill_full_i;
+      assign refill_cap[b] = cap_full[b] && !kill_now[b];
 
-      assign new_answer[b] = !dead_q[b] && (named[b] || (need_q[b] && tx_q[b] && tx_abort_i));
+      assign new_answer[b] = !dead_q[b] && named[b];
 
-      assign new_aborted[b] = !named[b] || kill_now[b] || refill_aborted_i || refill_cap[b];
+      assign new_aborted[b] = refill_aborted_i || cap_full[b];
 
       assign walk_first = (refill_fault_i != FLT_NONE)
           && (!refill_final || (s1_ok && ((refill_fault_i != FLT_ACCESS) || g_ok)));
 
-      assign new_fault[b] = new_aborted[b] ? FLT_NONE
-          : walk_first ? refill_fault_i
+      // An aborted answer keeps its fault and address here, and the lane's
+      // output clears them, so the capacity check stays out of this path
+      assign new_fault[b] = walk_first ? refill_fault_i
           : !s1_ok ? FLT_PAGE
           : !g_ok ? FLT_GUEST_PAGE : FLT_NONE;
 
       assign new_gpa[b] = (new_fault[b] == FLT_GUEST_PAGE) ? g_gpa : {GPA_W{1'b0}};
-      assign new_paddr[b] = (new_aborted[b] || (new_fault[b] != FLT_NONE)) ? {PA_W{1'b0}} : paddr;
+      assign new_paddr[b] = (new_fault[b] != FLT_NONE) ? {PA_W{1'b0}} : paddr;
       assign walk_paddr[b] = paddr;
       assign walk_gpa[b] = g_gpa;
 
-      assign refill_fault[b] = new_answer[b] && named[b] && tx_q[b] && (new_fault[b] != FLT_NONE);
+      assign refill_fault[b] = new_answer[b] && tx_q[b] && !kill_now[b] && !new_aborted[b]
+          && (new_fault[b] != FLT_NONE);
 
       // Buffer state
       always @(*) begin
@@ -385,7 +411,7 @@ module skh_l1tlb_miss #(
           // A request not yet shown is dropped with its transaction
           need_next = 1'b0;
         end
-        pending_next = (pending_q[b] || new_answer[b]) && !take[b];
+        pending_next = ((pending_q[b] || new_answer[b]) && !take[b]) || owe_abort[b];
       end
 
       always @(posedge clk or negedge rst_n) begin
@@ -397,10 +423,10 @@ module skh_l1tlb_miss #(
           pending_q[b] <= 1'b0;
         end else if (start) begin
           busy_q[b] <= 1'b1;
-          need_q[b] <= 1'b1;
+          need_q[b] <= !start_kill;
           sent_q[b] <= 1'b0;
-          dead_q[b] <= 1'b0;
-          pending_q[b] <= 1'b0;
+          dead_q[b] <= start_kill;
+          pending_q[b] <= start_kill;
         end else if (busy_q[b]) begin
           busy_q[b] <= need_next || pending_next;
           need_q[b] <= need_next;
@@ -427,14 +453,20 @@ module skh_l1tlb_miss #(
           ctx_q[b]   <= start_ctx;
         end
         if (new_answer[b] && !take[b]) begin
-          answer_paddr_q[b]   <= new_paddr[b];
-          answer_fault_q[b]   <= new_fault[b];
-          answer_gpa_q[b]     <= new_gpa[b];
-          answer_aborted_q[b] <= new_aborted[b];
-        end else if (pending_q[b] && tx_q[b] && tx_abort_i && !dead_q[b]) begin
-          answer_paddr_q[b]   <= {PA_W{1'b0}};
-          answer_fault_q[b]   <= FLT_NONE;
-          answer_gpa_q[b]     <= {GPA_W{1'b0}};
+          answer_paddr_q[b] <= new_paddr[b];
+          answer_fault_q[b] <= new_fault[b];
+          answer_gpa_q[b]   <= new_gpa[b];
+        end
+      end
+
+      // The aborted flag alone follows a kill, and the lane's output clears
+      // the rest of the answer with it
+      always @(posedge clk) begin
+        if (start) begin
+          answer_aborted_q[b] <= start_kill;
+        end else if (new_answer[b] && !take[b]) begin
+          answer_aborted_q[b] <= new_aborted[b] || kill_now[b];
+        end else if (owe_abort[b] || (pending_q[b] && tx_q[b] && tx_abort_i && !dead_q[b])) begin
           answer_aborted_q[b] <= 1'b1;
         end
       end
@@ -460,6 +492,7 @@ module skh_l1tlb_miss #(
       assign lane_pick[lane] = (|pending_here) ? first_one(pending_here) : first_one(new_here);
       assign pending_lane_o[lane] = |pending_here;
       assign answer_valid_o[lane] = lane_free_i[lane] && (|lane_pick[lane]);
+      assign answer_kill_o[lane] = |(lane_pick[lane] & buf_kill);
     end
 
     for (b = 0; b < BUFS; b = b + 1) begin : g_take
@@ -474,8 +507,8 @@ module skh_l1tlb_miss #(
   endgenerate
 
   // Answer read-out. A new answer's address is zeroed after the pick, from
-  // the picked fault and abort, so the refill ids fan out to the pick alone
-  // and not to every address bit ahead of it.
+  // the picked fault, so the refill ids fan out to the pick alone and not to
+  // every address bit ahead of it. The aborted flag goes out beside it.
   always @(*) begin
     answer_tag     = {(LANES * TAG_W) {1'b0}};
     answer_paddr   = {(LANES * PA_W) {1'b0}};
@@ -501,7 +534,7 @@ module skh_l1tlb_miss #(
           end
         end
       end
-      if (!answer_aborted[l] && (answer_fault[l*FLT_W+:FLT_W] == FLT_NONE)) begin
+      if (answer_fault[l*FLT_W+:FLT_W] == FLT_NONE) begin
         answer_paddr[l*PA_W+:PA_W] = pick_paddr;
       end
       if (answer_fault[l*FLT_W+:FLT_W] == FLT_GUEST_PAGE) begin

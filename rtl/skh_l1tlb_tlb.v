@@ -157,6 +157,7 @@ module skh_l1tlb_tlb #(
   // Response registers
   reg  [         LANES-1:0] rsp_valid_q;
   reg  [         LANES-1:0] rsp_aborted_q;
+  reg  [         LANES-1:0] rsp_kill_q;
   reg  [         TAG_W-1:0] rsp_tag_q       [0:LANES-1];
   reg  [          PA_W-1:0] rsp_paddr_q     [0:LANES-1];
   reg  [         FLT_W-1:0] rsp_fault_q     [0:LANES-1];
@@ -165,6 +166,7 @@ module skh_l1tlb_tlb #(
   wire [         LANES-1:0] s0_valid;
   wire [         LANES-1:0] replay_go;
   wire [   LANES*VPN_W-1:0] look_vpn;
+  wire [   LANES*VPN_W-1:0] look_replay_vpn;
   wire [         LANES-1:0] look_virt;
   wire [  LANES*VMID_W-1:0] look_vmid;
   wire [  LANES*ASID_W-1:0] look_asid;
@@ -189,6 +191,7 @@ module skh_l1tlb_tlb #(
   wire [         LANES-1:0] s1_miss;
   wire [         LANES-1:0] s1_park;
   wire [         LANES-1:0] s1_fault_abort;
+  wire [         LANES-1:0] s1_kill;
   wire [         LANES-1:0] alloc_ok;
   wire                      any_free;
   wire [         LANES-1:0] pending_lane;
@@ -198,6 +201,7 @@ module skh_l1tlb_tlb #(
   wire [   LANES*FLT_W-1:0] answer_fault;
   wire [   LANES*GPA_W-1:0] answer_gpa;
   wire [         LANES-1:0] answer_aborted;
+  wire [         LANES-1:0] answer_kill;
   wire [    LANES*VA_W-1:0] alloc_vaddr;
   wire [   LANES*ACC_W-1:0] alloc_acc;
   wire [   LANES*TAG_W-1:0] alloc_tag;
@@ -207,6 +211,7 @@ module skh_l1tlb_tlb #(
   wire [         L1E_W-1:0] fill_entry;
   wire                      fill_mark;
   wire                      fill_deferred;
+  wire                      fill_kill;
   wire                      fill_full;
   wire                      replay_busy;
   wire                      miss_fault;
@@ -229,8 +234,8 @@ module skh_l1tlb_tlb #(
   // Ready comes from registers alone. A stage 1 lookup may take a miss buffer
   // at this edge unless it is parked, already dead, answered without an
   // entry or a sure hit, and each lane keeps one buffer for the lookup it may
-  // take now. A lookup killed by an abort of this cycle still counts, because
-  // the abort is an input.
+  // take now. A lookup killed by an abort of this cycle still counts, and it
+  // takes its buffer too.
   always @(*) begin
     free_count = {COUNT_W{1'b0}};
     miss_count = {COUNT_W{1'b0}};
@@ -270,7 +275,7 @@ module skh_l1tlb_tlb #(
 
       wire [     CTX_W-1:0] ctx = s1_ctx_q[lane];
       wire [      VA_W-1:0] vaddr = s1_vaddr_q[lane];
-      wire                  dead_now;
+      wire                  dead;
       wire                  early;
       wire                  hit_ok;
       wire [     FLT_W-1:0] s1_fault;
@@ -302,7 +307,8 @@ module skh_l1tlb_tlb #(
       assign s0_tx = s0_data[VA_W+ACC_W];
 
       // Stage 0 lookup key
-      assign look_vpn[lane*VPN_W+:VPN_W] = s0_vaddr[12+:VPN_W];
+      assign look_vpn[lane*VPN_W+:VPN_W] = req_vaddr_i[lane*VA_W+12+:VPN_W];
+      assign look_replay_vpn[lane*VPN_W+:VPN_W] = replay_data0_q[lane][12+:VPN_W];
       assign look_virt[lane] = s0_ctx[CTX_VIRT];
       assign look_vmid[lane*VMID_W+:VMID_W] = s0_ctx[CTX_VIRT]
           ? s0_ctx[CTX_HGATP_LSB+ATP_VMID_LSB+:VMID_W] : {VMID_W{1'b0}};
@@ -347,7 +353,7 @@ module skh_l1tlb_tlb #(
         end else begin
           s1_valid_q[lane]    <= s0_valid[lane];
           s1_tx_q[lane]       <= s0_valid[lane] && s0_tx;
-          s1_dead_q[lane]     <= s0_dead || (s0_tx && tx_abort_i);
+          s1_dead_q[lane]     <= s0_dead || (s0_tx && (tx_abort_i || !tx_active_i));
           s1_held_q[lane]     <= s0_valid[lane] && tx_hold_i;
           s1_bare_q[lane]     <= bare;
           s1_noncanon_q[lane] <= noncanon;
@@ -364,9 +370,13 @@ module skh_l1tlb_tlb #(
         end
       end
 
-      // Stage 1: answers without an entry
-      assign dead_now = s1_tx_q[lane] && (s1_dead_q[lane] || !tx_active_i || tx_abort_i);
-      assign early = dead_now || s1_bare_q[lane] || s1_noncanon_q[lane] || s1_gpa_wide_q[lane];
+      // Stage 1: answers without an entry. Only a transaction that had
+      // ended by the lookup's first cycle makes it dead here. An abort or end
+      // in stage 1 comes too late to steer the lookup, so it runs on and
+      // s1_kill turns its answer, buffer or replay into an aborted one.
+      assign dead = s1_tx_q[lane] && s1_dead_q[lane];
+      assign s1_kill[lane] = s1_tx_q[lane] && (tx_abort_i || !tx_active_i);
+      assign early = dead || s1_bare_q[lane] || s1_noncanon_q[lane] || s1_gpa_wide_q[lane];
 
       // Stage 1: pick of the hit and its address
       assign sel_offset[lane*OFFSET_W+:OFFSET_W] = vaddr[OFFSET_W-1:0];
@@ -378,21 +388,21 @@ module skh_l1tlb_tlb #(
           && !s1_gpa_wide_q[lane] && !sel_sure[lane];
       // A lookup taken in the cycle the commit hold rose waits in the replay
       // queue, because ready sees the hold one cycle late
-      assign s1_park[lane] = s1_valid_q[lane] && s1_held_q[lane] && !dead_now;
+      assign s1_park[lane] = s1_valid_q[lane] && s1_held_q[lane] && !dead;
       assign s1_answer[lane] = s1_valid_q[lane] && !s1_park[lane] && (early || hit_ok);
       assign s1_miss[lane] = s1_valid_q[lane] && !s1_park[lane] && !early && !hit_ok;
       assign sel_hold[lane] = s1_tx_q[lane];
       assign mark_set[lane] = s1_valid_q[lane] && s1_tx_q[lane] && !s1_park[lane] && !early
-          && hit_ok;
+          && !s1_kill[lane] && hit_ok;
 
-      assign s1_fault = dead_now ? FLT_NONE
+      assign s1_fault = dead ? FLT_NONE
           : (s1_bare_q[lane] && (|vaddr[63:48])) ? FLT_ACCESS
           : s1_noncanon_q[lane] ? FLT_PAGE
           : s1_gpa_wide_q[lane] ? FLT_GUEST_PAGE : FLT_NONE;
-      assign s1_paddr = (dead_now || (s1_fault != FLT_NONE)) ? {PA_W{1'b0}}
+      assign s1_paddr = (dead || (s1_fault != FLT_NONE)) ? {PA_W{1'b0}}
           : s1_bare_q[lane] ? vaddr[PA_W-1:0] : sel_paddr[lane*PA_W+:PA_W];
       assign s1_gpa = (s1_fault == FLT_GUEST_PAGE) ? vaddr[GPA_W-1:0] : {GPA_W{1'b0}};
-      assign s1_fault_abort[lane] = s1_answer[lane] && s1_tx_q[lane] && !dead_now
+      assign s1_fault_abort[lane] = s1_answer[lane] && s1_tx_q[lane] && !dead && !s1_kill[lane]
           && (s1_fault != FLT_NONE);
 
       assign alloc_vaddr[lane*VA_W+:VA_W] = vaddr;
@@ -415,13 +425,16 @@ module skh_l1tlb_tlb #(
         end else if (replay_go[lane]) begin
           replay_valid0_q[lane] <= replay_valid1_q[lane] || replay_push;
           replay_valid1_q[lane] <= replay_valid1_q[lane] && replay_push;
-          replay_dead0_q[lane]  <= replay_valid1_q[lane] && (replay_dead1_q[lane] || replay_kill1);
-          replay_dead1_q[lane]  <= 1'b0;
+          replay_dead0_q[lane]  <= replay_valid1_q[lane] ? (replay_dead1_q[lane] || replay_kill1)
+              : s1_kill[lane];
+          replay_dead1_q[lane]  <= s1_kill[lane];
         end else begin
           replay_valid0_q[lane] <= replay_valid0_q[lane] || replay_push;
           replay_valid1_q[lane] <= replay_valid1_q[lane] || (replay_valid0_q[lane] && replay_push);
-          replay_dead0_q[lane]  <= replay_valid0_q[lane] && (replay_dead0_q[lane] || replay_kill0);
-          replay_dead1_q[lane]  <= replay_valid1_q[lane] && (replay_dead1_q[lane] || replay_kill1);
+          replay_dead0_q[lane]  <= replay_valid0_q[lane] ? (replay_dead0_q[lane] || replay_kill0)
+              : s1_kill[lane];
+          replay_dead1_q[lane]  <= replay_valid1_q[lane] ? (replay_dead1_q[lane] || replay_kill1)
+              : s1_kill[lane];
         end
       end
 
@@ -449,9 +462,11 @@ module skh_l1tlb_tlb #(
         if (!rst_n) begin
           rsp_valid_q[lane]   <= 1'b0;
           rsp_aborted_q[lane] <= 1'b0;
+          rsp_kill_q[lane]    <= 1'b0;
         end else begin
           rsp_valid_q[lane]   <= s1_answer[lane] || answer_valid[lane];
-          rsp_aborted_q[lane] <= s1_answer[lane] ? dead_now : answer_aborted[lane];
+          rsp_aborted_q[lane] <= s1_answer[lane] ? dead : answer_aborted[lane];
+          rsp_kill_q[lane]    <= s1_answer[lane] ? s1_kill[lane] : answer_kill[lane];
         end
       end
 
@@ -469,12 +484,14 @@ module skh_l1tlb_tlb #(
         end
       end
 
+      // An aborted answer, or one killed as it was registered, leaves with
+      // no address or fault
       assign rsp_valid_o[lane] = rsp_valid_q[lane];
-      assign rsp_aborted_o[lane] = rsp_aborted_q[lane];
+      assign rsp_aborted_o[lane] = rsp_aborted_q[lane] || rsp_kill_q[lane];
       assign rsp_tag_o[lane*TAG_W+:TAG_W] = rsp_tag_q[lane];
-      assign rsp_paddr_o[lane*PA_W+:PA_W] = rsp_paddr_q[lane];
-      assign rsp_fault_o[lane*FLT_W+:FLT_W] = rsp_fault_q[lane];
-      assign rsp_gpa_o[lane*GPA_W+:GPA_W] = rsp_gpa_q[lane];
+      assign rsp_paddr_o[lane*PA_W+:PA_W] = rsp_paddr_q[lane] & {PA_W{!rsp_aborted_o[lane]}};
+      assign rsp_fault_o[lane*FLT_W+:FLT_W] = rsp_fault_q[lane] & {FLT_W{!rsp_aborted_o[lane]}};
+      assign rsp_gpa_o[lane*GPA_W+:GPA_W] = rsp_gpa_q[lane] & {GPA_W{!rsp_aborted_o[lane]}};
     end
   endgenerate
 
@@ -484,8 +501,9 @@ module skh_l1tlb_tlb #(
   ) u_cam (
       .clk(clk),
       .rst_n(rst_n),
-      .look_valid_i(s0_valid),
+      .look_replay_i(replay_go),
       .look_vpn_i(look_vpn),
+      .look_replay_vpn_i(look_replay_vpn),
       .look_virt_i(look_virt),
       .look_vmid_i(look_vmid),
       .look_asid_i(look_asid),
@@ -508,6 +526,7 @@ module skh_l1tlb_tlb #(
       .fill_entry_i(fill_entry),
       .fill_mark_i(fill_mark),
       .fill_deferred_i(fill_deferred),
+      .fill_kill_i(fill_kill),
       .fill_full_o(fill_full),
       .inv_valid_i(inv_valid_i),
       .inv_cmd_i(inv_cmd_i),
@@ -529,6 +548,7 @@ module skh_l1tlb_tlb #(
       .alloc_tx_i(s1_tx_q),
       .alloc_tag_i(alloc_tag),
       .alloc_ctx_i(alloc_ctx),
+      .alloc_kill_i(s1_kill),
       .alloc_ok_o(alloc_ok),
       .any_free_o(any_free),
       .free_o(buf_free),
@@ -540,6 +560,7 @@ module skh_l1tlb_tlb #(
       .answer_fault_o(answer_fault),
       .answer_gpa_o(answer_gpa),
       .answer_aborted_o(answer_aborted),
+      .answer_kill_o(answer_kill),
       .l2_valid_o(l2_valid_o),
       .l2_shown_i(l2_shown_i),
       .l2_ready_i(l2_ready_i),
@@ -560,6 +581,7 @@ module skh_l1tlb_tlb #(
       .fill_entry_o(fill_entry),
       .fill_mark_o(fill_mark),
       .fill_deferred_o(fill_deferred),
+      .fill_kill_o(fill_kill),
       .fill_full_i(fill_full),
       .tx_active_i(tx_active_i),
       .tx_abort_i(tx_abort_i),

@@ -122,6 +122,7 @@ task automatic run_tx_test(string name);
     "pc_drained_entry_result": test_pc_drained_entry_result();
     "pc_store_waits_for_drain": test_pc_store_waits_for_drain();
     "pc_abort_same_edge": test_pc_abort_same_edge();
+    "tx_abort_lookup_edge": test_tx_abort_lookup_edge();
     default: run_csr_test(name);
   endcase
 endtask
@@ -1426,4 +1427,68 @@ task automatic test_pc_abort_same_edge();
   end
   $display("abort on the same edge: %0d stores answered ABORTED", aborted_stores);
   drain_and_compare();
+endtask
+
+// abort_lookup_edge: a transactional lookup presented from four cycles before
+// to six after an explicit ABORT, on a page the L1 holds and on a new one.
+// Every lookup is answered once, with its translation or aborted, and a new
+// transaction then translates and marks the same page.
+task automatic test_tx_abort_lookup_edge();
+  skh_space space;
+  bit [1:0] status;
+  int aborted_lookups;
+  space = new_space(ATP_SV39);
+  for (int i = 0; i < 22; i++)
+    space.map(64'h0000_0020_0000_0000 + 64'(i) * 64'h1000, data_ppn(12), 12, PF_RWXAD);
+  aborted_lookups = 0;
+  for (int offset = -4; offset <= 6; offset++) begin
+    for (int kind = 0; kind < 2; kind++) begin
+      skh_lookup item;
+      bit [63:0] va;
+      int events;
+      va = space.page_va[(offset + 4) * 2 + kind] + 64'h18;
+
+      // A plain lookup first, so the transactional one hits
+      if (kind == 0) begin
+        item = cores[2].lookup(LANE_DTLB0, space.ctx(), va, SKH_ACC_LOAD);
+        while (!item.answered) @(posedge clk);
+      end
+
+      events = tx_cores[2].abort_events;
+      tx_cores[2].begin_tx();
+      fork
+        begin
+          wait_cycles(4);
+          tx_cores[2].abort_tx(8'h21);
+        end
+        begin
+          wait_cycles(offset + 4);
+          item = cores[2].lookup(LANE_DTLB0, space.ctx(), va, SKH_ACC_LOAD);
+          item.tx = 1'b1;
+          while (!item.answered) @(posedge clk);
+        end
+      join
+      tx_cores[2].settle();
+      expect_abort(2, events, ABR_EXPLICIT, $sformatf("ABORT beside a lookup at offset %0d", offset));
+      if (item.aborted) begin
+        aborted_lookups++;
+        if (item.paddr != '0 || item.fault != FLT_NONE || item.gpa != '0)
+          fail($sformatf("aborted lookup carries a translation: %s", item.describe()));
+      end
+
+      // The next transaction gets the page and keeps its mark to the END
+      events = tx_cores[2].abort_events;
+      tx_cores[2].begin_tx();
+      item = cores[2].lookup(LANE_DTLB0, space.ctx(), va, SKH_ACC_LOAD);
+      item.tx = 1'b1;
+      while (!item.answered) @(posedge clk);
+      if (item.aborted) fail($sformatf("lookup of a live transaction aborted: %s", item.describe()));
+      tx_cores[2].end_tx(status);
+      expect_status(2, status, TXST_OK, "END after the page was used again");
+      expect_no_abort(2, events, "transaction after the ABORT");
+    end
+  end
+  $display("abort beside a lookup: %0d of 22 lookups answered aborted", aborted_lookups);
+  if (aborted_lookups == 0) fail("no lookup was caught by the abort");
+  if (aborted_lookups == 22) fail("no lookup was answered ahead of the abort");
 endtask

@@ -111,7 +111,7 @@ module skh_l1tlb_chk #(
   // Stage 1 misses that the ready count left out
   input logic [ALL_LANES-1:0] lane_uncounted_miss;
 
-  // Entry arrays
+  // Entry arrays, with only the refills that are kept as fill writes
   input logic d_fill_write;
   input logic [D_ENTRIES-1:0] d_fill_target;
   input logic [D_ENTRIES-1:0] d_fill_over;
@@ -343,13 +343,13 @@ bind skh_l1tlb skh_l1tlb_chk #(
     .lane_uncounted_miss({
       u_itlb.s1_miss & ~u_itlb.s1_may_miss, u_dtlb.s1_miss & ~u_dtlb.s1_may_miss
     }),
-    .d_fill_write(u_dtlb.u_cam.fill_write),
+    .d_fill_write(u_dtlb.u_cam.fill_write && !u_dtlb.u_cam.fill_kill_i),
     .d_fill_target(u_dtlb.u_cam.fill_target),
     .d_fill_over(u_dtlb.u_cam.fill_over),
     .d_valid(u_dtlb.u_cam.valid_q),
     .d_mark(u_dtlb.u_cam.mark_q),
     .d_inv_hit(u_dtlb.u_cam.inv_hit),
-    .i_fill_write(u_itlb.u_cam.fill_write),
+    .i_fill_write(u_itlb.u_cam.fill_write && !u_itlb.u_cam.fill_kill_i),
     .i_fill_target(u_itlb.u_cam.fill_target),
     .i_fill_over(u_itlb.u_cam.fill_over),
     .i_valid(u_itlb.u_cam.valid_q),
