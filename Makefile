@@ -152,6 +152,16 @@ PNR_PARAMS.skh_shoot := CORES=8
 PNR_PARAMS.skh_txctl := CORE_ID=0
 PNR_PARAMS.skh_l2tlb_bank := CORES=8 SETS=64
 
+# The L1 TLB and the transaction set are past 40,000 cells, so they are laid
+# out in parts. One TLB of the L1 is laid out with the DTLB's two lanes and
+# four miss buffers at the ITLB's 32 entries. A part without parameters is
+# given as -.
+PNR_PARAMS.skh_l1tlb_tlb := ENTRIES=32 LANES=2 BUFS=4 ID_BASE=0
+PNR_PARAMS.skh_txset_rset := -
+PNR_PARAMS.skh_txset_wset := -
+PNR_PARAMS.skh_txset_data := -
+PNR_PARAMS.skh_txset_snp := CORE_ID=0
+
 # The memory port has some 8,800 pins, which need a larger die than its cells
 PNR_FLOW.skh_mport := CORE_UTILIZATION=30
 
@@ -159,12 +169,14 @@ pnr: $(addprefix pnr.,$(PNR_UNITS))
 
 pnr-eq.%: export EQ_JOB = $(call eq_job,$*,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(PNR_EQ_BUDGET))
 
+pnr_params = $(filter-out -,$(PNR_PARAMS.$(1)))
+
 pnr.%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(PNR_PARAMS.$*)" || { echo "pnr $*: no parameters in PNR_PARAMS.$*"; exit 1; }
 	@dir=$(abspath $(PNR_DIR))/$*; rm -rf $$dir; mkdir -p $$dir/synth $$dir/eq/in; \
 	start=$$(date +%s); \
-	if $(call syn_run_stages,$$dir/synth,$*,$(SYN_LIST),$(PNR_PARAMS.$*),$(PNR_SDC) syn/skh_top_synth.sdc,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_DONT_USE),$(SYN_MEMORY_BITS),$(PNR_THREADS),$$dir/eq/in/stages) >$$dir/synth/synth.log 2>&1; \
+	if $(call syn_run_stages,$$dir/synth,$*,$(SYN_LIST),$(call pnr_params,$*),$(PNR_SDC) syn/skh_top_synth.sdc,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_DONT_USE),$(SYN_MEMORY_BITS),$(PNR_THREADS),$$dir/eq/in/stages) >$$dir/synth/synth.log 2>&1; \
 	then echo "pnr $*: synthesized with $(PNR_PARAMS.$*)"; \
 	else tail -n 20 $$dir/synth/synth.log; echo "pnr $*: FAILED in synthesis"; exit 1; fi; \
 	$(SYN_REPORT) $$dir/synth | head -n 2 || true; \
@@ -184,7 +196,7 @@ pnr-eq.%:
 	test -f $$routed || { echo "pnr $*: no routed netlist, run make pnr"; exit 1; }; \
 	test -d $$dir/eq/in/stages || { echo "pnr $*: no synthesis stages, run make pnr"; exit 1; }; \
 	rm -f $$dir/eq/in/ref.v $$dir/eq/in/ref.v.boxes $$dir/eq/in/routed.v $$dir/eq/report.json $$dir/eq/proof.log; \
-	$(call eq_ref,$(SYN_LIST),$*,$(PNR_PARAMS.$*),$$dir/eq/in/ref.v,$(SYN_MACRO_LIBS)) >$$dir/eq/ref.log 2>&1 \
+	$(call eq_ref,$(SYN_LIST),$*,$(call pnr_params,$*),$$dir/eq/in/ref.v,$(SYN_MACRO_LIBS)) >$$dir/eq/ref.log 2>&1 \
 	  || { cat $$dir/eq/ref.log; echo "pnr $*: FAILED to write the reference"; exit 1; }; \
 	cp $$routed $$dir/eq/in/routed.v; \
 	printf '%s\n' "$$EQ_JOB" >$$dir/eq/job.yaml; \
