@@ -154,9 +154,9 @@ PNR_PARAMS.skh_l2tlb_bank := CORES=8 SETS=64
 
 # The L1 TLB and the transaction set are past 40,000 cells, so they are laid
 # out in parts. One TLB of the L1 is laid out with the DTLB's two lanes and
-# four miss buffers at the ITLB's 32 entries. A part without parameters is
-# given as -.
-PNR_PARAMS.skh_l1tlb_tlb := ENTRIES=32 LANES=2 BUFS=4 ID_BASE=0
+# four miss buffers at 16 entries, because at 32 entries it is past the limit
+# too. A part without parameters is given as -.
+PNR_PARAMS.skh_l1tlb_tlb := ENTRIES=16 LANES=2 BUFS=4 ID_BASE=0
 PNR_PARAMS.skh_txset_rset := -
 PNR_PARAMS.skh_txset_wset := -
 PNR_PARAMS.skh_txset_data := -
