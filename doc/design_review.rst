@@ -233,3 +233,25 @@ bench ``walk_alloc_c8``).
      - high
      - When every core with a waiting entry of a partition that waits has CORE_QUOTA 0 and holds no walker, each of them may take a free walker, never by cancellation or swap. Such cores take turns, one walk at a time while the holder still waits. This rule was changed while the RTL was built and has not been reviewed.
      - ``top_quota_zero_c2`` (two cores at quota 0 with four misses each, every lookup answered within the bound of its round's walks in series); unit bench ``walk_alloc_c8`` and ``walk_alloc_c2_w2``
+
+L1 abort timing change
+----------------------
+
+This change was made while the RTL was built for timing and has not been
+reviewed. The rule it changes is in the interface specification, section
+Lookups in the abort cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - LT-1
+     - At full size the controller's abort reached the L1 about 880 ps into the cycle, because the same net runs to the L2, the walker pool, the memory port and the A/D log. The L1 used it to cancel a refill's write and the hit of every rewritten entry, and to decide each stage 1 lookup and miss answer, so setup failed by 371 ps into the registered hit vector.
+     - high
+     - The L1 acts on the abort and active flags of a cycle only through registers. A lookup killed in its second cycle runs on, and its answer is cleared at the output, its miss buffer starts dead, or it is parked dead. Waiting misses are answered aborted from the next cycle, and a killed refill leaves its target entry invalid.
+     - ``top_tx_random``, ``top_tx_tlb_capacity``, ``top_sd_tx_mark``, ``top_adtx_dead_walk``, ``top_pc_abort_same_edge`` and the other transactional top-level tests, with the L1 checker's mark and victim assertions on kept refills, and ``top_tx_abort_lookup_edge`` (a transactional lookup swept across an explicit ABORT)
