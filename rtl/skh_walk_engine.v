@@ -108,6 +108,8 @@ module skh_walk_engine (
   localparam PERM_W = 5;
   localparam ACCMASK_W = ACC_FETCH + 1;
 
+  `include "skh_level_mask.vh"
+
   // Bits of a G-stage leaf's permission field
   localparam PERM_READ = 0;
   localparam PERM_WRITE = 1;
@@ -402,17 +404,6 @@ module skh_walk_engine (
     end
   endfunction
 
-  function [VPN_W-1:0] level_mask;
-    input [LVL_W-1:0] level;
-    begin
-      case (level)
-        2'd0: level_mask = {VPN_W{1'b1}};
-        2'd1: level_mask = {{(VPN_W - 9) {1'b1}}, 9'd0};
-        2'd2: level_mask = {{(VPN_W - 18) {1'b1}}, 18'd0};
-        default: level_mask = {{(VPN_W - 27) {1'b1}}, 27'd0};
-      endcase
-    end
-  endfunction
 
   // Context fields
   wire ld_virt = ld_ctx_i[CTX_VIRT];

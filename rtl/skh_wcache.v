@@ -59,6 +59,8 @@ module skh_wcache (
   localparam S1_DATA_W = GPPN_W + 1;
   localparam G_DATA_W = PPN_W + PERM_W;
 
+  `include "skh_level_mask.vh"
+
   input wire clk;
   input wire rst_n;
 
@@ -312,18 +314,6 @@ module skh_wcache (
   reg [GROUPS-1:0] s1_fl_groups_q;
   reg [GROUPS-1:0] g_fl_groups_q;
 
-  // Fill keys are masked at their level here, off the array's compare
-  function [VPN_W-1:0] level_mask;
-    input [LVL_W-1:0] level;
-    begin
-      case (level)
-        2'd0: level_mask = {VPN_W{1'b1}};
-        2'd1: level_mask = {{(VPN_W - 9) {1'b1}}, 9'd0};
-        2'd2: level_mask = {{(VPN_W - 18) {1'b1}}, 18'd0};
-        default: level_mask = {{(VPN_W - 27) {1'b1}}, 27'd0};
-      endcase
-    end
-  endfunction
 
   wire [GROUPS-1:0] s1_fl_groups = cfg_i[CFG_PM_LSB+s1_fl_part*PM_W+PM_WC_LSB+:GROUPS];
   wire [GROUPS-1:0] g_fl_groups = cfg_i[CFG_PM_LSB+g_fl_part*PM_W+PM_WC_LSB+:GROUPS];

@@ -48,6 +48,8 @@ module skh_wcache_array (
   localparam LVL_W = 2;
   localparam LEVELS = 4;
 
+  `include "skh_level_mask.vh"
+
   input wire clk;
   input wire rst_n;
 
@@ -85,18 +87,6 @@ module skh_wcache_array (
   integer e;
   integer l;
 
-  // Key bits kept by an entry of a level
-  function [VPN_W-1:0] level_mask;
-    input [LVL_W-1:0] level;
-    begin
-      case (level)
-        2'd0: level_mask = {VPN_W{1'b1}};
-        2'd1: level_mask = {{(VPN_W - 9) {1'b1}}, 9'd0};
-        2'd2: level_mask = {{(VPN_W - 18) {1'b1}}, 18'd0};
-        default: level_mask = {{(VPN_W - 27) {1'b1}}, 27'd0};
-      endcase
-    end
-  endfunction
 
   // Lowest set bit of an entry vector, as {found, index}. Each group of eight
   // is searched on its own and the lowest group with a bit picks the result,

@@ -17,7 +17,7 @@ cover: smtbmc bitwuzla
 
 [script]
 !mkdir -p small && sed -e 's/^localparam WC_S1_ENTRIES = 64;/localparam WC_S1_ENTRIES = 8;/' -e 's/^localparam WC_G_ENTRIES = 64;/localparam WC_G_ENTRIES = 8;/' include/skh_defs.vh >small/skh_defs.vh && grep -q '^localparam WC_S1_ENTRIES = 8;' small/skh_defs.vh && grep -q '^localparam WC_G_ENTRIES = 8;' small/skh_defs.vh
-read_slang -I small -G WALKERS=2 skh_rr_arb.v skh_wcache_array.v skh_wcache.v wcache_prop.sv --top skh_wcache
+read_slang -I small -I include -G WALKERS=2 skh_rr_arb.v skh_wcache_array.v skh_wcache.v wcache_prop.sv --top skh_wcache
 prep -top skh_wcache
 memory_map
 opt -fast
