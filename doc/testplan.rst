@@ -306,6 +306,13 @@ that uses the table.
        level-1 table shot down by ADDR_ASID and a G-stage page shot down by
        GPA must not be served from the walk caches afterwards.
      -
+   * - ``sd_wcache_modes``
+     - Nested walks of eight neighbouring pages, Sv39 over Sv48x4 and Sv48
+       over Sv39x4, one at a time. Every walk after the first must make
+       exactly two reads (the stage-1 leaf and the final G-stage leaf), as in
+       the example of the walk-cache section of the interface specification,
+       which needs G-stage entries tagged with the G-stage mode.
+     -
    * - ``sd_stale_walk_progress``
      - ADDR_ASID commands every 100 cycles into one 1 GiB region while
        another core misses on 300 valid Sv48 pages there, one at a time.

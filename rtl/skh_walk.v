@@ -219,6 +219,7 @@ module skh_walk (
   wire [WALKERS-1:0] wk_lk_grant;
   wire [WALKERS-1:0] wk_fl_valid;
   wire [WALKERS-1:0] wk_fl_gstage;
+  wire [WALKERS-1:0] wk_fl_sv48;
   wire [WALKERS*VPN_W-1:0] wk_fl_key;
   wire [WALKERS*LVL_W-1:0] wk_fl_level;
   wire [WALKERS-1:0] wk_fl_leaf;
@@ -402,6 +403,7 @@ module skh_walk (
           .g_rsp_perm_i(g_rsp_perm),
           .fl_valid_o(wk_fl_valid[walker]),
           .fl_gstage_o(wk_fl_gstage[walker]),
+          .fl_sv48_o(wk_fl_sv48[walker]),
           .fl_key_o(wk_fl_key[walker*VPN_W+:VPN_W]),
           .fl_level_o(wk_fl_level[walker*LVL_W+:LVL_W]),
           .fl_leaf_o(wk_fl_leaf[walker]),
@@ -470,7 +472,7 @@ module skh_walk (
       .fl_virt_i(wk_lk_virt),
       .fl_vmid_i(wk_lk_vmid),
       .fl_asid_i(wk_lk_asid),
-      .fl_sv48_i(wk_lk_sv48),
+      .fl_sv48_i(wk_fl_sv48),
       .fl_key_i(wk_fl_key),
       .fl_level_i(wk_fl_level),
       .fl_leaf_i(wk_fl_leaf),

@@ -61,6 +61,7 @@ module skh_walk_engine (
     g_rsp_perm_i,
     fl_valid_o,
     fl_gstage_o,
+    fl_sv48_o,
     fl_key_o,
     fl_level_o,
     fl_leaf_o,
@@ -177,6 +178,7 @@ module skh_walk_engine (
   // Walk-cache fills
   output wire fl_valid_o;
   output wire fl_gstage_o;
+  output wire fl_sv48_o;
   output wire [VPN_W-1:0] fl_key_o;
   output wire [LVL_W-1:0] fl_level_o;
   output wire fl_leaf_o;
@@ -329,6 +331,7 @@ module skh_walk_engine (
   // Pending walk-cache fill
   reg                       fl_valid_q;
   reg                       fl_gstage_q;
+  reg                       fl_sv48_q;
   reg     [      VPN_W-1:0] fl_key_q;
   reg     [      LVL_W-1:0] fl_level_q;
   reg                       fl_leaf_q;
@@ -1244,6 +1247,7 @@ module skh_walk_engine (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fl_gstage_q <= 1'b0;
+      fl_sv48_q <= 1'b0;
       fl_key_q <= {VPN_W{1'b0}};
       fl_level_q <= {LVL_W{1'b0}};
       fl_leaf_q <= 1'b0;
@@ -1252,6 +1256,7 @@ module skh_walk_engine (
       fl_perm_q <= {PERM_W{1'b0}};
     end else if (s1_fill_shape) begin
       fl_gstage_q <= 1'b0;
+      fl_sv48_q <= s1_sv48_q;
       fl_key_q <= vpn_q;
       fl_level_q <= s1_level_q;
       fl_leaf_q <= 1'b0;
@@ -1260,6 +1265,7 @@ module skh_walk_engine (
       fl_perm_q <= {PERM_W{1'b0}};
     end else if (g_fill_shape) begin
       fl_gstage_q <= 1'b1;
+      fl_sv48_q <= g_sv48_q;
       fl_key_q <= gpa_q[GPA_W-1:12];
       fl_level_q <= g_level_q;
       fl_leaf_q <= pte_leaf;
@@ -1472,6 +1478,7 @@ module skh_walk_engine (
   assign lk_key_o = lk_gstage ? gpa_q[GPA_W-1:12] : vpn_q;
   assign fl_valid_o = fl_valid_q;
   assign fl_gstage_o = fl_gstage_q;
+  assign fl_sv48_o = fl_sv48_q;
   assign fl_key_o = fl_key_q;
   assign fl_level_o = fl_level_q;
   assign fl_leaf_o = fl_leaf_q;

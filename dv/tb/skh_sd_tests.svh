@@ -19,6 +19,7 @@ task automatic run_sd_test(string name);
     "sd_reserved": test_sd_reserved();
     "sd_latency": test_sd_latency();
     "sd_wcache_reads": test_sd_wcache_reads();
+    "sd_wcache_modes": test_sd_wcache_modes();
     "sd_stale_walk_progress": test_sd_stale_walk_progress();
     "sd_walk_after_ack": test_sd_walk_after_ack();
     "sd_fill_race": test_sd_fill_race();
@@ -549,6 +550,52 @@ task automatic test_sd_wcache_reads();
   end
   wait_all_idle();
   min_checks = 4 * pages + 3;
+endtask
+
+// Nested walks whose VS-stage and G-stage modes differ. G-stage entries are
+// filled at the check of a G-stage PTE, outside any G-stage lookup, and must
+// carry the G-stage mode to be found again. A walk of a page next to one
+// already walked reads only its stage-1 leaf and its G-stage leaf.
+task automatic sd_mode_walks(string name, bit [3:0] vs_mode, bit [3:0] g_mode, bit [13:0] vmid,
+                             bit [63:0] va_base, int uncached);
+  skh_space vs;
+  skh_guest guest;
+  int pages = 8;
+  vs = new_space(vs_mode);
+  guest = new_guest(g_mode, vmid);
+  for (int p = 0; p < pages; p++) begin
+    vs.map(va_base + 64'(p) * 64'h1000, 44'((SD_GPA_BASE >> 12) + 64'(p)), 12, PF_RWXAD | PF_U);
+    guest.map(SD_GPA_BASE + 64'(p) * 64'h1000, data_ppn(12), 12, PF_RWXAD | PF_U);
+  end
+  for (int p = 0; p < pages; p++) begin
+    skh_lookup item;
+    int mark;
+    int reads;
+    mark = home.req_log.size();
+    item = cores[0].lookup(LANE_DTLB0, guest.ctx(vs, PRIV_U), va_base + 64'(p) * 64'h1000,
+                           SKH_ACC_LOAD);
+    item.want_fault = FLT_NONE;
+    sd_wait_lookup(item);
+    wait_cycles(4);
+    reads = sd_reads_since(mark);
+    $display("wcache modes: %s walk %0d made %0d reads", name, p, reads);
+    if (p == 0 && reads > uncached) begin
+      fail($sformatf("%s first walk made %0d reads, at most %0d allowed", name, reads, uncached));
+    end
+    if (p > 0 && reads != 2) begin
+      fail($sformatf("%s walk %0d made %0d reads, 2 expected", name, p, reads));
+    end
+  end
+endtask
+
+task automatic test_sd_wcache_modes();
+  home.rsp_gap_percent = 0;
+  home.start_log();
+  cores[0].gap_percent = 0;
+  sd_mode_walks("Sv39 over Sv48x4", ATP_SV39, ATP_SV48, 14'h0d1, 64'h0000_0000_6040_0000, 19);
+  sd_mode_walks("Sv48 over Sv39x4", ATP_SV48, ATP_SV39, 14'h0d2, 64'h0000_0abc_0020_0000, 19);
+  wait_all_idle();
+  min_checks = 16;
 endtask
 
 // ADDR_ASID commands every 100 cycles into one 1 GiB region while another
