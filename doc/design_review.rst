@@ -228,3 +228,27 @@ bench ``walk_alloc_c8``).
      - medium
      - A walk is never taken as a victim while it waits on its CAS or leads a transactional following entry of another core. A plain follower waits for a walker when its leader is cancelled, so core quotas still cancel such a leader.
      - ``top_alloc_swap_keeps_leader`` (the followed walk is the youngest of a core at the partition's maximum when another core's miss forces a swap, and B commits with X's leaf read once and A set by one CAS)
+
+Walker pool apply cycle
+-----------------------
+
+This change was made while the RTL was built and has not been reviewed. The
+walker pool registers the shootdown broadcast at its edge, so the walkers and
+the walk caches apply each command one cycle after the L2 and answer two
+cycles after the broadcast, still before the L1s and the L2. The row gives
+the case that the change opened and how it is closed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - WP-1
+     - A walk that finished from PTEs read before a command offered its result for the first time in the walker pool's apply cycle. The L2 had applied the command a cycle earlier, before the offer, so it did not watch the result for it, and the walker only cleared fill. The old translation would have been answered and refilled into an L1 after its own apply cycle.
+     - high
+     - A walker never offers its result for the first time in a cycle whose command hits its walk. The walk re-reads its PTEs instead, as one not yet offered does, and a result offered earlier stays offered with fill clear while the L2 watches it.
+     - walker proof (``walk bounded``, property ``p_no_first_offer``) and the checker's ``a_stale_no_first_offer`` in every simulation; ``top_sd_types``, ``top_sd_random`` and ``top_sd_walk_after_ack`` with the scoreboard's check that no lookup accepted after an acknowledge returns the old translation

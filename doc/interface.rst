@@ -617,7 +617,8 @@ come from partitions with different groups. A fill whose partition has no
 group is dropped.
 
 Shootdowns clear entries as the walk-cache column of the shootdown table says,
-in the apply cycle. A lookup whose compare or select falls in an apply cycle
+in the walker pool's apply cycle, one cycle after the broadcast. In this
+section the apply cycle is that cycle. A lookup whose compare or select falls in an apply cycle
 (cycle 1 or 2 after its take) answers a miss, and a fill that is taken,
 compared or written in an apply cycle (cycle 0, 1 or 2 after its take) is
 dropped, so no walk that starts after the apply cycle can hit an old entry.
@@ -1043,9 +1044,10 @@ cycle after a command is taken until the cycle after its ack, so the next
 command of that core can be taken one cycle after the ack pulse. Commands of
 different cores wait in the shootdown unit and are broadcast round-robin over
 the cores, one a cycle, with the issuer's core number as tag. The cycle in
-which a command is on the broadcast is its apply cycle. Every L1, the L2 and
-the walker pool take a new command every cycle, so the broadcast is never
-paced. The issuer is acknowledged in the cycle after the last target has
+which a command is on the broadcast is its apply cycle. The walker pool
+registers the broadcast and applies each command one cycle later, in its own
+apply cycle. Every L1, the L2 and the walker pool take a new command every
+cycle, so the broadcast is never paced. The issuer is acknowledged in the cycle after the last target has
 answered.
 
 A command taken in cycle 0 while no other command waits goes through these
@@ -1059,11 +1061,11 @@ cycles:
    * - 0
      - the command is taken
    * - 2
-     - the apply cycle, in which the L2 retires context numbers and marks its pipeline stages stale and the walker pool marks walks stale
+     - the apply cycle, in which the L2 retires context numbers and marks its pipeline stages stale
    * - 3
-     - the L1s invalidate matching entries and compare them with the marks, the walker pool answers
+     - the L1s invalidate matching entries and compare them with the marks, the walker pool marks walks stale and the walk caches clear their entries
    * - 4
-     - an L1 that hit a marked entry raises the shootdown abort, which its transaction controller takes at the end of the cycle
+     - an L1 that hit a marked entry raises the shootdown abort, which its transaction controller takes at the end of the cycle, and the walker pool answers
    * - 5
      - the L1s and the L2 answer
    * - 6
@@ -1131,11 +1133,14 @@ issued again only if it turns out to be a leaf.
 A walk's result, and any walk-cache fill it makes, may be filled only when no
 matching command was applied after its last batch was issued. Every PTE it
 used was then read after the last matching apply cycle and found unchanged. A
-result offered on the done port in an apply cycle that matches it goes to the
-L2 with fill clear.
+result already offered on the done port in the walker pool's apply cycle of a
+matching command goes to the L2 with fill clear. A result is never offered for
+the first time in that cycle, since the L2 applied the command a cycle earlier
+and does not watch the result for it. The walk re-reads instead, as a walk
+whose result was not yet offered does.
 
 From the first cycle a result is offered, the L2 watches it instead. A command
-applied from then until the L2 answers the result, and matching the miss-queue
+applied from then (that cycle included) until the L2 answers the result, and matching the miss-queue
 entry by the rule of the L2 pipeline (the context, and the 1 GiB region for an
 address command), sends the entry back to waiting for a new walk, and the old
 result answers nobody. This holds for faults as well. So the L2 never answers a
@@ -1224,7 +1229,8 @@ checker, so every simulation checks it as well.
        offers no result with fill set until it has issued a PTE read after the
        apply cycle or gone back to the start of the walk. Until then it
        presents no walk-cache fill either, unless the command is an address
-       command.
+       command. It never offers a covered walk's result for the first time
+       in the apply cycle.
      - The done port offers a walker only its own result, takes only an
        offered one and keeps offering it until it is taken.
      - one walker with the abort inputs of two cores, bounded to 20 cycles
@@ -1240,6 +1246,9 @@ stage-1 walk cache. A walk that has read nothing, such as one that found its
 whole translation in the G-stage walk cache, has nothing to re-read and is
 not covered by a command that leaves that cache alone.
 
+The walk caches and the walker are proved on their own inputs, so their apply
+cycle there is the walker pool's, one cycle after the broadcast.
+
 Together these give the rule. The shootdown unit acknowledges a command only
 after every L1, the L2 and the walker pool have answered it, and each of them
 answers only after its apply cycle. When the issuer sees the acknowledge,
@@ -1253,7 +1262,11 @@ through their probe of one row. The walk caches hold nothing in scope after
 the apply cycle and drop every fill that meets it. A covered walk fills
 neither the walk caches nor the L2 until it has read its PTEs again after the
 apply cycle, and those reads go through walk caches that hold nothing in
-scope, so every PTE it then uses was read after the command. Every marked
+scope, so every PTE it then uses was read after the command. A result that a
+walker offered up to the L2's apply cycle is watched by the L2 for the
+command, and one first offered later comes from a walk that the walker pool
+has already marked, so the cycle between the two apply cycles leaves no gap.
+Every marked
 entry in scope raised the abort one cycle before the L1's answer, and the
 transaction controller takes it at that edge unless the transaction has
 already passed its commit decision, which is the case described under Service
@@ -1975,8 +1988,8 @@ fixed delays:
      - 3 cycles later
      - context numbers are retired and the address probe of the bank has cleared its ways
    * - walker pool
-     - same cycle
      - 1 cycle later
+     - 2 cycles later
      - matching walks are stale and the walk caches have applied the command
 
 The L2 retires context numbers in the apply cycle and reads and compares one

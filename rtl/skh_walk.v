@@ -294,6 +294,29 @@ module skh_walk (
       .part_count_o(part_count)
   );
 
+  // Shootdown broadcast
+  // We register the broadcast at the edge, so the walkers and the walk caches
+  // apply a command one cycle after the L2 does. The command's compare with
+  // every walk and every walk-cache entry then starts from a register. The L2
+  // watches a result from the cycle of its first offer, which keeps the two
+  // apply cycles seamless as long as no walker offers a covered result for
+  // the first time in our apply cycle.
+  reg inv_valid_q;
+  reg [SDC_W-1:0] inv_cmd_q;
+  reg [SD_TAG_W-1:0] inv_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inv_valid_q <= 1'b0;
+      inv_cmd_q <= {SDC_W{1'b0}};
+      inv_tag_q <= {SD_TAG_W{1'b0}};
+    end else begin
+      inv_valid_q <= inv_valid_i;
+      inv_cmd_q <= inv_cmd_i;
+      inv_tag_q <= inv_tag_i;
+    end
+  end
+
   // A walk loaded now was chosen two cycles ago, so an abort seen since then
   // kills it too. A miss that waited for a walker across an abort is dead already.
   reg [CORES-1:0] tx_abort_q;
@@ -431,8 +454,8 @@ module skh_walk (
           .done_fill_o(wk_done_fill[walker]),
           .done_deferred_o(wk_done_deferred[walker]),
           .done_aborted_o(wk_done_aborted[walker]),
-          .inv_valid_i(inv_valid_i),
-          .inv_cmd_i(inv_cmd_i),
+          .inv_valid_i(inv_valid_q),
+          .inv_cmd_i(inv_cmd_q),
           .tx_abort_i(tx_abort_i),
           .ld_abort_i(ld_abort)
       );
@@ -482,9 +505,9 @@ module skh_walk (
       .fl_part_i(wk_fl_part),
       .fl_grant_o(wk_fl_grant),
       .cfg_i(cfg_i),
-      .inv_valid_i(inv_valid_i),
-      .inv_cmd_i(inv_cmd_i),
-      .inv_tag_i(inv_tag_i),
+      .inv_valid_i(inv_valid_q),
+      .inv_cmd_i(inv_cmd_q),
+      .inv_tag_i(inv_tag_q),
       .inv_done_o(wc_inv_done),
       .inv_done_tag_o(wc_inv_done_tag)
   );
@@ -795,8 +818,8 @@ module skh_walk (
   assign walk_done_aborted_o = done_aborted;
 
   // Shootdown answer
-  // Walks are marked in the apply cycle itself, so the walk caches' answer
-  // one cycle later stands for the whole pool.
+  // Walks are marked in our apply cycle itself, so the walk caches' answer
+  // one cycle later, two after the broadcast, stands for the whole pool.
   assign inv_done_o = wc_inv_done;
   assign inv_done_tag_o = wc_inv_done_tag;
 

@@ -340,6 +340,9 @@ module skh_walk_engine (
   reg     [     PERM_W-1:0] fl_perm_q;
   reg                       fl_fresh_q;
 
+  // Result shown on the done port
+  reg                       offered_q;
+
   // A/D update in flight. imp_* is the G-stage leaf that translated the
   // address of the stage-1 PTE under check, with its place in the trail.
   reg                       ad_sent_q;
@@ -1275,6 +1278,18 @@ module skh_walk_engine (
     end
   end
 
+  // Result offered and not taken. A result is never offered for the first
+  // time in a cycle whose command hits the walk, because the L2 saw that
+  // command a cycle earlier and does not watch the result for it. The walk
+  // re-reads instead, as one not yet offered does.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_q <= 1'b0;
+    end else begin
+      offered_q <= present_i && !done_i && !alloc_i;
+    end
+  end
+
   // Read slots
   wire abandon = alloc_i || stale_restart || (state_q == ST_START);
   wire push_live = push && !abandon;
@@ -1486,7 +1501,7 @@ module skh_walk_engine (
   assign fl_global_o = fl_global_q;
   assign fl_perm_o = fl_perm_q;
   assign fl_part_o = part_q;
-  assign done_valid_o = (state_q == ST_DONE);
+  assign done_valid_o = (state_q == ST_DONE) && !(inv_hit && !offered_q);
   assign done_entry_o = entry;
   assign done_fault_o = fault_q;
   assign done_gpa_o = (fault_q == FLT_NONE) ? {entry_gppn, 12'h000} : gpa_q[GPA_W-1:0];

@@ -147,6 +147,7 @@ module walk_prop (
     if (started && rst_n) begin
       p_no_answer : assert (!((exposed_q || exposed_addr_q || hit) && done_valid_o && done_fill_o));
       p_no_fill : assert (!(exposed_q && fl_valid_o));
+      p_no_first_offer : assert (!(hit && !offered_q && done_valid_o));
     end
   end
 

@@ -697,13 +697,13 @@ module skh_walk_chk (
   )*CORE_W+:CORE_W])
   else $error("walker started without the core of its miss");
 
-  // Shootdown answer
+  // Shootdown answer, two cycles after the broadcast
   a_inv_done :
-  assert property (inv_valid_i |=> inv_done_o && inv_done_tag_o == $past(inv_tag_i))
-  else $error("shootdown not answered one cycle after its apply cycle");
+  assert property (inv_valid_i |-> ##2 inv_done_o && inv_done_tag_o == $past(inv_tag_i, 2))
+  else $error("shootdown not answered one cycle after the pool's apply cycle");
 
   a_inv_done_only :
-  assert property (!inv_valid_i |=> !inv_done_o)
+  assert property (!inv_valid_i |-> ##2 !inv_done_o)
   else $error("shootdown answer without a command");
 
 endmodule

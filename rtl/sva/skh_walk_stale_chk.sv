@@ -21,7 +21,9 @@ module skh_walk_stale_chk (
     req_ready_i,
     fl_valid_o,
     done_valid_o,
-    done_fill_o
+    done_fill_o,
+    present_i,
+    done_i
 );
 
   `include "skh_defs.vh"
@@ -57,6 +59,8 @@ module skh_walk_stale_chk (
   input logic fl_valid_o;
   input logic done_valid_o;
   input logic done_fill_o;
+  input logic present_i;
+  input logic done_i;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -138,6 +142,23 @@ module skh_walk_stale_chk (
   c_stale_answer :
   cover property ((exposed_q || exposed_addr_q) && done_valid_o);
 
+  // The L2 watches a result from its first offer, which comes a cycle after
+  // the L2's apply cycle at the earliest, so a covered walk never shows its
+  // result for the first time in our apply cycle
+  logic shown_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shown_q <= 1'b0;
+    end else begin
+      shown_q <= present_i && !done_i && !alloc_i;
+    end
+  end
+
+  a_stale_no_first_offer :
+  assert property (hit && !shown_q |-> !done_valid_o)
+  else $error("result of a covered walk offered first in the apply cycle");
+
   c_stale_reread :
   cover property (exposed_q && req_valid_o && req_ready_i);
 
@@ -165,5 +186,7 @@ bind skh_walk_engine skh_walk_stale_chk u_skh_walk_stale_chk (
     .req_ready_i(req_ready_i),
     .fl_valid_o(fl_valid_o),
     .done_valid_o(done_valid_o),
-    .done_fill_o(done_fill_o)
+    .done_fill_o(done_fill_o),
+    .present_i(present_i),
+    .done_i(done_i)
 );
