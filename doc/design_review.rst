@@ -235,8 +235,10 @@ Walker pool apply cycle
 This change was made while the RTL was built and has not been reviewed. The
 walker pool registers the shootdown broadcast at its edge, so the walkers and
 the walk caches apply each command one cycle after the L2 and answer two
-cycles after the broadcast, still before the L1s and the L2. The row gives
-the case that the change opened and how it is closed.
+cycles after the broadcast, still before the L1s and the L2. The walk caches
+also stopped killing lookups and dropping fills of contexts that a command
+cannot reach. The rows give the cases behind both changes and how they are
+closed.
 
 .. list-table::
    :header-rows: 1
@@ -252,3 +254,8 @@ the case that the change opened and how it is closed.
      - high
      - A walker never offers its result for the first time in a cycle whose command hits its walk. The walk re-reads its PTEs instead, as one not yet offered does, and a result offered earlier stays offered with fill clear while the L2 watches it.
      - walker proof (``walk bounded``, property ``p_no_first_offer``) and the checker's ``a_stale_no_first_offer`` in every simulation; ``top_sd_types``, ``top_sd_random`` and ``top_sd_walk_after_ack`` with the scoreboard's check that no lookup accepted after an acknowledge returns the old translation
+   * - WP-2
+     - Once G-stage fills carried the G-stage mode, a nested walk of one VM found most of its G-stage translations in the cache, and every shootdown of another VM made the walk's lookups in its apply cycle miss and its fills drop. VM B's p99 rose 40.7% (280 to 394 cycles) under VM A's flood of commands in ``top_iso_target``, against the 25% target.
+     - high
+     - A command kills only lookups and drops only fills of a context it reaches (its scope without the address), as the interface specification already asked of shootdowns of another context.
+     - walk-cache proof (``wcache prove``) and checker on the narrowed properties; ``wcache`` unit bench races with a command that reaches the context and one that does not; ``top_iso_target`` (VM B p99 280 cycles idle, 240 cycles under VM A's flood)

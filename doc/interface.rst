@@ -618,11 +618,16 @@ group is dropped.
 
 Shootdowns clear entries as the walk-cache column of the shootdown table says,
 in the walker pool's apply cycle, one cycle after the broadcast. In this
-section the apply cycle is that cycle. A lookup whose compare or select falls in an apply cycle
-(cycle 1 or 2 after its take) answers a miss, and a fill that is taken,
-compared or written in an apply cycle (cycle 0, 1 or 2 after its take) is
-dropped, so no walk that starts after the apply cycle can hit an old entry.
-Reset clears every entry.
+section the apply cycle is that cycle. A command reaches a context when it
+could clear an entry of that context, whatever the address: the context part
+of the walk-cache column. A lookup whose compare or select falls in an apply
+cycle (cycle 1 or 2 after its take) answers a miss when the command reaches
+the lookup's context, and a fill that is taken, compared or written in an
+apply cycle (cycle 0, 1 or 2 after its take) is dropped when the command
+reaches the fill's context. So no walk that starts after the apply cycle can
+hit an old entry, and lookups and fills of other contexts go on. For example,
+an ASID command of one VM leaves the G-stage cache alone and kills no lookup
+of another VM. Reset clears every entry.
 
 Timing
 ~~~~~~
@@ -1218,8 +1223,9 @@ checker, so every simulation checks it as well.
        depth 1
    * - walk caches
      - After the apply cycle no valid entry is in the command's scope. No fill
-       presented up to the apply cycle is written after it, and a lookup whose
-       compare or select meets the apply cycle answers a miss.
+       of a context that the command reaches, presented up to the apply cycle,
+       is written after it, and a lookup of such a context whose compare or
+       select meets the apply cycle answers a miss.
      - The walkers present no fill of a walk that a command covers, except
        a table PTE that an address command does not order.
      - eight entries in each cache (one a partition group), two walkers,

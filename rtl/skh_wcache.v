@@ -60,6 +60,7 @@ module skh_wcache (
   localparam G_DATA_W = PPN_W + PERM_W;
 
   `include "skh_level_mask.vh"
+  `include "skh_wcache_scope.vh"
 
   input wire clk;
   input wire rst_n;
@@ -281,8 +282,8 @@ module skh_wcache (
   end
 
   // Request registers
-  // A fill granted in an apply cycle is dropped, like one that reaches the
-  // array in a later apply cycle.
+  // A fill granted in an apply cycle of a command that reaches its context
+  // is dropped, like one that reaches the array in a later apply cycle.
   reg s1_lk_valid_q;
   reg g_lk_valid_q;
   reg [WALKER_W-1:0] s1_lk_walker_q;
@@ -362,8 +363,10 @@ module skh_wcache (
       g_lk_sv48_q <= g_lk_sv48;
       s1_lk_key_q <= s1_lk_key;
       g_lk_key_q <= g_lk_key;
-      s1_fl_valid_q <= (|s1_fl_req) && !inv_valid_i;
-      g_fl_valid_q <= (|g_fl_req) && !inv_valid_i;
+      s1_fl_valid_q <= (|s1_fl_req) &&
+          !(inv_valid_i && command_reaches(1'b0, inv_cmd_i, s1_fl_virt, s1_fl_vmid, s1_fl_asid));
+      g_fl_valid_q <= (|g_fl_req) &&
+          !(inv_valid_i && command_reaches(1'b1, inv_cmd_i, 1'b1, g_fl_vmid, {ASID_W{1'b0}}));
       s1_fl_virt_q <= s1_fl_virt;
       s1_fl_vmid_q <= s1_fl_vmid;
       g_fl_vmid_q <= g_fl_vmid;

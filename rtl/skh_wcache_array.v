@@ -49,6 +49,7 @@ module skh_wcache_array (
   localparam LEVELS = 4;
 
   `include "skh_level_mask.vh"
+  `include "skh_wcache_scope.vh"
 
   input wire clk;
   input wire rst_n;
@@ -169,8 +170,9 @@ module skh_wcache_array (
     end
   end
 
-  // A lookup whose compare or select meets an apply cycle answers a miss,
-  // because it may have matched an entry that the command clears. An entry
+  // A lookup whose compare or select meets an apply cycle of a command that
+  // reaches its context answers a miss, because it may have matched an entry
+  // that the command clears. Lookups of other contexts go on. An entry
   // rewritten at the end of the compare cycle is dropped from the hits too.
   // The lowest hit of each rank is found in the compare cycle, so the select
   // only picks the deepest rank and reads that entry.
@@ -180,6 +182,9 @@ module skh_wcache_array (
   reg [WALKER_W-1:0] sel_walker_q;
   reg [LEVELS*PICK_W-1:0] sel_match_q;
   reg sel_kill_q;
+  reg sel_virt_q;
+  reg [VMID_W-1:0] sel_vmid_q;
+  reg [ASID_W-1:0] sel_asid_q;
   reg [ENTRIES-1:0] lk_rank_match;
   reg [LEVELS*PICK_W-1:0] lk_rank_pick;
 
@@ -198,11 +203,18 @@ module skh_wcache_array (
       sel_walker_q <= {WALKER_W{1'b0}};
       sel_match_q  <= {(LEVELS * PICK_W) {1'b0}};
       sel_kill_q   <= 1'b0;
+      sel_virt_q   <= 1'b0;
+      sel_vmid_q   <= {VMID_W{1'b0}};
+      sel_asid_q   <= {ASID_W{1'b0}};
     end else begin
       sel_valid_q  <= lk_valid_i;
       sel_walker_q <= lk_walker_i;
       sel_match_q  <= lk_valid_i ? lk_rank_pick : {(LEVELS * PICK_W) {1'b0}};
-      sel_kill_q   <= inv_valid_i;
+      sel_kill_q   <= inv_valid_i && command_reaches(G_STAGE != 0, inv_cmd_i, lk_virt_i, lk_vmid_i,
+                                                     lk_asid_i);
+      sel_virt_q   <= lk_virt_i;
+      sel_vmid_q   <= lk_vmid_i;
+      sel_asid_q   <= lk_asid_i;
     end
   end
 
@@ -212,6 +224,8 @@ module skh_wcache_array (
   reg sel_leaf;
   reg [DATA_W-1:0] sel_data;
   reg sel_hit;
+  wire sel_reached = inv_valid_i && command_reaches(G_STAGE != 0, inv_cmd_i, sel_virt_q, sel_vmid_q,
+                                                    sel_asid_q);
 
   always @(*) begin
     sel_pick = {PICK_W{1'b0}};
@@ -223,7 +237,7 @@ module skh_wcache_array (
     sel_data  = data_q[sel_pick[INDEX_W-1:0]];
     sel_level = level_q[sel_pick[INDEX_W-1:0]];
     sel_leaf  = leaf_q[sel_pick[INDEX_W-1:0]];
-    sel_hit   = sel_pick[INDEX_W] && !sel_kill_q && !inv_valid_i;
+    sel_hit   = sel_pick[INDEX_W] && !sel_kill_q && !sel_reached;
   end
 
   reg rsp_valid_q;
@@ -309,7 +323,9 @@ module skh_wcache_array (
   wire free_any = |free;
   wire [ENTRIES-1:0] victim = free_any ? free_first : (|from_pointer) ? pointer_first : wrap_first;
   wire [ENTRIES-1:0] target = fl_same_any ? fl_same : victim;
-  wire fl_take = fl_valid_i && !inv_valid_i && !fl_in_flight && (fl_same_any || (|allowed));
+  wire fl_reached = inv_valid_i && command_reaches(G_STAGE != 0, inv_cmd_i, fl_virt_i, fl_vmid_i,
+                                                   fl_asid_i);
+  wire fl_take = fl_valid_i && !fl_reached && !fl_in_flight && (fl_same_any || (|allowed));
   wire fl_moves = !fl_same_any && !free_any;
 
   always @(posedge clk or negedge rst_n) begin
@@ -383,14 +399,17 @@ module skh_wcache_array (
   end
 
   // Entry state
-  // A write that lands in an apply cycle is dropped, so no entry filled from
-  // a read made before the command survives it.
+  // A write that lands in an apply cycle of a command that reaches its
+  // context is dropped, so no entry filled from a read made before the
+  // command survives it.
+  wire wr_reached = command_reaches(G_STAGE != 0, inv_cmd_i, wr_virt_q, wr_vmid_q, wr_asid_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= {ENTRIES{1'b0}};
     end else begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
-        if (inv_valid_i && (inv_match[e] || wr_target_q[e])) begin
+        if (inv_valid_i && (inv_match[e] || (wr_target_q[e] && wr_reached))) begin
           valid_q[e] <= 1'b0;
         end else if (wr_target_q[e]) begin
           valid_q[e] <= 1'b1;

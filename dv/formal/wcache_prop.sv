@@ -14,6 +14,12 @@ module wcache_prop #(
     key_q,
     level_q,
     wr_target_q,
+    lk_virt_i,
+    lk_vmid_i,
+    lk_asid_i,
+    wr_virt_q,
+    wr_vmid_q,
+    wr_asid_q,
     rsp_hit_o
 );
 
@@ -32,6 +38,12 @@ module wcache_prop #(
   input logic [VPN_W-1:0] key_q[0:ENTRIES-1];
   input logic [LVL_W-1:0] level_q[0:ENTRIES-1];
   input logic [ENTRIES-1:0] wr_target_q;
+  input logic lk_virt_i;
+  input logic [VMID_W-1:0] lk_vmid_i;
+  input logic [ASID_W-1:0] lk_asid_i;
+  input logic wr_virt_q;
+  input logic [VMID_W-1:0] wr_vmid_q;
+  input logic [ASID_W-1:0] wr_asid_q;
   input logic rsp_hit_o;
 
   // The last two commands applied
@@ -39,12 +51,26 @@ module wcache_prop #(
   logic applied_q = 1'b0;
   logic applied_2q = 1'b0;
   logic [SDC_W-1:0] cmd_q;
+  logic [SDC_W-1:0] cmd_2q;
+  logic lk_virt_q;
+  logic lk_virt_2q;
+  logic [VMID_W-1:0] lk_vmid_q;
+  logic [VMID_W-1:0] lk_vmid_2q;
+  logic [ASID_W-1:0] lk_asid_q;
+  logic [ASID_W-1:0] lk_asid_2q;
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
     applied_q <= rst_n && inv_valid_i;
     applied_2q <= rst_n && applied_q;
     cmd_q <= inv_cmd_i;
+    cmd_2q <= cmd_q;
+    lk_virt_q <= lk_virt_i;
+    lk_virt_2q <= lk_virt_q;
+    lk_vmid_q <= lk_vmid_i;
+    lk_vmid_2q <= lk_vmid_q;
+    lk_asid_q <= lk_asid_i;
+    lk_asid_2q <= lk_asid_q;
   end
 
   always_comb begin
@@ -90,6 +116,23 @@ module wcache_prop #(
     end
   endfunction
 
+  // Whether a command can clear an entry of a context, its scope without the page
+  function automatic logic reaches(input logic [SDC_W-1:0] cmd, input logic virt,
+                                   input logic [VMID_W-1:0] vmid, input logic [ASID_W-1:0] asid);
+    logic [SDT_W-1:0] kind;
+    logic same_vmid;
+    logic same_context;
+    logic same_asid;
+    kind = cmd[SDC_TYPE_LSB+:SDT_W];
+    same_vmid = vmid == cmd[SDC_VMID_LSB+:VMID_W];
+    same_context = virt == cmd[SDC_VIRT] && (!cmd[SDC_VIRT] || same_vmid);
+    same_asid = asid == cmd[SDC_ASID_LSB+:ASID_W];
+    if (kind == SDT_GLOBAL) return 1'b1;
+    if (G_STAGE != 0) return (kind == SDT_VMID && cmd[SDC_VIRT] && same_vmid) || (kind == SDT_GPA && same_vmid);
+    return same_context && (kind == SDT_ADDR || kind == SDT_VMID ||
+                            ((kind == SDT_ADDR_ASID || kind == SDT_ASID) && same_asid));
+  endfunction
+
   logic [ENTRIES-1:0] left_over;
 
   always_comb begin
@@ -99,19 +142,24 @@ module wcache_prop #(
   end
 
   // In the cycle after an apply cycle no entry in scope is valid, and no
-  // fill requested before it lands then or in the cycle after. A lookup
-  // that met an apply cycle in its compare or select answers a miss.
+  // fill of a context that the command reaches, requested before it, lands
+  // then or in the cycle after. A lookup of such a context that met an
+  // apply cycle in its compare or select answers a miss.
+  wire write_reached_1 = wr_target_q != '0 && reaches(cmd_q, wr_virt_q, wr_vmid_q, wr_asid_q);
+  wire write_reached_2 = wr_target_q != '0 && reaches(cmd_2q, wr_virt_q, wr_vmid_q, wr_asid_q);
+  wire hit_reached_1 = rsp_hit_o && reaches(cmd_q, lk_virt_2q, lk_vmid_2q, lk_asid_2q);
+  wire hit_reached_2 = rsp_hit_o && reaches(cmd_2q, lk_virt_2q, lk_vmid_2q, lk_asid_2q);
+
   always_comb begin
     if (started && rst_n) begin
       if (applied_q) begin
         p_cleared : assert (left_over == '0);
-        p_no_write_after_apply : assert (wr_target_q == '0);
+        p_no_write_after_apply : assert (!write_reached_1);
+        p_miss_over_select : assert (!hit_reached_1);
       end
       if (applied_2q) begin
-        p_no_write_two_after : assert (wr_target_q == '0);
-      end
-      if (applied_q || applied_2q) begin
-        p_miss_over_apply : assert (!rsp_hit_o);
+        p_no_write_two_after : assert (!write_reached_2);
+        p_miss_over_compare : assert (!hit_reached_2);
       end
     end
   end
@@ -139,5 +187,11 @@ bind skh_wcache_array wcache_prop #(
     .key_q(key_q),
     .level_q(level_q),
     .wr_target_q(wr_target_q),
+    .lk_virt_i(lk_virt_i),
+    .lk_vmid_i(lk_vmid_i),
+    .lk_asid_i(lk_asid_i),
+    .wr_virt_q(wr_virt_q),
+    .wr_vmid_q(wr_vmid_q),
+    .wr_asid_q(wr_asid_q),
     .rsp_hit_o(rsp_hit_o)
 );

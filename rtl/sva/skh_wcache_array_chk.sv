@@ -14,6 +14,12 @@ module skh_wcache_array_chk #(
     key_q,
     level_q,
     wr_target_q,
+    lk_virt_i,
+    lk_vmid_i,
+    lk_asid_i,
+    wr_virt_q,
+    wr_vmid_q,
+    wr_asid_q,
     fl_valid_i,
     fl_same,
     rsp_hit_o
@@ -34,6 +40,12 @@ module skh_wcache_array_chk #(
   input logic [VPN_W-1:0] key_q[ENTRIES];
   input logic [LVL_W-1:0] level_q[ENTRIES];
   input logic [ENTRIES-1:0] wr_target_q;
+  input logic lk_virt_i;
+  input logic [VMID_W-1:0] lk_vmid_i;
+  input logic [ASID_W-1:0] lk_asid_i;
+  input logic wr_virt_q;
+  input logic [VMID_W-1:0] wr_vmid_q;
+  input logic [ASID_W-1:0] wr_asid_q;
   input logic fl_valid_i;
   input logic [ENTRIES-1:0] fl_same;
   input logic rsp_hit_o;
@@ -45,9 +57,43 @@ module skh_wcache_array_chk #(
   default disable iff (!rst_n);
   /* verilator lint_on SYNCASYNCNET */
 
+  // The last two commands, and the context of the lookup whose answer shows
   logic [SDC_W-1:0] cmd_q;
+  logic [SDC_W-1:0] cmd_2q;
+  logic lk_virt_q;
+  logic lk_virt_2q;
+  logic [VMID_W-1:0] lk_vmid_q;
+  logic [VMID_W-1:0] lk_vmid_2q;
+  logic [ASID_W-1:0] lk_asid_q;
+  logic [ASID_W-1:0] lk_asid_2q;
 
-  always_ff @(posedge clk) cmd_q <= inv_cmd_i;
+  always_ff @(posedge clk) begin
+    cmd_q <= inv_cmd_i;
+    cmd_2q <= cmd_q;
+    lk_virt_q <= lk_virt_i;
+    lk_virt_2q <= lk_virt_q;
+    lk_vmid_q <= lk_vmid_i;
+    lk_vmid_2q <= lk_vmid_q;
+    lk_asid_q <= lk_asid_i;
+    lk_asid_2q <= lk_asid_q;
+  end
+
+  // Whether a command can clear an entry of a context, its scope without the page
+  function automatic logic reaches(input logic [SDC_W-1:0] cmd, input logic virt,
+                                   input logic [VMID_W-1:0] vmid, input logic [ASID_W-1:0] asid);
+    logic [SDT_W-1:0] kind;
+    logic same_vmid;
+    logic same_context;
+    logic same_asid;
+    kind = cmd[SDC_TYPE_LSB+:SDT_W];
+    same_vmid = vmid == cmd[SDC_VMID_LSB+:VMID_W];
+    same_context = virt == cmd[SDC_VIRT] && (!cmd[SDC_VIRT] || same_vmid);
+    same_asid = asid == cmd[SDC_ASID_LSB+:ASID_W];
+    if (kind == SDT_GLOBAL) return 1'b1;
+    if (G_STAGE != 0) return (kind == SDT_VMID && cmd[SDC_VIRT] && same_vmid) || (kind == SDT_GPA && same_vmid);
+    return same_context && (kind == SDT_ADDR || kind == SDT_VMID ||
+                            ((kind == SDT_ADDR_ASID || kind == SDT_ASID) && same_asid));
+  endfunction
 
   // Scope of the last command by the table of the interface specification.
   // An entry of level L keys the page number above its low 9*L bits.
@@ -90,9 +136,13 @@ module skh_wcache_array_chk #(
   assert property (inv_valid_i |=> left_over == '0)
   else $error("entries %h still in scope after the apply cycle", left_over);
 
-  // A fill requested up to the apply cycle never lands after it
+  // A fill of a context that the command reaches, requested up to the apply
+  // cycle, never lands after it
+  wire late_write_1 = wr_target_q != '0 && reaches(cmd_q, wr_virt_q, wr_vmid_q, wr_asid_q);
+  wire late_write_2 = wr_target_q != '0 && reaches(cmd_2q, wr_virt_q, wr_vmid_q, wr_asid_q);
+
   a_no_late_write :
-  assert property (inv_valid_i |=> wr_target_q == '0 ##1 wr_target_q == '0)
+  assert property (inv_valid_i |=> !late_write_1 ##1 !late_write_2)
   else $error("walk-cache write landed after the apply cycle");
 
   // The fill uses its compare as the target, which needs one tag an entry
@@ -100,8 +150,13 @@ module skh_wcache_array_chk #(
   assert property (fl_valid_i |-> $onehot0(fl_same))
   else $error("fill tag held by entries %h", fl_same);
 
+  // A lookup of a context that the command reaches, compared or selected in
+  // the apply cycle, misses
+  wire hit_over_1 = rsp_hit_o && reaches(cmd_q, lk_virt_2q, lk_vmid_2q, lk_asid_2q);
+  wire hit_over_2 = rsp_hit_o && reaches(cmd_2q, lk_virt_2q, lk_vmid_2q, lk_asid_2q);
+
   a_miss_over_apply :
-  assert property (inv_valid_i |=> !rsp_hit_o ##1 !rsp_hit_o)
+  assert property (inv_valid_i |=> !hit_over_1 ##1 !hit_over_2)
   else $error("walk-cache hit answered over an apply cycle");
 
 endmodule
@@ -121,6 +176,12 @@ bind skh_wcache_array skh_wcache_array_chk #(
     .key_q(key_q),
     .level_q(level_q),
     .wr_target_q(wr_target_q),
+    .lk_virt_i(lk_virt_i),
+    .lk_vmid_i(lk_vmid_i),
+    .lk_asid_i(lk_asid_i),
+    .wr_virt_q(wr_virt_q),
+    .wr_vmid_q(wr_vmid_q),
+    .wr_asid_q(wr_asid_q),
     .fl_valid_i(fl_valid_i),
     .fl_same(fl_same),
     .rsp_hit_o(rsp_hit_o)

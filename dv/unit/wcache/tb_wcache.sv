@@ -594,8 +594,10 @@ module tb_wcache;
     sweep("group sweep");
   endtask
 
-  // A lookup that meets an apply cycle misses, and so does a fill that does.
-  // The command matches no entry, so only the race can make the difference.
+  // A lookup that meets an apply cycle of a command reaching its context
+  // misses, and so does a fill that does. The near command reaches the
+  // context and matches no entry, so only the race can make the difference.
+  // The far command is of another context and changes nothing.
   bit race_seen;
   answer_t race_answer;
 
@@ -629,40 +631,56 @@ module tb_wcache;
 
   task automatic phase_apply_races();
     req_t r;
+    bit [SDC_W-1:0] cmd;
     bit [SDC_W-1:0] other;
+    bit [VPN_W-1:0] far_page;
     other = make_cmd(SDT_ASID, 1'b1, 14'h3FFF, 16'hBEEF, '0);
-    for (int delay = 0; delay < 5; delay++) begin
-      answer_t got;
-      shootdown(make_cmd(SDT_GLOBAL, 0, 0, 0, '0));
-      r = random_req(1'b0);
-      fill_one(0, r);
-      @(negedge clk);
-      race_seen = 1'b0;
-      drive_lookup(1, r);
-      race_cycles(delay, other, 1'b1, 1);
-      @(negedge clk);
-      if (!race_seen) fail("race lookup never answered");
-      got = race_answer;
-      if ((delay == 1 || delay == 2) && got.hit) begin
-        fail($sformatf("hit across an apply %0d cycles after the take", delay));
+    for (int near = 0; near < 2; near++) begin
+      for (int delay = 0; delay < 5; delay++) begin
+        answer_t got;
+        bit killed;
+        shootdown(make_cmd(SDT_GLOBAL, 0, 0, 0, '0));
+        r = random_req(1'b0);
+        far_page = r.key;
+        far_page[36] = 1'b1;
+        cmd = near ? make_cmd(SDT_ADDR_ASID, r.virt, r.vmid, r.asid, far_page) : other;
+        fill_one(0, r);
+        @(negedge clk);
+        race_seen = 1'b0;
+        drive_lookup(1, r);
+        race_cycles(delay, cmd, 1'b1, 1);
+        @(negedge clk);
+        if (!race_seen) fail("race lookup never answered");
+        got = race_answer;
+        killed = near && (delay == 1 || delay == 2);
+        if (killed && got.hit) begin
+          fail($sformatf("hit across an apply %0d cycles after the take", delay));
+        end
+        if (!killed && !got.hit) begin
+          fail($sformatf("miss with an apply %0d cycles after the take, %s command", delay,
+                         near ? "near" : "far"));
+        end
+        repeat (3) @(negedge clk);
       end
-      if ((delay == 0 || delay >= 3) && !got.hit) begin
-        fail($sformatf("miss with an apply %0d cycles after the take", delay));
+      for (int delay = 0; delay < 5; delay++) begin
+        answer_t want;
+        bit dropped;
+        shootdown(make_cmd(SDT_GLOBAL, 0, 0, 0, '0));
+        r = random_req(1'b1);
+        far_page = r.key;
+        far_page[36] = 1'b1;
+        cmd = near ? make_cmd(SDT_GPA, 1'b1, r.vmid, '0, far_page) : other;
+        @(negedge clk);
+        drive_fill(2 % WALKERS, r);
+        race_cycles(delay, cmd, 1'b0, 2 % WALKERS);
+        repeat (2) @(negedge clk);
+        dropped = near && delay <= 2;
+        if (!dropped) model_fill(r);
+        want = model_lookup(r);
+        if (dropped && want.hit) fail("model holds a dropped fill");
+        lookup_check(0, r, $sformatf("fill with an apply %0d cycles after the take, %s command",
+                                     delay, near ? "near" : "far"));
       end
-      repeat (3) @(negedge clk);
-    end
-    for (int delay = 0; delay < 5; delay++) begin
-      answer_t want;
-      shootdown(make_cmd(SDT_GLOBAL, 0, 0, 0, '0));
-      r = random_req(1'b1);
-      @(negedge clk);
-      drive_fill(2 % WALKERS, r);
-      race_cycles(delay, other, 1'b0, 2 % WALKERS);
-      repeat (2) @(negedge clk);
-      if (delay >= 3) model_fill(r);
-      want = model_lookup(r);
-      if (delay <= 2 && want.hit) fail("model holds a dropped fill");
-      lookup_check(0, r, $sformatf("fill with an apply %0d cycles after the take", delay));
     end
   endtask
 
