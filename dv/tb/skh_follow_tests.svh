@@ -838,8 +838,11 @@ task automatic test_follow_reset();
   min_checks = 4 + 3;
 endtask
 
-// Walker maxima. Reads out at the home stand for walkers held, as in the
-// quota tests.
+// Walker maxima. A partition holds the walkers whose walks serve misses of
+// its cores, as the walker pool shows them to the register block's counters.
+// Reads out at the home no longer stand for walkers held here, because a
+// nested walk that finds its G-stage translations in the walk cache spends
+// long stretches between two reads.
 typedef struct {
   skh_guest guest;
   skh_space space;
@@ -851,7 +854,12 @@ walk_max_vm_t walk_max_vms[3];
 function automatic int walk_max_held(int vm);
   int held;
   held = 0;
-  foreach (walk_max_vms[vm].cores[i]) held += walk_reads_out[walk_max_vms[vm].cores[i]];
+  for (int w = 0; w < WALKERS; w++) begin
+    if (dut.walk_busy[w] !== 1'b1) continue;
+    foreach (walk_max_vms[vm].cores[i]) begin
+      if (int'(dut.walk_core[w*CORE_W+:CORE_W]) == walk_max_vms[vm].cores[i]) held++;
+    end
+  end
   return held;
 endfunction
 
@@ -1056,14 +1064,13 @@ task automatic test_walk_max_host();
 endtask
 
 // Partition 1 floods alone and takes the walkers, then its maximum is
-// written down to two while partition 2 starts. Reads out at the home never
-// exceed the walkers held, since nothing is cancelled here, so partition 1's
-// reads must never pass what it held at the write, and must stay at two or
-// below over the last 1,000 of 4,000 cycles while it still floods. Partition
-// 2 takes the freed walkers, and partition 1 grows again once its maximum is
-// raised back to WALKERS. A walker can be between two reads for a while in a
-// nested walk, so what a partition holds is taken as the most reads it had out
-// in the last 64 cycles.
+// written down to two while partition 2 starts. Nothing is cancelled here, so
+// partition 1 must never hold more walkers than it held at the write, and must
+// hold two or fewer over the last 1,000 of 4,000 cycles while it still floods.
+// Partition 2 takes the freed walkers, and partition 1 grows again once its
+// maximum is raised back to WALKERS. A walk judged before the write can still
+// start just after it, so what partition 1 held at the write is taken as the
+// most it held in the last 64 cycles.
 task automatic test_walk_max_lowered();
   int vm_cores[3][$];
   int window[$];
@@ -1109,7 +1116,7 @@ task automatic test_walk_max_lowered();
   wait_all_idle();
   $display("walker maximum lowered: partition 1 held %0d at the write, at most %0d after it and %0d over its last 1,000 cycles, partition 2 up to %0d, partition 1 up to %0d after raising it again",
            at_write, top_after, settled, top_other, regrow);
-  if (settled > 2) fail($sformatf("partition 1 still had %0d reads out 3,000 cycles after its maximum was lowered to 2", settled));
+  if (settled > 2) fail($sformatf("partition 1 still held %0d walkers 3,000 cycles after its maximum was lowered to 2", settled));
   if (top_other < WALKERS - 2) fail($sformatf("partition 2 held at most %0d walkers beside partition 1's two", top_other));
   if (regrow <= 2) fail("partition 1 did not grow past two walkers after its maximum was raised");
   min_checks = 4 * 60 + 4 * 30;
