@@ -27,7 +27,10 @@ eq_space := $(eq_empty) $(eq_empty)
 eq_comma := ,
 eq_list = [$(subst $(eq_space),$(eq_comma)$(eq_space),$(foreach item,$(1),'$(item)'))]
 
-# Job file, with the folders relative to the job's own
+# Job file, with the folders relative to the job's own, called as
+# $(call eq_job,unit,libraries,budget,reset input). A unit named with a reset
+# input is proved from the reset, held low for one cycle, so registers that
+# synthesis found constant after it need no partner.
 define eq_job
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -39,6 +42,8 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk']
+$(if $(4),reset: {'$(4)': 0})
+$(if $(4),reset_cycles: 1)
 hints: ['in/stages']
 report_json: 'report.json'
 log_file: 'proof.log'
