@@ -289,6 +289,7 @@ module skh_walk_engine (
 
   // Read batches: count_q reads are kept, and a batch re-reads them from
   // position 0 when the walk is stale, else issues only the next read.
+  // PTE addresses are 8-byte aligned, so the trail keeps bits 47:3 alone.
   reg     [      POS_W-1:0] count_q;
   reg     [      POS_W-1:0] issue_pos_q;
   reg                       batch_open_q;
@@ -298,7 +299,7 @@ module skh_walk_engine (
   reg                       s1_issued_q;
   reg     [      OUT_W-1:0] out_q;
   reg                       differ_q;
-  reg     [       PA_W-1:0] trail_addr_q                [0:TRAIL-1];
+  reg     [       PA_W-1:3] trail_addr_q                [0:TRAIL-1];
   reg     [PTE_VALUE_W-1:0] trail_pte_q                 [0:TRAIL-1];
 
   // Read slots
@@ -1199,7 +1200,7 @@ module skh_walk_engine (
       // An implicit access's table page first, else the PTE just checked
       if (ad_imp) begin
         ad_cur_q  <= 1'b0;
-        ad_addr_q <= trail_addr_q[imp_pos_q];
+        ad_addr_q <= {trail_addr_q[imp_pos_q], 3'b000};
         ad_old_q  <= trail_pte_q[imp_pos_q];
         ad_new_q  <= trail_pte_q[imp_pos_q] | ad_bits(1'b1, 1'b1);
         ad_pos_q  <= imp_pos_q;
@@ -1293,7 +1294,7 @@ module skh_walk_engine (
   // Read slots
   wire abandon = alloc_i || stale_restart || (state_q == ST_START);
   wire push_live = push && !abandon;
-  wire [PA_W-1:0] push_addr = issue_current ? addr_q : trail_addr_q[issue_pos_q];
+  wire [PA_W-1:0] push_addr = issue_current ? addr_q : {trail_addr_q[issue_pos_q], 3'b000};
 
   // Response, first cycle: slot and word
   wire [POS_W-1:0] rsp_pos = slot_pos_q[rsp_slot_i];
@@ -1421,7 +1422,7 @@ module skh_walk_engine (
       trail_pte_q[ad_pos_q] <= ad_new_q;
     end
     if (push_offered && issue_current) begin
-      trail_addr_q[count_q] <= addr_q;
+      trail_addr_q[count_q] <= addr_q[PA_W-1:3];
     end
     if (chk_live && chk_current && chk_beat_q) begin
       trail_pte_q[count_q] <= chk_word_q;
