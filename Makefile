@@ -152,12 +152,24 @@ PNR_PARAMS.skh_shoot := CORES=8
 PNR_PARAMS.skh_txctl := CORE_ID=0
 PNR_PARAMS.skh_l2tlb_bank := CORES=8 SETS=64
 
+# The walker pool is past 40,000 cells at any size, because its two walk-cache
+# arrays alone hold about 80,000, so we lay out a walker and the larger
+# (G-stage) array on their own.
+PNR_PARAMS.skh_walk_engine := CORES=8
+PNR_PARAMS.skh_wcache_array := G_STAGE=1 DATA_W=41 WALKER_W=3
+
+# Units whose equivalence is proved from the reset. Synthesis drops the
+# walker's address bits that stay 0 after reset (PTE addresses are 8-byte
+# aligned), so without the reset the reference may start in a state that the
+# routed netlist cannot reach.
+PNR_EQ_RESET.skh_walk_engine := rst_n
+
 # The memory port has some 8,800 pins, which need a larger die than its cells
 PNR_FLOW.skh_mport := CORE_UTILIZATION=30
 
 pnr: $(addprefix pnr.,$(PNR_UNITS))
 
-pnr-eq.%: export EQ_JOB = $(call eq_job,$*,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(PNR_EQ_BUDGET))
+pnr-eq.%: export EQ_JOB = $(call eq_job,$*,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(PNR_EQ_BUDGET),$(PNR_EQ_RESET.$*))
 
 pnr.%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
