@@ -1052,8 +1052,8 @@ the cores, one a cycle, with the issuer's core number as tag. The cycle in
 which a command is on the broadcast is its apply cycle. The walker pool
 registers the broadcast and applies each command one cycle later, in its own
 apply cycle. Every L1, the L2 and the walker pool take a new command every
-cycle, so the broadcast is never paced. The issuer is acknowledged in the cycle after the last target has
-answered.
+cycle, so the broadcast is never paced. The issuer is acknowledged in the
+cycle after the last target has answered.
 
 A command taken in cycle 0 while no other command waits goes through these
 cycles:
@@ -1145,8 +1145,8 @@ and does not watch the result for it. The walk re-reads instead, as a walk
 whose result was not yet offered does.
 
 From the first cycle a result is offered, the L2 watches it instead. A command
-applied from then (that cycle included) until the L2 answers the result, and matching the miss-queue
-entry by the rule of the L2 pipeline (the context, and the 1 GiB region for an
+applied from then (that cycle included) until the L2 answers the result, and
+matching the miss-queue entry by the rule of the L2 pipeline (the context, and the 1 GiB region for an
 address command), sends the entry back to waiting for a new walk, and the old
 result answers nobody. This holds for faults as well. So the L2 never answers a
 translation that a command applied up to its answer cycle could have reached,
@@ -1265,15 +1265,15 @@ superpage array cannot hit an entry of the command's contexts, and the number
 is handed out again only after the scrubber has cleared its entries. An
 address command reaches the superpage array through the probe and the banks
 through their probe of one row. The walk caches hold nothing in scope after
-the apply cycle and drop every fill that meets it. A covered walk fills
+the apply cycle and drop every fill of a context it reaches that meets it. A
+covered walk fills
 neither the walk caches nor the L2 until it has read its PTEs again after the
 apply cycle, and those reads go through walk caches that hold nothing in
 scope, so every PTE it then uses was read after the command. A result that a
 walker offered up to the L2's apply cycle is watched by the L2 for the
 command, and one first offered later comes from a walk that the walker pool
 has already marked, so the cycle between the two apply cycles leaves no gap.
-Every marked
-entry in scope raised the abort one cycle before the L1's answer, and the
+Every marked entry in scope raised the abort one cycle before the L1's answer, and the
 transaction controller takes it at that edge unless the transaction has
 already passed its commit decision, which is the case described under Service
 and acknowledge.
