@@ -255,3 +255,34 @@ Lookups in the abort cycle.
      - high
      - The L1 acts on the abort and active flags of a cycle only through registers. A lookup killed in its second cycle runs on, and its answer is cleared at the output, its miss buffer starts dead, or it is parked dead. Waiting misses are answered aborted from the next cycle, and a killed refill leaves its target entry invalid.
      - ``top_tx_random``, ``top_tx_tlb_capacity``, ``top_sd_tx_mark``, ``top_adtx_dead_walk``, ``top_pc_abort_same_edge`` and the other transactional top-level tests, with the L1 checker's mark and victim assertions on kept refills, and ``top_tx_abort_lookup_edge`` (a transactional lookup swept across an explicit ABORT)
+
+Walker pool apply cycle
+-----------------------
+
+This change was made while the RTL was built and has not been reviewed. The
+walker pool registers the shootdown broadcast at its edge, so the walkers and
+the walk caches apply each command one cycle after the L2 and answer two
+cycles after the broadcast, still before the L1s and the L2. The walk caches
+also stopped killing lookups and dropping fills of contexts that a command
+cannot reach. The rows give the cases behind both changes and how they are
+closed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - WP-1
+     - A walk that finished from PTEs read before a command offered its result for the first time in the walker pool's apply cycle. The L2 had applied the command a cycle earlier, before the offer, so it did not watch the result for it, and the walker only cleared fill. The old translation would have been answered and refilled into an L1 after its own apply cycle.
+     - high
+     - A walker never offers its result for the first time in a cycle whose command hits its walk. The walk re-reads its PTEs instead, as one not yet offered does, and a result offered earlier stays offered with fill clear while the L2 watches it.
+     - walker proof (``walk bounded``, property ``p_no_first_offer``) and the checker's ``a_stale_no_first_offer`` in every simulation; ``top_sd_types``, ``top_sd_random`` and ``top_sd_walk_after_ack`` with the scoreboard's check that no lookup accepted after an acknowledge returns the old translation
+   * - WP-2
+     - Once G-stage fills carried the G-stage mode, a nested walk of one VM found most of its G-stage translations in the cache, and every shootdown of another VM made the walk's lookups in its apply cycle miss and its fills drop. VM B's p99 rose 40.7% (280 to 394 cycles) under VM A's flood of commands in ``top_iso_target``, against the 25% target.
+     - high
+     - A command kills only lookups and drops only fills of a context it reaches (its scope without the address), as the interface specification already asked of shootdowns of another context.
+     - walk-cache proof (``wcache prove``) and checker on the narrowed properties; ``wcache`` unit bench races with a command that reaches the context and one that does not; ``top_iso_target`` (VM B p99 280 cycles idle, 240 cycles under VM A's flood)

@@ -61,6 +61,7 @@ module skh_walk_engine (
     g_rsp_perm_i,
     fl_valid_o,
     fl_gstage_o,
+    fl_sv48_o,
     fl_key_o,
     fl_level_o,
     fl_leaf_o,
@@ -107,6 +108,8 @@ module skh_walk_engine (
   localparam LVL_W = 2;
   localparam PERM_W = 5;
   localparam ACCMASK_W = ACC_FETCH + 1;
+
+  `include "skh_level_mask.vh"
 
   // Bits of a G-stage leaf's permission field
   localparam PERM_READ = 0;
@@ -175,6 +178,7 @@ module skh_walk_engine (
   // Walk-cache fills
   output wire fl_valid_o;
   output wire fl_gstage_o;
+  output wire fl_sv48_o;
   output wire [VPN_W-1:0] fl_key_o;
   output wire [LVL_W-1:0] fl_level_o;
   output wire fl_leaf_o;
@@ -285,6 +289,7 @@ module skh_walk_engine (
 
   // Read batches: count_q reads are kept, and a batch re-reads them from
   // position 0 when the walk is stale, else issues only the next read.
+  // PTE addresses are 8-byte aligned, so the trail keeps bits 47:3 alone.
   reg     [      POS_W-1:0] count_q;
   reg     [      POS_W-1:0] issue_pos_q;
   reg                       batch_open_q;
@@ -294,7 +299,7 @@ module skh_walk_engine (
   reg                       s1_issued_q;
   reg     [      OUT_W-1:0] out_q;
   reg                       differ_q;
-  reg     [       PA_W-1:0] trail_addr_q                [0:TRAIL-1];
+  reg     [       PA_W-1:3] trail_addr_q                [0:TRAIL-1];
   reg     [PTE_VALUE_W-1:0] trail_pte_q                 [0:TRAIL-1];
 
   // Read slots
@@ -327,6 +332,7 @@ module skh_walk_engine (
   // Pending walk-cache fill
   reg                       fl_valid_q;
   reg                       fl_gstage_q;
+  reg                       fl_sv48_q;
   reg     [      VPN_W-1:0] fl_key_q;
   reg     [      LVL_W-1:0] fl_level_q;
   reg                       fl_leaf_q;
@@ -334,6 +340,9 @@ module skh_walk_engine (
   reg                       fl_global_q;
   reg     [     PERM_W-1:0] fl_perm_q;
   reg                       fl_fresh_q;
+
+  // Result shown on the done port
+  reg                       offered_q;
 
   // A/D update in flight. imp_* is the G-stage leaf that translated the
   // address of the stage-1 PTE under check, with its place in the trail.
@@ -402,17 +411,6 @@ module skh_walk_engine (
     end
   endfunction
 
-  function [VPN_W-1:0] level_mask;
-    input [LVL_W-1:0] level;
-    begin
-      case (level)
-        2'd0: level_mask = {VPN_W{1'b1}};
-        2'd1: level_mask = {{(VPN_W - 9) {1'b1}}, 9'd0};
-        2'd2: level_mask = {{(VPN_W - 18) {1'b1}}, 18'd0};
-        default: level_mask = {{(VPN_W - 27) {1'b1}}, 27'd0};
-      endcase
-    end
-  endfunction
 
   // Context fields
   wire ld_virt = ld_ctx_i[CTX_VIRT];
@@ -1202,7 +1200,7 @@ module skh_walk_engine (
       // An implicit access's table page first, else the PTE just checked
       if (ad_imp) begin
         ad_cur_q  <= 1'b0;
-        ad_addr_q <= trail_addr_q[imp_pos_q];
+        ad_addr_q <= {trail_addr_q[imp_pos_q], 3'b000};
         ad_old_q  <= trail_pte_q[imp_pos_q];
         ad_new_q  <= trail_pte_q[imp_pos_q] | ad_bits(1'b1, 1'b1);
         ad_pos_q  <= imp_pos_q;
@@ -1253,6 +1251,7 @@ module skh_walk_engine (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fl_gstage_q <= 1'b0;
+      fl_sv48_q <= 1'b0;
       fl_key_q <= {VPN_W{1'b0}};
       fl_level_q <= {LVL_W{1'b0}};
       fl_leaf_q <= 1'b0;
@@ -1261,6 +1260,7 @@ module skh_walk_engine (
       fl_perm_q <= {PERM_W{1'b0}};
     end else if (s1_fill_shape) begin
       fl_gstage_q <= 1'b0;
+      fl_sv48_q <= s1_sv48_q;
       fl_key_q <= vpn_q;
       fl_level_q <= s1_level_q;
       fl_leaf_q <= 1'b0;
@@ -1269,6 +1269,7 @@ module skh_walk_engine (
       fl_perm_q <= {PERM_W{1'b0}};
     end else if (g_fill_shape) begin
       fl_gstage_q <= 1'b1;
+      fl_sv48_q <= g_sv48_q;
       fl_key_q <= gpa_q[GPA_W-1:12];
       fl_level_q <= g_level_q;
       fl_leaf_q <= pte_leaf;
@@ -1278,10 +1279,22 @@ module skh_walk_engine (
     end
   end
 
+  // Result offered and not taken. A result is never offered for the first
+  // time in a cycle whose command hits the walk, because the L2 saw that
+  // command a cycle earlier and does not watch the result for it. The walk
+  // re-reads instead, as one not yet offered does.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_q <= 1'b0;
+    end else begin
+      offered_q <= present_i && !done_i && !alloc_i;
+    end
+  end
+
   // Read slots
   wire abandon = alloc_i || stale_restart || (state_q == ST_START);
   wire push_live = push && !abandon;
-  wire [PA_W-1:0] push_addr = issue_current ? addr_q : trail_addr_q[issue_pos_q];
+  wire [PA_W-1:0] push_addr = issue_current ? addr_q : {trail_addr_q[issue_pos_q], 3'b000};
 
   // Response, first cycle: slot and word
   wire [POS_W-1:0] rsp_pos = slot_pos_q[rsp_slot_i];
@@ -1409,7 +1422,7 @@ module skh_walk_engine (
       trail_pte_q[ad_pos_q] <= ad_new_q;
     end
     if (push_offered && issue_current) begin
-      trail_addr_q[count_q] <= addr_q;
+      trail_addr_q[count_q] <= addr_q[PA_W-1:3];
     end
     if (chk_live && chk_current && chk_beat_q) begin
       trail_pte_q[count_q] <= chk_word_q;
@@ -1481,6 +1494,7 @@ module skh_walk_engine (
   assign lk_key_o = lk_gstage ? gpa_q[GPA_W-1:12] : vpn_q;
   assign fl_valid_o = fl_valid_q;
   assign fl_gstage_o = fl_gstage_q;
+  assign fl_sv48_o = fl_sv48_q;
   assign fl_key_o = fl_key_q;
   assign fl_level_o = fl_level_q;
   assign fl_leaf_o = fl_leaf_q;
@@ -1488,7 +1502,7 @@ module skh_walk_engine (
   assign fl_global_o = fl_global_q;
   assign fl_perm_o = fl_perm_q;
   assign fl_part_o = part_q;
-  assign done_valid_o = (state_q == ST_DONE);
+  assign done_valid_o = (state_q == ST_DONE) && !(inv_hit && !offered_q);
   assign done_entry_o = entry;
   assign done_fault_o = fault_q;
   assign done_gpa_o = (fault_q == FLT_NONE) ? {entry_gppn, 12'h000} : gpa_q[GPA_W-1:0];

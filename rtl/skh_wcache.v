@@ -59,6 +59,9 @@ module skh_wcache (
   localparam S1_DATA_W = GPPN_W + 1;
   localparam G_DATA_W = PPN_W + PERM_W;
 
+  `include "skh_level_mask.vh"
+  `include "skh_wcache_scope.vh"
+
   input wire clk;
   input wire rst_n;
 
@@ -279,8 +282,8 @@ module skh_wcache (
   end
 
   // Request registers
-  // A fill granted in an apply cycle is dropped, like one that reaches the
-  // array in a later apply cycle.
+  // A fill granted in an apply cycle of a command that reaches its context
+  // is dropped, like one that reaches the array in a later apply cycle.
   reg s1_lk_valid_q;
   reg g_lk_valid_q;
   reg [WALKER_W-1:0] s1_lk_walker_q;
@@ -312,18 +315,6 @@ module skh_wcache (
   reg [GROUPS-1:0] s1_fl_groups_q;
   reg [GROUPS-1:0] g_fl_groups_q;
 
-  // Fill keys are masked at their level here, off the array's compare
-  function [VPN_W-1:0] level_mask;
-    input [LVL_W-1:0] level;
-    begin
-      case (level)
-        2'd0: level_mask = {VPN_W{1'b1}};
-        2'd1: level_mask = {{(VPN_W - 9) {1'b1}}, 9'd0};
-        2'd2: level_mask = {{(VPN_W - 18) {1'b1}}, 18'd0};
-        default: level_mask = {{(VPN_W - 27) {1'b1}}, 27'd0};
-      endcase
-    end
-  endfunction
 
   wire [GROUPS-1:0] s1_fl_groups = cfg_i[CFG_PM_LSB+s1_fl_part*PM_W+PM_WC_LSB+:GROUPS];
   wire [GROUPS-1:0] g_fl_groups = cfg_i[CFG_PM_LSB+g_fl_part*PM_W+PM_WC_LSB+:GROUPS];
@@ -372,8 +363,10 @@ module skh_wcache (
       g_lk_sv48_q <= g_lk_sv48;
       s1_lk_key_q <= s1_lk_key;
       g_lk_key_q <= g_lk_key;
-      s1_fl_valid_q <= (|s1_fl_req) && !inv_valid_i;
-      g_fl_valid_q <= (|g_fl_req) && !inv_valid_i;
+      s1_fl_valid_q <= (|s1_fl_req) &&
+          !(inv_valid_i && command_reaches(1'b0, inv_cmd_i, s1_fl_virt, s1_fl_vmid, s1_fl_asid));
+      g_fl_valid_q <= (|g_fl_req) &&
+          !(inv_valid_i && command_reaches(1'b1, inv_cmd_i, 1'b1, g_fl_vmid, {ASID_W{1'b0}}));
       s1_fl_virt_q <= s1_fl_virt;
       s1_fl_vmid_q <= s1_fl_vmid;
       g_fl_vmid_q <= g_fl_vmid;
