@@ -73,6 +73,7 @@ module skh_l2tlb #(
   localparam NUMS = 1 << CTXN_W;
   localparam WAY_IDX_W = $clog2(L2_WAYS);
   localparam PAGE_OFS_W = 12;
+  localparam REGION_LSB = 18;
   localparam ACC_KINDS = 3;
 
   input wire clk;
@@ -275,7 +276,11 @@ module skh_l2tlb #(
   assign l1_req_ready_o = l2_accept & ~rp_sel & ~fq_sel;
   wire fq_issue = |(l2_accept & fq_sel);
 
-  // Granted request per lane
+  // Stale mark of every core's request, set below
+  wire [CORES-1:0] req_stale;
+
+  // Granted request per lane. A lane grants at most one core, so we OR the
+  // granted fields rather than build a priority chain.
   reg [LANES-1:0] s0_valid;
   reg [LANES*CORE_W-1:0] s0_core;
   reg [LANES*MISS_ID_W-1:0] s0_id;
@@ -289,6 +294,7 @@ module skh_l2tlb #(
   reg [LANES-1:0] s0_s1en;
   reg [LANES-1:0] s0_replay;
   reg [LANES-1:0] s0_dead;
+  reg [LANES-1:0] s0_stale;
   reg [LANES-1:0] s0_follow;
   reg [LANES-1:0] s0_hit_a;
   reg [LANES*CTXN_W-1:0] s0_num_a;
@@ -309,6 +315,7 @@ module skh_l2tlb #(
     s0_s1en = {LANES{1'b0}};
     s0_replay = {LANES{1'b0}};
     s0_dead = {LANES{1'b0}};
+    s0_stale = {LANES{1'b0}};
     s0_follow = {LANES{1'b0}};
     s0_hit_a = {LANES{1'b0}};
     s0_num_a = {LANES * CTXN_W{1'b0}};
@@ -318,23 +325,25 @@ module skh_l2tlb #(
       for (c = 0; c < CORES; c = c + 1) begin
         if (l2_gnt[l][c]) begin
           s0_valid[l] = 1'b1;
-          s0_core[l*CORE_W+:CORE_W] = c[CORE_W-1:0];
-          s0_id[l*MISS_ID_W+:MISS_ID_W] = l2_req_id[c*MISS_ID_W+:MISS_ID_W];
-          s0_acc[l*ACC_W+:ACC_W] = l2_req_acc[c*ACC_W+:ACC_W];
-          s0_tx[l] = l2_req_tx[c];
-          s0_vpn[l*VPN_W+:VPN_W] = l2_req_vpn[c*VPN_W+:VPN_W];
-          s0_ctx[l*CTX_W+:CTX_W] = l2_req_ctx[c*CTX_W+:CTX_W];
-          s0_virt[l] = l2_req_virt[c];
-          s0_vmid[l*VMID_W+:VMID_W] = l2_req_vmid[c*VMID_W+:VMID_W];
-          s0_asid[l*ASID_W+:ASID_W] = l2_req_asid[c*ASID_W+:ASID_W];
-          s0_s1en[l] = l2_req_s1en[c];
-          s0_replay[l] = rp_sel[c] && !fq_sel[c];
-          s0_dead[l] = fq_sel[c] ? fq_dead : (rp_sel[c] && rp_dead[c]);
-          s0_follow[l] = fq_sel[c];
-          s0_hit_a[l] = ct_hit_a[c];
-          s0_num_a[l*CTXN_W+:CTXN_W] = ct_num_a[c*CTXN_W+:CTXN_W];
-          s0_hit_g[l] = ct_hit_g[c];
-          s0_num_g[l*CTXN_W+:CTXN_W] = ct_num_g[c*CTXN_W+:CTXN_W];
+          s0_core[l*CORE_W+:CORE_W] = s0_core[l*CORE_W+:CORE_W] | c[CORE_W-1:0];
+          s0_id[l*MISS_ID_W+:MISS_ID_W] = s0_id[l*MISS_ID_W+:MISS_ID_W] |
+              l2_req_id[c*MISS_ID_W+:MISS_ID_W];
+          s0_acc[l*ACC_W+:ACC_W] = s0_acc[l*ACC_W+:ACC_W] | l2_req_acc[c*ACC_W+:ACC_W];
+          s0_tx[l] = s0_tx[l] | l2_req_tx[c];
+          s0_vpn[l*VPN_W+:VPN_W] = s0_vpn[l*VPN_W+:VPN_W] | l2_req_vpn[c*VPN_W+:VPN_W];
+          s0_ctx[l*CTX_W+:CTX_W] = s0_ctx[l*CTX_W+:CTX_W] | l2_req_ctx[c*CTX_W+:CTX_W];
+          s0_virt[l] = s0_virt[l] | l2_req_virt[c];
+          s0_vmid[l*VMID_W+:VMID_W] = s0_vmid[l*VMID_W+:VMID_W] | l2_req_vmid[c*VMID_W+:VMID_W];
+          s0_asid[l*ASID_W+:ASID_W] = s0_asid[l*ASID_W+:ASID_W] | l2_req_asid[c*ASID_W+:ASID_W];
+          s0_s1en[l] = s0_s1en[l] | l2_req_s1en[c];
+          s0_replay[l] = s0_replay[l] | (rp_sel[c] && !fq_sel[c]);
+          s0_dead[l] = s0_dead[l] | (fq_sel[c] ? fq_dead : (rp_sel[c] && rp_dead[c]));
+          s0_stale[l] = s0_stale[l] | req_stale[c];
+          s0_follow[l] = s0_follow[l] | fq_sel[c];
+          s0_hit_a[l] = s0_hit_a[l] | ct_hit_a[c];
+          s0_num_a[l*CTXN_W+:CTXN_W] = s0_num_a[l*CTXN_W+:CTXN_W] | ct_num_a[c*CTXN_W+:CTXN_W];
+          s0_hit_g[l] = s0_hit_g[l] | ct_hit_g[c];
+          s0_num_g[l*CTXN_W+:CTXN_W] = s0_num_g[l*CTXN_W+:CTXN_W] | ct_num_g[c*CTXN_W+:CTXN_W];
         end
       end
     end
@@ -383,6 +392,37 @@ module skh_l2tlb #(
 
   assign inv_done_o = p3_valid_q;
   assign inv_done_tag_o = p3_tag_q;
+
+  // Each core's request is matched against this cycle's command and the last
+  // one ahead of the grant, which comes late, and the lane takes the result
+  // of the core it grants.
+  generate
+    for (core = 0; core < CORES; core = core + 1) begin : g_req_stale
+      wire match_now;
+      wire match_p1;
+      wire [VPN_W-REGION_LSB-1:0] region = l2_req_vpn[core*VPN_W+REGION_LSB+:VPN_W-REGION_LSB];
+
+      skh_l2tlb_sdmatch u_match_now (
+          .cmd_i(inv_cmd_i),
+          .virt_i(l2_req_virt[core]),
+          .vmid_i(l2_req_vmid[core*VMID_W+:VMID_W]),
+          .asid_i(l2_req_asid[core*ASID_W+:ASID_W]),
+          .region_i(region),
+          .match_o(match_now)
+      );
+
+      skh_l2tlb_sdmatch u_match_p1 (
+          .cmd_i(p1_cmd_q),
+          .virt_i(l2_req_virt[core]),
+          .vmid_i(l2_req_vmid[core*VMID_W+:VMID_W]),
+          .asid_i(l2_req_asid[core*ASID_W+:ASID_W]),
+          .region_i(region),
+          .match_o(match_p1)
+      );
+
+      assign req_stale[core] = (inv_valid_i && match_now) || (p1_valid_q && match_p1);
+    end
+  endgenerate
 
   wire [LANES-1:0] pr_rd;
   wire [LANES-1:0] pr_cmp;
@@ -622,8 +662,7 @@ module skh_l2tlb #(
           .sp_gppn_i(sp_rs_gppn[lane*GPPN_W+:GPPN_W]),
           .inv_valid_i(inv_valid_i),
           .inv_cmd_i(inv_cmd_i),
-          .p1_valid_i(p1_valid_q),
-          .p1_cmd_i(p1_cmd_q),
+          .s0_stale_i(s0_stale[lane]),
           .pr_rd_i(pr_rd[lane]),
           .pr_cmp_i(pr_cmp[lane]),
           .pr_rd_set_i(p1_vpn[BANK_W+:SET_W]),
@@ -858,6 +897,7 @@ module skh_l2tlb #(
       .clk(clk),
       .rst_n(rst_n),
       .lane_core_i(s5_core_q),
+      .lane_miss_i(s5_miss_q),
       .park_valid_i(mq_park),
       .park_id_i(s5_id_q),
       .park_acc_i(s5_acc_q),

@@ -39,8 +39,7 @@ module skh_l2tlb_bank #(
     sp_gppn_i,
     inv_valid_i,
     inv_cmd_i,
-    p1_valid_i,
-    p1_cmd_i,
+    s0_stale_i,
     pr_rd_i,
     pr_cmp_i,
     pr_rd_set_i,
@@ -124,8 +123,7 @@ module skh_l2tlb_bank #(
   // Shootdown
   input wire inv_valid_i;
   input wire [SDC_W-1:0] inv_cmd_i;
-  input wire p1_valid_i;
-  input wire [SDC_W-1:0] p1_cmd_i;
+  input wire s0_stale_i;
   input wire pr_rd_i;
   input wire pr_cmp_i;
   input wire [SET_W-1:0] pr_rd_set_i;
@@ -210,25 +208,7 @@ module skh_l2tlb_bank #(
   reg s4_hit_q;
 
   // Shootdown matches
-  wire s0_match_now, s0_match_p1, s1_match, s2_match, s3_match, s4_match;
-
-  skh_l2tlb_sdmatch u_match_s0 (
-      .cmd_i(inv_cmd_i),
-      .virt_i(s0_virt_i),
-      .vmid_i(s0_vmid_i),
-      .asid_i(s0_asid_i),
-      .region_i(s0_vpn_i[VPN_W-1:REGION_LSB]),
-      .match_o(s0_match_now)
-  );
-
-  skh_l2tlb_sdmatch u_match_p1 (
-      .cmd_i(p1_cmd_i),
-      .virt_i(s0_virt_i),
-      .vmid_i(s0_vmid_i),
-      .asid_i(s0_asid_i),
-      .region_i(s0_vpn_i[VPN_W-1:REGION_LSB]),
-      .match_o(s0_match_p1)
-  );
+  wire s1_match, s2_match, s3_match, s4_match;
 
   skh_l2tlb_sdmatch u_match_s1 (
       .cmd_i(inv_cmd_i),
@@ -266,7 +246,6 @@ module skh_l2tlb_bank #(
       .match_o(s4_match)
   );
 
-  wire s0_stale = (inv_valid_i && s0_match_now) || (p1_valid_i && s0_match_p1);
   wire s1_stale = s1_stale_q || (inv_valid_i && s1_match);
   wire s2_stale = s2_stale_q || (inv_valid_i && s2_match);
   wire s3_stale = s3_stale_q || (inv_valid_i && s3_match);
@@ -510,7 +489,7 @@ module skh_l2tlb_bank #(
     s1_num_a_q <= s0_num_a_i;
     s1_hit_g_q <= s0_hit_g_i;
     s1_num_g_q <= s0_num_g_i;
-    s1_stale_q <= s0_stale;
+    s1_stale_q <= s0_stale_i;
     s1_dead_q <= s0_dead;
     s1_replay_q <= s0_replay_i;
 

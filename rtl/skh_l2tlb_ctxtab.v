@@ -74,6 +74,33 @@ module skh_l2tlb_ctxtab #(
   integer l;
   integer n;
 
+  // Lowest set bit, by a prefix OR in log steps
+  function automatic [NUMS-1:0] first_number;
+    input [NUMS-1:0] pool;
+    reg [NUMS-1:0] below;
+    integer step;
+    begin
+      below = pool << 1;
+      for (step = 1; step < NUMS; step = step * 2) begin
+        below = below | (below << step);
+      end
+      first_number = pool & ~below;
+    end
+  endfunction
+
+  function automatic [CTXT_ENTRIES-1:0] first_entry;
+    input [CTXT_ENTRIES-1:0] pool;
+    reg [CTXT_ENTRIES-1:0] below;
+    integer step;
+    begin
+      below = pool << 1;
+      for (step = 1; step < CTXT_ENTRIES; step = step * 2) begin
+        below = below | (below << step);
+      end
+      first_entry = pool & ~below;
+    end
+  endfunction
+
   // Table entries
   reg [CTXT_ENTRIES-1:0] ent_valid_q;
   reg [CTXT_ENTRIES-1:0] ent_ref_q;
@@ -123,31 +150,53 @@ module skh_l2tlb_ctxtab #(
     end
   end
 
-  // Lookup search
+  // Number bits of every entry, so each search ends in an OR over entries
+  reg [CTXT_ENTRIES-1:0] num_bit[0:CTXN_W-1];
+  integer b;
+
+  always @(*) begin
+    for (b = 0; b < CTXN_W; b = b + 1) begin
+      for (e = 0; e < CTXT_ENTRIES; e = e + 1) begin
+        num_bit[b][e] = ent_num_q[e][b];
+      end
+    end
+  end
+
+  // Lookup search. Each entry's reference bit is set a cycle after its hit,
+  // which keeps the search off the path into the entry state.
+  reg [CTXT_ENTRIES-1:0] lk_match_a[0:PORTS-1];
+  reg [CTXT_ENTRIES-1:0] lk_match_g[0:PORTS-1];
   reg [CTXT_ENTRIES-1:0] lk_touch;
+  reg [CTXT_ENTRIES-1:0] lk_touch_q;
   reg key_match;
 
   always @(*) begin
-    lk_hit_a_o = {PORTS{1'b0}};
-    lk_hit_g_o = {PORTS{1'b0}};
-    lk_num_a_o = {PORTS * CTXN_W{1'b0}};
-    lk_num_g_o = {PORTS * CTXN_W{1'b0}};
-    lk_touch   = {CTXT_ENTRIES{1'b0}};
+    lk_touch = {CTXT_ENTRIES{1'b0}};
     for (l = 0; l < PORTS; l = l + 1) begin
       for (e = 0; e < CTXT_ENTRIES; e = e + 1) begin
         key_match = ent_valid_q[e] && (ent_virt_q[e] == lk_virt_i[l]) &&
             (ent_vmid_q[e] == lk_vmid_i[l*VMID_W+:VMID_W]);
-        if (key_match && !ent_global_q[e] && (ent_asid_q[e] == lk_asid_i[l*ASID_W+:ASID_W])) begin
-          lk_hit_a_o[l] = 1'b1;
-          lk_num_a_o[l*CTXN_W+:CTXN_W] = lk_num_a_o[l*CTXN_W+:CTXN_W] | ent_num_q[e];
-          lk_touch[e] = lk_touch[e] | lk_valid_i[l];
-        end
-        if (key_match && ent_global_q[e]) begin
-          lk_hit_g_o[l] = 1'b1;
-          lk_num_g_o[l*CTXN_W+:CTXN_W] = lk_num_g_o[l*CTXN_W+:CTXN_W] | ent_num_q[e];
-          lk_touch[e] = lk_touch[e] | lk_valid_i[l];
-        end
+        lk_match_a[l][e] = key_match && !ent_global_q[e] &&
+            (ent_asid_q[e] == lk_asid_i[l*ASID_W+:ASID_W]);
+        lk_match_g[l][e] = key_match && ent_global_q[e];
       end
+      lk_hit_a_o[l] = |lk_match_a[l];
+      lk_hit_g_o[l] = |lk_match_g[l];
+      for (b = 0; b < CTXN_W; b = b + 1) begin
+        lk_num_a_o[l*CTXN_W+b] = |(lk_match_a[l] & num_bit[b]);
+        lk_num_g_o[l*CTXN_W+b] = |(lk_match_g[l] & num_bit[b]);
+      end
+      if (lk_valid_i[l]) begin
+        lk_touch = lk_touch | lk_match_a[l] | lk_match_g[l];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_touch_q <= {CTXT_ENTRIES{1'b0}};
+    end else begin
+      lk_touch_q <= lk_touch;
     end
   end
 
@@ -156,14 +205,13 @@ module skh_l2tlb_ctxtab #(
   reg [CTXN_W-1:0] fl_found_num;
 
   always @(*) begin
-    fl_found_num = {CTXN_W{1'b0}};
     for (e = 0; e < CTXT_ENTRIES; e = e + 1) begin
       fl_match[e] = ent_valid_q[e] && (ent_global_q[e] == fl_global_i) &&
           (ent_virt_q[e] == fl_virt_i) && (ent_vmid_q[e] == fl_vmid_i) &&
           (fl_global_i || (ent_asid_q[e] == fl_asid_i));
-      if (fl_match[e]) begin
-        fl_found_num = fl_found_num | ent_num_q[e];
-      end
+    end
+    for (b = 0; b < CTXN_W; b = b + 1) begin
+      fl_found_num[b] = |(fl_match & num_bit[b]);
     end
   end
 
@@ -187,43 +235,50 @@ module skh_l2tlb_ctxtab #(
       victim_pool = allowed;
       sweep = 1'b1;
     end
-    victim = victim_pool & (~victim_pool + {{(CTXT_ENTRIES - 1) {1'b0}}, 1'b1});
+    victim = first_entry(victim_pool);
   end
 
   // Free number, and the next retired number to scrub. The scrub is sent
   // from a register, so the banks compare a registered number with every
   // entry. A number stays retired until the cycle its scrub is sent, and the
-  // one being sent is not picked again.
+  // one being sent is not picked again. We keep the number being sent in
+  // one-hot form as well, so the pick loop has no decoder in it.
   reg scrub_valid_q;
   reg [CTXN_W-1:0] scrub_num_q;
+  reg [NUMS-1:0] scrub_onehot_q;
   reg [NUMS-1:0] free_pool;
   reg [NUMS-1:0] scrub_pool;
+  reg [NUMS-1:0] free_first;
+  reg [NUMS-1:0] scrub_first;
   reg [CTXN_W-1:0] free_num;
   reg [CTXN_W-1:0] retired_num;
 
   always @(*) begin
     free_pool = ~live_q & ~retired_q;
-    scrub_pool = retired_q;
-    if (scrub_valid_q) begin
-      scrub_pool[scrub_num_q] = 1'b0;
-    end
+    scrub_pool = retired_q & ~scrub_onehot_q;
+    free_first = first_number(free_pool);
+    scrub_first = first_number(scrub_pool);
     free_num = {CTXN_W{1'b0}};
     retired_num = {CTXN_W{1'b0}};
-    for (n = NUMS - 1; n >= 0; n = n - 1) begin
-      if (free_pool[n]) begin
-        free_num = n[CTXN_W-1:0];
+    for (n = 0; n < NUMS; n = n + 1) begin
+      if (free_first[n]) begin
+        free_num = free_num | n[CTXN_W-1:0];
       end
-      if (scrub_pool[n]) begin
-        retired_num = n[CTXN_W-1:0];
+      if (scrub_first[n]) begin
+        retired_num = retired_num | n[CTXN_W-1:0];
       end
     end
   end
 
+  // A global command clears every number and entry in its cycle, so only the
+  // fill's answer waits for it, and the state below uses fl_take.
   wire fl_found;
+  wire fl_take;
   wire fl_alloc;
 
   assign fl_found = |fl_match;
-  assign fl_alloc = fl_valid_i && !fl_found && (|allowed) && (|free_pool) && !cmd_global;
+  assign fl_take = fl_valid_i && !fl_found && (|allowed) && (|free_pool);
+  assign fl_alloc = fl_take && !cmd_global;
   assign fl_ok_o = fl_found || fl_alloc;
   assign fl_num_o = fl_found ? fl_found_num : free_num;
 
@@ -231,33 +286,33 @@ module skh_l2tlb_ctxtab #(
   assign scrub_num_o = scrub_num_q;
   assign live_o = live_q;
 
-  // Next number state
+  // Next number state. Each number takes an OR over the entries that hold
+  // it, so retirement by 64 entries is a tree rather than a chain, and the
+  // command's valid joins at the end.
+  reg [CTXT_ENTRIES-1:0] owner[0:NUMS-1];
+  reg [NUMS-1:0] matched;
+  reg [NUMS-1:0] evicted;
+  reg [NUMS-1:0] dropped;
   reg [NUMS-1:0] live_next;
   reg [NUMS-1:0] retired_next;
   reg [NUMS-1:0] scope_next;
 
   always @(*) begin
-    live_next = live_q;
-    retired_next = retired_q;
-    scope_next = {NUMS{1'b0}};
-    if (scrub_valid_q) begin
-      retired_next[scrub_num_q] = 1'b0;
-    end
     for (e = 0; e < CTXT_ENTRIES; e = e + 1) begin
-      if (cmd_retires && cmd_match[e]) begin
-        live_next[ent_num_q[e]] = 1'b0;
-        retired_next[ent_num_q[e]] = 1'b1;
-      end
-      if (cmd_addr && cmd_match[e]) begin
-        scope_next[ent_num_q[e]] = 1'b1;
-      end
-      if (fl_alloc && victim[e] && ent_valid_q[e]) begin
-        live_next[ent_num_q[e]] = 1'b0;
-        retired_next[ent_num_q[e]] = 1'b1;
+      for (n = 0; n < NUMS; n = n + 1) begin
+        owner[n][e] = (ent_num_q[e] == n[CTXN_W-1:0]);
       end
     end
-    if (fl_alloc) begin
-      live_next[free_num] = 1'b1;
+    for (n = 0; n < NUMS; n = n + 1) begin
+      matched[n] = |(cmd_match & owner[n]);
+      evicted[n] = |(victim & ent_valid_q & owner[n]);
+    end
+    dropped = ({NUMS{cmd_retires}} & matched) | ({NUMS{fl_take}} & evicted);
+    live_next = live_q & ~dropped;
+    retired_next = (retired_q & ~scrub_onehot_q) | dropped;
+    scope_next = {NUMS{cmd_addr}} & matched;
+    if (fl_take) begin
+      live_next = live_next | free_first;
     end
     if (cmd_global) begin
       live_next = {NUMS{1'b0}};
@@ -275,27 +330,29 @@ module skh_l2tlb_ctxtab #(
       scope_o <= {NUMS{1'b0}};
       scrub_valid_q <= 1'b0;
       scrub_num_q <= {CTXN_W{1'b0}};
+      scrub_onehot_q <= {NUMS{1'b0}};
     end else begin
       live_q <= live_next;
       retired_q <= retired_next;
       scope_o <= scope_next;
       scrub_valid_q <= (|scrub_pool) && !cmd_global;
       scrub_num_q <= retired_num;
+      scrub_onehot_q <= cmd_global ? {NUMS{1'b0}} : scrub_first;
       if (cmd_global) begin
         ent_valid_q <= {CTXT_ENTRIES{1'b0}};
         ent_ref_q   <= {CTXT_ENTRIES{1'b0}};
       end else begin
         for (e = 0; e < CTXT_ENTRIES; e = e + 1) begin
-          if (fl_alloc && victim[e]) begin
+          if (fl_take && victim[e]) begin
             ent_valid_q[e] <= 1'b1;
             ent_ref_q[e]   <= 1'b1;
           end else begin
             if (cmd_retires && cmd_match[e]) begin
               ent_valid_q[e] <= 1'b0;
             end
-            if (fl_alloc && sweep && allowed[e]) begin
+            if (fl_take && sweep && allowed[e]) begin
               ent_ref_q[e] <= 1'b0;
-            end else if (lk_touch[e] || (fl_valid_i && fl_match[e])) begin
+            end else if (lk_touch_q[e] || (fl_valid_i && fl_match[e])) begin
               ent_ref_q[e] <= 1'b1;
             end
           end
@@ -307,7 +364,7 @@ module skh_l2tlb_ctxtab #(
   // Entry keys
   always @(posedge clk) begin
     for (e = 0; e < CTXT_ENTRIES; e = e + 1) begin
-      if (fl_alloc && victim[e]) begin
+      if (fl_take && victim[e]) begin
         ent_global_q[e] <= fl_global_i;
         ent_virt_q[e] <= fl_virt_i;
         ent_vmid_q[e] <= fl_vmid_i;

@@ -390,15 +390,17 @@ module skh_l2tlb_mq #(
   end
 
   // Leader events. Entries following a leader that filled the L2 look it up;
-  // any other end of the leader's walk sends them to wait for a walker.
-  reg [MQ_ENTRIES-1:0] lead_look;
-  reg [MQ_ENTRIES-1:0] lead_wait;
+  // any other end of the leader's walk sends them to wait for a walker. Each
+  // follower compares its leader with the done port from registers, so the
+  // late answer only picks between the two.
+  wire dn_filled = dn_answer_o && dn_fillable;
+  reg [MQ_ENTRIES-1:0] lead_done;
+  reg [MQ_ENTRIES-1:0] lead_requeue;
 
   always @(*) begin
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-      lead_look[e] = dn_valid_i && (dn_mq_i == e[MQ_W-1:0]) && dn_answer_o && dn_fillable;
-      lead_wait[e] = (dn_valid_i && (dn_mq_i == e[MQ_W-1:0]) && !(dn_answer_o && dn_fillable)) ||
-          (walk_requeue_i[e] && (state_q[e] == ST_WALK));
+      lead_done[e] = dn_valid_i && (dn_mq_i == lead_q[e]);
+      lead_requeue[e] = walk_requeue_i[e] && (state_q[e] == ST_WALK);
     end
   end
 
@@ -726,17 +728,27 @@ module skh_l2tlb_mq #(
   end
 
   // Held count after this cycle's allocations and answer. A core enters at
-  // most one lane a cycle, and the done port frees at most one entry.
+  // most one lane a cycle, and the done port frees at most one entry, so a
+  // count moves by one at most. Both neighbours are formed from the register
+  // and the late allocation and answer only choose between them.
+  reg [CORES-1:0] held_up;
+  reg [CORES-1:0] held_down;
+  reg [CNT_W-1:0] held_now;
+
   always @(*) begin
-    held_next = held_q;
     for (c = 0; c < CORES; c = c + 1) begin
+      held_up[c] = 1'b0;
       for (l = 0; l < LANES; l = l + 1) begin
-        if (allocs[l] && (al_core_i[l*CORE_W+:CORE_W] == c[CORE_W-1:0])) begin
-          held_next[c*CNT_W+:CNT_W] = held_next[c*CNT_W+:CNT_W] + CNT_ONE;
-        end
+        held_up[c] = held_up[c] | (allocs[l] && (al_core_i[l*CORE_W+:CORE_W] == c[CORE_W-1:0]));
       end
-      if (dn_answer_o && (dn_core == c[CORE_W-1:0])) begin
-        held_next[c*CNT_W+:CNT_W] = held_next[c*CNT_W+:CNT_W] - CNT_ONE;
+      held_down[c] = dn_answer_o && (dn_core == c[CORE_W-1:0]);
+      held_now = held_q[c*CNT_W+:CNT_W];
+      if (held_up[c] && !held_down[c]) begin
+        held_next[c*CNT_W+:CNT_W] = held_now + CNT_ONE;
+      end else if (held_down[c] && !held_up[c]) begin
+        held_next[c*CNT_W+:CNT_W] = held_now - CNT_ONE;
+      end else begin
+        held_next[c*CNT_W+:CNT_W] = held_now;
       end
     end
   end
@@ -802,9 +814,10 @@ module skh_l2tlb_mq #(
         // the token holder stops following, since the holder may retry the
         // snoop of the walk it follows.
         if (state_q[e] == ST_FOLLOW) begin
-          if (lead_look[lead_q[e]]) begin
+          if (lead_done[e] && dn_filled) begin
             state_q[e] <= (acc_q[e][ACC_STORE] && !acc_q[lead_q[e]][ACC_STORE]) ? ST_WAIT : ST_LOOK;
-          end else if (lead_wait[lead_q[e]] || (tx_q[e] && holder_any[core_q[e]])) begin
+          end else if ((lead_done[e] && !dn_filled) || lead_requeue[lead_q[e]] ||
+                       (tx_q[e] && holder_any[core_q[e]])) begin
             state_q[e] <= ST_WAIT;
           end
         end

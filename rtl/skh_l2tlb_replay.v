@@ -1,9 +1,9 @@
 // L2 TLB replay of parked misses
 // A lane miss that finds no miss-queue entry it may take is parked here, in a
-// per-core queue whose head sits in slot 0, and later goes back into its bank
-// lane as a fresh lookup. We send a core's head out only while the entries the
-// core holds plus its replays in flight stay under its cap, so a replay that
-// misses again always finds room. The queue is as deep as a core has miss ids.
+// per-core ring of slots, and later goes back into its bank lane as a fresh
+// lookup. We send a core's head out only while the entries the core holds
+// plus its replays in flight stay under its cap, so a replay that misses
+// again always finds room. The queue is as deep as a core has miss ids.
 // A parked miss is registered for a cycle before it joins the queue, so the
 // miss queue's allocation does not reach the slots in one cycle.
 module skh_l2tlb_replay #(
@@ -12,6 +12,7 @@ module skh_l2tlb_replay #(
     clk,
     rst_n,
     lane_core_i,
+    lane_miss_i,
     park_valid_i,
     park_id_i,
     park_acc_i,
@@ -37,6 +38,8 @@ module skh_l2tlb_replay #(
   localparam LANES = L2_BANKS;
   localparam SLOTS = MISS_IDS;
   localparam SLOT_CNT_W = $clog2(SLOTS + 1);
+  localparam SLOT_W = $clog2(SLOTS);
+  localparam [SLOT_W-1:0] LAST_SLOT = SLOTS - 1;
   localparam CNT_W = 5;
   localparam SUM_W = CNT_W + 1;
   localparam CAP_VALUE = MQ_ENTRIES / CORES;
@@ -48,6 +51,7 @@ module skh_l2tlb_replay #(
   // Lanes in the miss queue's second cycle, with misses to park and replays
   // leaving
   input wire [LANES*CORE_W-1:0] lane_core_i;
+  input wire [LANES-1:0] lane_miss_i;
   input wire [LANES-1:0] park_valid_i;
   input wire [LANES*MISS_ID_W-1:0] park_id_i;
   input wire [LANES*ACC_W-1:0] park_acc_i;
@@ -78,6 +82,8 @@ module skh_l2tlb_replay #(
     for (core = 0; core < CORES; core = core + 1) begin : g_core
       localparam [CORE_W-1:0] CORE_ID = core;
       reg sel_q;
+      reg [SLOT_W-1:0] head_q;
+      reg [SLOT_W-1:0] tail_q;
       reg [SLOT_CNT_W-1:0] count_q;
       reg [SLOT_CNT_W-1:0] flight_q;
       reg [SLOTS-1:0] dead_q;
@@ -87,7 +93,9 @@ module skh_l2tlb_replay #(
       reg [VPN_W-1:0] vpn_q[0:SLOTS-1];
       reg [CTX_W-1:0] ctx_q[0:SLOTS-1];
 
-      // This core's lane at S4, at most one a cycle
+      // This core's lane at S4, at most one a cycle. The payload is taken
+      // from the lane's miss and not its late park decision, which only sets
+      // push.
       reg park;
       reg back;
       reg [MISS_ID_W-1:0] park_id;
@@ -108,8 +116,8 @@ module skh_l2tlb_replay #(
         for (l = 0; l < LANES; l = l + 1) begin
           if (lane_core_i[l*CORE_W+:CORE_W] == CORE_ID) begin
             back = back | back_valid_i[l];
-            if (park_valid_i[l]) begin
-              park = 1'b1;
+            park = park | park_valid_i[l];
+            if (lane_miss_i[l]) begin
               park_id = park_id | park_id_i[l*MISS_ID_W+:MISS_ID_W];
               park_acc = park_acc | park_acc_i[l*ACC_W+:ACC_W];
               park_tx = park_tx | park_tx_i[l];
@@ -147,8 +155,15 @@ module skh_l2tlb_replay #(
         push_ctx <= park_ctx;
       end
 
-      // Pop shifts every slot down by one, and a push lands behind the last
+      // The head moves on a pop, and a push lands behind the last slot in
+      // use. The issue grant comes late in the cycle, so the slots never
+      // shift and it only steps the head.
       wire pop = issue_i[core];
+      wire [SLOT_W-1:0] head_step = (head_q == LAST_SLOT) ? {SLOT_W{1'b0}} :
+          head_q + {{(SLOT_W - 1) {1'b0}}, 1'b1};
+      wire [SLOT_W-1:0] head_next = pop ? head_step : head_q;
+      wire [SLOT_W-1:0] tail_step = (tail_q == LAST_SLOT) ? {SLOT_W{1'b0}} :
+          tail_q + {{(SLOT_W - 1) {1'b0}}, 1'b1};
       wire [SLOT_CNT_W-1:0] kept = count_q - {{(SLOT_CNT_W - 1) {1'b0}}, pop};
       wire [SLOT_CNT_W-1:0] count_next = kept + {{(SLOT_CNT_W - 1) {1'b0}}, push};
       wire [SLOT_CNT_W-1:0] flight_next = flight_q + {{(SLOT_CNT_W - 1) {1'b0}}, pop} -
@@ -159,18 +174,9 @@ module skh_l2tlb_replay #(
 
       always @(*) begin
         for (k = 0; k < SLOTS; k = k + 1) begin
-          if (pop && (k + 1 < SLOTS)) begin
-            dead_next[k] = dead_q[(k+1)%SLOTS];
-            tx_next[k]   = tx_q[(k+1)%SLOTS];
-          end else if (pop) begin
-            dead_next[k] = 1'b0;
-            tx_next[k]   = 1'b0;
-          end else begin
-            dead_next[k] = dead_q[k];
-            tx_next[k]   = tx_q[k];
-          end
-          dead_next[k] = dead_next[k] || (tx_next[k] && tx_abort_i[core]);
-          if (push && (kept == k[SLOT_CNT_W-1:0])) begin
+          dead_next[k] = dead_q[k] || (tx_q[k] && tx_abort_i[core]);
+          tx_next[k]   = tx_q[k];
+          if (push && (tail_q == k[SLOT_W-1:0])) begin
             dead_next[k] = push_tx && (push_dead || tx_abort_i[core]);
             tx_next[k]   = push_tx;
           end
@@ -182,16 +188,21 @@ module skh_l2tlb_replay #(
       // answers it as aborted.
       wire [SUM_W-1:0] reserved = {1'b0, count_i[core*CNT_W+:CNT_W]} +
           {{(SUM_W - SLOT_CNT_W) {1'b0}}, flight_q} + {{(SUM_W - 1) {1'b0}}, pop};
-      wire sel_next = (count_next != {SLOT_CNT_W{1'b0}}) && (dead_next[0] || (reserved < CORE_CAP));
+      wire sel_next = (count_next != {SLOT_CNT_W{1'b0}}) &&
+          (dead_next[head_next] || (reserved < CORE_CAP));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+          head_q <= {SLOT_W{1'b0}};
+          tail_q <= {SLOT_W{1'b0}};
           count_q <= {SLOT_CNT_W{1'b0}};
           flight_q <= {SLOT_CNT_W{1'b0}};
           dead_q <= {SLOTS{1'b0}};
           tx_q <= {SLOTS{1'b0}};
           sel_q <= 1'b0;
         end else begin
+          head_q <= head_next;
+          tail_q <= push ? tail_step : tail_q;
           count_q <= count_next;
           flight_q <= flight_next;
           dead_q <= dead_next;
@@ -202,31 +213,26 @@ module skh_l2tlb_replay #(
 
       // Slot payload
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-        localparam [SLOT_CNT_W-1:0] SLOT_ID = slot;
+        localparam [SLOT_W-1:0] SLOT_ID = slot;
 
         always @(posedge clk) begin
-          if (push && (kept == SLOT_ID)) begin
+          if (push && (tail_q == SLOT_ID)) begin
             id_q[slot]  <= push_id;
             acc_q[slot] <= push_acc;
             vpn_q[slot] <= push_vpn;
             ctx_q[slot] <= push_ctx;
-          end else if (pop && (slot + 1 < SLOTS)) begin
-            id_q[slot]  <= id_q[(slot+1)%SLOTS];
-            acc_q[slot] <= acc_q[(slot+1)%SLOTS];
-            vpn_q[slot] <= vpn_q[(slot+1)%SLOTS];
-            ctx_q[slot] <= ctx_q[(slot+1)%SLOTS];
           end
         end
       end
 
       assign sel_o[core] = sel_q;
       assign hold_o[core] = push || (count_q != {SLOT_CNT_W{1'b0}}) || (flight_q != {SLOT_CNT_W{1'b0}});
-      assign head_id_o[core*MISS_ID_W+:MISS_ID_W] = id_q[0];
-      assign head_acc_o[core*ACC_W+:ACC_W] = acc_q[0];
-      assign head_tx_o[core] = tx_q[0];
-      assign head_vpn_o[core*VPN_W+:VPN_W] = vpn_q[0];
-      assign head_ctx_o[core*CTX_W+:CTX_W] = ctx_q[0];
-      assign head_dead_o[core] = dead_q[0];
+      assign head_id_o[core*MISS_ID_W+:MISS_ID_W] = id_q[head_q];
+      assign head_acc_o[core*ACC_W+:ACC_W] = acc_q[head_q];
+      assign head_tx_o[core] = tx_q[head_q];
+      assign head_vpn_o[core*VPN_W+:VPN_W] = vpn_q[head_q];
+      assign head_ctx_o[core*CTX_W+:CTX_W] = ctx_q[head_q];
+      assign head_dead_o[core] = dead_q[head_q];
     end
   endgenerate
 

@@ -128,44 +128,70 @@ module skh_l2tlb_sparray (
     end
   end
 
+  // Lowest set bit, by a prefix OR in log steps
+  function automatic [L2_SP_ENTRIES-1:0] first_entry;
+    input [L2_SP_ENTRIES-1:0] pool;
+    reg [L2_SP_ENTRIES-1:0] below;
+    integer step;
+    begin
+      below = pool << 1;
+      for (step = 1; step < L2_SP_ENTRIES; step = step * 2) begin
+        below = below | (below << step);
+      end
+      first_entry = pool & ~below;
+    end
+  endfunction
+
+  // Page compare of the fill, one cycle early. The fill engine holds its
+  // entry from the context search to the write, and only it writes the array,
+  // so the compare made in the search cycle still holds when the fill comes.
+  reg [L2_SP_ENTRIES-1:0] same_vpn_q;
+
+  always @(posedge clk) begin
+    for (e = 0; e < L2_SP_ENTRIES; e = e + 1) begin
+      same_vpn_q[e] <= (entry_q[e][L1E_VPN_LSB+:VPN_W] == fl_entry_i[L1E_VPN_LSB+:VPN_W]) &&
+          (entry_q[e][L1E_SIZE_LSB+:PGSZ_W] == fl_entry_i[L1E_SIZE_LSB+:PGSZ_W]);
+    end
+  end
+
   // Fill slot: the same page of the same context, else a free entry, else the
-  // next entry from the rotating pointer, all inside the allowed groups
+  // next entry from the rotating pointer, all inside the allowed groups. The
+  // first of each pool is found in parallel, and only the same-page pool waits
+  // for the context number.
   reg [L2_SP_ENTRIES-1:0] allowed;
   reg [L2_SP_ENTRIES-1:0] same_page;
-  reg [L2_SP_ENTRIES-1:0] pool;
-  reg [L2_SP_ENTRIES-1:0] upper;
+  reg [L2_SP_ENTRIES-1:0] free;
+  reg [L2_SP_ENTRIES-1:0] later;
   reg [L2_SP_ENTRIES-1:0] slot;
   reg [SP_W-1:0] slot_index;
 
   always @(*) begin
     for (e = 0; e < L2_SP_ENTRIES; e = e + 1) begin
       allowed[e] = fl_group_mask_i[e/GROUP_SIZE];
-      same_page[e] = valid_q[e] && (num_q[e*CTXN_W+:CTXN_W] == fl_num_i) &&
-          (entry_q[e][L1E_VPN_LSB+:VPN_W] == fl_entry_i[L1E_VPN_LSB+:VPN_W]) &&
-          (entry_q[e][L1E_SIZE_LSB+:PGSZ_W] == fl_entry_i[L1E_SIZE_LSB+:PGSZ_W]);
-      upper[e] = (e >= next_q);
+      same_page[e] = valid_q[e] && same_vpn_q[e] && (num_q[e*CTXN_W+:CTXN_W] == fl_num_i);
+      later[e] = allowed[e] && (e >= next_q);
     end
+    free = allowed & ~valid_q;
     if (|same_page) begin
-      pool = same_page;
-    end else if (|(allowed & ~valid_q)) begin
-      pool = allowed & ~valid_q;
-    end else if (|(allowed & upper)) begin
-      pool = allowed & upper;
+      slot = first_entry(same_page);
+    end else if (|free) begin
+      slot = first_entry(free);
+    end else if (|later) begin
+      slot = first_entry(later);
     end else begin
-      pool = allowed;
+      slot = first_entry(allowed);
     end
-    slot = pool & (~pool + {{(L2_SP_ENTRIES - 1) {1'b0}}, 1'b1});
     slot_index = {SP_W{1'b0}};
     for (e = 0; e < L2_SP_ENTRIES; e = e + 1) begin
       if (slot[e]) begin
-        slot_index = e[SP_W-1:0];
+        slot_index = slot_index | e[SP_W-1:0];
       end
     end
   end
 
   wire fill_write;
 
-  assign fill_write = fl_valid_i && fl_ok_i && (|pool);
+  assign fill_write = fl_valid_i && fl_ok_i && ((|same_page) || (|allowed));
 
   // Valid bits
   always @(posedge clk or negedge rst_n) begin
@@ -174,12 +200,14 @@ module skh_l2tlb_sparray (
       next_q  <= {SP_W{1'b0}};
     end else begin
       for (e = 0; e < L2_SP_ENTRIES; e = e + 1) begin
-        if (global_clr_i || pr_match[e] || (scrub_valid_i && (num_q[e*CTXN_W+:CTXN_W] == scrub_num_i))) begin
+        if (fill_write && !global_clr_i && slot[e]) begin
+          valid_q[e] <= 1'b1;
+        end else if (global_clr_i || pr_match[e] ||
+                     (scrub_valid_i && (num_q[e*CTXN_W+:CTXN_W] == scrub_num_i))) begin
           valid_q[e] <= 1'b0;
         end
       end
       if (fill_write && !global_clr_i) begin
-        valid_q[slot_index] <= 1'b1;
         next_q <= slot_index + {{(SP_W - 1) {1'b0}}, 1'b1};
       end
     end
@@ -187,10 +215,12 @@ module skh_l2tlb_sparray (
 
   // Entry contents
   always @(posedge clk) begin
-    if (fill_write) begin
-      num_q[slot_index*CTXN_W+:CTXN_W] <= fl_num_i;
-      entry_q[slot_index] <= fl_entry_i;
-      gppn_q[slot_index] <= fl_gppn_i;
+    for (e = 0; e < L2_SP_ENTRIES; e = e + 1) begin
+      if (fill_write && slot[e]) begin
+        num_q[e*CTXN_W+:CTXN_W] <= fl_num_i;
+        entry_q[e] <= fl_entry_i;
+        gppn_q[e] <= fl_gppn_i;
+      end
     end
   end
 
