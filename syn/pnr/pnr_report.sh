@@ -34,7 +34,7 @@ awk -v unit="$unit" '
   # One block for each violation, opened by its type
   FILENAME ~ /5_route_drc.rpt$/ {
     if ($0 ~ /^violation type: /) violations++
-    else if ($0 ~ /^[ \t]+(srcs|bbox|comment|layer): /) ;
+    else if ($0 ~ /^[ \t]+(srcs|bbox|comment|layer)( =|:) /) ;
     else if ($0 ~ /^[ \t]*$/) ;
     else bad(FILENAME, $0)
     next
