@@ -140,7 +140,8 @@ synth:
 # out alone, under syn/pnr/skh_unit.sdc. Units past 40,000 cells at full size
 # are built with fewer cores.
 PNR_DIR = $(BUILD)/pnr
-PNR_UNITS ?= skh_adupd skh_mport skh_fair skh_shoot skh_txctl skh_l2tlb_bank
+PNR_UNITS ?= skh_adupd skh_mport skh_fair skh_shoot skh_txctl skh_l2tlb_bank skh_l2tlb_ctxtab \
+  skh_l2tlb_sparray skh_l2tlb_fill skh_l2tlb_mq skh_l2tlb_replay
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC := syn/pnr/skh_unit.sdc
 PNR_THREADS ?= 4
@@ -152,8 +153,22 @@ PNR_PARAMS.skh_shoot := CORES=8
 PNR_PARAMS.skh_txctl := CORE_ID=0
 PNR_PARAMS.skh_l2tlb_bank := CORES=8 SETS=64
 
+# The rest of the L2 TLB, a unit a submodule. The context table and the
+# replay queue are past 40,000 cells at eight cores and are built smaller.
+# The superpage array has no parameters, and the miss queue is past the limit
+# at any core count, so both are laid out at full size.
+PNR_PARAMS.skh_l2tlb_ctxtab := PORTS=2
+PNR_PARAMS.skh_l2tlb_sparray :=
+PNR_PARAMS.skh_l2tlb_fill := SETS=64
+PNR_PARAMS.skh_l2tlb_mq := CORES=8
+PNR_PARAMS.skh_l2tlb_replay := CORES=6
+
 # The memory port has some 8,800 pins, which need a larger die than its cells
 PNR_FLOW.skh_mport := CORE_UTILIZATION=30
+
+# At 45% the router left three end-of-line spacing violations on M2 in the
+# L2 TLB bank
+PNR_FLOW.skh_l2tlb_bank := CORE_UTILIZATION=40
 
 pnr: $(addprefix pnr.,$(PNR_UNITS))
 
@@ -161,7 +176,7 @@ pnr-eq.%: export EQ_JOB = $(call eq_job,$*,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(
 
 pnr.%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@test -n "$(PNR_PARAMS.$*)" || { echo "pnr $*: no parameters in PNR_PARAMS.$*"; exit 1; }
+	@test "$(origin PNR_PARAMS.$*)" != undefined || { echo "pnr $*: PNR_PARAMS.$* is not set"; exit 1; }
 	@dir=$(abspath $(PNR_DIR))/$*; rm -rf $$dir; mkdir -p $$dir/synth $$dir/eq/in; \
 	start=$$(date +%s); \
 	if $(call syn_run_stages,$$dir/synth,$*,$(SYN_LIST),$(PNR_PARAMS.$*),$(PNR_SDC) syn/skh_top_synth.sdc,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_DONT_USE),$(SYN_MEMORY_BITS),$(PNR_THREADS),$$dir/eq/in/stages) >$$dir/synth/synth.log 2>&1; \
