@@ -38,8 +38,7 @@ module skh_l2tlb_replay #(
   localparam LANES = L2_BANKS;
   localparam SLOTS = MISS_IDS;
   localparam SLOT_CNT_W = $clog2(SLOTS + 1);
-  localparam SLOT_W = $clog2(SLOTS);
-  localparam [SLOT_W-1:0] LAST_SLOT = SLOTS - 1;
+  localparam [SLOTS-1:0] FIRST_SLOT = 1;
   localparam CNT_W = 5;
   localparam SUM_W = CNT_W + 1;
   localparam CAP_VALUE = MQ_ENTRIES / CORES;
@@ -82,8 +81,8 @@ module skh_l2tlb_replay #(
     for (core = 0; core < CORES; core = core + 1) begin : g_core
       localparam [CORE_W-1:0] CORE_ID = core;
       reg sel_q;
-      reg [SLOT_W-1:0] head_q;
-      reg [SLOT_W-1:0] tail_q;
+      reg [SLOTS-1:0] head_q;
+      reg [SLOTS-1:0] tail_q;
       reg [SLOT_CNT_W-1:0] count_q;
       reg [SLOT_CNT_W-1:0] flight_q;
       reg [SLOTS-1:0] dead_q;
@@ -157,13 +156,11 @@ module skh_l2tlb_replay #(
 
       // The head moves on a pop, and a push lands behind the last slot in
       // use. The issue grant comes late in the cycle, so the slots never
-      // shift and it only steps the head.
+      // shift and it only rotates the one-hot head.
       wire pop = issue_i[core];
-      wire [SLOT_W-1:0] head_step = (head_q == LAST_SLOT) ? {SLOT_W{1'b0}} :
-          head_q + {{(SLOT_W - 1) {1'b0}}, 1'b1};
-      wire [SLOT_W-1:0] head_next = pop ? head_step : head_q;
-      wire [SLOT_W-1:0] tail_step = (tail_q == LAST_SLOT) ? {SLOT_W{1'b0}} :
-          tail_q + {{(SLOT_W - 1) {1'b0}}, 1'b1};
+      wire [SLOTS-1:0] head_step = {head_q[SLOTS-2:0], head_q[SLOTS-1]};
+      wire [SLOTS-1:0] head_next = pop ? head_step : head_q;
+      wire [SLOTS-1:0] tail_step = {tail_q[SLOTS-2:0], tail_q[SLOTS-1]};
       wire [SLOT_CNT_W-1:0] kept = count_q - {{(SLOT_CNT_W - 1) {1'b0}}, pop};
       wire [SLOT_CNT_W-1:0] count_next = kept + {{(SLOT_CNT_W - 1) {1'b0}}, push};
       wire [SLOT_CNT_W-1:0] flight_next = flight_q + {{(SLOT_CNT_W - 1) {1'b0}}, pop} -
@@ -176,7 +173,7 @@ module skh_l2tlb_replay #(
         for (k = 0; k < SLOTS; k = k + 1) begin
           dead_next[k] = dead_q[k] || (tx_q[k] && tx_abort_i[core]);
           tx_next[k]   = tx_q[k];
-          if (push && (tail_q == k[SLOT_W-1:0])) begin
+          if (push && tail_q[k]) begin
             dead_next[k] = push_tx && (push_dead || tx_abort_i[core]);
             tx_next[k]   = push_tx;
           end
@@ -189,12 +186,12 @@ module skh_l2tlb_replay #(
       wire [SUM_W-1:0] reserved = {1'b0, count_i[core*CNT_W+:CNT_W]} +
           {{(SUM_W - SLOT_CNT_W) {1'b0}}, flight_q} + {{(SUM_W - 1) {1'b0}}, pop};
       wire sel_next = (count_next != {SLOT_CNT_W{1'b0}}) &&
-          (dead_next[head_next] || (reserved < CORE_CAP));
+          ((|(dead_next & head_next)) || (reserved < CORE_CAP));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          head_q <= {SLOT_W{1'b0}};
-          tail_q <= {SLOT_W{1'b0}};
+          head_q <= FIRST_SLOT;
+          tail_q <= FIRST_SLOT;
           count_q <= {SLOT_CNT_W{1'b0}};
           flight_q <= {SLOT_CNT_W{1'b0}};
           dead_q <= {SLOTS{1'b0}};
@@ -213,10 +210,8 @@ module skh_l2tlb_replay #(
 
       // Slot payload
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-        localparam [SLOT_W-1:0] SLOT_ID = slot;
-
         always @(posedge clk) begin
-          if (push && (tail_q == SLOT_ID)) begin
+          if (push && tail_q[slot]) begin
             id_q[slot]  <= push_id;
             acc_q[slot] <= push_acc;
             vpn_q[slot] <= push_vpn;
@@ -227,12 +222,33 @@ module skh_l2tlb_replay #(
 
       assign sel_o[core] = sel_q;
       assign hold_o[core] = push || (count_q != {SLOT_CNT_W{1'b0}}) || (flight_q != {SLOT_CNT_W{1'b0}});
-      assign head_id_o[core*MISS_ID_W+:MISS_ID_W] = id_q[head_q];
-      assign head_acc_o[core*ACC_W+:ACC_W] = acc_q[head_q];
-      assign head_tx_o[core] = tx_q[head_q];
-      assign head_vpn_o[core*VPN_W+:VPN_W] = vpn_q[head_q];
-      assign head_ctx_o[core*CTX_W+:CTX_W] = ctx_q[head_q];
-      assign head_dead_o[core] = dead_q[head_q];
+      reg [MISS_ID_W-1:0] head_id;
+      reg [ACC_W-1:0] head_acc;
+      reg [VPN_W-1:0] head_vpn;
+      reg [CTX_W-1:0] head_ctx;
+      integer h;
+
+      always @(*) begin
+        head_id  = {MISS_ID_W{1'b0}};
+        head_acc = {ACC_W{1'b0}};
+        head_vpn = {VPN_W{1'b0}};
+        head_ctx = {CTX_W{1'b0}};
+        for (h = 0; h < SLOTS; h = h + 1) begin
+          if (head_q[h]) begin
+            head_id  = head_id | id_q[h];
+            head_acc = head_acc | acc_q[h];
+            head_vpn = head_vpn | vpn_q[h];
+            head_ctx = head_ctx | ctx_q[h];
+          end
+        end
+      end
+
+      assign head_id_o[core*MISS_ID_W+:MISS_ID_W] = head_id;
+      assign head_acc_o[core*ACC_W+:ACC_W] = head_acc;
+      assign head_tx_o[core] = |(tx_q & head_q);
+      assign head_vpn_o[core*VPN_W+:VPN_W] = head_vpn;
+      assign head_ctx_o[core*CTX_W+:CTX_W] = head_ctx;
+      assign head_dead_o[core] = |(dead_q & head_q);
     end
   endgenerate
 
