@@ -32,11 +32,11 @@ awk -v unit="$unit" '
     next
   }
 
-  # One block for each violation: its type, its sources and its box
+  # One block for each violation: its type, then its sources, box and layer
   FILENAME ~ /5_route_drc[.]rpt$/ {
-    if ($0 ~ /^[ \t]*violation type: [^ ]/) violations++
-    else if ($0 ~ /^[ \t]+(srcs|comment|congestion information):/) ;
-    else if ($0 ~ /^[ \t]+bbox = [(] [-0-9.]+, [-0-9.]+ [)] - [(] [-0-9.]+, [-0-9.]+ [)] on Layer [^ ]+$/) ;
+    if ($0 ~ /^[ 	]*violation type: [^ ]/) violations++
+    else if ($0 ~ /^[ 	]+(srcs|comment|congestion information|layer):/) ;
+    else if ($0 ~ /^[ 	]+(bbox|layer) = [^ ]/) ;
     else if ($0 ~ /^[ \t]*$/) ;
     else bad(FILENAME, $0)
     next
