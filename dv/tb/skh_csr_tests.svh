@@ -188,7 +188,7 @@ task automatic run_csr_test(string name);
     "reg_counters": test_reg_counters();
     "reg_errors": test_reg_errors();
     "reg_walk_max": test_reg_walk_max();
-    default: run_fair_test(name);
+    default: hand_test_to(TESTS_FAIR);
   endcase
 endtask
 

@@ -106,7 +106,7 @@ task automatic run_fair_test(string name);
     "token_grant_timeout": test_token_grant_timeout();
     "token_reset": test_token_reset();
     "token_successive": test_token_successive();
-    default: run_iso_test(name);
+    default: hand_test_to(TESTS_ISO);
   endcase
   if (monitored) begin
     $display("retry monitor: %0d retried requests, longest wait %0d cycles after the first RETRY, longest re-snoop %0d cycles",

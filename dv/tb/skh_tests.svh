@@ -63,7 +63,7 @@ task automatic run_test(string name);
     "random": test_random();
     "two_stage": test_two_stage();
     "fault_order": test_fault_order();
-    default: run_tx_test(name);
+    default: hand_test_to(TESTS_TX);
   endcase
 endtask
 

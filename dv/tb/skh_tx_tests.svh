@@ -122,7 +122,7 @@ task automatic run_tx_test(string name);
     "pc_drained_entry_result": test_pc_drained_entry_result();
     "pc_store_waits_for_drain": test_pc_store_waits_for_drain();
     "pc_abort_same_edge": test_pc_abort_same_edge();
-    default: run_csr_test(name);
+    default: hand_test_to(TESTS_CSR);
   endcase
 endtask
 

@@ -432,6 +432,52 @@ module tb_top;
     return space;
   endfunction
 
+  // Test families. Each family runs in a process of its own, which Verilator
+  // compiles into a function of its own, because one process calling every
+  // test task becomes a single function too large to compile quickly. The
+  // random state moves with the test from process to process, so the
+  // simulator draws the same numbers as it would in one process.
+  typedef enum int {
+    TESTS_BENCH,
+    TESTS_BASIC,
+    TESTS_TX,
+    TESTS_CSR,
+    TESTS_FAIR,
+    TESTS_ISO,
+    TESTS_FOLLOW,
+    TESTS_ALLOC,
+    TESTS_SD,
+    TESTS_PC,
+    TESTS_FIX,
+    TESTS_AD,
+    TESTS_ADTX
+  } test_family_e;
+
+  string test_name;
+  test_family_e test_owner = TESTS_BENCH;
+  test_family_e test_callers[$];
+  string test_rand_state;
+
+  task automatic hand_test_to(test_family_e family);
+    test_family_e caller;
+    caller = test_owner;
+    test_callers.push_back(caller);
+    test_rand_state = process::self().get_randstate();
+    test_owner = family;
+    wait (test_owner == caller);
+    process::self().set_randstate(test_rand_state);
+  endtask
+
+  task automatic take_test(test_family_e family);
+    wait (test_owner == family);
+    process::self().set_randstate(test_rand_state);
+  endtask
+
+  task automatic give_test_back();
+    test_rand_state = process::self().get_randstate();
+    test_owner = test_callers.pop_back();
+  endtask
+
   `include "skh_tests.svh"
   `include "skh_tx_tests.svh"
   `include "skh_sd_tests.svh"
@@ -482,14 +528,15 @@ module tb_top;
     repeat (6) @(posedge clk);
     #3 rst_n = 1'b1;
 
-    if (is_follow_test(test)) run_follow_test(test);
-    else if (is_alloc_test(test)) run_alloc_test(test);
-    else if (test.substr(0, 2) == "sd_") run_sd_test(test);
-    else if (is_pc_test(test)) run_pc_test(test);
-    else if (is_fix_test(test)) run_fix_test(test);
-    else if (is_ad_test(test)) run_ad_test(test);
-    else if (is_adtx_test(test)) run_adtx_test(test);
-    else run_test(test);
+    test_name = test;
+    if (is_follow_test(test)) hand_test_to(TESTS_FOLLOW);
+    else if (is_alloc_test(test)) hand_test_to(TESTS_ALLOC);
+    else if (test.substr(0, 2) == "sd_") hand_test_to(TESTS_SD);
+    else if (is_pc_test(test)) hand_test_to(TESTS_PC);
+    else if (is_fix_test(test)) hand_test_to(TESTS_FIX);
+    else if (is_ad_test(test)) hand_test_to(TESTS_AD);
+    else if (is_adtx_test(test)) hand_test_to(TESTS_ADTX);
+    else hand_test_to(TESTS_BASIC);
 
     wait_all_idle();
     wait_cycles(200);
@@ -524,4 +571,78 @@ module tb_top;
   `include "skh_pc_tests.svh"
   `include "skh_follow_tests.svh"
   `include "skh_alloc_tests.svh"
+
+  // One process a test family
+
+  initial begin
+    take_test(TESTS_BASIC);
+    run_test(test_name);
+    give_test_back();
+  end
+
+  initial begin
+    take_test(TESTS_TX);
+    run_tx_test(test_name);
+    give_test_back();
+  end
+
+  initial begin
+    take_test(TESTS_CSR);
+    run_csr_test(test_name);
+    give_test_back();
+  end
+
+  initial begin
+    take_test(TESTS_FAIR);
+    run_fair_test(test_name);
+    give_test_back();
+  end
+
+  initial begin
+    take_test(TESTS_ISO);
+    run_iso_test(test_name);
+    give_test_back();
+  end
+
+  initial begin
+    take_test(TESTS_FOLLOW);
+    run_follow_test(test_name);
+    give_test_back();
+  end
+
+  initial begin
+    take_test(TESTS_ALLOC);
+    run_alloc_test(test_name);
+    give_test_back();
+  end
+
+  initial begin
+    take_test(TESTS_SD);
+    run_sd_test(test_name);
+    give_test_back();
+  end
+
+  initial begin
+    take_test(TESTS_PC);
+    run_pc_test(test_name);
+    give_test_back();
+  end
+
+  initial begin
+    take_test(TESTS_FIX);
+    run_fix_test(test_name);
+    give_test_back();
+  end
+
+  initial begin
+    take_test(TESTS_AD);
+    run_ad_test(test_name);
+    give_test_back();
+  end
+
+  initial begin
+    take_test(TESTS_ADTX);
+    run_adtx_test(test_name);
+    give_test_back();
+  end
 endmodule
