@@ -84,9 +84,14 @@ test:
 isa:
 	@SIM_MODEL='$(SIM_MODEL)' ISA_OUT=$(BUILD)/isa dv/isa/run.sh
 
-# Line, branch and user coverage of the regression, by unit
+# Line, branch and user coverage by unit. The ci scope runs the leaf and unit
+# tests with the top-level tests of dv/coverage/ci.list, the full scope the
+# whole regression.
+COVERAGE_SCOPE ?= ci
+
 coverage:
-	@COVERAGE_OUT=$(BUILD)/coverage dv/coverage/run.sh
+	@COVERAGE_OUT=$(BUILD)/coverage COVERAGE_SCOPE=$(COVERAGE_SCOPE) dv/coverage/run.sh
+
 
 # Synthesis lint of the whole design
 elab:

@@ -192,13 +192,14 @@ def main():
             missed[unit].append(f"line   {file}:{number}")
 
     failed = False
-    print(f"{'unit':16} {'lines':>18} {'branches':>18}")
+    print(f"{'unit':16} {'lines':>18} {'branches':>18} {'missed lines':>13}")
     for unit in UNITS + LEAVES + ["total"]:
         cells = []
         for kind in KINDS:
             hit, total = totals[(unit, kind)]
             cells.append(f"{hit}/{total} {percent(hit, total):5.1f}%" if total else "none")
-        print(f"{unit:16} {cells[0]:>18} {cells[1]:>18}")
+        hit, total = totals[(unit, "line")]
+        print(f"{unit:16} {cells[0]:>18} {cells[1]:>18} {total - hit:>13}")
     def short(figure, text):
         nonlocal failed
         if figure in known:

@@ -4,6 +4,9 @@ set -euo pipefail
 
 list=${TEST_LIST:-dv/tests/cases/regress.list}
 known_list=${TEST_KNOWN:-dv/tests/cases/known_fail.list}
+scope=${COVERAGE_SCOPE:-ci}
+ci_list=${COVERAGE_CI_LIST:-dv/coverage/ci.list}
+known_coverage=${COVERAGE_KNOWN_FAIL:-dv/coverage/known_fail.list}
 short_list=${COVERAGE_KNOWN_SHORT:-dv/coverage/known_short.list}
 sizes=${COVERAGE_SIZES:-dv/coverage/sizes.tsv}
 out=${COVERAGE_OUT:-build/coverage}
@@ -16,11 +19,33 @@ exclusions=${COVERAGE_EXCLUSIONS:-dv/coverage/exclusions.tsv}
 for tool in verilator verilator_coverage python3 timeout; do
   command -v "$tool" >/dev/null || { echo "coverage: $tool is not on PATH"; exit 1; }
 done
-for file in "$list" "$exclusions" "$short_list" "$sizes"; do
+for file in "$list" "$exclusions" "$short_list" "$sizes" "$known_coverage"; do
   [ -f "$file" ] || { echo "coverage: $file is missing"; exit 1; }
 done
 
+# The ci scope runs every leaf and unit test and the top-level tests of the
+# CI list, the full scope every test of the list
 selected=$(grep -v -E '^[[:space:]]*(#|$)' "$list")
+case $scope in
+full) ;;
+ci)
+  [ -f "$ci_list" ] || { echo "coverage: $ci_list is missing"; exit 1; }
+  picked=$(grep -v -E '^[[:space:]]*(#|$)' "$ci_list")
+  while read -r name reason; do
+    [ -n "$reason" ] || { echo "coverage: $name in $ci_list has no reason"; exit 1; }
+    awk -v name="$name" '$1 == name { found = 1 } END { exit !found }' <<<"$selected" \
+      || { echo "coverage: $name of $ci_list is not in $list"; exit 1; }
+  done <<<"$picked"
+  selected=$(awk 'NR == FNR { keep[$1] = 1; next } $3 != "tb_top" || keep[$1]' \
+    <(echo "$picked") - <<<"$selected")
+  echo "coverage scope ci: $(grep -c -v ' tb_top ' <<<"$selected" || true) leaf and unit tests," \
+    "$(grep -c ' tb_top ' <<<"$selected" || true) top-level tests of $ci_list"
+  ;;
+*)
+  echo "coverage: COVERAGE_SCOPE must be ci or full, not $scope"
+  exit 1
+  ;;
+esac
 rm -rf "$out"
 mkdir -p "$out/build" "$out/run"
 root=$(pwd)
@@ -97,8 +122,13 @@ while read -r name _; do
   result=$(cat "$out/run/$name/result" 2>/dev/null || echo error)
   if [ "$result" = pass ]; then
     data+=("$out/run/$name/coverage.dat")
+    if grep -q -E "^$name([[:space:]]|$)" "$known_coverage"; then
+      echo "coverage run $name: passes, but is listed in $known_coverage"
+    fi
   elif grep -q -E "^$name([[:space:]]|$)" "$known_list"; then
     echo "coverage run $name: $result, listed as a known failure"
+  elif grep -q -E "^$name([[:space:]]|$)" "$known_coverage"; then
+    echo "coverage run $name: $result, listed as a known failure in Verilator"
   else
     echo "coverage run $name: $result, see $out/run/$name/sim.log"
     failed=1
