@@ -324,7 +324,9 @@ module tb_top;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  always @(negedge clk) cycle <= cycle + 1;
+  // Verilator can start the clock at a random 1, whose fall to the initial 0
+  // must not count as a cycle
+  always @(negedge clk) if ($time > 0) cycle <= cycle + 1;
 
   // The block leaves reset two to three cycles after rst_n rises and takes
   // cluster traffic from the next cycle
