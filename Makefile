@@ -49,11 +49,10 @@ export SIM_CHECK SIM_RUN SIM_BATCH SIM_ROW
 # Coverage build in Verilator, one a testbench configuration. Line coverage
 # includes the branch points. The run script compiles the C++ itself, with
 # COVERAGE_CXX_OPT, so that the compiles of all builds share the jobs.
-# Procedural loops stay loops, which cuts the generated code by about 40%
-# and keeps the same coverage points.
+# Loops are unrolled as by default, because with --unroll-count 2 the
+# shootdown unit testbench fails in Verilator where it passes otherwise.
 COVERAGE_BUILD = verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
-  -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
-  --unroll-count 2 --unroll-stmts 64 dv/coverage/bench.vlt
+  -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique dv/coverage/bench.vlt
 COVERAGE_CXX_OPT = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 export COVERAGE_BUILD COVERAGE_CXX_OPT
 
