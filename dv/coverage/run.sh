@@ -77,35 +77,51 @@ while read -r name files top seed args; do
 done <<<"$selected"
 runtime=${configs[0]}
 
+# Builds with the most tests first, and their tests first
+ordered=()
+while read -r _ key; do
+  ordered+=("$key")
+done < <(for key in "${configs[@]}"; do echo "$(grep -c " $key " "$out/tests") $key"; done | sort -k1,1nr -s)
+largest=${ordered[0]}
+
 # One make target a build step and a test, so that the C++ compiles of
-# every build and the runs of finished builds share the jobs
+# every build and the runs of finished builds share the jobs.
+#
+# Make starts a waiting target only on its next pass over the goal list, and
+# a pass that starts runs waits for a free job at each of them. So every run
+# waits for the largest build, whose compile would otherwise queue behind
+# the runs of the small builds. A failed build step does not stop make, so
+# the other builds still run, and it leaves its tests without a result.
 {
   echo "SHELL := /bin/bash"
   echo ".PHONY: all"
-  for key in "${configs[@]}"; do
+  for key in "${ordered[@]}"; do
     read -r files top defines <"$out/build/$key.config"
     label="$files $top${defines:+ $defines}"
     dir=build/$key
     echo "$dir/.verilated:"
     echo "	@cd $root && $COVERAGE_BUILD -f $files --top-module $top $defines --Mdir $out/$dir -o sim \\"
-    echo "	  >$out/$dir.verilate.log 2>&1 || { echo 'coverage build $label: FAILED in Verilator, see $out/$dir.verilate.log'; exit 1; }"
+    echo "	  >$out/$dir.verilate.log 2>&1 || echo 'coverage build $label: FAILED in Verilator, see $out/$dir.verilate.log'"
     echo "	@touch \$@"
     if [ "$key" = "$runtime" ]; then
-      echo "$dir/sim: $dir/.verilated"
+      echo "$dir/.compiled: $dir/.verilated"
     else
-      echo "$dir/sim: $dir/.verilated build/$runtime/sim"
-      echo "	@cp -p build/$runtime/verilated*.o build/$runtime/verilated*.d $dir/"
+      echo "$dir/.compiled: $dir/.verilated build/$runtime/.compiled"
+      echo "	@cp -p build/$runtime/verilated*.o build/$runtime/verilated*.d $dir/ 2>/dev/null || true"
     fi
-    echo "	+@\$(MAKE) --no-print-directory -C $dir -f V$top.mk $COVERAGE_CXX_OPT >$dir.compile.log 2>&1 \\"
-    echo "	  || { echo 'coverage build $label: FAILED in the C++ compile, see $out/$dir.compile.log'; exit 1; }"
-    echo "	@echo 'coverage build $label: done'"
+    echo "	+@[ ! -f $dir/V$top.mk ] || { \$(MAKE) --no-print-directory -C $dir -f V$top.mk $COVERAGE_CXX_OPT >$dir.compile.log 2>&1 \\"
+    echo "	  && echo 'coverage build $label: done' \\"
+    echo "	  || echo 'coverage build $label: FAILED in the C++ compile, see $out/$dir.compile.log'; }"
+    echo "	@touch \$@"
   done
-  while read -r name key seed plusargs; do
-    echo "TESTS += $name"
-    echo "run/$name: build/$key/sim"
-    echo "	@cd $root && dv/coverage/run_one.sh $out $name build/$key/sim $seed $limit $plusargs"
-  done <"$out/tests"
-  echo "all: $(for key in "${configs[@]}"; do echo "$(grep -c " $key " "$out/tests") build/$key/sim"; done | sort -k1,1nr -s | awk '{printf "%s ", $2}')\$(addprefix run/,\$(TESTS))"
+  for key in "${ordered[@]}"; do
+    while read -r name _ seed plusargs; do
+      echo "TESTS += $name"
+      echo "run/$name: build/$key/.compiled | build/$largest/.compiled"
+      echo "	@cd $root && dv/coverage/run_one.sh $out $name build/$key/sim $seed $limit $plusargs"
+    done < <(awk -v key="$key" '$2 == key' "$out/tests")
+  done
+  echo "all: $(for key in "${ordered[@]}"; do printf 'build/%s/.compiled ' "$key"; done)\$(addprefix run/,\$(TESTS))"
   echo ".PHONY: \$(addprefix run/,\$(TESTS))"
 } >"$out/Makefile"
 
@@ -134,7 +150,8 @@ while read -r name _; do
     failed=1
   fi
 done <"$out/tests"
-echo "coverage runs: ${#data[@]} of $(wc -l <"$out/tests") passed"
+echo "coverage runs: ${#data[@]} of $(wc -l <"$out/tests") passed," \
+  "$(cat "$out"/run/*/seconds 2>/dev/null | awk '{ sum += $1 } END { print sum + 0 }') s of runs in all"
 [ ${#data[@]} -gt 0 ] || { echo "coverage: FAILED, no run passed"; exit 1; }
 
 verilator_coverage --write "$out/merged.dat" "${data[@]}" >"$out/merge.log" 2>&1 \
