@@ -1105,13 +1105,48 @@ END was taken, with a ReadUnique of its line by the core after END and no CAS.
        CAS.
      - 2R-4
 
+Coverage
+--------
+
+``make coverage`` builds each testbench configuration once in Verilator with
+line and user coverage, runs its tests and merges the results of the passing
+runs. It reports the line and branch coverage of the RTL by unit and in total,
+and the hits of the cover points below. Lines and branches must each reach
+90% and every cover point must be hit. A shortfall fails the target unless
+``dv/coverage/known_short.list`` gives its reason, and listed shortfalls are
+still printed. A build or run that fails also fails the target, unless the
+test is a known failure of the regression or is listed in
+``dv/coverage/known_fail.list``, which holds the tests that pass in the
+simulator and fail only in Verilator.
+
+The run inside ``make ci`` measures a subset (``COVERAGE_SCOPE=ci``, the
+default). It runs every leaf and unit test and the top-level tests of
+``dv/coverage/ci.list``, all in the default build of eight cores, 2048 L2 TLB
+entries and six walkers. Each line of that list names a test and what it adds,
+such as a cover point, a reset, an error, a full queue or a corner of the
+interface. The whole regression would take several CPU-hours in Verilator,
+most of it in the long random runs and in the nine top-level builds, so it
+is run outside CI with ``make coverage COVERAGE_SCOPE=full``.
+The CI figure therefore says nothing of the top-level tests that are not in
+the list, nor of the two-core, four-core, two-walker, eight-walker and
+512-entry builds, which are measured in CI only through the unit testbenches.
+
+Tests added to the CI list should be chosen for what they add to the figures.
+The run leaves the missed points of each unit in ``missed.txt`` and the
+annotated sources in ``annotated/`` under its output folder
+(``build/coverage`` by default), so a test writer can aim at the gaps.
+
+``dv/coverage/sizes.tsv`` can shorten a long random run for the coverage run
+alone, by giving it other simulator arguments. It is never used for a test
+that measures a target.
+
 Cover points
-------------
+~~~~~~~~~~~~
 
 The corner cases below are cover properties of ``tb_cover``, which is placed
 in ``tb_top`` beside the design and reads its internal signals. ``make
-coverage`` fails when one of them is never hit by the regression, unless the
-known-shortfall list gives the reason.
+coverage`` fails when one of them is never hit by the tests it runs, unless
+the known-shortfall list gives the reason.
 
 .. list-table::
    :header-rows: 1
