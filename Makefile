@@ -58,7 +58,7 @@ export COVERAGE_BUILD COVERAGE_CXX_OPT
 
 .PHONY: ci lint test isa elab formal coverage synth pnr gates gates-sim model mutants tools-check clean
 
-ci: lint test elab formal mutants
+ci: lint test elab formal mutants coverage
 
 # Lint
 lint: $(foreach run,$(LINT_RUNS),lint-verilator.$(run) lint-slang.$(run))
