@@ -102,7 +102,7 @@ largest=${ordered[0]}
     echo "$dir/.verilated:"
     echo "	@cd $root && $COVERAGE_BUILD -f $files --top-module $top $defines --Mdir $out/$dir -o sim \\"
     echo "	  >$out/$dir.verilate.log 2>&1 || echo 'coverage build $label: FAILED in Verilator, see $out/$dir.verilate.log'"
-    echo "	@touch \$@"
+    echo "	@mkdir -p \$(@D) && touch \$@"
     if [ "$key" = "$runtime" ]; then
       echo "$dir/.compiled: $dir/.verilated"
     else

@@ -324,8 +324,8 @@ module tb_top;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // Verilator can start the clock at a random 1, whose fall to the initial 0
-  // must not count as a cycle
+  // A clock that starts at a random 1 in Verilator falls to the initial 0
+  // at time 0, which must not count as a cycle
   always @(negedge clk) if ($time > 0) cycle <= cycle + 1;
 
   // The block leaves reset two to three cycles after rst_n rises and takes
