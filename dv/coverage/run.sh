@@ -56,9 +56,7 @@ size_args() {
   awk -F'\t' -v name="$1" '!/^#/ && $1 == name { print $2; exit }' "$sizes"
 }
 
-# Configurations: file list, top and defines, as in the test runner. The
-# first configuration in list order also builds the runtime objects that
-# the others copy.
+# Configurations: file list, top and defines, as in the test runner
 configs=()
 while read -r name files top seed args; do
   defines=$(tr ' ' '\n' <<<"$args" | grep '^+define+' | sort | xargs || true)
@@ -75,7 +73,6 @@ while read -r name files top seed args; do
   fi
   echo "$name $key $seed${plusargs:+ $plusargs}" >>"$out/tests"
 done <<<"$selected"
-runtime=${configs[0]}
 
 # Builds with the most tests first, and their tests first
 ordered=()
@@ -87,11 +84,13 @@ largest=${ordered[0]}
 # One make target a build step and a test, so that the C++ compiles of
 # every build and the runs of finished builds share the jobs.
 #
-# Make starts a waiting target only on its next pass over the goal list, and
-# a pass that starts runs waits for a free job at each of them. So every run
-# waits for the largest build, whose compile would otherwise queue behind
-# the runs of the small builds. A failed build step does not stop make, so
-# the other builds still run, and it leaves its tests without a result.
+# Make starts a target whose prerequisites have finished only on its next
+# pass over the goal list, and a pass waits for a free job at every step it
+# starts, so a compile can queue for minutes behind the steps of small
+# builds. The largest build therefore verilates and compiles in one recipe,
+# with the runtime objects that the other builds copy, and no other compile
+# and no run starts before it ends. A failed build step does not stop make,
+# so the other builds still run, and it leaves its tests without a result.
 {
   echo "SHELL := /bin/bash"
   echo ".PHONY: all"
@@ -99,20 +98,22 @@ largest=${ordered[0]}
     read -r files top defines <"$out/build/$key.config"
     label="$files $top${defines:+ $defines}"
     dir=build/$key
-    echo "$dir/.verilated:"
-    echo "	@cd $root && $COVERAGE_BUILD -f $files --top-module $top $defines --Mdir $out/$dir -o sim \\"
-    echo "	  >$out/$dir.verilate.log 2>&1 || echo 'coverage build $label: FAILED in Verilator, see $out/$dir.verilate.log'"
-    echo "	@mkdir -p \$(@D) && touch \$@"
-    if [ "$key" = "$runtime" ]; then
-      echo "$dir/.compiled: $dir/.verilated"
+    verilate="cd $root && $COVERAGE_BUILD -f $files --top-module $top $defines --Mdir $out/$dir -o sim \\
+	  >$out/$dir.verilate.log 2>&1 || echo 'coverage build $label: FAILED in Verilator, see $out/$dir.verilate.log'"
+    if [ "$key" = "$largest" ]; then
+      echo "$dir/.compiled:"
+      echo "	@$verilate"
     else
-      echo "$dir/.compiled: $dir/.verilated build/$runtime/.compiled"
-      echo "	@cp -p build/$runtime/verilated*.o build/$runtime/verilated*.d $dir/ 2>/dev/null || true"
+      echo "$dir/.verilated:"
+      echo "	@$verilate"
+      echo "	@mkdir -p \$(@D) && touch \$@"
+      echo "$dir/.compiled: $dir/.verilated build/$largest/.compiled"
+      echo "	@cp -p build/$largest/verilated*.o build/$largest/verilated*.d $dir/ 2>/dev/null || true"
     fi
     echo "	+@[ ! -f $dir/V$top.mk ] || { \$(MAKE) --no-print-directory -C $dir -f V$top.mk $COVERAGE_CXX_OPT >$dir.compile.log 2>&1 \\"
     echo "	  && echo 'coverage build $label: done' \\"
     echo "	  || echo 'coverage build $label: FAILED in the C++ compile, see $out/$dir.compile.log'; }"
-    echo "	@touch \$@"
+    echo "	@mkdir -p \$(@D) && touch \$@"
   done
   for key in "${ordered[@]}"; do
     while read -r name _ seed plusargs; do
