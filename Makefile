@@ -49,6 +49,8 @@ export SIM_CHECK SIM_RUN SIM_BATCH SIM_ROW
 # Coverage build in Verilator, one a testbench configuration. Line coverage
 # includes the branch points. The run script compiles the C++ itself, with
 # COVERAGE_CXX_OPT, so that the compiles of all builds share the jobs.
+# Loops are unrolled as by default, because with --unroll-count 2 the
+# shootdown unit testbench fails in Verilator where it passes otherwise.
 COVERAGE_BUILD = verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
   -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique dv/coverage/bench.vlt
 COVERAGE_CXX_OPT = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
@@ -56,7 +58,7 @@ export COVERAGE_BUILD COVERAGE_CXX_OPT
 
 .PHONY: ci lint test isa elab formal coverage synth pnr gates gates-sim model mutants tools-check clean
 
-ci: lint test elab formal mutants
+ci: lint test elab formal mutants coverage
 
 # Lint
 lint: $(foreach run,$(LINT_RUNS),lint-verilator.$(run) lint-slang.$(run))
@@ -84,9 +86,13 @@ test:
 isa:
 	@SIM_MODEL='$(SIM_MODEL)' ISA_OUT=$(BUILD)/isa dv/isa/run.sh
 
-# Line, branch and user coverage of the regression, by unit
+# Line, branch and user coverage by unit. The ci scope runs the leaf and unit
+# tests with the top-level tests of dv/coverage/ci.list, the full scope the
+# whole regression.
+COVERAGE_SCOPE ?= ci
+
 coverage:
-	@COVERAGE_OUT=$(BUILD)/coverage dv/coverage/run.sh
+	@COVERAGE_OUT=$(BUILD)/coverage COVERAGE_SCOPE=$(COVERAGE_SCOPE) dv/coverage/run.sh
 
 # Synthesis lint of the whole design
 elab:

@@ -4,6 +4,9 @@ set -euo pipefail
 
 list=${TEST_LIST:-dv/tests/cases/regress.list}
 known_list=${TEST_KNOWN:-dv/tests/cases/known_fail.list}
+scope=${COVERAGE_SCOPE:-ci}
+ci_list=${COVERAGE_CI_LIST:-dv/coverage/ci.list}
+known_coverage=${COVERAGE_KNOWN_FAIL:-dv/coverage/known_fail.list}
 short_list=${COVERAGE_KNOWN_SHORT:-dv/coverage/known_short.list}
 sizes=${COVERAGE_SIZES:-dv/coverage/sizes.tsv}
 out=${COVERAGE_OUT:-build/coverage}
@@ -16,11 +19,33 @@ exclusions=${COVERAGE_EXCLUSIONS:-dv/coverage/exclusions.tsv}
 for tool in verilator verilator_coverage python3 timeout; do
   command -v "$tool" >/dev/null || { echo "coverage: $tool is not on PATH"; exit 1; }
 done
-for file in "$list" "$exclusions" "$short_list" "$sizes"; do
+for file in "$list" "$exclusions" "$short_list" "$sizes" "$known_coverage"; do
   [ -f "$file" ] || { echo "coverage: $file is missing"; exit 1; }
 done
 
+# The ci scope runs every leaf and unit test and the top-level tests of the
+# CI list, the full scope every test of the list
 selected=$(grep -v -E '^[[:space:]]*(#|$)' "$list")
+case $scope in
+full) ;;
+ci)
+  [ -f "$ci_list" ] || { echo "coverage: $ci_list is missing"; exit 1; }
+  picked=$(grep -v -E '^[[:space:]]*(#|$)' "$ci_list")
+  while read -r name reason; do
+    [ -n "$reason" ] || { echo "coverage: $name in $ci_list has no reason"; exit 1; }
+    awk -v name="$name" '$1 == name { found = 1 } END { exit !found }' <<<"$selected" \
+      || { echo "coverage: $name of $ci_list is not in $list"; exit 1; }
+  done <<<"$picked"
+  selected=$(awk 'NR == FNR { keep[$1] = 1; next } $3 != "tb_top" || keep[$1]' \
+    <(echo "$picked") - <<<"$selected")
+  echo "coverage scope ci: $(grep -c -v ' tb_top ' <<<"$selected" || true) leaf and unit tests," \
+    "$(grep -c ' tb_top ' <<<"$selected" || true) top-level tests of $ci_list"
+  ;;
+*)
+  echo "coverage: COVERAGE_SCOPE must be ci or full, not $scope"
+  exit 1
+  ;;
+esac
 rm -rf "$out"
 mkdir -p "$out/build" "$out/run"
 root=$(pwd)
@@ -31,9 +56,7 @@ size_args() {
   awk -F'\t' -v name="$1" '!/^#/ && $1 == name { print $2; exit }' "$sizes"
 }
 
-# Configurations: file list, top and defines, as in the test runner. The
-# first configuration in list order also builds the runtime objects that
-# the others copy.
+# Configurations: file list, top and defines, as in the test runner
 configs=()
 while read -r name files top seed args; do
   defines=$(tr ' ' '\n' <<<"$args" | grep '^+define+' | sort | xargs || true)
@@ -50,37 +73,56 @@ while read -r name files top seed args; do
   fi
   echo "$name $key $seed${plusargs:+ $plusargs}" >>"$out/tests"
 done <<<"$selected"
-runtime=${configs[0]}
+
+# Builds with the most tests first, and their tests first
+ordered=()
+while read -r _ key; do
+  ordered+=("$key")
+done < <(for key in "${configs[@]}"; do echo "$(grep -c " $key " "$out/tests") $key"; done | sort -k1,1nr -s)
+largest=${ordered[0]}
 
 # One make target a build step and a test, so that the C++ compiles of
-# every build and the runs of finished builds share the jobs
+# every build and the runs of finished builds share the jobs.
+#
+# Make starts a target whose prerequisites have finished only on its next
+# pass over the goal list, and a pass waits for a free job at every step it
+# starts, so a compile can queue for minutes behind the steps of small
+# builds. The largest build therefore verilates and compiles in one recipe,
+# with the runtime objects that the other builds copy, and no other compile
+# and no run starts before it ends. A failed build step does not stop make,
+# so the other builds still run, and it leaves its tests without a result.
 {
   echo "SHELL := /bin/bash"
   echo ".PHONY: all"
-  for key in "${configs[@]}"; do
+  for key in "${ordered[@]}"; do
     read -r files top defines <"$out/build/$key.config"
     label="$files $top${defines:+ $defines}"
     dir=build/$key
-    echo "$dir/.verilated:"
-    echo "	@cd $root && $COVERAGE_BUILD -f $files --top-module $top $defines --Mdir $out/$dir -o sim \\"
-    echo "	  >$out/$dir.verilate.log 2>&1 || { echo 'coverage build $label: FAILED in Verilator, see $out/$dir.verilate.log'; exit 1; }"
-    echo "	@touch \$@"
-    if [ "$key" = "$runtime" ]; then
-      echo "$dir/sim: $dir/.verilated"
+    verilate="cd $root && $COVERAGE_BUILD -f $files --top-module $top $defines --Mdir $out/$dir -o sim \\
+	  >$out/$dir.verilate.log 2>&1 || echo 'coverage build $label: FAILED in Verilator, see $out/$dir.verilate.log'"
+    if [ "$key" = "$largest" ]; then
+      echo "$dir/.compiled:"
+      echo "	@$verilate"
     else
-      echo "$dir/sim: $dir/.verilated build/$runtime/sim"
-      echo "	@cp -p build/$runtime/verilated*.o build/$runtime/verilated*.d $dir/"
+      echo "$dir/.verilated:"
+      echo "	@$verilate"
+      echo "	@mkdir -p \$(@D) && touch \$@"
+      echo "$dir/.compiled: $dir/.verilated build/$largest/.compiled"
+      echo "	@cp -p build/$largest/verilated*.o build/$largest/verilated*.d $dir/ 2>/dev/null || true"
     fi
-    echo "	+@\$(MAKE) --no-print-directory -C $dir -f V$top.mk $COVERAGE_CXX_OPT >$dir.compile.log 2>&1 \\"
-    echo "	  || { echo 'coverage build $label: FAILED in the C++ compile, see $out/$dir.compile.log'; exit 1; }"
-    echo "	@echo 'coverage build $label: done'"
+    echo "	+@[ ! -f $dir/V$top.mk ] || { \$(MAKE) --no-print-directory -C $dir -f V$top.mk $COVERAGE_CXX_OPT >$dir.compile.log 2>&1 \\"
+    echo "	  && echo 'coverage build $label: done' \\"
+    echo "	  || echo 'coverage build $label: FAILED in the C++ compile, see $out/$dir.compile.log'; }"
+    echo "	@mkdir -p \$(@D) && touch \$@"
   done
-  while read -r name key seed plusargs; do
-    echo "TESTS += $name"
-    echo "run/$name: build/$key/sim"
-    echo "	@cd $root && dv/coverage/run_one.sh $out $name build/$key/sim $seed $limit $plusargs"
-  done <"$out/tests"
-  echo "all: $(for key in "${configs[@]}"; do echo "$(grep -c " $key " "$out/tests") build/$key/sim"; done | sort -k1,1nr -s | awk '{printf "%s ", $2}')\$(addprefix run/,\$(TESTS))"
+  for key in "${ordered[@]}"; do
+    while read -r name _ seed plusargs; do
+      echo "TESTS += $name"
+      echo "run/$name: build/$key/.compiled | build/$largest/.compiled"
+      echo "	@cd $root && dv/coverage/run_one.sh $out $name build/$key/sim $seed $limit $plusargs"
+    done < <(awk -v key="$key" '$2 == key' "$out/tests")
+  done
+  echo "all: $(for key in "${ordered[@]}"; do printf 'build/%s/.compiled ' "$key"; done)\$(addprefix run/,\$(TESTS))"
   echo ".PHONY: \$(addprefix run/,\$(TESTS))"
 } >"$out/Makefile"
 
@@ -97,14 +139,20 @@ while read -r name _; do
   result=$(cat "$out/run/$name/result" 2>/dev/null || echo error)
   if [ "$result" = pass ]; then
     data+=("$out/run/$name/coverage.dat")
+    if grep -q -E "^$name([[:space:]]|$)" "$known_coverage"; then
+      echo "coverage run $name: passes, but is listed in $known_coverage"
+    fi
   elif grep -q -E "^$name([[:space:]]|$)" "$known_list"; then
     echo "coverage run $name: $result, listed as a known failure"
+  elif grep -q -E "^$name([[:space:]]|$)" "$known_coverage"; then
+    echo "coverage run $name: $result, listed as a known failure in Verilator"
   else
     echo "coverage run $name: $result, see $out/run/$name/sim.log"
     failed=1
   fi
 done <"$out/tests"
-echo "coverage runs: ${#data[@]} of $(wc -l <"$out/tests") passed"
+echo "coverage runs: ${#data[@]} of $(wc -l <"$out/tests") passed," \
+  "$(cat "$out"/run/*/seconds 2>/dev/null | awk '{ sum += $1 } END { print sum + 0 }') s of runs in all"
 [ ${#data[@]} -gt 0 ] || { echo "coverage: FAILED, no run passed"; exit 1; }
 
 verilator_coverage --write "$out/merged.dat" "${data[@]}" >"$out/merge.log" 2>&1 \
