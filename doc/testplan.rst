@@ -1226,15 +1226,16 @@ simulator and fail only in Verilator.
 
 The run inside ``make ci`` measures a subset (``COVERAGE_SCOPE=ci``, the
 default). It runs every leaf and unit test and the top-level tests of
-``dv/coverage/ci.list``, all in the default build of eight cores, 2048 L2 TLB
-entries and six walkers. Each line of that list names a test and what it adds,
+``dv/coverage/ci.list``, all but one in the default build of eight cores,
+2048 L2 TLB entries and six walkers (``top_alloc_swap_at_max`` runs in the
+four-core build). Each line of that list names a test and what it adds,
 such as a cover point, a reset, an error, a full queue or a corner of the
 interface. The whole regression would take several CPU-hours in Verilator,
 most of it in the long random runs and in the nine top-level builds, so it
 is run outside CI with ``make coverage COVERAGE_SCOPE=full``.
 The CI figure therefore says nothing of the top-level tests that are not in
-the list, nor of the two-core, four-core, two-walker, eight-walker and
-512-entry builds, which are measured in CI only through the unit testbenches.
+the list, nor of the two-core, two-walker, eight-walker and 512-entry
+builds, which are measured in CI only through the unit testbenches.
 
 Tests added to the CI list should be chosen for what they add to the figures.
 The run leaves the missed points of each unit in ``missed.txt`` and the
