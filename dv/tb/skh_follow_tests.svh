@@ -854,12 +854,16 @@ walk_max_vm_t walk_max_vms[3];
 function automatic int walk_max_held(int vm);
   int held;
   held = 0;
+`ifdef TB_NETLIST
+  $fatal(1, "the walker maximum tests read the top's walker wires, which a netlist does not keep");
+`else
   for (int w = 0; w < WALKERS; w++) begin
     if (dut.walk_busy[w] !== 1'b1) continue;
     foreach (walk_max_vms[vm].cores[i]) begin
       if (int'(dut.walk_core[w*CORE_W+:CORE_W]) == walk_max_vms[vm].cores[i]) held++;
     end
   end
+`endif
   return held;
 endfunction
 
