@@ -191,7 +191,7 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | L2 TLB hit after an L1 miss | 6 cycles (8 from the lookup) | 8 cycles from the lookup, 4 KiB and superpage | `make test T=top_latency` |
 | L2 hits from all six miss buffers of one core, eight cores | 8 cycles from the lookup | 24 of 24 at 8 cycles | `make test T=top_l2_hit_burst` |
 | ADDR_ASID and ADDR shootdown, all cores translating, 60-cycle memory | 48 cycles | 7 and 8 cycles at most | `make test T=top_sd_latency` |
-| ASID and VMID shootdown, same load | 120 cycles | 7 and 6 cycles at most | `make test T=top_sd_latency` |
+| ASID and VMID shootdown, same load | 120 cycles | 7 and 7 cycles at most | `make test T=top_sd_latency` |
 | Reads per repeated walk in one address space, walk caches on | (none) | Sv39 1 (3 uncached), Sv48 1 (4), Sv48 over Sv48x4 2 (24) | `make test T=top_sd_wcache_reads` |
 | Reads per repeated nested walk with stage modes that differ (Sv48 over Sv39x4, Sv39 over Sv48x4) | (none) | 2 after the first walk in both | `make test T=top_sd_wcache_modes` |
 | Stale-walk progress, four misses of one 1 GiB region, ADDR_ASID into it every 100 cycles | every miss within 2,000 cycles | slowest 468 cycles | `make test T=top_sd_stale_walk_progress_4` |
