@@ -210,7 +210,7 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Proofs | every listed proof passes | 15 passed, none open: token unit, shootdown unit, L1 entry array at 4 entries, L1 answer, superpage array and context table at 8 entries, walk caches at 8 entries, walker stale-walk property (no first offer of a covered result in an apply cycle included) bounded to depth 20, each with its covers; 494 s of proofs in all, two at a time, inside `make ci` | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (two at most) | 56 rows: 53 killed, 2 proved equivalent (M007, M017), 1 waived (M038), none survive | `make mutants` |
 | Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | 96.2% of lines (2,301 of 2,393) and 96.7% of branches (1,301 of 1,346), 11 of 11 cover points, over the leaf and unit tests and the 39 top-level tests of `dv/coverage/ci.list` (not the whole regression, see the known issues); by unit in the table below | `make coverage` (inside `make ci`) |
-| make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 12 min 47 s for `.ci/run` with its package installs on eight cores of an otherwise idle machine; 24 min 40 s on two cores (`taskset -c 0,1`, packages already installed) | `make ci` |
+| make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 33 min 35 s for `.ci/run` on six cores (`taskset -c 2-7`) while the two-core run held the other two, not measured on eight; 101 min 57 s on two cores (`taskset -c 0,1`, packages already installed), its first 40 minutes beside the six-core run and other jobs not pinned to cores | `make ci` |
 | Setup slack of units alone, unit constraints, before placement | no negative slack | skh_walk +49.7 ps (walkers +69.4, walk caches +136.9, allocator +49.7), walker allocator alone +94.4, skh_l1tlb -12.9, skh_l2tlb -269.6 (miss queue); on the earlier build skh_txset +3.9, skh_adupd +149.3, skh_mport -2.6 | `make synth SYN_TOP=unit SYN_PARAMS=... SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc"` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -238.1 ps, 3,298 failing endpoints, no path from an input to an output; 1,878,945 cells, 340,164 registers, 313,409.1 um2 | `make synth` |
 | Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for 19 units and parts (table below); the walker `skh_walk_engine` routes with positive slack but its proof of equivalence was not decided; parts of the design are in no unit laid out (listed in the known issues) | `make pnr` |
@@ -337,6 +337,13 @@ Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
   lookups of the flooded context (`top_sd_flood_other_ctx`) the rises are
   0.0% and 8.4%. The test passed on the walker pool's own branch before the
   L1 and L2 changes of this build were merged, and fails again after.
+* `make ci` took 101 min 57 s on two cores, against 100 minutes, and 33 min
+  35 s on six cores, against 30 minutes on eight, which were not measured
+  alone. Coverage adds about 110 CPU-minutes, most of it in the default
+  top-level build and its 38 runs. The four-core build serves one test of
+  the CI list (`top_alloc_swap_at_max`, for `cover_swap_at_maximum`), which
+  `top_cov_swap_at_max` also hits in the default build, so dropping that
+  build would save some 15 CPU-minutes; this has not been tried.
 * Lookups under the shootdown latency test's command rate: with ASID and
   VMID commands every few cycles each walk is made stale many times, and the
   slowest lookup took 7,575 cycles. The commands themselves meet their
