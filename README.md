@@ -46,7 +46,8 @@ misses some of its targets, and the known issues at the end list each one
 with its best figure: the full-size timing at 533 MHz before placement, one
 test of the isolation target under shootdown floods, the layout of the
 walker (proof of equivalence not decided) and of parts of the design that
-no unit covers, and the whole-regression coverage run outside CI.
+no unit covers, `make ci`'s time on two cores (102 minutes against 100),
+and the whole-regression coverage run outside CI.
 
 ## Features in this build
 
