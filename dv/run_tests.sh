@@ -103,6 +103,16 @@ for head in "$batches"/*.head; do
     else
       echo fail >"$dir/result"
     fi
+
+    # A failing run can print an assertion every cycle until the watchdog,
+    # so its log is cut to its first 8 MB and the batch's copy removed
+    size=$(stat -c %s "$dir/sim.log" 2>/dev/null || echo 0)
+    if [ "$size" -gt $((8 << 20)) ]; then
+      head -c $((8 << 20)) "$dir/sim.log" >"$dir/sim.log.cut"
+      echo "(log cut at 8 MB of $size bytes)" >>"$dir/sim.log.cut"
+      mv "$dir/sim.log.cut" "$dir/sim.log"
+    fi
+    rm -f "$group.out/rows/$row/stdout" "$group.out/rows/$row/stderr"
     row=$((row + 1))
   done <"$group.names"
 done
