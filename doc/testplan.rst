@@ -1226,9 +1226,8 @@ simulator and fail only in Verilator.
 
 The run inside ``make ci`` measures a subset (``COVERAGE_SCOPE=ci``, the
 default). It runs every leaf and unit test and the top-level tests of
-``dv/coverage/ci.list``, all but one in the default build of eight cores,
-2048 L2 TLB entries and six walkers (``top_alloc_swap_at_max`` runs in the
-four-core build). Each line of that list names a test and what it adds,
+``dv/coverage/ci.list``, all in the default build of eight cores,
+2048 L2 TLB entries and six walkers. Each line of that list names a test and what it adds,
 such as a cover point, a reset, an error, a full queue or a corner of the
 interface. The whole regression would take several CPU-hours in Verilator,
 most of it in the long random runs and in the nine top-level builds, so it

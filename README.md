@@ -155,8 +155,8 @@ top-level tests listed in `dv/tests/cases/regress.list`, then `make isa`),
 * `make coverage` builds each testbench configuration it needs once in
   Verilator with line, branch and user coverage and runs its tests from that
   build. In `make ci` it measures every leaf and unit test and the top-level
-  tests of `dv/coverage/ci.list`, each listed with what it adds, in the
-  default build (one in the four-core build). `make coverage
+  tests of `dv/coverage/ci.list`, each listed with what it adds, all in the
+  default build. `make coverage
   COVERAGE_SCOPE=full` runs the whole regression outside CI, which takes
   several CPU-hours in Verilator. The report gives the RTL's coverage by unit
   and in total, with the exclusions and their reasons in
