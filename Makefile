@@ -147,7 +147,7 @@ synth:
 # are built with fewer cores.
 PNR_DIR = $(BUILD)/pnr
 PNR_UNITS ?= skh_adupd skh_mport skh_fair skh_shoot skh_csr skh_txctl \
-  skh_l1tlb_tlb skh_txset_rset skh_txset_wset skh_txset_data skh_txset_snp \
+  skh_l1tlb_tlb skh_txset skh_txset_rset skh_txset_wset skh_txset_data skh_txset_snp \
   skh_l2tlb_bank skh_l2tlb_ctxtab skh_l2tlb_sparray skh_l2tlb_fill skh_l2tlb_mq skh_l2tlb_replay \
   skh_walk_engine skh_wcache_array
 PNR_CONFIG := syn/pnr/config.mk
@@ -165,8 +165,11 @@ PNR_PARAMS.skh_l2tlb_bank := CORES=8 SETS=64
 # The L1 TLB and the transaction set are past 40,000 cells, so they are laid
 # out in parts. One TLB of the L1 is laid out with the DTLB's two lanes and
 # four miss buffers at 16 entries, because at 32 entries it is past the limit
-# too. A part without parameters is given as -.
+# too. A part without parameters is given as -. The transaction set has no
+# size parameter, so it is also laid out whole at full size (about 56,000
+# cells), with the two RAM macros of its data path.
 PNR_PARAMS.skh_l1tlb_tlb := ENTRIES=16 LANES=2 BUFS=4 ID_BASE=0
+PNR_PARAMS.skh_txset := CORE_ID=0
 PNR_PARAMS.skh_txset_rset := -
 PNR_PARAMS.skh_txset_wset := -
 PNR_PARAMS.skh_txset_data := -
