@@ -1,6 +1,7 @@
 // Per-core L1 TLB
 // A 48-entry DTLB with two lookup lanes and a 32-entry ITLB with one, both
-// fully associative and answering a hit in cycle 2. Misses go to the L2 over
+// fully associative and answering a hit in cycle 2. D_ENTRIES and I_ENTRIES
+// are made smaller only for layout. Misses go to the L2 over
 // one shared request port, taken in turn by the two TLBs, and refills come
 // back by miss buffer id. Shootdown commands are applied one cycle after they
 // arrive, and answered two cycles after that, once any abort they caused has
@@ -8,8 +9,10 @@
 module skh_l1tlb #(
     // verilator lint_off UNUSEDPARAM
     // Every core builds the same logic, so CORE_ID only names the instance
-    parameter CORE_ID = 0
+    parameter CORE_ID = 0,
     // verilator lint_on UNUSEDPARAM
+    parameter D_ENTRIES = 48,
+    parameter I_ENTRIES = 32
 ) (
     clk,
     rst_n,
@@ -188,7 +191,7 @@ module skh_l1tlb #(
   assign dtlb_acc[ACC_W+:ACC_W] = dtlb_req_store_i[1] ? ACC_STORE : ACC_LOAD;
 
   skh_l1tlb_tlb #(
-      .ENTRIES(DTLB_ENTRIES),
+      .ENTRIES(D_ENTRIES),
       .LANES(D_LANES),
       .BUFS(DTLB_MISS_BUFS),
       .ID_BASE(0)
@@ -236,7 +239,7 @@ module skh_l1tlb #(
   );
 
   skh_l1tlb_tlb #(
-      .ENTRIES(ITLB_ENTRIES),
+      .ENTRIES(I_ENTRIES),
       .LANES(1),
       .BUFS(ITLB_MISS_BUFS),
       .ID_BASE(DTLB_MISS_BUFS)

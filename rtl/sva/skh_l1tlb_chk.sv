@@ -294,8 +294,8 @@ module skh_l1tlb_chk #(
 endmodule
 
 bind skh_l1tlb skh_l1tlb_chk #(
-    .D_ENTRIES(DTLB_ENTRIES),
-    .I_ENTRIES(ITLB_ENTRIES)
+    .D_ENTRIES(D_ENTRIES),
+    .I_ENTRIES(I_ENTRIES)
 ) u_l1tlb_chk (
     .clk(clk),
     .rst_n(rst_n),

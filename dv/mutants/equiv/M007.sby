@@ -1,6 +1,6 @@
 # M007: the reset value of inv_app_tag_q in skh_l1tlb, against the L1 TLB with
 # its CAMs, miss buffers and permission checks. No output is masked. The tag
-# register is read only when inv_app_valid_q is set (rtl/skh_l1tlb.v:333),
+# register is read only when inv_app_valid_q is set (rtl/skh_l1tlb.v:336),
 # and that happens only in the cycle after inv_valid_i wrote it, so its reset
 # value never reaches inv_done_tag_o.
 
