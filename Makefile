@@ -147,7 +147,7 @@ synth:
 # are built with fewer cores.
 PNR_DIR = $(BUILD)/pnr
 PNR_UNITS ?= skh_adupd skh_mport skh_fair skh_shoot skh_csr skh_txctl \
-  skh_l1tlb_tlb skh_txset skh_txset_rset skh_txset_wset skh_txset_data skh_txset_snp \
+  skh_l1tlb skh_l1tlb_tlb skh_txset skh_txset_rset skh_txset_wset skh_txset_data skh_txset_snp \
   skh_l2tlb_bank skh_l2tlb_ctxtab skh_l2tlb_sparray skh_l2tlb_fill skh_l2tlb_mq skh_l2tlb_replay \
   skh_walk_engine skh_wcache_array
 PNR_CONFIG := syn/pnr/config.mk
@@ -168,6 +168,9 @@ PNR_PARAMS.skh_l2tlb_bank := CORES=8 SETS=64
 # too. A part without parameters is given as -. The transaction set has no
 # size parameter, so it is also laid out whole at full size (about 56,000
 # cells), with the two RAM macros of its data path.
+# The whole L1 TLB is laid out with both TLBs at 16 entries. At full size its
+# DTLB ready outputs miss the top's 60% output budget by 8.8 ps at WC.
+PNR_PARAMS.skh_l1tlb := CORE_ID=0 D_ENTRIES=16 I_ENTRIES=16
 PNR_PARAMS.skh_l1tlb_tlb := ENTRIES=16 LANES=2 BUFS=4 ID_BASE=0
 PNR_PARAMS.skh_txset := CORE_ID=0
 PNR_PARAMS.skh_txset_rset := -

@@ -37,6 +37,15 @@ set chip_ports [dict create \
     txop_rsp_status_o txop_rsp_depth_o txab_valid_o txab_reason_o txab_code_o
     txab_retry_o txab_token_o
   } \
+  skh_l1tlb {
+    itlb_req_valid_i itlb_req_ready_o itlb_req_vaddr_i itlb_req_tx_i
+    itlb_req_tag_i itlb_rsp_valid_o itlb_rsp_tag_o itlb_rsp_paddr_o
+    itlb_rsp_fault_o itlb_rsp_gpa_o itlb_rsp_aborted_o
+    dtlb_req_valid_i dtlb_req_ready_o dtlb_req_vaddr_i dtlb_req_store_i
+    dtlb_req_tx_i dtlb_req_tag_i dtlb_rsp_valid_o dtlb_rsp_tag_o
+    dtlb_rsp_paddr_o dtlb_rsp_fault_o dtlb_rsp_gpa_o dtlb_rsp_aborted_o
+    ctx_i
+  } \
   skh_txset {
     txa_req_valid_i txa_req_ready_o txa_req_store_i txa_req_addr_i
     txa_req_size_i txa_req_wdata_i txa_req_mask_i txa_req_tag_i
