@@ -286,3 +286,25 @@ closed.
      - high
      - A command kills only lookups and drops only fills of a context it reaches (its scope without the address), as the interface specification already asked of shootdowns of another context.
      - walk-cache proof (``wcache prove``) and checker on the narrowed properties; ``wcache`` unit bench races with a command that reaches the context and one that does not; ``top_iso_target`` (VM B p99 280 cycles idle, 240 cycles under VM A's flood)
+
+Stale walks under a shootdown flood
+-----------------------------------
+
+This change was made after release 1.0 and has not been reviewed. The
+rule it changes is in the interface specification, section Stale walks and
+walkers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SW-1
+     - ASID commands for one guest context, about one every 14 cycles, kept the walks of the two cores that walked in it stale for the whole flood, because no re-read batch was answered before the next command. Each of the two cores held one walker, within its CORE_QUOTA of 2, so neither walk gave its walker up, and the six cores in other contexts shared the four walkers left. In ``top_sd_flood_walking`` another ASID of the same VMID saw its p99 rise 43.8% (593 to 853 cycles), against the 25% target.
+     - high
+     - While no walker is free, a walk within its quotas is also flagged to give up its walker at its next stale mark, when an entry of another core waits whose core is below its CORE_QUOTA, in a partition below its maximum or in the walk's own. A walk that leads a transactional follower of another core is not flagged. The miss goes back to waiting and takes its turn in the round-robin.
+     - ``walk_alloc`` unit bench (the model's flag, checked every cycle, and a directed case where core 1's miss takes the walker that a stale mark frees without a cancel); ``top_sd_flood_walking`` (p99 633 to 813 cycles, +28.4%, still above the target, see the README); ``top_sd_stale_walk_progress`` and ``top_sd_stale_walk_progress_4``. Synthesis, layout and coverage were not run again after this change.

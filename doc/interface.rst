@@ -529,7 +529,7 @@ A transactional walk that goes back to its start after it logged an update
 (a stale walk that found a PTE changed, a walk that used a walk-cache entry
 that a command cleared, or one whose lookup was answered after such a
 command) first takes back every update that it alone logged. The same holds
-for a stale walk that gives up its walker under its core's quota, whose miss
+for a stale walk that gives up its walker to another core's miss, whose miss
 is walked again later. The restarted walk then logs what it needs from the
 PTEs it reads again, so its update of a PTE replaces its own earlier one and
 is never compared with it. For example, if a transactional load's walk logs
@@ -1138,8 +1138,9 @@ outputs after reset.
 A walk made stale is not restarted from the root at once. It keeps the
 addresses and values of the PTEs it has read, re-reads them after the apply
 cycle together with its next read, continues if all are unchanged, and
-restarts only if one differs. A stale walk of a core beyond its walker quota
-gives up its walker and returns its miss to waiting instead.
+restarts only if one differs. A walk gives up its walker instead, and returns
+its miss to waiting, when the command finds it flagged by the allocator (see
+Miss queue and walker pool, section Stale walks and walkers).
 
 A walk must re-read whatever a matching command could have changed, so a
 flood of commands that match a walk delays that walk, without bound if the
@@ -1147,8 +1148,9 @@ commands never stop. Such a flood delays only the walks that the commands
 match. A command never makes a walk of another context stale, and never
 clears or blocks another context's TLB or walk-cache entries. Walks of other
 contexts share with the flooded walks only the walkers and the walkers' path
-to the memory port, and a stale walk of a core beyond its walker quota gives
-up its walker as above.
+to the memory port. While no walker is free, a flooded walk gives up its
+walker at its next stale mark to a waiting miss of another core below its
+quota, so the flood holds walkers only while nobody else waits for one.
 
 We let the walk's reads in flight finish first, so the home never holds two
 reads of one PTE for a walker, and then issue every kept PTE and the next read
@@ -1187,8 +1189,9 @@ refill, including one that a matching command reached while its miss waited.
 With matching commands at least 100 cycles apart, a 60-cycle memory and no
 other reads queued ahead of the batch on the same lines, each batch issued
 after a command is answered before the next command or the one after, so every
-read of a walk costs at most three batches. A stale walk is then never starved
-by commands into its region while its PTEs stay unchanged. In
+read of a walk costs at most three batches. A stale walk that keeps its walker
+is then never starved by commands into its region while its PTEs stay
+unchanged. In
 the case of an Sv48 space whose walks get ADDR_ASID commands every 100 cycles
 into their 1 GiB region, every miss must be answered within 2,000 cycles of
 its lookup.
@@ -1869,6 +1872,42 @@ quota 0, so HS-mode misses are still walked when a walker frees. A maximum
 cannot be 0, because a partition with no walker would never be answered. With
 maxima above the quotas, walkers are shared and an idle partition's quota is
 lent out.
+
+Stale walks and walkers
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A walk that a command makes stale keeps its walker and re-reads its PTEs. A
+steady flood of matching commands can keep it stale for as long as the flood
+lasts, so in some cases the walk gives the walker up at a stale mark and its
+miss goes back to waiting. In the first allocation cycle the allocator flags
+every walk that would do so, and a command that makes a flagged walk stale
+releases its walker in the walker pool's apply cycle. A walk is flagged when
+either of these holds:
+
+* Its core is beyond CORE_QUOTA while another core waits, or its partition is
+  beyond its quota while another partition waits below its own.
+* No walker is free, and an entry of another core waits whose core holds
+  fewer walkers than its CORE_QUOTA, in a partition below its maximum or in
+  the walk's own partition.
+
+A walk that leads a transactional following entry of another core is never
+flagged by the second rule, for the reason given above for victims. A walk
+waiting on its compare-and-set or offering its result keeps its walker, and
+so does a walk that the command does not reach. A walk given up starts again
+from its root (through the walk caches) when its entry next takes a walker,
+and the round-robin above lets its core take its turn like any other.
+
+For example, cores 0 and 1 walk in an ASID that gets ASID commands every 14
+cycles or so, one miss each, and cores 2 to 7 miss in other contexts. A
+re-read batch needs at least one 60-cycle read, so the two walks never finish.
+Once all six walkers are busy and core 3 waits below its quota, the next
+command releases both walkers, and core 3's miss takes one of them. Core 0's
+miss waits until its turn comes round, and is flagged again once it has a
+walker.
+
+The 2,000-cycle bound on stale walks (see Service and acknowledge) holds for a
+walk that keeps its walker, that is while a walker is free or no other core
+waits below its quota.
 
 Walker reads and the memory port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
