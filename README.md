@@ -197,13 +197,13 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Reads per repeated nested walk with stage modes that differ (Sv48 over Sv39x4, Sv39 over Sv48x4) | (none) | 2 after the first walk in both | `make test T=top_sd_wcache_modes` |
 | Stale-walk progress, four misses of one 1 GiB region, ADDR_ASID into it every 100 cycles | every miss within 2,000 cycles | slowest 468 cycles | `make test T=top_sd_stale_walk_progress_4` |
 | Fairness, 8 cores on 16 lines, 200,000 cycles, token on | every core at least 60% of its equal share | lowest core at 92.0% | `make test T=top_fair_target` |
-| Isolation, VM B's p99 translation latency with VM A flooding, maxima equal to quotas | rise of at most 25%, no VM B abort from VM A | -6.8% (263 to 245 cycles), no VM B abort; host partition quota 0 and maximum 1, VM A quota and maximum 2, VM B 4 | `make test T=top_iso_target` |
-| Isolation on five more seeds | rise of at most 25%, no VM B abort from VM A | +1.3%, +5.7%, 0.0%, +1.4%, +4.9%, no VM B abort, on the earlier build before the walk-cache and L1 changes of this one (not rerun) | `make test T=top_iso_target` with the test's line given seeds 1 to 5 in a test list of its own |
-| Same workload with the maxima at reset (walkers shared) | reported only | -11.7% (263 to 232 cycles), no VM B abort | `make test T=top_iso_shared` |
+| Isolation, VM B's p99 translation latency with VM A flooding, maxima equal to quotas | rise of at most 25%, no VM B abort from VM A | +9.8% (263 to 289 cycles), no VM B abort; host partition quota 0 and maximum 1, VM A quota and maximum 2, VM B 4 | `make test T=top_iso_target` |
+| Isolation on five more seeds | rise of at most 25%, no VM B abort from VM A | +2.6%, -2.4%, +0.4%, +5.3%, +4.2%, no VM B abort | `make test T=top_iso_target` with the test's line given seeds 1 to 5 in a test list of its own |
+| Same workload with the maxima at reset (walkers shared) | reported only | -8.3% (263 to 241 cycles), no VM B abort | `make test T=top_iso_shared` |
 | Group of cores missing on one page | one walk | one walk (3 reads) for every group | `make test T=top_follow_plain`, `T=top_follow_tx` |
 | Core 1's plain walk beside a CAS held for core 0 | its latency alone | 310 cycles, 310 alone | `make test T=top_ad_cas_per_core` |
 | Other contexts' p99 under ASID and VMID commands for one context that makes no lookups | rise of at most 25% | other VMID 0.0%, other ASID of the VMID +8.4% | `make test T=top_sd_flood_other_ctx` |
-| Same, while the flooded context walks | rise of at most 25% | other VMID +3.4%, other ASID of the VMID +43.8% (593 to 853 cycles, known failure) | `make test T=top_sd_flood_walking` |
+| Same, while the flooded context walks | rise of at most 25% | other VMID +3.4%, other ASID of the VMID +28.4% (633 to 813 cycles, known failure) | `make test T=top_sd_flood_walking` |
 | Cross-check with Spike | every access agrees | 96 of 96 accesses in 3 cases, 3 of 3 planted disagreements caught | `make isa` |
 | Lint, default build and six corners | clean | clean, Verilator and slang | `make lint` |
 | Latches, loops, drivers | none | none | `make elab` |
@@ -333,11 +333,18 @@ Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
   Synthesis figures moved by 100 ps and more between runs after small changes
   elsewhere in a unit, so the per-path figures are a guide.
 * `top_sd_flood_walking`. Under ASID commands for one context that also
-  walks, another ASID of the same VMID sees its p99 rise 43.8% (593 to 853
-  cycles), because the flooded context's stale walks hold walkers. Without
-  lookups of the flooded context (`top_sd_flood_other_ctx`) the rises are
-  0.0% and 8.4%. The test passed on the walker pool's own branch before the
-  L1 and L2 changes of this build were merged, and fails again after.
+  walks, another ASID of the same VMID sees its p99 rise 28.4% (633 to 813
+  cycles). It rose 43.8% (593 to 853 cycles) while the flooded context's
+  stale walks kept their walkers. Now they give their walkers up while other
+  cores wait (see the interface specification, section Stale walks and
+  walkers). The rest of the rise comes from the first lookups of the measured
+  phase, which hold the p99 in both runs. Without commands, the flooded
+  context's walks in the 200 cycles before them fill the G-stage walk cache
+  with entries of the shared VMID, so the other ASID's first walks are short.
+  Under the commands those walks stay stale, and a stale walk fills no walk
+  cache, so the other ASID's first walks run cold, as the other VMID's do in
+  both runs. Without lookups of the flooded context
+  (`top_sd_flood_other_ctx`) the rises are 0.0% and 8.4%.
 * `make ci` took 101 min 57 s on two cores, against 100 minutes, and 33 min
   35 s on six cores, against 30 minutes on eight, which were not measured
   alone. Coverage adds about 110 CPU-minutes, most of it in the default
