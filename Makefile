@@ -149,7 +149,7 @@ PNR_DIR = $(BUILD)/pnr
 PNR_UNITS ?= skh_adupd skh_mport skh_fair skh_shoot skh_csr skh_txctl \
   skh_l1tlb_tlb skh_txset_rset skh_txset_wset skh_txset_data skh_txset_snp \
   skh_l2tlb_bank skh_l2tlb_ctxtab skh_l2tlb_sparray skh_l2tlb_fill skh_l2tlb_mq skh_l2tlb_replay \
-  skh_walk_engine skh_wcache_array
+  skh_walk_engine skh_wcache_array skh_walk_alloc
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC := syn/pnr/skh_unit.sdc
 PNR_THREADS ?= 4
@@ -173,10 +173,11 @@ PNR_PARAMS.skh_txset_data := -
 PNR_PARAMS.skh_txset_snp := CORE_ID=0
 
 # The walker pool is past 40,000 cells at any size, because its two walk-cache
-# arrays alone hold about 80,000, so we lay out a walker and the larger
-# (G-stage) array on their own.
+# arrays alone hold about 80,000, so we lay out a walker, the G-stage array and
+# the allocator on their own.
 PNR_PARAMS.skh_walk_engine := CORES=8
 PNR_PARAMS.skh_wcache_array := G_STAGE=1 DATA_W=41 WALKER_W=3
+PNR_PARAMS.skh_walk_alloc := CORES=8 WALKERS=6
 
 # Units whose equivalence is proved from the reset. Synthesis drops the
 # walker's address bits that stay 0 after reset (PTE addresses are 8-byte
