@@ -149,7 +149,7 @@ PNR_DIR = $(BUILD)/pnr
 PNR_UNITS ?= skh_adupd skh_mport skh_fair skh_shoot skh_csr skh_txctl \
   skh_l1tlb_tlb skh_txset_rset skh_txset_wset skh_txset_data skh_txset_snp \
   skh_l2tlb_bank skh_l2tlb_ctxtab skh_l2tlb_sparray skh_l2tlb_fill skh_l2tlb_mq skh_l2tlb_replay \
-  skh_walk_engine skh_wcache_array skh_walk_alloc
+  skh_walk_engine skh_wcache_array skh_wcache_array_s1 skh_walk_alloc
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC := syn/pnr/skh_unit.sdc
 PNR_THREADS ?= 4
@@ -173,10 +173,12 @@ PNR_PARAMS.skh_txset_data := -
 PNR_PARAMS.skh_txset_snp := CORE_ID=0
 
 # The walker pool is past 40,000 cells at any size, because its two walk-cache
-# arrays alone hold about 80,000, so we lay out a walker, the G-stage array and
-# the allocator on their own.
+# arrays alone hold about 80,000, so we lay out a walker, each array and the
+# allocator on their own.
 PNR_PARAMS.skh_walk_engine := CORES=8
 PNR_PARAMS.skh_wcache_array := G_STAGE=1 DATA_W=41 WALKER_W=3
+PNR_TOP.skh_wcache_array_s1 := skh_wcache_array
+PNR_PARAMS.skh_wcache_array_s1 := G_STAGE=0 DATA_W=39 WALKER_W=3
 PNR_PARAMS.skh_walk_alloc := CORES=8 WALKERS=6
 
 # Units whose equivalence is proved from the reset. Synthesis drops the
@@ -204,36 +206,40 @@ PNR_FLOW.skh_l2tlb_bank := CORE_UTILIZATION=40
 
 pnr: $(addprefix pnr.,$(PNR_UNITS))
 
-pnr-eq.%: export EQ_JOB = $(call eq_job,$*,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(PNR_EQ_BUDGET),$(PNR_EQ_RESET.$*))
+pnr-eq.%: export EQ_JOB = $(call eq_job,$(call pnr_top,$*),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(PNR_EQ_BUDGET),$(PNR_EQ_RESET.$*))
 
 pnr_params = $(filter-out -,$(PNR_PARAMS.$(1)))
+
+# A unit laid out twice with other parameters has a name of its own, and
+# PNR_TOP gives its module
+pnr_top = $(or $(PNR_TOP.$(1)),$(1))
 
 pnr.%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test "$(origin PNR_PARAMS.$*)" != undefined || { echo "pnr $*: PNR_PARAMS.$* is not set"; exit 1; }
 	@dir=$(abspath $(PNR_DIR))/$*; rm -rf $$dir; mkdir -p $$dir/synth $$dir/eq/in; \
 	start=$$(date +%s); \
-	if $(call syn_run_stages,$$dir/synth,$*,$(SYN_LIST),$(call pnr_params,$*),$(PNR_SDC) syn/skh_top_synth.sdc,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_DONT_USE),$(SYN_MEMORY_BITS),$(PNR_THREADS),$$dir/eq/in/stages) >$$dir/synth/synth.log 2>&1; \
+	if $(call syn_run_stages,$$dir/synth,$(call pnr_top,$*),$(SYN_LIST),$(call pnr_params,$*),$(PNR_SDC) syn/skh_top_synth.sdc,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_DONT_USE),$(SYN_MEMORY_BITS),$(PNR_THREADS),$$dir/eq/in/stages) >$$dir/synth/synth.log 2>&1; \
 	then echo "pnr $*: synthesized with $(PNR_PARAMS.$*)"; \
 	else tail -n 20 $$dir/synth/synth.log; echo "pnr $*: FAILED in synthesis"; exit 1; fi; \
 	$(SYN_REPORT) $$dir/synth | head -n 2 || true; \
-	results=$$dir/flow/results/asap7/$*/base; mkdir -p $$results; \
-	cp $$dir/synth/$*.v $$results/1_2_yosys.v; cp $(PNR_SDC) $$results/1_2_yosys.sdc; \
-	if $(call pnr_flow,$(abspath $(PNR_CONFIG)),$$dir/flow,$$results,$*,$$dir/synth/$*.v,$(PNR_THREADS),$(PNR_FLOW.$*)) >$$dir/flow.log 2>&1; \
+	results=$$dir/flow/results/asap7/$(call pnr_top,$*)/base; mkdir -p $$results; \
+	cp $$dir/synth/$(call pnr_top,$*).v $$results/1_2_yosys.v; cp $(PNR_SDC) $$results/1_2_yosys.sdc; \
+	if $(call pnr_flow,$(abspath $(PNR_CONFIG)),$$dir/flow,$$results,$(call pnr_top,$*),$$dir/synth/$(call pnr_top,$*).v,$(PNR_THREADS),$(PNR_FLOW.$*)) >$$dir/flow.log 2>&1; \
 	then echo "pnr $*: routed in $$(( ($$(date +%s) - start) / 60 )) min"; \
 	else tail -n 30 $$dir/flow.log; echo "pnr $*: FAILED in the flow, see $$dir/flow.log"; exit 1; fi; \
-	status=0; syn/pnr/pnr_report.sh $* $$dir/flow/reports/asap7/$*/base || status=1; \
+	status=0; syn/pnr/pnr_report.sh $* $$dir/flow/reports/asap7/$(call pnr_top,$*)/base || status=1; \
 	$(MAKE) --no-print-directory pnr-eq.$* || status=1; \
 	echo "pnr $*: $$(( ($$(date +%s) - start) / 60 )) min in all"; \
 	exit $$status
 
 # Equivalence of a routed unit with its RTL, on the results of make pnr
 pnr-eq.%:
-	@dir=$(abspath $(PNR_DIR))/$*; routed=$$dir/flow/results/asap7/$*/base/6_final.v; \
+	@dir=$(abspath $(PNR_DIR))/$*; routed=$$dir/flow/results/asap7/$(call pnr_top,$*)/base/6_final.v; \
 	test -f $$routed || { echo "pnr $*: no routed netlist, run make pnr"; exit 1; }; \
 	test -d $$dir/eq/in/stages || { echo "pnr $*: no synthesis stages, run make pnr"; exit 1; }; \
 	rm -f $$dir/eq/in/ref.v $$dir/eq/in/ref.v.boxes $$dir/eq/in/routed.v $$dir/eq/report.json $$dir/eq/proof.log; \
-	$(call eq_ref,$(SYN_LIST),$*,$(call pnr_params,$*),$$dir/eq/in/ref.v,$(SYN_MACRO_LIBS)) >$$dir/eq/ref.log 2>&1 \
+	$(call eq_ref,$(SYN_LIST),$(call pnr_top,$*),$(call pnr_params,$*),$$dir/eq/in/ref.v,$(SYN_MACRO_LIBS)) >$$dir/eq/ref.log 2>&1 \
 	  || { cat $$dir/eq/ref.log; echo "pnr $*: FAILED to write the reference"; exit 1; }; \
 	cp $$routed $$dir/eq/in/routed.v; \
 	printf '%s\n' "$$EQ_JOB" >$$dir/eq/job.yaml; \
