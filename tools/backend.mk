@@ -28,9 +28,12 @@ eq_comma := ,
 eq_list = [$(subst $(eq_space),$(eq_comma)$(eq_space),$(foreach item,$(1),'$(item)'))]
 
 # Job file, with the folders relative to the job's own, called as
-# $(call eq_job,unit,libraries,budget,reset input). A unit named with a reset
-# input is proved from the reset, held low for one cycle, so registers that
-# synthesis found constant after it need no partner.
+# $(call eq_job,unit,libraries,budget,reset input,x of the RTL as any value).
+# A unit named with a reset input is proved from the reset, held low for one
+# cycle, so registers that synthesis found constant after it need no partner.
+# With the fifth argument set, an x of the reference (a read past the end of
+# an array) may take whatever value the netlist gives, and the pass line of
+# eqcheck names golden_x.
 define eq_job
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -39,7 +42,7 @@ verilog_design1_top: '$(1)'
 verilog_design2_top: '$(1)'
 liberty_files: $(call eq_list,$(2))
 mode: replace
-golden_x: free
+golden_x: $(if $(5),dont_care,free)
 coarse_cells: true
 clock: ['clk']
 $(if $(4),reset: {'$(4)': 0})
