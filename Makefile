@@ -149,7 +149,7 @@ PNR_DIR = $(BUILD)/pnr
 PNR_UNITS ?= skh_adupd skh_mport skh_fair skh_shoot skh_csr skh_txctl \
   skh_l1tlb_tlb skh_txset_rset skh_txset_wset skh_txset_data skh_txset_snp \
   skh_l2tlb_bank skh_l2tlb_ctxtab skh_l2tlb_sparray skh_l2tlb_fill skh_l2tlb_mq skh_l2tlb_replay \
-  skh_walk_engine skh_wcache_array
+  skh_walk_engine skh_wcache_array skh_l2tlb
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC := syn/pnr/skh_unit.sdc
 PNR_THREADS ?= 4
@@ -194,6 +194,12 @@ PNR_PARAMS.skh_l2tlb_fill := SETS=64
 PNR_PARAMS.skh_l2tlb_mq := CORES=8
 PNR_PARAMS.skh_l2tlb_replay := CORES=6
 
+# The whole L2 TLB at two cores. At 512 entries each bank row is 4,096 bits,
+# which the RAM wrapper builds from flops, and the unit comes to some 440,000
+# cells. At 1,024 entries the banks take their sixteen RAM macros and the
+# unit halves, so we lay it out at that size.
+PNR_PARAMS.skh_l2tlb := CORES=2 L2TLB_ENTRIES=1024
+
 # The memory port has some 8,800 pins, which need a larger die than its cells
 PNR_FLOW.skh_mport := CORE_UTILIZATION=30
 
@@ -201,24 +207,31 @@ PNR_FLOW.skh_mport := CORE_UTILIZATION=30
 # L2 TLB bank
 PNR_FLOW.skh_l2tlb_bank := CORE_UTILIZATION=40
 
+# The whole L2 TLB holds the sixteen macros of its banks, so it starts at the
+# bank's utilization
+PNR_FLOW.skh_l2tlb := CORE_UTILIZATION=40
+
 pnr: $(addprefix pnr.,$(PNR_UNITS))
 
 pnr-eq.%: export EQ_JOB = $(call eq_job,$*,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(PNR_EQ_BUDGET),$(PNR_EQ_RESET.$*))
 
 pnr_params = $(filter-out -,$(PNR_PARAMS.$(1)))
 
+# A unit with ports of the top can take its own constraints in PNR_SDC.unit
+pnr_sdc = $(or $(PNR_SDC.$(1)),$(PNR_SDC))
+
 pnr.%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test "$(origin PNR_PARAMS.$*)" != undefined || { echo "pnr $*: PNR_PARAMS.$* is not set"; exit 1; }
 	@dir=$(abspath $(PNR_DIR))/$*; rm -rf $$dir; mkdir -p $$dir/synth $$dir/eq/in; \
 	start=$$(date +%s); \
-	if $(call syn_run_stages,$$dir/synth,$*,$(SYN_LIST),$(call pnr_params,$*),$(PNR_SDC) syn/skh_top_synth.sdc,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_DONT_USE),$(SYN_MEMORY_BITS),$(PNR_THREADS),$$dir/eq/in/stages) >$$dir/synth/synth.log 2>&1; \
+	if $(call syn_run_stages,$$dir/synth,$*,$(SYN_LIST),$(call pnr_params,$*),$(call pnr_sdc,$*) syn/skh_top_synth.sdc,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_DONT_USE),$(SYN_MEMORY_BITS),$(PNR_THREADS),$$dir/eq/in/stages) >$$dir/synth/synth.log 2>&1; \
 	then echo "pnr $*: synthesized with $(PNR_PARAMS.$*)"; \
 	else tail -n 20 $$dir/synth/synth.log; echo "pnr $*: FAILED in synthesis"; exit 1; fi; \
 	$(SYN_REPORT) $$dir/synth | head -n 2 || true; \
 	results=$$dir/flow/results/asap7/$*/base; mkdir -p $$results; \
-	cp $$dir/synth/$*.v $$results/1_2_yosys.v; cp $(PNR_SDC) $$results/1_2_yosys.sdc; \
-	if $(call pnr_flow,$(abspath $(PNR_CONFIG)),$$dir/flow,$$results,$*,$$dir/synth/$*.v,$(PNR_THREADS),$(PNR_FLOW.$*)) >$$dir/flow.log 2>&1; \
+	cp $$dir/synth/$*.v $$results/1_2_yosys.v; cp $(call pnr_sdc,$*) $$results/1_2_yosys.sdc; \
+	if $(call pnr_flow,$(abspath $(PNR_CONFIG)),$$dir/flow,$$results,$*,$$dir/synth/$*.v,$(PNR_THREADS),SDC_FILE=$(abspath $(call pnr_sdc,$*)) $(PNR_FLOW.$*)) >$$dir/flow.log 2>&1; \
 	then echo "pnr $*: routed in $$(( ($$(date +%s) - start) / 60 )) min"; \
 	else tail -n 30 $$dir/flow.log; echo "pnr $*: FAILED in the flow, see $$dir/flow.log"; exit 1; fi; \
 	status=0; syn/pnr/pnr_report.sh $* $$dir/flow/reports/asap7/$*/base || status=1; \
