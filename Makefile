@@ -200,6 +200,12 @@ PNR_PARAMS.skh_l2tlb_replay := CORES=6
 # unit halves, so we lay it out at that size.
 PNR_PARAMS.skh_l2tlb := CORES=2 L2TLB_ENTRIES=1024
 
+# The whole top at the sizes of make gates, under the top's own constraints.
+# It is nearly 900,000 cells, far past what the flow finishes in an hour here,
+# so it is left out of PNR_UNITS and runs only by name.
+PNR_PARAMS.skh_top := CORES=2 L2TLB_ENTRIES=512 WALKERS=2
+PNR_SDC.skh_top := syn/skh_top.sdc
+
 # The memory port has some 8,800 pins, which need a larger die than its cells
 PNR_FLOW.skh_mport := CORE_UTILIZATION=30
 
