@@ -195,9 +195,9 @@ PNR_PARAMS.skh_l2tlb_mq := CORES=8
 PNR_PARAMS.skh_l2tlb_replay := CORES=6
 
 # The whole L2 TLB at two cores. At 512 entries each bank row is 4,096 bits,
-# which the RAM wrapper builds from flops, and the unit comes to some 440,000
-# cells. At 1,024 entries the banks take their sixteen RAM macros and the
-# unit halves, so we lay it out at that size.
+# which the RAM wrapper builds from flops, and the unit comes to some 410,000
+# cells. At 1,024 entries the banks take their sixteen RAM macros as at full
+# size, and the unit is some 230,000 cells and needs less memory.
 PNR_PARAMS.skh_l2tlb := CORES=2 L2TLB_ENTRIES=1024
 
 # The whole top at the sizes of make gates, under the top's own constraints.
