@@ -149,7 +149,7 @@ PNR_DIR = $(BUILD)/pnr
 PNR_UNITS ?= skh_adupd skh_mport skh_fair skh_shoot skh_csr skh_txctl \
   skh_l1tlb skh_l1tlb_tlb skh_txset skh_txset_rset skh_txset_wset skh_txset_data skh_txset_snp \
   skh_l2tlb_bank skh_l2tlb_ctxtab skh_l2tlb_sparray skh_l2tlb_fill skh_l2tlb_mq skh_l2tlb_replay \
-  skh_walk_engine skh_wcache_array skh_wcache_array_s1 skh_walk_alloc
+  skh_walk_engine skh_wcache_array skh_wcache_array_s1 skh_walk_alloc skh_l2tlb
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC := syn/pnr/skh_unit.sdc
 PNR_THREADS ?= 4
@@ -211,12 +211,28 @@ PNR_PARAMS.skh_l2tlb_fill := SETS=64
 PNR_PARAMS.skh_l2tlb_mq := CORES=8
 PNR_PARAMS.skh_l2tlb_replay := CORES=6
 
+# The whole L2 TLB at two cores. At 512 entries each bank row is 4,096 bits,
+# which the RAM wrapper builds from flops, and the unit comes to some 410,000
+# cells. At 1,024 entries the banks take their sixteen RAM macros as at full
+# size, and the unit is some 230,000 cells and needs less memory.
+PNR_PARAMS.skh_l2tlb := CORES=2 L2TLB_ENTRIES=1024
+
+# The whole top at the sizes of make gates, under the top's own constraints.
+# It is nearly 900,000 cells, far past what the flow finishes in an hour here,
+# so it is left out of PNR_UNITS and runs only by name.
+PNR_PARAMS.skh_top := CORES=2 L2TLB_ENTRIES=512 WALKERS=2
+PNR_SDC.skh_top := syn/skh_top.sdc
+
 # The memory port has some 8,800 pins, which need a larger die than its cells
 PNR_FLOW.skh_mport := CORE_UTILIZATION=30
 
 # At 45% the router left three end-of-line spacing violations on M2 in the
 # L2 TLB bank
 PNR_FLOW.skh_l2tlb_bank := CORE_UTILIZATION=40
+
+# The whole L2 TLB holds the sixteen macros of its banks, so it starts at the
+# bank's utilization
+PNR_FLOW.skh_l2tlb := CORE_UTILIZATION=40
 
 pnr: $(addprefix pnr.,$(PNR_UNITS))
 
@@ -228,18 +244,21 @@ pnr_params = $(filter-out -,$(PNR_PARAMS.$(1)))
 # PNR_TOP gives its module
 pnr_top = $(or $(PNR_TOP.$(1)),$(1))
 
+# A unit with ports of the top can take its own constraints in PNR_SDC.unit
+pnr_sdc = $(or $(PNR_SDC.$(1)),$(PNR_SDC))
+
 pnr.%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test "$(origin PNR_PARAMS.$*)" != undefined || { echo "pnr $*: PNR_PARAMS.$* is not set"; exit 1; }
 	@dir=$(abspath $(PNR_DIR))/$*; rm -rf $$dir; mkdir -p $$dir/synth $$dir/eq/in; \
 	start=$$(date +%s); \
-	if $(call syn_run_stages,$$dir/synth,$(call pnr_top,$*),$(SYN_LIST),$(call pnr_params,$*),$(PNR_SDC) syn/skh_top_synth.sdc,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_DONT_USE),$(SYN_MEMORY_BITS),$(PNR_THREADS),$$dir/eq/in/stages) >$$dir/synth/synth.log 2>&1; \
+	if $(call syn_run_stages,$$dir/synth,$(call pnr_top,$*),$(SYN_LIST),$(call pnr_params,$*),$(call pnr_sdc,$*) syn/skh_top_synth.sdc,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_DONT_USE),$(SYN_MEMORY_BITS),$(PNR_THREADS),$$dir/eq/in/stages) >$$dir/synth/synth.log 2>&1; \
 	then echo "pnr $*: synthesized with $(PNR_PARAMS.$*)"; \
 	else tail -n 20 $$dir/synth/synth.log; echo "pnr $*: FAILED in synthesis"; exit 1; fi; \
 	$(SYN_REPORT) $$dir/synth | head -n 2 || true; \
 	results=$$dir/flow/results/asap7/$(call pnr_top,$*)/base; mkdir -p $$results; \
-	cp $$dir/synth/$(call pnr_top,$*).v $$results/1_2_yosys.v; cp $(PNR_SDC) $$results/1_2_yosys.sdc; \
-	if $(call pnr_flow,$(abspath $(PNR_CONFIG)),$$dir/flow,$$results,$(call pnr_top,$*),$$dir/synth/$(call pnr_top,$*).v,$(PNR_THREADS),$(PNR_FLOW.$*)) >$$dir/flow.log 2>&1; \
+	cp $$dir/synth/$(call pnr_top,$*).v $$results/1_2_yosys.v; cp $(call pnr_sdc,$*) $$results/1_2_yosys.sdc; \
+	if $(call pnr_flow,$(abspath $(PNR_CONFIG)),$$dir/flow,$$results,$(call pnr_top,$*),$$dir/synth/$(call pnr_top,$*).v,$(PNR_THREADS),SDC_FILE=$(abspath $(call pnr_sdc,$*)) $(PNR_FLOW.$*)) >$$dir/flow.log 2>&1; \
 	then echo "pnr $*: routed in $$(( ($$(date +%s) - start) / 60 )) min"; \
 	else tail -n 30 $$dir/flow.log; echo "pnr $*: FAILED in the flow, see $$dir/flow.log"; exit 1; fi; \
 	status=0; syn/pnr/pnr_report.sh $* $$dir/flow/reports/asap7/$(call pnr_top,$*)/base || status=1; \
