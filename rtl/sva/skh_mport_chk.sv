@@ -472,14 +472,20 @@ module skh_mport_chk #(
       wire wb_taken = op == REQ_WRITE_BACK && snp_takes[c] && snp_res_line_o == line;
 
       // A transaction set withdraws a waiting WriteBack only in the cycle of
-      // the merged result that takes its committed line
+      // the merged result that takes its committed line. We index the ports by
+      // core here instead of naming the wires above, because the coverage
+      // build in Verilator 5.052 keeps one set of past values for wires local
+      // to the loop and samples it from core 0 only.
       a_tx_stable :
-      assert property (waiting && !wb_taken |=> tx_req_valid_i[c] && $stable(
-          op
+      assert property (tx_req_valid_i[c] && !tx_req_ready_o[c]
+          && !(tx_req_op_i[c*3+:3] == REQ_WRITE_BACK && snp_takes[c]
+          && snp_res_line_o == tx_req_line_i[c*LINE_W+:LINE_W])
+          |=> tx_req_valid_i[c] && $stable(
+          tx_req_op_i[c*3+:3]
       ) && $stable(
-          line
+          tx_req_line_i[c*LINE_W+:LINE_W]
       ) && $stable(
-          id
+          tx_req_id_i[c*8+:8]
       ))
       else $error("transaction request of core %0d changed before it was accepted", c);
 
