@@ -283,16 +283,14 @@ Features and checks not complete:
   says nothing of the other 140 or so top-level tests, nor of the two-core,
   two-walker, eight-walker and 512-entry top-level builds, which it measures
   only through the unit testbenches. Tests that pass in the simulator and
-  fail only in Verilator are listed in `dv/coverage/known_fail.list`:
-  `top_reg_counters`, `top_tx_drain_snoop` and `top_tx_reset`. There the
-  memory port's checker reports core 1's transaction request changing before
-  it is accepted, because Verilator builds one set of past values for
-  `a_tx_stable` across the checker's generate loop and loads it from core 0
-  alone, so every other core is compared with core 0's request. The
-  generated code and a probe of the ports per core show no such change, and
-  the simulator checks each core on its own. Indexing the ports by core in
-  the property, as its neighbour `a_tx_wdat_stable` does, would let Verilator
-  check them too, and has not been done.
+  fail only in Verilator would be listed in `dv/coverage/known_fail.list`,
+  which holds none at present. The memory port checker's `a_tx_stable`
+  indexes the transaction ports by core, as its neighbour `a_tx_wdat_stable`
+  does, because Verilator 5.052 kept one set of past values for the wires
+  local to the checker's generate loop and compared every core with core 0's
+  request. `top_reg_counters`, `top_tx_drain_snoop` and `top_tx_reset`
+  failed on that in the coverage build and pass there now (`make coverage
+  COVERAGE_SCOPE=full` with a test list of the three).
 * The walker's stale-walk property is proved only for traces of up to 20
   cycles from reset (a bounded proof of depth 20). An unbounded proof by ABC's
   PDR had not finished after 30 minutes and is not in the list. The L2
