@@ -74,32 +74,7 @@ module skh_l2tlb_ctxtab #(
   integer l;
   integer n;
 
-  // Lowest set bit, by a prefix OR in log steps
-  function automatic [NUMS-1:0] first_number;
-    input [NUMS-1:0] pool;
-    reg [NUMS-1:0] below;
-    integer step;
-    begin
-      below = pool << 1;
-      for (step = 1; step < NUMS; step = step * 2) begin
-        below = below | (below << step);
-      end
-      first_number = pool & ~below;
-    end
-  endfunction
-
-  function automatic [CTXT_ENTRIES-1:0] first_entry;
-    input [CTXT_ENTRIES-1:0] pool;
-    reg [CTXT_ENTRIES-1:0] below;
-    integer step;
-    begin
-      below = pool << 1;
-      for (step = 1; step < CTXT_ENTRIES; step = step * 2) begin
-        below = below | (below << step);
-      end
-      first_entry = pool & ~below;
-    end
-  endfunction
+  `include "skh_first_set.vh"
 
   // Table entries
   reg [CTXT_ENTRIES-1:0] ent_valid_q;
@@ -221,6 +196,10 @@ module skh_l2tlb_ctxtab #(
   reg [CTXT_ENTRIES-1:0] victim_pool;
   reg [CTXT_ENTRIES-1:0] victim;
   reg sweep;
+  // Padded pick, of which only the low bits are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [FIRST_SET_W-1:0] victim_first;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(*) begin
     for (e = 0; e < CTXT_ENTRIES; e = e + 1) begin
@@ -235,7 +214,8 @@ module skh_l2tlb_ctxtab #(
       victim_pool = allowed;
       sweep = 1'b1;
     end
-    victim = first_entry(victim_pool);
+    victim_first = first_set({{(FIRST_SET_W - CTXT_ENTRIES) {1'b0}}, victim_pool});
+    victim = victim_first[CTXT_ENTRIES-1:0];
   end
 
   // Free number, and the next retired number to scrub. The scrub is sent
@@ -256,8 +236,8 @@ module skh_l2tlb_ctxtab #(
   always @(*) begin
     free_pool = ~live_q & ~retired_q;
     scrub_pool = retired_q & ~scrub_onehot_q;
-    free_first = first_number(free_pool);
-    scrub_first = first_number(scrub_pool);
+    free_first = first_set(free_pool);
+    scrub_first = first_set(scrub_pool);
     free_num = {CTXN_W{1'b0}};
     retired_num = {CTXN_W{1'b0}};
     for (n = 0; n < NUMS; n = n + 1) begin

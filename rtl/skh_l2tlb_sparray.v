@@ -128,19 +128,7 @@ module skh_l2tlb_sparray (
     end
   end
 
-  // Lowest set bit, by a prefix OR in log steps
-  function automatic [L2_SP_ENTRIES-1:0] first_entry;
-    input [L2_SP_ENTRIES-1:0] pool;
-    reg [L2_SP_ENTRIES-1:0] below;
-    integer step;
-    begin
-      below = pool << 1;
-      for (step = 1; step < L2_SP_ENTRIES; step = step * 2) begin
-        below = below | (below << step);
-      end
-      first_entry = pool & ~below;
-    end
-  endfunction
+  `include "skh_first_set.vh"
 
   // Page compare of the fill, one cycle early. The fill engine holds its
   // entry from the context search to the write, and only it writes the array,
@@ -163,6 +151,10 @@ module skh_l2tlb_sparray (
   reg [L2_SP_ENTRIES-1:0] free;
   reg [L2_SP_ENTRIES-1:0] later;
   reg [L2_SP_ENTRIES-1:0] slot;
+  // Padded pick, of which only the low bits are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [FIRST_SET_W-1:0] slot_first;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [SP_W-1:0] slot_index;
 
   always @(*) begin
@@ -173,14 +165,15 @@ module skh_l2tlb_sparray (
     end
     free = allowed & ~valid_q;
     if (|same_page) begin
-      slot = first_entry(same_page);
+      slot_first = first_set({{(FIRST_SET_W - L2_SP_ENTRIES) {1'b0}}, same_page});
     end else if (|free) begin
-      slot = first_entry(free);
+      slot_first = first_set({{(FIRST_SET_W - L2_SP_ENTRIES) {1'b0}}, free});
     end else if (|later) begin
-      slot = first_entry(later);
+      slot_first = first_set({{(FIRST_SET_W - L2_SP_ENTRIES) {1'b0}}, later});
     end else begin
-      slot = first_entry(allowed);
+      slot_first = first_set({{(FIRST_SET_W - L2_SP_ENTRIES) {1'b0}}, allowed});
     end
+    slot = slot_first[L2_SP_ENTRIES-1:0];
     slot_index = {SP_W{1'b0}};
     for (e = 0; e < L2_SP_ENTRIES; e = e + 1) begin
       if (slot[e]) begin

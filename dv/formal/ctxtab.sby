@@ -17,7 +17,7 @@ cover: smtbmc bitwuzla
 
 [script]
 !mkdir -p small && sed -e 's/^localparam CTXT_ENTRIES = 64;/localparam CTXT_ENTRIES = 8;/' -e 's/^localparam CTXN_W = 7;/localparam CTXN_W = 4;/' include/skh_defs.vh >small/skh_defs.vh && grep -q '^localparam CTXT_ENTRIES = 8;' small/skh_defs.vh && grep -q '^localparam CTXN_W = 4;' small/skh_defs.vh
-read_slang -I small -G PORTS=2 skh_l2tlb_ctxtab.v ctxtab_prop.sv --top skh_l2tlb_ctxtab
+read_slang -I small -I include -G PORTS=2 skh_l2tlb_ctxtab.v ctxtab_prop.sv --top skh_l2tlb_ctxtab
 prep -top skh_l2tlb_ctxtab
 memory_map
 opt -fast
