@@ -357,6 +357,12 @@ module skh_walk_engine (
   reg     [     PERM_W-1:0] imp_perm_q;
   reg     [      POS_W-1:0] imp_pos_q;
 
+  // Trail reads. No walk passes the trail's end, but the positions have room
+  // for 32, so a position past the end reads entry 0 and no read gives x.
+  wire    [      POS_W-1:0] imp_at = (imp_pos_q < TRAIL) ? imp_pos_q : {POS_W{1'b0}};
+  wire    [      POS_W-1:0] issue_at = (issue_pos_q < TRAIL) ? issue_pos_q : {POS_W{1'b0}};
+  wire    [      POS_W-1:0] chk_at = (chk_pos_q < TRAIL) ? chk_pos_q : {POS_W{1'b0}};
+
   wire                      busy = (state_q != ST_IDLE);
 
   // Superpage helpers, on the low 27 PPN bits that a superpage can cover
@@ -1200,9 +1206,9 @@ module skh_walk_engine (
       // An implicit access's table page first, else the PTE just checked
       if (ad_imp) begin
         ad_cur_q  <= 1'b0;
-        ad_addr_q <= {trail_addr_q[imp_pos_q], 3'b000};
-        ad_old_q  <= trail_pte_q[imp_pos_q];
-        ad_new_q  <= trail_pte_q[imp_pos_q] | ad_bits(1'b1, 1'b1);
+        ad_addr_q <= {trail_addr_q[imp_at], 3'b000};
+        ad_old_q  <= trail_pte_q[imp_at];
+        ad_new_q  <= trail_pte_q[imp_at] | ad_bits(1'b1, 1'b1);
         ad_pos_q  <= imp_pos_q;
         ad_log_q  <= tx_q;
       end else begin
@@ -1294,7 +1300,7 @@ module skh_walk_engine (
   // Read slots
   wire abandon = alloc_i || stale_restart || (state_q == ST_START);
   wire push_live = push && !abandon;
-  wire [PA_W-1:0] push_addr = issue_current ? addr_q : {trail_addr_q[issue_pos_q], 3'b000};
+  wire [PA_W-1:0] push_addr = issue_current ? addr_q : {trail_addr_q[issue_at], 3'b000};
 
   // Response, first cycle: slot and word
   wire [POS_W-1:0] rsp_pos = slot_pos_q[rsp_slot_i];
@@ -1379,7 +1385,7 @@ module skh_walk_engine (
               err_q <= 1'b1;
             end
           end else begin
-            if (chk_beat_q && (chk_word_q != trail_pte_q[chk_pos_q])) begin
+            if (chk_beat_q && (chk_word_q != trail_pte_q[chk_at])) begin
               differ_q <= 1'b1;
             end
             if (chk_last_q && chk_err_q) begin
