@@ -193,14 +193,6 @@ PNR_PARAMS.skh_walk_alloc := CORES=8 WALKERS=6
 # routed netlist cannot reach.
 PNR_EQ_RESET.skh_walk_engine := rst_n
 
-# Units whose RTL gives x that the netlist may answer with any value. The
-# walker reads its 24-entry trail at 5-bit positions, and past the end the RTL
-# gives x where the netlist gives whatever synthesis chose. Without this the
-# proof found req_addr_o differing there and was not decided in 1,800 s. A
-# walk makes at most 24 reads, so the positions should stay inside the trail,
-# but the proof does not show it.
-PNR_EQ_X_ANY.skh_walk_engine := 1
-
 # The rest of the L2 TLB, a unit a submodule. The context table and the
 # replay queue are past 40,000 cells at eight cores and are built smaller.
 # The superpage array has no parameters, and the miss queue is past the limit
