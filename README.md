@@ -214,9 +214,9 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 33 min 35 s for `.ci/run` on six cores (`taskset -c 2-7`) while the two-core run held the other two, not measured on eight; 101 min 57 s on two cores (`taskset -c 0,1`, packages already installed), its first 40 minutes beside the six-core run and other jobs not pinned to cores | `make ci` |
 | Setup slack of units alone, unit constraints, before placement | no negative slack | skh_walk +49.7 ps (walkers +69.4, walk caches +136.9, allocator +49.7), walker allocator alone +94.4, skh_l1tlb -12.9, skh_l2tlb -269.6 (miss queue); on the earlier build skh_txset +3.9, skh_adupd +149.3, skh_mport -2.6 | `make synth SYN_TOP=unit SYN_PARAMS=... SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc"` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -238.1 ps, 3,298 failing endpoints, no path from an input to an output; 1,878,945 cells, 340,164 registers, 313,409.1 um2 | `make synth` |
-| Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for 19 units and parts (table below); the walker `skh_walk_engine` routes with positive slack but its proof of equivalence was not decided; parts of the design are in no unit laid out (listed in the known issues) | `make pnr` |
+| Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for 26 units and parts (table below), among them the whole transaction set at full size, the whole L1 TLB at 16 entries a TLB and the whole L2 TLB at two cores; the whole L1 TLB at full size misses setup by 8.8 ps at WC; parts of the walker pool and the top's own logic are in no unit laid out (known issues) | `make pnr` |
 | Reduced top netlist (2 cores, 512 entries, 2 walkers) | passes a top-level test, every control output known after reset from X | `top_random` passes (14,776 cycles), 208 of 208 reset checks | `make gates` |
-| Protocol models, with the registered snoop path, the late RETRY report, the retry table and the A/D step at END | no error, under 5 minutes each | pipeline model 747,196 states in 202 s, walker run 2,028,756 states in 79 s, cut-down three-core message model 4,494,160 states in 211 s, no error; on a machine loaded 35 to 50 on eight threads, on the earlier build (not rerun; this build changed no rule that the models hold) | `make model` |
+| Protocol models, with the registered snoop path, the late RETRY report, the retry table and the A/D step at END | no error, under 5 minutes each | pipeline model 747,196 states in 18 s, walker run 2,028,756 states in 62 s, cut-down three-core message model 4,494,160 states in 138 s, no error; the model checker on two threads at a load of about 25, before the last two walker changes, which no model holds | `make model` (with the checker's threads set to 2) |
 
 Coverage by unit (`make coverage`, inside `make ci`; checkers under
 `rtl/sva` are excluded as `dv/coverage/exclusions.tsv` says):
@@ -247,12 +247,17 @@ Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed i
 | skh_shoot | CORES=8 | 4,722 | 621.1 | 0 | 464.2 / 604.8 | 81.7 / 38.3 | equal |
 | skh_csr | CORES=8 L2TLB_ENTRIES=2048 WALKERS=6 | 42,301 | 5,318.7 | 0 | 319.3 / 519.3 | 83.0 / 39.5 | equal |
 | skh_txctl | CORE_ID=0 | 338 | 41.9 | 0 | 355.1 / 558.4 | 82.9 / 39.0 | equal |
+| skh_l1tlb, 16 entries a TLB | CORE_ID=0 D_ENTRIES=16 I_ENTRIES=16 | 53,918 | 7,296.1 | 0 | 75.4 / 396.9 | 74.5 / 29.4 | equal |
+| skh_l1tlb, full size (fails) | CORE_ID=0 | 106,286 | 13,909.3 | 0 | -8.8 / 341.7 | 62.3 / 26.7 | equal |
 | skh_l1tlb_tlb (DTLB lanes and buffers) | ENTRIES=16 LANES=2 BUFS=4 ID_BASE=0 | 32,355 | 4,333.9 | 0 | 111.2 / 445.0 | 68.2 / 27.1 | equal |
 | skh_l1tlb_tlb (ITLB) | ENTRIES=32 LANES=1 BUFS=2 ID_BASE=4 | 34,559 | 4,612.9 | 0 | 80.7 / 423.5 | 72.7 / 32.7 | equal |
+| skh_txset (two RAM macros) | CORE_ID=0 | 63,009 | 11,931.3 | 0 | 311.0 / 520.2 | 76.6 / 16.2 | equal |
 | skh_txset_rset |  | 27,982 | 4,141.6 | 0 | 41.7 / 382.0 | 103.0 / 46.9 | equal |
 | skh_txset_wset |  | 23,463 | 3,166.1 | 0 | 124.1 / 451.6 | 97.4 / 44.9 | equal |
 | skh_txset_data (two RAM macros) |  | 4,701 | 3,702.5 | 0 | 351.0 / 556.1 | 90.0 / 21.3 | equal |
 | skh_txset_snp | CORE_ID=0 | 698 | 98.5 | 0 | 597.8 / 675.1 | 85.7 / 39.4 | equal |
+| skh_l2tlb (sixteen RAM macros) | CORES=2 L2TLB_ENTRIES=1024 | 260,481 | 59,307.8 | 0 | 224.8 / 478.4 | 39.3 / 14.0 | equal |
+| skh_l2tlb (banks of flops) | CORES=2 L2TLB_ENTRIES=512 | 445,619 | 66,181.7 | 0 | 244.7 / 481.8 | 45.6 / 17.0 | equal |
 | skh_l2tlb_bank (four RAM macros) | CORES=8 SETS=64 | 36,472 | 11,089.7 | 0 | 261.8 / 506.8 | 53.2 / 22.0 | equal |
 | skh_l2tlb_ctxtab | PORTS=2 | 41,553 | 5,208.2 | 0 | 76.5 / 416.6 | 95.8 / 43.2 | equal |
 | skh_l2tlb_sparray |  | 50,191 | 6,558.2 | 0 | 316.5 / 810.5 | 92.9 / 43.4 | equal |
@@ -260,12 +265,19 @@ Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed i
 | skh_l2tlb_mq | CORES=8 | 58,433 | 7,889.8 | 0 | 60.9 / 412.4 | 78.1 / 35.5 | equal |
 | skh_l2tlb_replay | CORES=6 | 41,659 | 6,040.9 | 0 | 673.9 / 976.8 | 98.8 / 39.7 | equal |
 | skh_wcache_array (G-stage) | G_STAGE=1 DATA_W=41 WALKER_W=3 | 47,063 | 6,255.5 | 0 | 413.0 / 900.8 | 63.7 / 29.4 | equal |
-| skh_walk_engine | CORES=8 | 18,500 | 2,695.8 | 0 | 235.0 / 505.0 | 84.4 / 39.7 | not decided |
+| skh_wcache_array (stage 1) | G_STAGE=0 DATA_W=39 WALKER_W=3 | 48,826 | 6,419.3 | 0 | 427.1 / 900.8 | 67.3 / 31.1 | equal |
+| skh_walk_engine | CORES=8 | 18,723 | 2,714.1 | 0 | 165.9 / 473.6 | 80.9 / 38.0 | equal |
+| skh_walk_alloc | CORES=8 WALKERS=6 | 7,681 | 991.9 | 0 | 129.6 / 453.2 | 80.9 / 37.7 | equal |
 
-Each was laid out on the RTL of this build. The L1 TLB, the transaction set,
-the L2 TLB and the walker pool are past 40,000 cells at any size and are laid
-out in parts, as [syn/pnr/README.rst](syn/pnr/README.rst) describes, which also
-gives the second attempts of the L2 TLB bank and replay queue. Ports between
+Each was laid out on the RTL of this build (the context table, superpage
+array and whole L2 TLB before a change that a proof showed to keep their
+logic, see [syn/pnr/README.rst](syn/pnr/README.rst)). The L1 TLB, the
+transaction set, the L2 TLB and the walker pool are past 40,000 cells at full
+size. The transaction set is laid out whole at full size, the L1 TLB whole at
+16 entries a TLB and the L2 TLB whole at two cores, and each is laid out in
+parts as well, as the layout README describes with the second attempts of
+the L1 TLB, the L2 TLB bank and the replay queue. The walker pool is laid
+out in parts only. Ports between
 units carry 30% of the cycle on each side in the unit constraints, which is
 the layout's own budget, and ports of the top carry the top's 20% and 60%.
 
@@ -284,36 +296,36 @@ Features and checks not complete:
   two-walker, eight-walker and 512-entry top-level builds, which it measures
   only through the unit testbenches. Tests that pass in the simulator and
   fail only in Verilator would be listed in `dv/coverage/known_fail.list`,
-  which holds none at present. The memory port checker's `a_tx_stable`
-  indexes the transaction ports by core, as its neighbour `a_tx_wdat_stable`
-  does, because Verilator 5.052 kept one set of past values for the wires
-  local to the checker's generate loop and compared every core with core 0's
-  request. `top_reg_counters`, `top_tx_drain_snoop` and `top_tx_reset`
-  failed on that in the coverage build and pass there now (`make coverage
-  COVERAGE_SCOPE=full` with a test list of the three).
+  which holds none.
 * The walker's stale-walk property is proved only for traces of up to 20
   cycles from reset (a bounded proof of depth 20). An unbounded proof by ABC's
   PDR had not finished after 30 minutes and is not in the list. The L2
   pipeline's watch of offered results, which the L1's proof assumes, the
   banks' probe and scrub and the fill engine are checked in simulation only.
 * The three-core message model is cut down to finish within five minutes
-  (the protocol models document says what it leaves out). On a machine loaded
-  35 to 50 on eight threads its check takes 211 s and the pipeline model's
-  202 s of the 300 s that `make model` allows, so a busier machine can fail
-  them for time. The models were not rerun on this build, which changed no
-  rule that they model.
-* Layout, after two attempts where a unit failed. The walker
-  (`skh_walk_engine`) routes with positive slack at both corners, but its
-  proof of equivalence was not decided in three runs, so it fails the pass
-  criteria. `skh_l2tlb_sparray`, `skh_l2tlb_mq` and the G-stage walk-cache
-  array are past 40,000 cells after synthesis (44,764, 50,731 and 42,470)
-  and have no smaller size that keeps their function, so they are laid out
-  past the limit. Parts of the design are in no unit laid out: the logic of
-  `skh_l2tlb` itself (about 96,000 cells), the transaction set's own request
-  and answer logic (about 12,800), the L1's request arbiter, the stage-1
-  walk-cache array, the walker allocator and the logic of `skh_top`. The
-  DTLB is laid out at 16 entries of its 48, and the layouts are of units
-  alone, so paths between units are timed only against the 30% budgets.
+  (the protocol models document says what it leaves out). Its check took
+  138 s of the 300 s that `make model` allows on two threads at a load of
+  about 25, and 211 s on eight threads at a load of 35 to 50 on an earlier
+  build, so a busier machine can fail it for time. The models were last run
+  before the allocator's stale-walk release and the walker's trail reads
+  changed, and they model neither the allocator nor the trail.
+* Layout, after two attempts where a unit failed. The whole L1 TLB at full
+  size fails setup by 8.8 ps at WC on `dtlb_req_ready_o`, whose port keeps
+  the top's 60% output budget and whose path runs from the CAM's entry state
+  through the count of last cycle's misses. It passes at 16 entries a TLB,
+  so its layout is a sample of the full unit, as are those of `skh_adupd` (2
+  cores), the context table (2 ports), the replay queue (6 cores) and the
+  whole L2 TLB (2 cores). Several units are past 40,000 cells after
+  synthesis at the size laid out (the transaction set, the superpage array,
+  the miss queue, both walk-cache arrays, the L1 at 16 entries and the whole
+  L2 TLB). The logic of `skh_walk` and `skh_wcache` outside the walkers, the
+  allocator and the two arrays (shootdown registers, read queues, the
+  arbiters of the memory, A/D and done ports) and the logic of `skh_top` are
+  in no unit laid out. The whole top at the reduced sizes of `make gates` is
+  886,038 cells after synthesis, and its floorplan alone held 5.7 GB, so a
+  layout of it was estimated at some 14 GB and not run. The layouts are of
+  units alone, so paths between units are timed only against the 30%
+  budgets.
 
 Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
 
