@@ -280,7 +280,7 @@ closed.
      - A walk that finished from PTEs read before a command offered its result for the first time in the walker pool's apply cycle. The L2 had applied the command a cycle earlier, before the offer, so it did not watch the result for it, and the walker only cleared fill. The old translation would have been answered and refilled into an L1 after its own apply cycle.
      - high
      - A walker never offers its result for the first time in a cycle whose command hits its walk. The walk re-reads its PTEs instead, as one not yet offered does, and a result offered earlier stays offered with fill clear while the L2 watches it.
-     - walker proof (``walk bounded``, property ``p_no_first_offer``) and the checker's ``a_stale_no_first_offer`` in every simulation; ``top_sd_types``, ``top_sd_random`` and ``top_sd_walk_after_ack`` with the scoreboard's check that no lookup accepted after an acknowledge returns the old translation
+     - walker proof (``walk prove``, property ``p_no_first_offer``) and the checker's ``a_stale_no_first_offer`` in every simulation; ``top_sd_types``, ``top_sd_random`` and ``top_sd_walk_after_ack`` with the scoreboard's check that no lookup accepted after an acknowledge returns the old translation
    * - WP-2
      - Once G-stage fills carried the G-stage mode, a nested walk of one VM found most of its G-stage translations in the cache, and every shootdown of another VM made the walk's lookups in its apply cycle miss and its fills drop. VM B's p99 rose 40.7% (280 to 394 cycles) under VM A's flood of commands in ``top_iso_target``, against the 25% target.
      - high

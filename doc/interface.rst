@@ -1272,8 +1272,7 @@ checker, so every simulation checks it as well.
        in the apply cycle.
      - The done port offers a walker only its own result, takes only an
        offered one and keeps offering it until it is taken.
-     - one walker with the abort inputs of two cores, bounded to 20 cycles
-       from reset
+     - one walker with the abort inputs of two cores, k-induction of depth 1
 
 A command covers a walk when the walk is in the command's scope by the last
 column of the shootdown table and holds something the command could have
@@ -1315,10 +1314,12 @@ The walk caches' assumption is the walker's property, and the L1's assumption
 about refills is the L2 pipeline's watch of offered results, which simulation
 checks. The done port is that of ``skh_walk``, whose checker asserts that an
 offered result stays offered, unchanged, until it is taken. The walker's
-proof is bounded: no trace of up to 20 cycles from reset breaks the property.
-That is long enough for a walk to be loaded, read a PTE, be covered by a
-command and offer its result (7 cycles in the cover trace) or issue its
-re-read (10 cycles), but it is not a proof for every length.
+proof holds for walks of every length. Its induction rests on invariants of
+the walker's own state, each proved along with the property: a walk keeps at
+most five reads for each stage-1 level it has passed, the read slots agree
+with the count of reads in flight, and a covered walk stays stale until it
+has issued a read. The one exception is a walk of an address command that has
+since checked a table PTE, which can only go on to read again or fault.
 
 The banks' probe and scrub, the L2 pipeline's stale marks and the fill engine
 are checked by simulation only.

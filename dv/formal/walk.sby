@@ -1,13 +1,14 @@
 # Walker: covered walks neither fill nor answer fillable before a re-read,
-# one walker with the abort inputs of two cores, bounded to 20 cycles
+# one walker with the abort inputs of two cores, k-induction of depth 1 with
+# the invariants of walk_prop.sv
 
 [tasks]
-bounded
+prove
 cover
 
 [options]
-bounded: mode bmc
-bounded: depth 20
+prove: mode prove
+prove: depth 1
 cover: mode cover
 cover: depth 20
 

@@ -24,7 +24,26 @@ module walk_prop (
     done_valid_o,
     done_fill_o,
     present_i,
-    done_i
+    done_i,
+    stale_q,
+    dead_q,
+    final_q,
+    phase_q,
+    g_level_q,
+    fault_q,
+    pte_leaf,
+    redo_q,
+    batch_dirty_q,
+    leaf_suspect_q,
+    verify_only_q,
+    engine_offered_q,
+    out_q,
+    slot_pend_q,
+    slot_live_q,
+    chk_valid_q,
+    chk_last_q,
+    ad_cur_q,
+    ad_new_q
 );
 
   `include "skh_defs.vh"
@@ -33,9 +52,13 @@ module walk_prop (
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_LOAD = 4'd1;
   localparam [3:0] ST_START = 4'd2;
+  localparam [3:0] ST_S1LOOK = 4'd3;
+  localparam [3:0] ST_XLATE = 4'd4;
+  localparam [3:0] ST_GLOOK = 4'd5;
   localparam [3:0] ST_ISSUE = 4'd6;
   localparam [3:0] ST_WAIT = 4'd7;
   localparam [3:0] ST_CHECK = 4'd8;
+  localparam [3:0] ST_DONE = 4'd9;
   localparam [3:0] ST_UPDATE = 4'd10;
 
   input logic clk;
@@ -62,6 +85,25 @@ module walk_prop (
   input logic done_fill_o;
   input logic present_i;
   input logic done_i;
+  input logic stale_q;
+  input logic dead_q;
+  input logic final_q;
+  input logic phase_q;
+  input logic [LVL_W-1:0] g_level_q;
+  input logic [FLT_W-1:0] fault_q;
+  input logic pte_leaf;
+  input logic redo_q;
+  input logic batch_dirty_q;
+  input logic leaf_suspect_q;
+  input logic verify_only_q;
+  input logic engine_offered_q;
+  input logic [5:0] out_q;
+  input logic [31:0] slot_pend_q;
+  input logic [31:0] slot_live_q;
+  input logic chk_valid_q;
+  input logic chk_last_q;
+  input logic ad_cur_q;
+  input logic [PTE_VALUE_W-1:0] ad_new_q;
 
   logic started = 1'b0;
 
@@ -151,6 +193,84 @@ module walk_prop (
     end
   end
 
+  // Invariants for the induction. Each one is proved with the properties
+  // above, and none is assumed.
+  wire exposed = exposed_q || exposed_addr_q;
+  wire faulted = fault_q != FLT_NONE;
+  wire batch = state_q == ST_ISSUE || state_q == ST_WAIT;
+  wire settled = state_q == ST_IDLE || state_q == ST_START;
+
+  // Reads a walk can have kept, counted by levels. A stage-1 level costs at
+  // most five reads, four for the G-stage walk of its table address and one
+  // for its own PTE, and a G-stage walk at level g has read at most 3 - g.
+  wire [5:0] s1_levels = (final_q ? 6'd4 : 6'd3) - {4'd0, s1_level_q};
+  wire [5:0] walked = s1_levels * 6'd5;
+  logic [5:0] count_limit;
+
+  always_comb begin
+    if (verify_only_q || !(reading || state_q == ST_S1LOOK || state_q == ST_XLATE ||
+        state_q == ST_GLOOK))
+      count_limit = 6'd24;
+    else if (!reading)
+      count_limit = walked;
+    else if (phase_q)
+      count_limit = walked + 6'd3 - {4'd0, g_level_q};
+    else
+      count_limit = walked + 6'd4;
+  end
+
+  always_comb begin
+    if (started && rst_n) begin
+      // Walker state
+      i_count : assert ({1'b0, count_q} <= count_limit);
+      i_final_phase : assert (!(final_q && reading && !verify_only_q && !phase_q));
+      i_lookup_first : assert (state_q != ST_S1LOOK ||
+          (count_q == '0 && !used_s1_q && !used_g_q && !redo_q));
+      i_verify_state : assert (!verify_only_q || batch || settled ||
+          state_q == ST_LOAD || (state_q == ST_DONE && dead_q));
+      i_verify_result : assert (!(verify_only_q && batch) ||
+          (count_q != '0 && (final_q || faulted)));
+      i_update_leaf : assert (state_q != ST_UPDATE ||
+          (pte_leaf && (!ad_cur_q || ad_new_q[PTE_R] || ad_new_q[PTE_X])));
+      i_done_result : assert (!(state_q == ST_DONE && !dead_q) || final_q || faulted);
+
+      // Done port
+      i_offer_held : assert (!engine_offered_q || offered_q);
+      i_offer_done : assert (!engine_offered_q || state_q == ST_DONE);
+      i_offer_alloc : assert (!(offered_q && !engine_offered_q) || state_q == ST_LOAD);
+
+      // Read slots
+      i_slot_live : assert ((slot_live_q & ~slot_pend_q) == '0);
+      i_slot_count : assert (out_q == $countones(slot_live_q) + (chk_valid_q && chk_last_q));
+      i_slot_beat : assert (!(chk_valid_q && !chk_last_q) || slot_live_q != '0);
+      i_slot_none : assert (!(state_q == ST_S1LOOK || state_q == ST_XLATE ||
+          state_q == ST_GLOOK || state_q == ST_CHECK || state_q == ST_UPDATE) ||
+          (slot_live_q == '0 && !chk_valid_q));
+
+      // Exposed walks
+      i_exposed_fill : assert (!(exposed_q && fl_valid_o));
+      i_exposed_state : assert (!exposed || (state_q != ST_LOAD && state_q != ST_S1LOOK));
+      i_exposed_stale : assert (!(exposed_q && !dead_q && !settled) || stale_q ||
+          (state_q == ST_DONE && faulted));
+      i_exposed_wait : assert (!(exposed && !dead_q && state_q == ST_WAIT) || batch_dirty_q ||
+          (!exposed_q && leaf_suspect_q));
+      i_exposed_xlate : assert (!(exposed && stale_q && !dead_q && state_q == ST_XLATE) ||
+          count_q != '0);
+      i_exposed_glook : assert (!(exposed && stale_q && !dead_q && state_q == ST_GLOOK) ||
+          count_q != '0 || redo_q);
+      i_exposed_done : assert (!(exposed && stale_q && !dead_q && state_q == ST_DONE) ||
+          count_q != '0 || offered_q || faulted);
+
+      // An address command's walk that has since checked a table PTE
+      i_table_walk : assert (!(exposed_addr_q && !exposed_q && !dead_q && !settled && !stale_q) ||
+          (state_q == ST_DONE && faulted) || (!final_q && (state_q == ST_CHECK ||
+          state_q == ST_UPDATE || ((state_q == ST_XLATE || state_q == ST_GLOOK ||
+          state_q == ST_ISSUE) && count_q != '0))));
+      i_table_check : assert (!(exposed_addr_q && !exposed_q && !dead_q && !stale_q &&
+          (state_q == ST_CHECK || state_q == ST_UPDATE)) || !s1_leaf_known);
+    end
+  end
+
   always_comb begin
     if (started && rst_n) begin
       c_answer_exposed : cover ((exposed_q || exposed_addr_q) && done_valid_o);
@@ -184,5 +304,24 @@ bind skh_walk_engine walk_prop u_walk_prop (
     .done_valid_o(done_valid_o),
     .done_fill_o(done_fill_o),
     .present_i(present_i),
-    .done_i(done_i)
+    .done_i(done_i),
+    .stale_q(stale_q),
+    .dead_q(dead_q),
+    .final_q(final_q),
+    .phase_q(phase_q),
+    .g_level_q(g_level_q),
+    .fault_q(fault_q),
+    .pte_leaf(pte_leaf),
+    .redo_q(redo_q),
+    .batch_dirty_q(batch_dirty_q),
+    .leaf_suspect_q(leaf_suspect_q),
+    .verify_only_q(verify_only_q),
+    .engine_offered_q(offered_q),
+    .out_q(out_q),
+    .slot_pend_q(slot_pend_q),
+    .slot_live_q(slot_live_q),
+    .chk_valid_q(chk_valid_q),
+    .chk_last_q(chk_last_q),
+    .ad_cur_q(ad_cur_q),
+    .ad_new_q(ad_new_q)
 );
