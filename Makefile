@@ -149,7 +149,7 @@ PNR_DIR = $(BUILD)/pnr
 PNR_UNITS ?= skh_adupd skh_mport skh_fair skh_shoot skh_csr skh_txctl \
   skh_l1tlb skh_l1tlb_tlb skh_txset skh_txset_rset skh_txset_wset skh_txset_data skh_txset_snp \
   skh_l2tlb_bank skh_l2tlb_ctxtab skh_l2tlb_sparray skh_l2tlb_fill skh_l2tlb_mq skh_l2tlb_replay \
-  skh_walk_engine skh_wcache_array skh_wcache_array_s1 skh_walk_alloc skh_l2tlb
+  skh_walk_engine skh_wcache_array skh_wcache_array_s1 skh_walk_alloc skh_walk skh_l2tlb
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC := syn/pnr/skh_unit.sdc
 PNR_THREADS ?= 4
@@ -179,19 +179,26 @@ PNR_PARAMS.skh_txset_data := -
 PNR_PARAMS.skh_txset_snp := CORE_ID=0
 
 # The walker pool is past 40,000 cells at any size, because its two walk-cache
-# arrays alone hold about 80,000, so we lay out a walker, each array and the
-# allocator on their own.
+# arrays alone hold about 80,000, so we also lay out a walker, each array and
+# the allocator on their own.
 PNR_PARAMS.skh_walk_engine := CORES=8
 PNR_PARAMS.skh_wcache_array := G_STAGE=1 DATA_W=41 WALKER_W=3
 PNR_TOP.skh_wcache_array_s1 := skh_wcache_array
 PNR_PARAMS.skh_wcache_array_s1 := G_STAGE=0 DATA_W=39 WALKER_W=3
 PNR_PARAMS.skh_walk_alloc := CORES=8 WALKERS=6
 
+# The whole pool at two cores and two walkers (some 120,000 cells) brings its
+# own logic into a layout, among it the shootdown registers, the read queues
+# and the arbiters of the memory, A/D and done ports. The walk caches have no
+# size parameter and keep their 64 entries each.
+PNR_PARAMS.skh_walk := CORES=2 WALKERS=2
+
 # Units whose equivalence is proved from the reset. Synthesis drops the
 # walker's address bits that stay 0 after reset (PTE addresses are 8-byte
 # aligned), so without the reset the reference may start in a state that the
 # routed netlist cannot reach.
 PNR_EQ_RESET.skh_walk_engine := rst_n
+PNR_EQ_RESET.skh_walk := rst_n
 
 # The rest of the L2 TLB, a unit a submodule. The context table and the
 # replay queue are past 40,000 cells at eight cores and are built smaller.
