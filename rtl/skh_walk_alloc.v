@@ -74,7 +74,7 @@ module skh_walk_alloc (
   // Walkers starting a new walk, in the pick cycle
   output wire [WALKERS-1:0] start_o;
 
-  // Walks that give their walker up at a stale mark
+  // Walks held beyond a quota while another core or partition waits
   output wire [WALKERS-1:0] wk_over_o;
 
   // Charges and counts
@@ -251,8 +251,6 @@ module skh_walk_alloc (
   reg [WALKERS-1:0] over;
   reg [WALKERS-1:0] beyond;
   reg [WALKERS-1:0] part_held_beyond;
-  reg [WALKERS-1:0] yield;
-  reg [CORES-1:0] yield_to;
 
   always @(*) begin
     for (p = 0; p < PARTS; p = p + 1) begin
@@ -271,16 +269,7 @@ module skh_walk_alloc (
         charge_core_hot[w][c] = (charge_core_q[w] == c[CORE_W-1:0]);
       end
       movable[w] = charged_q[w] && wk_cancel_ok_i[w] && !pend[w] && !mq_led_i[charge_mq_q[w]];
-
-      // Commands can keep a walk stale for as long as they go on, so while no
-      // walker is free its next stale mark also gives the walker up to a
-      // waiting miss of another core below its quota. That miss is in a
-      // partition with room, or in the walk's own, where the release makes room.
-      yield_to = (core_wait | wait_pair[charge_part_q[w]*CORES+:CORES]) & core_under &
-          ~charge_core_hot[w];
-      yield[w] = !(|free) && !mq_led_i[charge_mq_q[w]] && (|yield_to);
-      over[w] = charged_q[w] &&
-          ((|(charge_core_hot[w] & core_over)) || part_over[charge_part_q[w]] || yield[w]);
+      over[w] = charged_q[w] && ((|(charge_core_hot[w] & core_over)) || part_over[charge_part_q[w]]);
       beyond[w] = movable[w] && (|(charge_core_hot[w] & core_beyond));
       part_held_beyond[w] = movable[w] && part_beyond[charge_part_q[w]];
     end

@@ -644,7 +644,7 @@ module skh_walk_engine (
   wire ld_abort = ld_tx_i && ld_core_abort;
 
   // Stale or dead walks leave at once, except the result on the done port.
-  // A stale walk that the allocator flags with over_i gives its walker up.
+  // A stale walk of a core or partition beyond its quota gives its walker up.
   wire dies = abort_hit && !dead_q;
   // A walk waiting on its A/D answer keeps its walker whatever happens.
   wire requeue = inv_hit && over_i && !present_i && !dead_q && !dies && (state_q != ST_UPDATE);

@@ -195,7 +195,6 @@ module tb_walk_alloc;
     bit allowed[MQ_ENTRIES][WALKERS];
     bit may_start[MQ_ENTRIES];
     bit over[WALKERS];
-    bit beyond[WALKERS];
     bit any_free;
     bit grows[MQ_ENTRIES];
     bit zero_turn[MQ_ENTRIES];
@@ -247,29 +246,18 @@ module tb_walk_alloc;
     end
 
     j.any_free = 1'b0;
-    for (int w = 0; w < WALKERS; w++) if (!charged[w]) j.any_free = 1'b1;
     for (int w = 0; w < WALKERS; w++) begin
       bit other_core = 1'b0;
       bit other_part = 1'b0;
-      bit yields = 1'b0;
+      if (!charged[w]) j.any_free = 1'b1;
       j.age[w] = charge_age[w];
       j.movable[w] = charged[w] && cancel_ok_of(w) && !started_last[w] &&
           !(used[charge_mq[w]] && led_tx[charge_mq[w]]);
       for (int c = 0; c < CORES; c++) if (c != charge_core[w] && core_waits[c]) other_core = 1'b1;
       for (int p = 0; p < PARTS; p++) if (p != charge_part[w] && part_waits[p]) other_part = 1'b1;
-      // While no walker is free, a stale walk yields to a waiting miss of
-      // another core below its quota, in a partition with room or its own
-      for (int e = 0; e < MQ_ENTRIES; e++) begin
-        if (entry_waiting(e) && entry_core[e] != charge_core[w] &&
-            count_core(entry_core[e]) < core_quota_seen[entry_core[e]] &&
-            (room[entry_part[e]] || entry_part[e] == charge_part[w]))
-          yields = 1'b1;
-      end
-      if (j.any_free || (used[charge_mq[w]] && led_tx[charge_mq[w]])) yields = 1'b0;
-      j.beyond[w] = charged[w] &&
+      j.over[w] = charged[w] &&
           ((count_core(charge_core[w]) > core_quota_seen[charge_core[w]] && other_core) ||
            (count_part(charge_part[w]) > part_quota_seen[charge_part[w]] && other_part));
-      j.over[w] = j.beyond[w] || (charged[w] && yields);
     end
     for (int e = 0; e < MQ_ENTRIES; e++) begin
       int c = entry_core[e];
@@ -290,7 +278,7 @@ module tb_walk_alloc;
         if (j.zero_turn[e]) begin
           j.allowed[e][w] = !charged[w];
         end else if (j.grows[e]) begin
-          j.allowed[e][w] = !charged[w] || (!j.any_free && j.beyond[w] && j.movable[w]);
+          j.allowed[e][w] = !charged[w] || (!j.any_free && j.over[w] && j.movable[w]);
         end else begin
           j.allowed[e][w] = j.movable[w] && charge_part[w] == p && charge_core[w] != c &&
               count_core(charge_core[w]) > core_quota_seen[charge_core[w]];
@@ -727,37 +715,6 @@ module tb_walk_alloc;
     drain();
   endtask
 
-  // A walk within its core's quota gives its walker up at a stale mark while
-  // no walker is free and another core below its quota waits, and the miss
-  // takes the walker without a cancel. A leading walk keeps its walker.
-  task automatic test_stale_yield();
-    int victim;
-    int leader;
-    int cancel_mark;
-    defaults();
-    core_quota_set[1] = 1;
-    fill_core0(0);
-    leader = youngest_of(0);
-    led_tx[charge_mq[leader]] = 1'b1;
-    add_misses(0, 1, 1);
-    settle(4);
-    if (held_core(1) != 0) fail("stale yield: core 1 took a walk held within core 0's quota");
-    for (int w = 0; w < WALKERS; w++) begin
-      if (wk_over[w] != (w != leader)) begin
-        fail($sformatf("stale yield: walker %0d over %0d with core 1 waiting", w, wk_over[w]));
-      end
-    end
-    victim = leader == 0 ? WALKERS - 1 : 0;
-    cancel_mark = cancels;
-    stale_now[victim] = 1'b1;
-    settle(8);
-    if (held_core(1) != 1 || !charged[victim] || charge_core[victim] != 1)
-      fail($sformatf("stale yield: core 1 holds %0d walkers after the mark", held_core(1)));
-    if (cancels != cancel_mark) fail("stale yield: the freed walker was taken by a cancel");
-    led_tx[charge_mq[leader]] = 1'b0;
-    drain();
-  endtask
-
   // Swap inside a partition at its quota while another partition waits below
   // its own. The waiting partition's core is at its core quota, so its
   // entries take no part in the round-robin.
@@ -1091,7 +1048,7 @@ module tb_walk_alloc;
     end
     repeat (30) begin
       step();
-      foreach (judged.beyond[w]) victim |= judged.beyond[w] && judged.movable[w];
+      foreach (judged.over[w]) victim |= judged.over[w] && judged.movable[w];
     end
     if (!victim) fail_case("quota 0 without free walkers: no walk was there to take");
     if (starts != mark)
@@ -1217,7 +1174,6 @@ module tb_walk_alloc;
     test_zero_turns(2);
     test_zero_turns(3);
     test_zero_no_victim();
-    test_stale_yield();
     $display("directed tests: %0d starts, cycle %0d", starts, cycle);
     test_random(40000);
 
