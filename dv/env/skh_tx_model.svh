@@ -100,6 +100,19 @@ class skh_tx_model;
   int token_threshold = int'(DEF_TOK_THR);
   int grant_timeout = int'(DEF_GRANT_TO);
   int conflict_count[MAX_CORES];
+
+  // TOKEN_THRESHOLD rewrites under traffic. An abort judged around the write
+  // may see either value, and after a raise the count of a core that had
+  // reached the old value may have saturated there or gone on counting, so
+  // the model keeps the unsaturated run as well.
+  int conflict_run[MAX_CORES];
+  int token_threshold_old = -1;
+  longint unsigned token_threshold_until;
+  int unsigned token_hints_either;
+
+  // Conflict aborts of a BEGIN that may or may not have held the token, and
+  // so may or may not have been counted
+  int conflict_maybe[MAX_CORES];
   bit token_requested[MAX_CORES];
   longint unsigned token_request_cycle[MAX_CORES];
   int unsigned token_requests[MAX_CORES];
@@ -296,6 +309,8 @@ class skh_tx_model;
     rec.ending = 1'b0;
     rec.committed = 1'b1;
     conflict_count[core] = 0;
+    conflict_run[core] = 0;
+    conflict_maybe[core] = 0;
 
     // Every read must match memory at the commit point, with the
     // transaction's own earlier stores on top
@@ -424,8 +439,30 @@ class skh_tx_model;
     bit want;
     counted = reason == ABR_CONFLICT && !rec.holder && !rec.holder_maybe;
     if (counted && conflict_count[core] < token_threshold) conflict_count[core]++;
+    if (counted && conflict_run[core] < 255) conflict_run[core]++;
     want = counted && token_threshold != 0 && conflict_count[core] >= token_threshold;
-    if (reason == ABR_CONFLICT && rec.holder_maybe) want = token;
+    if (reason == ABR_CONFLICT && rec.holder_maybe) begin
+      want = token;
+      if (token) begin
+        conflict_count[core] = token_threshold;
+        if (conflict_run[core] < 255) conflict_run[core]++;
+        if (conflict_run[core] < token_threshold) conflict_run[core] = token_threshold;
+      end else if (conflict_maybe[core] < 255) begin
+        conflict_maybe[core]++;
+      end
+    end
+    if (counted && token != want && token_either(core, now, token)) begin
+      token_hints_either++;
+      if (token) begin
+        conflict_count[core] = token_threshold;
+        if (conflict_run[core] < token_threshold) conflict_run[core] = token_threshold;
+      end else begin
+        if (conflict_count[core] >= token_threshold) conflict_count[core] = token_threshold - 1;
+        if (conflict_run[core] >= token_threshold) conflict_run[core] = conflict_count[core];
+      end
+      conflict_maybe[core] = 0;
+      want = token;
+    end
     if (token != want) begin
       flag($sformatf(
            "core %0d: abort reason %0d with token hint %0d after %0d conflict aborts, threshold %0d%s",
@@ -436,6 +473,38 @@ class skh_tx_model;
       token_requested[core] = 1'b1;
       token_request_cycle[core] = now;
       token_requests[core]++;
+    end
+  endfunction
+
+  // Either hint is right for a counted conflict abort when the saturated and
+  // the unsaturated count disagree, when earlier aborts may have counted, or
+  // when the abort may have been judged with the threshold before the last
+  // rewrite
+  function bit token_either(int core, longint unsigned now, bit token);
+    if (token_threshold != 0 && token == (conflict_run[core] >= token_threshold)) return 1'b1;
+    if (token_threshold != 0 && token && conflict_maybe[core] > 0 &&
+        conflict_run[core] + conflict_maybe[core] >= token_threshold) begin
+      return 1'b1;
+    end
+    if (token_threshold_old >= 0 && now <= token_threshold_until) begin
+      bit old_want;
+      old_want = token_threshold_old != 0 && (conflict_run[core] >= token_threshold_old ||
+                                              conflict_count[core] >= token_threshold_old);
+      if (token == old_want) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A TOKEN_THRESHOLD write that completed in cycle now. A request made
+  // before a write of 0 may be dropped, so its BEGIN is not sure to hold the
+  // token.
+  function void threshold_written(int value, longint unsigned now, int window);
+    token_threshold_old = token_threshold;
+    token_threshold = value;
+    token_threshold_until = now + longint'(window);
+    for (int c = 0; c < cores; c++) begin
+      if (conflict_count[c] > value) conflict_count[c] = value;
+      if (value == 0 && token_requested[c]) token_request_cycle[c] = 0;
     end
   endfunction
 
@@ -652,6 +721,8 @@ class skh_tx_model;
       depth[c]   = 0;
       token_requested[c] = 1'b0;
       conflict_count[c] = 0;
+      conflict_run[c] = 0;
+      conflict_maybe[c] = 0;
     end
   endfunction
 
