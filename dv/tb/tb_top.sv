@@ -458,6 +458,7 @@ module tb_top;
     TESTS_FOLLOW,
     TESTS_ALLOC,
     TESTS_SD,
+    TESTS_MIX,
     TESTS_PC,
     TESTS_FIX,
     TESTS_AD,
@@ -546,6 +547,7 @@ module tb_top;
     else if (is_alloc_test(test)) hand_test_to(TESTS_ALLOC);
     else if (is_quota_test(test)) hand_test_to(TESTS_QUOTA);
     else if (test.substr(0, 2) == "sd_") hand_test_to(TESTS_SD);
+    else if (is_mix_test(test)) hand_test_to(TESTS_MIX);
     else if (is_pc_test(test)) hand_test_to(TESTS_PC);
     else if (is_fix_test(test)) hand_test_to(TESTS_FIX);
     else if (is_ad_test(test)) hand_test_to(TESTS_AD);
@@ -581,6 +583,7 @@ module tb_top;
   `include "skh_apb.svh"
   `include "skh_csr_tests.svh"
   `include "skh_fair_tests.svh"
+  `include "skh_mix_tests.svh"
   `include "skh_iso_tests.svh"
   `include "skh_pc_tests.svh"
   `include "skh_follow_tests.svh"
@@ -634,6 +637,12 @@ module tb_top;
   initial begin
     take_test(TESTS_SD);
     run_sd_test(test_name);
+    give_test_back();
+  end
+
+  initial begin
+    take_test(TESTS_MIX);
+    run_mix_test(test_name);
     give_test_back();
   end
 
