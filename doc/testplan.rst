@@ -1210,6 +1210,84 @@ END was taken, with a ReadUnique of its line by the core after END and no CAS.
        CAS.
      - 2R-4
 
+Mixed traffic under register rewrites
+-------------------------------------
+
+Every core runs sections of four kinds at random: lock elision over shared
+lines, transactions that translate pages whose tables keep changing
+(``sd_tx_random``), transactions that log A/D updates (``adtx_random``), and
+bursts of plain lookups of host and guest contexts with ADUE mostly set. The
+page-table churn of ``sd_random`` runs beside them, and the snooping agent
+reads the page tables and takes the elided lines without writing them, so its
+ReadUniques abort the transactions that read them. Every answer goes through
+the scoreboard, committed increments and every A/D bit must be in memory at
+the end, and each lookup must be answered within 20,000 cycles.
+
+Meanwhile a register process rewrites a random register every 50 to 300
+cycles and reads it back against what the write must leave (clamped maxima,
+SNOOP_LIMIT above 512, undefined bits). The L2 way, superpage and context
+masks are never written all clear, because the specification gives no
+meaning to a partition without ways or groups there. The models follow the
+rewrites as the specification puts them in force:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - register
+     - what the bench checks
+   * - PART_MAP, PART_MASK, CORE_WEIGHT, quotas
+     - Answers, progress and the walk counters only, because these change
+       where entries go and who walks next but no answer.
+   * - PART_QUOTA maximum
+     - At the end, from idle, partition 0 (the host on even cores) and
+       partition 1 (one guest on odd cores) get maxima below WALKERS and a
+       burst of misses in contexts that nothing has cached, while quotas,
+       weights and masks keep changing. The walk cycles of each partition's
+       cores over the burst must stay within its maximum times the burst's
+       length.
+   * - TOKEN_THRESHOLD
+     - The token hint of every abort event. An abort within 12 cycles of a
+       write may follow either value, and after a raise a core that had
+       reached the old value may or may not ask at once, because the
+       specification does not say where the count saturates. A conflict abort
+       of a BEGIN that may not have held the token may or may not count.
+   * - GRANT_TIMEOUT
+     - A BEGIN is taken as the holder's only if it was presented within the
+       smallest timeout in force since its request. Writes go mostly below the
+       age of a holder's grant, which the timeout must leave alone.
+   * - SNOOP_LIMIT
+     - No request gets RETRY later than the limit after its first RETRY, with
+       the value before a write still counting for 8 cycles, and every retried
+       request gets another response within L + S + P cycles, L being the
+       largest value since its first RETRY.
+   * - IRQ_ENABLE
+     - ``irq_o`` stays low, because no error is injected.
+
+After every rewrite TOKEN_STATUS must name the holder that the model is sure
+of, unless TOKEN_THRESHOLD was written during its transaction. The walk
+counters are sampled every eight rewrites. They never go down, and over the
+cycles between two samples at most one walk starts every two cycles and the
+walk cycles of all cores stay within WALKERS times the span. At the end the
+commit and abort counters must equal what the cores saw, the walker-read
+counter the ReadOnces the home took for each core, the shootdown counter the
+commands accepted, ERR_STATUS must read 0 and no core may hold the token.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - test
+     - what it checks
+     - review case
+   * - ``mix_random``
+     - The mix above, 60 sections a core in the default build
+       (``top_mix_random``) and 150 in the two-core builds
+       (``top_mix_random_c2``, ``top_mix_random_c2_l512_w2``). SECTIONS,
+       REG_EVERY and ANSWER_BOUND change the size, the rewrite interval and
+       the lookup bound.
+     -
+
 Coverage
 --------
 
