@@ -99,6 +99,11 @@ class skh_tx_model;
   // each conflict abort that counts.
   int token_threshold = int'(DEF_TOK_THR);
   int grant_timeout = int'(DEF_GRANT_TO);
+
+  // Cycles of doubt about a BEGIN near the end of the grant's visibility,
+  // for runs with short timeouts. The abort event and the request, and the
+  // BEGIN and its look at the grant, are a cycle or two apart.
+  int grant_slack;
   int conflict_count[MAX_CORES];
 
   // TOKEN_THRESHOLD rewrites under traffic. An abort judged around the write
@@ -516,7 +521,7 @@ class skh_tx_model;
     rec = current[core];
     if (rec == null || !token_requested[core]) return;
     token_requested[core] = 1'b0;
-    if (presented < token_request_cycle[core] + longint'(grant_timeout)) begin
+    if (presented + longint'(grant_slack) < token_request_cycle[core] + longint'(grant_timeout)) begin
       rec.holder = 1'b1;
       holder_attempts[core]++;
     end else begin
