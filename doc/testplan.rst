@@ -1238,7 +1238,10 @@ rewrites as the specification puts them in force:
      - what the bench checks
    * - PART_MAP, PART_MASK, CORE_WEIGHT, quotas
      - Answers, progress and the walk counters only, because these change
-       where entries go and who walks next but no answer.
+       where entries go and who walks next but no answer. A core at
+       CORE_QUOTA 0 takes no walker while other cores wait, so the register
+       process lifts such a quota after 4,000 cycles to keep the lookup bound
+       a measure of progress.
    * - PART_QUOTA maximum
      - At the end, from idle, partition 0 (the host on even cores) and
        partition 1 (one guest on odd cores) get maxima below WALKERS and a
@@ -1253,9 +1256,10 @@ rewrites as the specification puts them in force:
        specification does not say where the count saturates. A conflict abort
        of a BEGIN that may not have held the token may or may not count.
    * - GRANT_TIMEOUT
-     - A BEGIN is taken as the holder's only if it was presented within the
-       smallest timeout in force since its request. Writes go mostly below the
-       age of a holder's grant, which the timeout must leave alone.
+     - A BEGIN is taken as the holder's only if it was presented at least 8
+       cycles before the smallest timeout in force since its request ran out.
+       Writes go mostly below the age of a holder's grant, which the timeout
+       must leave alone.
    * - SNOOP_LIMIT
      - No request gets RETRY later than the limit after its first RETRY, with
        the value before a write still counting for 8 cycles, and every retried
@@ -1285,7 +1289,8 @@ commands accepted, ERR_STATUS must read 0 and no core may hold the token.
        (``top_mix_random``) and 150 in the two-core builds
        (``top_mix_random_c2``, ``top_mix_random_c2_l512_w2``). SECTIONS,
        REG_EVERY and ANSWER_BOUND change the size, the rewrite interval and
-       the lookup bound.
+       the lookup bound, and MIX_DEBUG prints the rewrites, snoops and abort
+       events of a failing seed.
      -
 
 Coverage

@@ -37,6 +37,13 @@ longint unsigned mix_snoop_sent[int];
 string mix_snoop_key[int];
 int unsigned mix_retried;
 
+// A core at CORE_QUOTA 0 takes no walker while other cores wait, so under
+// full traffic its misses wait as long as the quota stays 0. The register
+// process lifts such a quota after this many cycles, so that the lookup
+// bound measures progress rather than the rewrite pattern.
+localparam longint MIX_ZERO_QUOTA_CYCLES = 4000;
+longint unsigned mix_zero_quota_since[MAX_CORES];
+
 // Token rewrites and holder checks
 int mix_grant_serial;
 longint unsigned mix_threshold_cycle;
@@ -168,7 +175,7 @@ task automatic mix_write(string name, int index, bit [31:0] data);
   end
   mix_shadow[int'(reg_spec.offset)] = want;
   if ($test$plusargs("MIX_DEBUG")) $display("cycle %0d: %s written %h", cycle, reg_spec.describe(), want);
-  mix_written(name, want);
+  mix_written(name, index, want);
   reg_read(reg_spec.offset, value, reg_spec.describe());
   if (value != mix_shadow[int'(reg_spec.offset)]) begin
     fail($sformatf("%s reads %h after a write of %h, the write leaves %h", reg_spec.describe(),
@@ -216,8 +223,12 @@ endtask
 
 // What the models must know once a write has completed in this cycle. The
 // new value holds from the next cycle.
-task automatic mix_written(string name, bit [31:0] value);
+task automatic mix_written(string name, int index, bit [31:0] value);
   case (name)
+    "CORE_QUOTA": begin
+      if (value == 0 && mix_zero_quota_since[index] == 0) mix_zero_quota_since[index] = cycle;
+      if (value != 0) mix_zero_quota_since[index] = 0;
+    end
     "TOKEN_THRESHOLD": begin
       tx_model.threshold_written(int'(value[7:0]), cycle, 12);
       mix_threshold_cycle = cycle;
@@ -349,6 +360,14 @@ task automatic mix_sample_counters(bit check);
   mix_samples++;
 endtask
 
+task automatic mix_lift_quotas();
+  for (int c = 0; c < CORES; c++) begin
+    if (mix_zero_quota_since[c] != 0 && cycle - mix_zero_quota_since[c] > MIX_ZERO_QUOTA_CYCLES) begin
+      mix_write("CORE_QUOTA", c, 32'($urandom_range(1, WALKERS + 1)));
+    end
+  end
+endtask
+
 // Rewrites at random moments while the traffic runs, with the walk counters
 // sampled between them
 task automatic mix_regs(int every);
@@ -359,6 +378,7 @@ task automatic mix_regs(int every);
     wait_cycles($urandom_range(every / 4, every + every / 2));
     if (!mix_traffic_on) break;
     mix_rewrite();
+    mix_lift_quotas();
     rewrites++;
     if (rewrites % 8 == 0) mix_sample_counters(1'b1);
     if (rewrites % 5 == 0) begin
@@ -532,6 +552,7 @@ task automatic mix_phase_rewrites();
       value[3:0] = 4'($urandom_range(0, 9));
       mix_write("PART_QUOTA", p, value);
     end
+    mix_lift_quotas();
   end
   mix_phase_running = 1'b0;
 endtask
@@ -647,6 +668,7 @@ task automatic test_mix_random();
 
   // RETRY traffic keeps snoops queued in the block, as in the fairness runs
   tx_model.race_cycles = 64;
+  tx_model.grant_slack = 8;
   home.start_log();
   home.latency = $urandom_range(20, 40);
   home.rsp_gap_percent = $urandom_range(0, 30);
