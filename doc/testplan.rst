@@ -1239,9 +1239,10 @@ rewrites as the specification puts them in force:
    * - PART_MAP, PART_MASK, CORE_WEIGHT, quotas
      - Answers, progress and the walk counters only, because these change
        where entries go and who walks next but no answer. A core at
-       CORE_QUOTA 0 takes no walker while other cores wait, so the register
-       process lifts such a quota after 4,000 cycles to keep the lookup bound
-       a measure of progress.
+       CORE_QUOTA 0 takes no walker while other cores wait, and a partition
+       at maximum 1 walks one miss at a time, so the register process lifts
+       such a value after 4,000 cycles to keep the lookup bound a measure of
+       progress.
    * - PART_QUOTA maximum
      - At the end, from idle, partition 0 (the host on even cores) and
        partition 1 (one guest on odd cores) get maxima below WALKERS and a
@@ -1290,7 +1291,7 @@ commands accepted, ERR_STATUS must read 0 and no core may hold the token.
        (``top_mix_random_c2``, ``top_mix_random_c2_l512_w2``). SECTIONS,
        REG_EVERY and ANSWER_BOUND change the size, the rewrite interval and
        the lookup bound, and MIX_DEBUG prints the rewrites, snoops and abort
-       events of a failing seed.
+       events, lookups and shootdowns of a failing seed.
      -
 
 Coverage

@@ -37,12 +37,14 @@ longint unsigned mix_snoop_sent[int];
 string mix_snoop_key[int];
 int unsigned mix_retried;
 
-// A core at CORE_QUOTA 0 takes no walker while other cores wait, so under
-// full traffic its misses wait as long as the quota stays 0. The register
-// process lifts such a quota after this many cycles, so that the lookup
+// A core at CORE_QUOTA 0 takes no walker while other cores wait, and a
+// partition at maximum 1 walks its misses one at a time, so under full
+// traffic their misses wait as long as the value stays. The register
+// process lifts such a value after this many cycles, so that the lookup
 // bound measures progress rather than the rewrite pattern.
-localparam longint MIX_ZERO_QUOTA_CYCLES = 4000;
+localparam longint MIX_LIFT_CYCLES = 4000;
 longint unsigned mix_zero_quota_since[MAX_CORES];
+longint unsigned mix_low_max_since[REG_PARTITIONS];
 
 // Token rewrites and holder checks
 int mix_grant_serial;
@@ -132,6 +134,41 @@ function automatic void mix_retry_step();
   end
 endfunction
 
+// Lookups taken and answered and shootdowns taken on one core's ports
+function automatic void mix_debug_lookups(int c);
+  virtual skh_core_if port;
+  skh_ctx_t lookup_ctx;
+  port = core_vif[c];
+  lookup_ctx = skh_unpack_ctx(port.ctx);
+  if (port.itlb_req_valid === 1'b1 && port.itlb_req_ready === 1'b1) begin
+    $display("cycle %0d core %0d: ITLB tag %0d va %h tx %0d v %0d vsatp %h hgatp %h satp %h", cycle,
+             c, port.itlb_req_tag, port.itlb_req_vaddr, port.itlb_req_tx, lookup_ctx.virt,
+             lookup_ctx.vsatp, lookup_ctx.hgatp, lookup_ctx.satp);
+  end
+  if (port.itlb_rsp_valid === 1'b1) begin
+    $display("cycle %0d core %0d: ITLB tag %0d answered pa %h fault %0d gpa %h aborted %0d", cycle, c,
+             port.itlb_rsp_tag, port.itlb_rsp_paddr, port.itlb_rsp_fault, port.itlb_rsp_gpa,
+             port.itlb_rsp_aborted);
+  end
+  for (int l = 0; l < 2; l++) begin
+    if (port.dtlb_req_valid[l] === 1'b1 && port.dtlb_req_ready[l] === 1'b1) begin
+      $display("cycle %0d core %0d: DTLB%0d tag %0d va %h store %0d tx %0d v %0d vsatp %h hgatp %h satp %h",
+               cycle, c, l, port.dtlb_req_tag[l], port.dtlb_req_vaddr[l], port.dtlb_req_store[l],
+               port.dtlb_req_tx[l], lookup_ctx.virt, lookup_ctx.vsatp, lookup_ctx.hgatp,
+               lookup_ctx.satp);
+    end
+    if (port.dtlb_rsp_valid[l] === 1'b1) begin
+      $display("cycle %0d core %0d: DTLB%0d tag %0d answered pa %h fault %0d gpa %h aborted %0d", cycle,
+               c, l, port.dtlb_rsp_tag[l], port.dtlb_rsp_paddr[l], port.dtlb_rsp_fault[l],
+               port.dtlb_rsp_gpa[l], port.dtlb_rsp_aborted[l]);
+    end
+  end
+  if (port.sd_req_valid === 1'b1 && port.sd_req_ready === 1'b1) begin
+    $display("cycle %0d core %0d: shootdown type %0d virt %0d vmid %h asid %h addr %h", cycle, c,
+             port.sd_req_type, port.sd_req_virt, port.sd_req_vmid, port.sd_req_asid, port.sd_req_addr);
+  end
+endfunction
+
 // No error is injected, so the log stays empty and irq_o low whatever the enables
 task automatic mix_port_watch();
   forever begin
@@ -149,6 +186,7 @@ task automatic mix_port_watch();
       if (cluster.srsp_valid === 1'b1 && cluster.srsp_beat === 1'b0) begin
         $display("cycle %0d: snoop %0d answered %0d", cycle, cluster.srsp_id, cluster.srsp_resp);
       end
+      for (int c = 0; c < CORES; c++) mix_debug_lookups(c);
       for (int c = 0; c < CORES; c++) begin
         if (core_vif[c].txab_valid === 1'b1) begin
           $display("cycle %0d core %0d: abort reason %0d token %0d, model count %0d run %0d", cycle,
@@ -228,6 +266,10 @@ task automatic mix_written(string name, int index, bit [31:0] value);
     "CORE_QUOTA": begin
       if (value == 0 && mix_zero_quota_since[index] == 0) mix_zero_quota_since[index] = cycle;
       if (value != 0) mix_zero_quota_since[index] = 0;
+    end
+    "PART_QUOTA": begin
+      if (value[11:8] <= 1 && mix_low_max_since[index] == 0) mix_low_max_since[index] = cycle;
+      if (value[11:8] > 1) mix_low_max_since[index] = 0;
     end
     "TOKEN_THRESHOLD": begin
       tx_model.threshold_written(int'(value[7:0]), cycle, 12);
@@ -360,10 +402,20 @@ task automatic mix_sample_counters(bit check);
   mix_samples++;
 endtask
 
+// The maxima of the maximum phase stay as they are
 task automatic mix_lift_quotas();
   for (int c = 0; c < CORES; c++) begin
-    if (mix_zero_quota_since[c] != 0 && cycle - mix_zero_quota_since[c] > MIX_ZERO_QUOTA_CYCLES) begin
+    if (mix_zero_quota_since[c] != 0 && cycle - mix_zero_quota_since[c] > MIX_LIFT_CYCLES) begin
       mix_write("CORE_QUOTA", c, 32'($urandom_range(1, WALKERS + 1)));
+    end
+  end
+  for (int p = 0; p < REG_PARTITIONS; p++) begin
+    if (!mix_phase_on && WALKERS > 1 && mix_low_max_since[p] != 0 &&
+        cycle - mix_low_max_since[p] > MIX_LIFT_CYCLES) begin
+      bit [31:0] value;
+      value = mix_shadow[int'(reg_offset("PART_QUOTA", p))];
+      value[11:8] = 4'($urandom_range(2, WALKERS));
+      mix_write("PART_QUOTA", p, value);
     end
   end
 endtask
