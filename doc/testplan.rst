@@ -1288,7 +1288,9 @@ commands accepted, ERR_STATUS must read 0 and no core may hold the token.
    * - ``mix_random``
      - The mix above, 60 sections a core in the default build
        (``top_mix_random``) and 150 in the two-core builds
-       (``top_mix_random_c2``, ``top_mix_random_c2_l512_w2``). SECTIONS,
+       (``top_mix_random_c2``, ``top_mix_random_c2_l512_w2``), and one more
+       two-core line with KEEP_MAXIMA, which leaves a maximum of 1 in place
+       instead of lifting it (``top_mix_random_c2_l512_w2_keep``). SECTIONS,
        REG_EVERY and ANSWER_BOUND change the size, the rewrite interval and
        the lookup bound, and MIX_DEBUG prints the rewrites, snoops and abort
        events, lookups and shootdowns of a failing seed.

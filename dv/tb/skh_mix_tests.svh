@@ -45,6 +45,7 @@ int unsigned mix_retried;
 localparam longint MIX_LIFT_CYCLES = 4000;
 longint unsigned mix_zero_quota_since[MAX_CORES];
 longint unsigned mix_low_max_since[REG_PARTITIONS];
+bit mix_keep_maxima;
 
 // Token rewrites and holder checks
 int mix_grant_serial;
@@ -410,7 +411,7 @@ task automatic mix_lift_quotas();
     end
   end
   for (int p = 0; p < REG_PARTITIONS; p++) begin
-    if (!mix_phase_on && WALKERS > 1 && mix_low_max_since[p] != 0 &&
+    if (!mix_phase_on && !mix_keep_maxima && WALKERS > 1 && mix_low_max_since[p] != 0 &&
         cycle - mix_low_max_since[p] > MIX_LIFT_CYCLES) begin
       bit [31:0] value;
       value = mix_shadow[int'(reg_offset("PART_QUOTA", p))];
@@ -716,6 +717,7 @@ task automatic test_mix_random();
   if (!$value$plusargs("SECTIONS=%d", sections)) sections = 60;
   if (!$value$plusargs("REG_EVERY=%d", every)) every = 200;
   if (!$value$plusargs("ANSWER_BOUND=%d", bound)) bound = 20000;
+  mix_keep_maxima = $test$plusargs("KEEP_MAXIMA");
   tx_model.strict = 1'b0;
 
   // RETRY traffic keeps snoops queued in the block, as in the fairness runs
