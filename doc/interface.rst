@@ -1543,7 +1543,7 @@ already under way see the old or the new value as follows.
    * - SNOOP_LIMIT
      - the current holder as well, so lowering it can end a holder's RETRY window at once
    * - GRANT_TIMEOUT
-     - the current grant as well, which is withdrawn at once if it is already older than the new value
+     - the current grant as well while no BEGIN has taken it, which is withdrawn at once if it is already older than the new value. A taken grant stays until its holder's release.
 
 Requests that meet
 ------------------

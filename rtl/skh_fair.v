@@ -101,8 +101,10 @@ module skh_fair #(
   wire released = |(grantee_onehot_q & tok_release_i);
 
   // The grant drops in the cycle its age reaches the timeout, so a BEGIN in
-  // that cycle sees no grant and runs without the token.
-  wire withdraw = grant_q && !held && (age_q >= cfg_grant_to_i);
+  // that cycle sees no grant and runs without the token. The holder's release
+  // comes in the cycle its holder bit falls, so a GRANT_TIMEOUT written below
+  // the age of a taken grant must not withdraw it there.
+  wire withdraw = grant_q && !held && !released && (age_q >= cfg_grant_to_i);
 
   assign tok_grant_o  = withdraw ? {CORES{1'b0}} : grantee_onehot_q;
   assign tok_held_o   = held;
