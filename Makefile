@@ -7,8 +7,10 @@ verilator_lint = verilator --lint-only -Wall $(4) $(addprefix -f ,$(1)) --top-mo
 slang_lint = slang -Wextra -Werror $(addprefix -f ,$(1)) --top $(2) $(addprefix -G,$(3))
 
 # Model checker, called as $(call model_gen,model,C file) and
-# $(call model_cc,C file,binary)
-model_gen = rumur --pack-state off --output $(2) $(1)
+# $(call model_cc,C file,binary). MODEL_THREADS 0 lets the checker use every
+# hardware thread.
+MODEL_THREADS ?= 0
+model_gen = rumur --pack-state off --threads $(MODEL_THREADS) --output $(2) $(1)
 model_cc = cc -O2 -mcx16 -o $(2) $(1) -lpthread
 MODEL_TIMEOUT = 300
 MODEL_PASS_TEXT = No error found
@@ -323,8 +325,10 @@ gates-sim:
 
 # Protocol models, outside CI. The message model runs a second time at two
 # cores with its walker, A/D, one-retrier and progress checks on, which three
-# cores cannot fit.
-model: $(patsubst $(MODEL_DIR)/%.m,model.%,$(MODELS)) model.skh_msg_walker
+# cores cannot fit. The walker pool model runs twice more, with one walker
+# and two entries a core for transactional leaders, and with two partitions
+# and shorter walks.
+model: $(patsubst $(MODEL_DIR)/%.m,model.%,$(MODELS)) model.skh_msg_walker model.skh_walk_leader model.skh_walk_parts
 	@test -n "$(MODELS)" || { echo "model: no models in $(MODEL_DIR)"; exit 1; }
 
 $(BUILD)/model/skh_msg_walker.m: $(MODEL_DIR)/skh_msg.m
@@ -336,6 +340,25 @@ $(BUILD)/model/skh_msg_walker.m: $(MODEL_DIR)/skh_msg.m
 	  || { echo "model: could not set the walker run's constants"; exit 1; }
 
 model.skh_msg_walker: $(BUILD)/model/skh_msg_walker.m
+
+$(BUILD)/model/skh_walk_leader.m: $(MODEL_DIR)/skh_walk.m
+	@mkdir -p $(@D)
+	@sed -e 's/^  CORES: 3;/  CORES: 2;/' -e 's/^  WALKERS: 2;/  WALKERS: 1;/' -e 's/^  ENTRIES: 1;/  ENTRIES: 2;/' $< >$@
+	@grep -q '^  CORES: 2;' $@ && grep -q '^  WALKERS: 1;' $@ && grep -q '^  ENTRIES: 2;' $@ \
+	  && grep -q '^  FOLLOWERS: true;' $@ && grep -q '^  PROGRESS: true;' $@ \
+	  || { echo "model: could not set the leader run's constants"; exit 1; }
+
+model.skh_walk_leader: $(BUILD)/model/skh_walk_leader.m
+
+$(BUILD)/model/skh_walk_parts.m: $(MODEL_DIR)/skh_walk.m
+	@mkdir -p $(@D)
+	@sed -e 's/^  PARTS: 1;/  PARTS: 2;/' -e 's/^  CORE_QUOTA_MIN: 0;/  CORE_QUOTA_MIN: 1;/' -e 's/^  LEVELS: 2;/  LEVELS: 1;/' \
+	  -e 's/^  FOLLOWERS: true;/  FOLLOWERS: false;/' -e 's/^  AD_UPDATE: true;/  AD_UPDATE: false;/' $< >$@
+	@grep -q '^  PARTS: 2;' $@ && grep -q '^  CORE_QUOTA_MIN: 1;' $@ && grep -q '^  LEVELS: 1;' $@ \
+	  && grep -q '^  FOLLOWERS: false;' $@ && grep -q '^  AD_UPDATE: false;' $@ && grep -q '^  PROGRESS: true;' $@ \
+	  || { echo "model: could not set the partition run's constants"; exit 1; }
+
+model.skh_walk_parts: $(BUILD)/model/skh_walk_parts.m
 
 model.%:
 	@dir=$(BUILD)/model/$*; mkdir -p $$dir; \
