@@ -6,9 +6,12 @@ model-checked with two Murphi models before the transactional RTL was written.
 ``dv/protocol/skh_msg.m`` models the messages on the cluster channels between
 the home and the agents of three cores. ``dv/protocol/skh_pipe.m`` models one
 core's snoop check and commit path cycle by cycle, with the home and the other
-cores around it reduced to what that core can observe. Both are checked with
-rumur, which turns a model into a C program that explores every reachable
-state.
+cores around it reduced to what that core can observe. A third model,
+``dv/protocol/skh_walk.m``, covers the walker pool: walker allocation with its
+quotas, shootdowns as the L2 and the walker pool apply them, stale walks and
+the release of a stale walk's walker to another core's miss. All three are
+checked with rumur, which turns a model into a C program that explores every
+reachable state.
 
 Each model keeps the rules we decided as boolean constants near its top, all
 ``true``. Setting one to ``false`` puts the plan back as it was first written
@@ -19,7 +22,7 @@ seen again.
 Running the models
 ------------------
 
-``make model`` runs the three checks below. By hand, from a scratch folder:
+``make model`` runs the six checks below. By hand, from a scratch folder:
 
 .. code-block:: sh
 
@@ -27,12 +30,14 @@ Running the models
    cc -O2 -mcx16 -o skh_pipe skh_pipe.c -lpthread
    ./skh_pipe
 
-The generated program uses every hardware thread and exits non-zero when it
+The generated program uses every hardware thread unless rumur is given
+``--threads`` (``MODEL_THREADS`` in ``make model``), and exits non-zero when it
 finds an error, printing the trace that leads to it. The walker run is the
 message model with ``CORES`` set to 2 and ``WALKER``, ``PROGRESS`` and
 ``RETRIER_CHECK`` set to ``true``. Keeping the retrier of every request adds to
 the states of the three-core run, so that run leaves the one-retrier check
-out.
+out. The leader run and the partition run are the walker pool model with the
+constants that the Makefile sets, as the table gives.
 
 .. list-table::
    :header-rows: 1
@@ -45,23 +50,40 @@ out.
    * - message model
      - three cores, one line, no walker, retry table of one entry
      - 4,494,160
-     - 211 s
+     - 181 s
      - no error
    * - message model, walker run
      - two cores and a walker, one line, A/D step, one-retrier and progress checks on
      - 2,028,756
-     - 79 s
+     - 99 s
      - no error
    * - pipeline model
      - one core, one line, progress checks on, retry table
      - 747,196
-     - 202 s
+     - 22 s
+     - no error
+   * - walker pool model
+     - three cores of one entry, two walkers, one partition, two contexts, two-PTE walks, followers and A/D updates, progress check on
+     - 380,101
+     - 58 s
+     - no error
+   * - walker pool model, leader run
+     - two cores of two entries, one walker, one partition, otherwise as the main run
+     - 175,745
+     - 14 s
+     - no error
+   * - walker pool model, partition run
+     - three cores at CORE_QUOTA 1, two walkers, two partitions, one-PTE walks, no followers or A/D updates, progress check on
+     - 682,326
+     - 58 s
      - no error
 
 The times are those of the checker alone, under ``make model`` with its limit
-of 300 s, on a machine shared with other jobs (load average 35 to 50 on eight
-hardware threads). Translating and compiling each model takes another one to
-two minutes there. A version of the pipeline model with the broadcast
+of 300 s, with two checker threads for each model (``MODEL_THREADS=2``), two
+models at a time, on six hardware threads of a machine shared with other jobs
+(load average about 20). Earlier runs of the first three at a load of 35 to
+50 on eight threads took 211 s, 79 s and 202 s. Translating and compiling
+each model takes another one to two minutes on a loaded machine. A version of the pipeline model with the broadcast
 register one cycle shorter took 58 s for 688,216 states at a load of about
 35, so the times move a great deal with the load, and a busier machine can push a
 run over the limit, which ``make model`` reports as a failure. The three-core
@@ -196,6 +218,85 @@ cycle later when another core holds its check. The core acts on the merged
 result at the clock after it arrives, so a snoop sent by the home in cycle 0
 is acted on in cycle 5 at the earliest. The delay limit is 3 cycles.
 
+Walker pool model
+-----------------
+
+The walker pool model has the miss-queue entries of three cores, two walkers,
+the allocator with the partition table, and the shootdown path through the L2
+and the walker pool. Each core has one entry. An entry waits for a walker,
+walks, or, for a transactional miss, follows a waiting or walking entry of
+another core that is not yet offering its result. Each of the two contexts has
+its own page tables, and a shootdown command for a context is issued either
+after one of its PTEs changed or on its own, one command at a time. As in the
+message model, every step is a rule that can fire whenever it is enabled:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - steps
+   * - core
+     - misses in either context, or follows another core's walk as a transactional miss
+   * - allocator
+     - first cycle: chooses an eligible waiting entry and the walker it takes (a free walker, a victim or a swap, by the eligibility table of the interface specification); second cycle: starts the walk, cancelling a victim only if it still reads and is not stale
+   * - walker
+     - reads its two PTEs one at a time, re-reads a stale walk's PTEs together with its next read as one step and restarts if one changed, may set A and D by a compare-and-set and wait for it, then offers its result to the L2
+   * - shootdown
+     - issue, the L2's apply cycle (retire the context, watch every offered result), the walker pool's apply cycle (stale marks, fill cleared on an offered result, releases of flagged walks), acknowledge
+
+The allocator's release flags for the two stale-walk rules are registers, so
+each step acts on the flags computed from the state before the previous step,
+which stands for the one-cycle lag of the registers. A walk that has read nothing is
+not covered by a command. A walk waiting on its compare-and-set is marked
+stale and keeps its walker, and so does a walk offering its result.
+
+The partition table and the quotas are chosen by rules before the first miss,
+so one check covers every configuration up to a renaming of cores and
+partitions. A core's CORE_QUOTA is 0 or 1, because a core with one entry never
+holds more than one walker. A partition's maximum is 1 or 2 and its quota at
+most its maximum, and with one partition its quota is 0.
+
+The model checks these properties:
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - check
+   * - shootdown: once the L2 has applied the command that follows a PTE change, no walk result and no following entry is answered with a translation built from the old value
+     - assertion at every answer
+   * - no lost miss: an entry walks exactly when one walker serves it, and every miss, a released or cancelled one included, can always be walked again and answered
+     - invariant, liveness
+   * - walker counts: the per-core and per-partition counts equal the walkers charged to them, and no walker is released twice
+     - invariant, assertion
+   * - a partition never holds more walkers than its maximum
+     - assertion at every start, invariant
+   * - a walk that leads a transactional following entry of another core is never cancelled, and never gives its walker away by the second stale-walk rule
+     - assertions at the cancel and the release
+   * - deadlock freedom
+     - no stuck state, and every miss can always be answered
+
+The liveness check asks that from every reachable state some order of steps
+answers every miss. The shootdown issue is always enabled, so a stuck walker
+pool shows up there rather than as a state with no enabled rule.
+
+The constants ``NO_FIRST_OFFER_IN_APPLY``, ``REREAD_BEFORE_FILL`` and
+``L2_WATCH`` are the shootdown rules of the interface specification (Service
+and acknowledge): no result is offered for the first time in the walker
+pool's apply cycle, a stale walk re-reads before its result is filled, and the
+L2 sends an offered result that a command reaches back to waiting. Setting any
+of them to ``false`` makes the checker find a stale answer within a second.
+``CANCEL_CHECKS_LEADER`` and ``RELEASE_CHECKS_LEADER`` are described under
+`Counterexamples`_.
+
+The model runs three times. The main run is as above. A leader, a waiting
+miss and a full walker pool need four entries, so the main run never has a
+transactional leader while no walker is free. The leader run has that case
+with two cores, one walker and two entries a core. The partition run has two
+partitions, every CORE_QUOTA at 1 (the case of design review entry SW-1, where
+every walking core is within its quota), walks of one PTE and no following
+entries or A/D updates.
+
 Properties
 ----------
 
@@ -239,6 +340,9 @@ Properties
      - assertion
      - assertion
 
+The table above is for the message and pipeline models. The walker pool
+model's properties are listed in its own section.
+
 The bounded-delay invariant in the pipeline model allows 3 + 2 x 16 cycles
 from a request's first RETRY, whichever holder gave it.
 The last RETRY can be given just before the limit, and the request then needs
@@ -279,13 +383,34 @@ run, and the walk reads the committed value of the PTE at once instead of
 sending a ReadOnce, because the walker's ReadOnce is checked on its own. The
 log's capacity and merge aborts are left out.
 
-Neither model covers capacity aborts, nesting, explicit ABORT, shootdowns and
-TLB marks, error responses, the link reset, byte masks
+Neither the message model nor the pipeline model covers walker allocation,
+capacity aborts, nesting, explicit ABORT, shootdowns and TLB marks, error
+responses, the link reset, byte masks
 and partial lines, the two data beats and the two write-set macros, or plain
 stores through a data cache (data caches only hold shared copies). The
 pipeline model has one write-set entry and one read-set line, so it cannot
 show a wrong match among several entries, and other cores' snoop checks are
 abstracted to the RETRY they may add to the merged result.
+
+The walker pool model has no cycle timing. The events of one cycle are
+separate steps, so it cannot show a walk whose end, stale mark and
+cancellation fall in one cycle, and its flags lag by one step rather than by
+one cycle. The round-robin arbiters and the youngest victim are modelled as
+any eligible choice. That covers them for the safety properties, but the
+liveness check only shows that every miss can still be answered, not that the
+round-robin answers it. Every command reaches every walk of its context, as
+an ASID or VMID command does, so the 1 GiB region and the leaf rule of
+address commands are left out, and so are the walk caches, the G-stage, walk
+faults, the replay queue, merging into an entry, plain following entries,
+dead entries, transactions and their A/D logs. A following entry is answered
+at its leader's fill rather than by its own L2 lookup. The walker's trail of
+read PTEs is not modelled either, so the RTL's reads past entry 23, which take
+entry 0 only to avoid an unknown value, are outside the model. The leader run
+has a single walker, so it never has a victim and a free walker at once, and
+the partition run cuts the walks, followers and A/D updates to fit five
+minutes. With two-PTE walks, followers and A/D updates and without the
+liveness check, the partition run passed 11 million states in 280 s on two
+threads and had not finished.
 
 Counterexamples
 ---------------
@@ -414,6 +539,29 @@ Report after the holder's release (found while adding the late RETRY report)
    RETRY can land after the holder's release. The directed test is
    ``retry_report_after_release``.
 
+Transactional follower between the allocator's two cycles (``CANCEL_CHECKS_LEADER`` and ``RELEASE_CHECKS_LEADER``, leader run, found while writing the walker pool model)
+   Stimulus: one partition with a maximum of 1. Core 1, at CORE_QUOTA 0,
+   walks its miss for page P, and core 0, at CORE_QUOTA 1, waits with a miss
+   for another page. The allocator's first cycle registers core 1's walk as
+   the victim of a swap, and in the next cycle core 0's transactional miss to
+   P follows core 1's walk. Expected: a walk that leads a transactional
+   following entry of another core is never cancelled (Walker allocation).
+   Seen, when the second cycle checks only what the interface specification
+   lists for it (same generation, not ended, not stale, not waiting on its
+   compare-and-set): core 1's walk is cancelled, and the follower waits for a
+   walker of its own, so it would walk alone and log an update that core 1's
+   compare-and-set then makes stale. The stale-walk release has the same gap.
+   With both cores at CORE_QUOTA 1, core 1's walk is flagged by the second
+   rule while core 0 waits, core 0's transactional miss then follows it, and
+   the next command to the context releases the walker. A flag registered in
+   the first cycle cannot see a follower that joined after it. The model now
+   makes the cancel and the release look at the leader flags of the cycle in
+   which they act, which ``mq_led_o`` gives because it is decoded from
+   registers. The interface specification says that the walker pool must
+   never cancel the walk of a flagged entry, but its lists of conditions for
+   the cancel and the release do not include this check, and we have not
+   checked the RTL against it. No directed test has been written.
+
 Rules
 -----
 
@@ -469,3 +617,7 @@ specification.
    limit plus one home re-snoop interval and one snoop latency.
 #. A grant that sees no BEGIN within the grant timeout is released together
    with the core's token request.
+#. The allocator's second cycle cancels a victim, and a stale mark releases a
+   walk flagged by the second stale-walk rule, only if ``mq_led_o`` does not
+   flag the walk's entry in that same cycle. A check made when the victim or
+   the flag was registered is not enough.
