@@ -9,7 +9,8 @@ core's snoop check and commit path cycle by cycle, with the home and the other
 cores around it reduced to what that core can observe. A third model,
 ``dv/protocol/skh_walk.m``, covers the walker pool: walker allocation with its
 quotas, shootdowns as the L2 and the walker pool apply them, stale walks and
-the release of a stale walk's walker to another core's miss. All three are
+the release of a stale walk's walker when its core or partition is beyond its
+quota. All three are
 checked with rumur, which turns a model into a C program that explores every
 reachable state.
 
@@ -64,24 +65,24 @@ constants that the Makefile sets, as the table gives.
      - no error
    * - walker pool model
      - three cores of one entry, two walkers, one partition, two contexts, two-PTE walks, followers and A/D updates, progress check on
-     - 380,101
-     - 58 s
+     - 358,847
+     - 18 s
      - no error
    * - walker pool model, leader run
      - two cores of two entries, one walker, one partition, otherwise as the main run
-     - 175,745
-     - 14 s
+     - 160,244
+     - 5 s
      - no error
    * - walker pool model, partition run
      - three cores at CORE_QUOTA 1, two walkers, two partitions, one-PTE walks, no followers or A/D updates, progress check on
-     - 682,326
-     - 58 s
+     - 502,074
+     - 26 s
      - no error
 
 The times are those of the checker alone, under ``make model`` with its limit
 of 300 s, with two checker threads for each model (``MODEL_THREADS=2``), two
-models at a time, on six hardware threads of a machine shared with other jobs
-(load average about 20). Earlier runs of the first three at a load of 35 to
+models at a time (the walker pool model's three runs three at a time), on six
+hardware threads of a machine shared with other jobs (load average about 20). Earlier runs of the first three at a load of 35 to
 50 on eight threads took 211 s, 79 s and 202 s. Translating and compiling
 each model takes another one to two minutes on a loaded machine. A version of the pipeline model with the broadcast
 register one cycle shorter took 58 s for 688,216 states at a load of about
@@ -244,8 +245,8 @@ message model, every step is a rule that can fire whenever it is enabled:
    * - shootdown
      - issue, the L2's apply cycle (retire the context, watch every offered result), the walker pool's apply cycle (stale marks, fill cleared on an offered result, releases of flagged walks), acknowledge
 
-The allocator's release flags for the two stale-walk rules are registers, so
-each step acts on the flags computed from the state before the previous step,
+The allocator's release flags are registers, so each step acts on the flags
+computed from the state before the previous step,
 which stands for the one-cycle lag of the registers. A walk that has read nothing is
 not covered by a command. A walk waiting on its compare-and-set is marked
 stale and keeps its walker, and so does a walk offering its result.
@@ -271,8 +272,8 @@ The model checks these properties:
      - invariant, assertion
    * - a partition never holds more walkers than its maximum
      - assertion at every start, invariant
-   * - a walk that leads a transactional following entry of another core is never cancelled, and never gives its walker away by the second stale-walk rule
-     - assertions at the cancel and the release
+   * - a walk that leads a transactional following entry of another core is never cancelled
+     - assertion at the cancel
    * - deadlock freedom
      - no stuck state, and every miss can always be answered
 
@@ -286,16 +287,15 @@ and acknowledge): no result is offered for the first time in the walker
 pool's apply cycle, a stale walk re-reads before its result is filled, and the
 L2 sends an offered result that a command reaches back to waiting. Setting any
 of them to ``false`` makes the checker find a stale answer within a second.
-``CANCEL_CHECKS_LEADER`` and ``RELEASE_CHECKS_LEADER`` are described under
+``CANCEL_CHECKS_LEADER`` is described under
 `Counterexamples`_.
 
 The model runs three times. The main run is as above. A leader, a waiting
 miss and a full walker pool need four entries, so the main run never has a
 transactional leader while no walker is free. The leader run has that case
 with two cores, one walker and two entries a core. The partition run has two
-partitions, every CORE_QUOTA at 1 (the case of design review entry SW-1, where
-every walking core is within its quota), walks of one PTE and no following
-entries or A/D updates.
+partitions, every CORE_QUOTA at 1, walks of one PTE and no following entries
+or A/D updates.
 
 Properties
 ----------
@@ -539,7 +539,7 @@ Report after the holder's release (found while adding the late RETRY report)
    RETRY can land after the holder's release. The directed test is
    ``retry_report_after_release``.
 
-Transactional follower between the allocator's two cycles (``CANCEL_CHECKS_LEADER`` and ``RELEASE_CHECKS_LEADER``, leader run, found while writing the walker pool model)
+Transactional follower between the allocator's two cycles (``CANCEL_CHECKS_LEADER``, leader run, found while writing the walker pool model)
    Stimulus: one partition with a maximum of 1. Core 1, at CORE_QUOTA 0,
    walks its miss for page P, and core 0, at CORE_QUOTA 1, waits with a miss
    for another page. The allocator's first cycle registers core 1's walk as
@@ -550,17 +550,13 @@ Transactional follower between the allocator's two cycles (``CANCEL_CHECKS_LEADE
    lists for it (same generation, not ended, not stale, not waiting on its
    compare-and-set): core 1's walk is cancelled, and the follower waits for a
    walker of its own, so it would walk alone and log an update that core 1's
-   compare-and-set then makes stale. The stale-walk release has the same gap.
-   With both cores at CORE_QUOTA 1, core 1's walk is flagged by the second
-   rule while core 0 waits, core 0's transactional miss then follows it, and
-   the next command to the context releases the walker. A flag registered in
-   the first cycle cannot see a follower that joined after it. The model now
-   makes the cancel and the release look at the leader flags of the cycle in
-   which they act, which ``mq_led_o`` gives because it is decoded from
-   registers. The interface specification says that the walker pool must
-   never cancel the walk of a flagged entry, but its lists of conditions for
-   the cancel and the release do not include this check, and we have not
-   checked the RTL against it. No directed test has been written.
+   compare-and-set then makes stale. A victim registered in the first cycle
+   cannot see a follower that joined after it. The model makes the cancel
+   look at the leader flags of the cycle in which it acts, which ``mq_led_o``
+   gives because it is decoded from registers, and the RTL's allocator does
+   the same in its second cycle. A follower that joins in that cycle itself
+   is seen only a cycle later, which the README lists as a known weakness.
+   No directed test has been written.
 
 Rules
 -----
@@ -617,7 +613,6 @@ specification.
    limit plus one home re-snoop interval and one snoop latency.
 #. A grant that sees no BEGIN within the grant timeout is released together
    with the core's token request.
-#. The allocator's second cycle cancels a victim, and a stale mark releases a
-   walk flagged by the second stale-walk rule, only if ``mq_led_o`` does not
-   flag the walk's entry in that same cycle. A check made when the victim or
-   the flag was registered is not enough.
+#. The allocator's second cycle cancels a victim only if ``mq_led_o`` does not
+   flag the walk's entry in that same cycle. A check made when the victim was
+   registered is not enough.

@@ -28,11 +28,10 @@ const
   REREAD_BEFORE_FILL: true;
   -- the L2 sends an offered result back to waiting when a command reaches it
   L2_WATCH: true;
-  -- The allocator registers its victims and release flags a cycle before
-  -- they act, and a transactional miss can follow the walk in between. The
-  -- cancel and the release then look at the leader flags again.
+  -- The allocator registers its victims a cycle before they act, and a
+  -- transactional miss can follow the walk in between. The cancel then looks
+  -- at the leader flags again.
   CANCEL_CHECKS_LEADER: true;
-  RELEASE_CHECKS_LEADER: true;
 
 type
   Core: scalarset(CORES);
@@ -57,7 +56,6 @@ type
 
   Flags: array[Walker] of record
     rule1: boolean;
-    rule2: boolean;
   end;
 
   Walk: record
@@ -78,10 +76,8 @@ type
     -- the L2 watch of an offered result, and its fill flag
     watched: boolean;
     fill: boolean;
-    -- release flags of the two rules, registered by the allocator's first
-    -- cycle
+    -- release flag, registered by the allocator's first cycle
     flag1: boolean;
-    flag2: boolean;
   end;
 
 var
@@ -221,7 +217,7 @@ begin
   return core_count[c] < core_quota[c] & victim_for(c, w);
 end;
 
--- Release flags of the stale-walk rules
+-- Release flag of stale walks beyond a quota
 
 function flag_rule1(w: Walker): boolean;
 var c: Core;
@@ -233,19 +229,6 @@ begin
     | (part_count[p] > part_quota[p] & exists q: Part do q != p & part_waits_below(q) end);
 end;
 
-function flag_rule2(w: Walker): boolean;
-var c: Core;
-var p: Part;
-begin
-  c := walker[w].charge_core;
-  p := walker[w].charge_part;
-  return !walker_free() & !leads_tx(w)
-    & exists d: Core do
-        d != c & core_waits(d) & core_count[d] < core_quota[d]
-        & (part_count[core_part[d]] < part_max[core_part[d]] | core_part[d] = p)
-      end;
-end;
-
 -- The flags are registers, so every step acts on the flags of the state
 -- before the last step. Each rule takes the flags of its own start state and
 -- stores them when it is done.
@@ -254,7 +237,6 @@ var f: Flags;
 begin
   for w: Walker do
     f[w].rule1 := walker[w].busy & flag_rule1(w);
-    f[w].rule2 := walker[w].busy & flag_rule2(w);
   end;
   return f;
 end;
@@ -263,7 +245,6 @@ procedure store_flags(f: Flags);
 begin
   for w: Walker do
     walker[w].flag1 := walker[w].busy & f[w].rule1;
-    walker[w].flag2 := walker[w].busy & f[w].rule2;
   end;
 end;
 
@@ -355,7 +336,6 @@ begin
   undefine walker[w].watched;
   undefine walker[w].fill;
   walker[w].flag1 := false;
-  walker[w].flag2 := false;
 end;
 
 -- a cancelled or released walk sends its entry back to waiting
@@ -388,7 +368,6 @@ begin
   walker[w].watched := false;
   walker[w].fill := true;
   walker[w].flag1 := false;
-  walker[w].flag2 := false;
   core_count[c] := core_count[c] + 1;
   part_count[core_part[c]] := part_count[core_part[c]] + 1;
   assert part_count[core_part[c]] <= part_max[core_part[c]] "partition beyond its maximum";
@@ -413,7 +392,6 @@ begin
     undefine walker[w];
     walker[w].busy := false;
     walker[w].flag1 := false;
-    walker[w].flag2 := false;
   end;
   for p: Part do
     part_count[p] := 0;
@@ -546,7 +524,6 @@ begin
   store_flags(flags);
   if started then
     walker[w].flag1 := false;
-    walker[w].flag2 := false;
   end;
 end;
 
@@ -726,9 +703,6 @@ begin
           if walker[w].depth > 0 then
             walker[w].stale := true;
             if walker[w].flag1 then
-              requeue(w);
-            elsif walker[w].flag2 & !(RELEASE_CHECKS_LEADER & leads_tx(w)) then
-              assert !leads_tx(w) "walker given away by a leader of a transactional follower";
               requeue(w);
             end;
           end;
