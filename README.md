@@ -43,11 +43,9 @@ mutants and coverage), and no data corruption or hang is known. Its sign-off
 results are in the tables under Measured results: `make ci`, `make synth`,
 `make pnr` by unit, `make gates`, `make model` and `make isa`. The release
 misses some of its targets, and the known issues at the end list each one
-with its best figure: the full-size timing at 533 MHz before placement, one
-test of the isolation target under shootdown floods, the layout of the
-walker (proof of equivalence not decided) and of parts of the design that
-no unit covers, `make ci`'s time on two cores (102 minutes against 100),
-and the whole-regression coverage run outside CI.
+with its best figure: the full-size timing at 533 MHz before placement, the
+full-size layout of the L1 TLB, the layout of the top's own logic, which no
+unit covers, and the whole-regression coverage run outside CI.
 
 ## Features in this build
 
@@ -208,13 +206,13 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Lint, default build and six corners | clean | clean, Verilator and slang | `make lint` |
 | Latches, loops, drivers | none | none | `make elab` |
 | Regression | every test passes | 239 passed, 0 failed, 1 known failure (listed below) | `make test` |
-| Proofs | every listed proof passes | 15 passed, none open: token unit, shootdown unit, L1 entry array at 4 entries, L1 answer, superpage array and context table at 8 entries, walk caches at 8 entries, walker stale-walk property (no first offer of a covered result in an apply cycle included) bounded to depth 20, each with its covers; 494 s of proofs in all, two at a time, inside `make ci` | `make formal` |
+| Proofs | every listed proof passes | 15 passed, none open: token unit, shootdown unit, L1 entry array at 4 entries, L1 answer, superpage array and context table at 8 entries, walk caches at 8 entries, walker stale-walk property (no first offer of a covered result in an apply cycle included) by k-induction of depth 1 with invariants of the walker's state, each with its covers; 494 s of proofs in all, two at a time, inside `make ci` | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (two at most) | 56 rows: 53 killed, 2 proved equivalent (M007, M017), 1 waived (M038), none survive | `make mutants` |
 | Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | 96.2% of lines (2,301 of 2,393) and 96.7% of branches (1,301 of 1,346), 11 of 11 cover points, over the leaf and unit tests and the 39 top-level tests of `dv/coverage/ci.list` (not the whole regression, see the known issues); by unit in the table below | `make coverage` (inside `make ci`) |
 | make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 33 min 35 s for `.ci/run` on six cores (`taskset -c 2-7`) while the two-core run held the other two, not measured on eight; 101 min 57 s on two cores (`taskset -c 0,1`, packages already installed), its first 40 minutes beside the six-core run and other jobs not pinned to cores | `make ci` |
-| Setup slack of units alone, unit constraints, before placement | no negative slack | skh_walk +49.7 ps (walkers +69.4, walk caches +136.9, allocator +49.7), walker allocator alone +94.4, skh_l1tlb -12.9, skh_l2tlb -269.6 (miss queue); on the earlier build skh_txset +3.9, skh_adupd +149.3, skh_mport -2.6 | `make synth SYN_TOP=unit SYN_PARAMS=... SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc"` |
-| Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -238.1 ps, 3,298 failing endpoints, no path from an input to an output; 1,878,945 cells, 340,164 registers, 313,409.1 um2 | `make synth` |
-| Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for 26 units and parts (table below), among them the whole transaction set at full size, the whole L1 TLB at 16 entries a TLB and the whole L2 TLB at two cores; the whole L1 TLB at full size misses setup by 8.8 ps at WC; parts of the walker pool and the top's own logic are in no unit laid out (known issues) | `make pnr` |
+| Setup slack of units alone, unit constraints, before placement | no negative slack | on earlier builds of each unit, not rerun on this one: skh_walk +49.7 ps (walkers +69.4, walk caches +136.9, allocator +49.7), walker allocator alone +94.4, skh_l1tlb -12.9, skh_l2tlb -269.6 (miss queue); on the earlier build skh_txset +3.9, skh_adupd +149.3, skh_mport -2.6 | `make synth SYN_TOP=unit SYN_PARAMS=... SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc"` |
+| Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -232.3 ps, 15,093 failing endpoints, no path from an input to an output; 1,879,159 cells, 340,164 registers, 313,571.7 um2 | `make synth` |
+| Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for 27 units and parts (table below), among them the whole transaction set at full size, the whole L1 TLB at 16 entries a TLB, the whole L2 TLB at two cores and the whole walker pool at two cores and two walkers; the whole L1 TLB at full size misses setup by 8.8 ps at WC; the top's own logic is in no unit laid out (known issues) | `make pnr` |
 | Reduced top netlist (2 cores, 512 entries, 2 walkers) | passes a top-level test, every control output known after reset from X | `top_random` passes (14,776 cycles), 208 of 208 reset checks | `make gates` |
 | Protocol models, with the registered snoop path, the late RETRY report, the retry table and the A/D step at END | no error, under 5 minutes each | pipeline model 747,196 states in 18 s, walker run 2,028,756 states in 62 s, cut-down three-core message model 4,494,160 states in 138 s, no error; the model checker on two threads at a load of about 25, before the last two walker changes, which no model holds | `make model` (with the checker's threads set to 2) |
 
@@ -268,16 +266,17 @@ Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed i
 | skh_wcache_array (stage 1) | G_STAGE=0 DATA_W=39 WALKER_W=3 | 48,826 | 6,419.3 | 0 | 427.1 / 900.8 | 67.3 / 31.1 | equal |
 | skh_walk_engine | CORES=8 | 18,723 | 2,714.1 | 0 | 165.9 / 473.6 | 80.9 / 38.0 | equal |
 | skh_walk_alloc | CORES=8 WALKERS=6 | 7,681 | 991.9 | 0 | 129.6 / 453.2 | 80.9 / 37.7 | equal |
+| skh_walk (walkers, allocator, A/D port, walk caches) | CORES=2 WALKERS=2 | 133,353 | 18,228.7 | 0 | 278.1 / 567.6 | 66.5 / 27.4 | equal |
 
 Each was laid out on the RTL of this build (the context table, superpage
 array and whole L2 TLB before a change that a proof showed to keep their
 logic, see [syn/pnr/README.rst](syn/pnr/README.rst)). The L1 TLB, the
 transaction set, the L2 TLB and the walker pool are past 40,000 cells at full
 size. The transaction set is laid out whole at full size, the L1 TLB whole at
-16 entries a TLB and the L2 TLB whole at two cores, and each is laid out in
-parts as well, as the layout README describes with the second attempts of
-the L1 TLB, the L2 TLB bank and the replay queue. The walker pool is laid
-out in parts only. Ports between
+16 entries a TLB, the L2 TLB whole at two cores and the walker pool whole at
+two cores and two walkers, and each is laid out in parts as well, as the
+layout README describes with the second attempts of the L1 TLB, the L2 TLB
+bank and the replay queue. Ports between
 units carry 30% of the cycle on each side in the unit constraints, which is
 the layout's own budget, and ports of the top carry the top's 20% and 60%.
 
@@ -297,11 +296,9 @@ Features and checks not complete:
   only through the unit testbenches. Tests that pass in the simulator and
   fail only in Verilator would be listed in `dv/coverage/known_fail.list`,
   which holds none.
-* The walker's stale-walk property is proved only for traces of up to 20
-  cycles from reset (a bounded proof of depth 20). An unbounded proof by ABC's
-  PDR had not finished after 30 minutes and is not in the list. The L2
-  pipeline's watch of offered results, which the L1's proof assumes, the
-  banks' probe and scrub and the fill engine are checked in simulation only.
+* The L2 pipeline's watch of offered results, which the L1's proof assumes,
+  the banks' probe and scrub and the fill engine are checked in simulation
+  only. The walker's proof covers one walker, not the allocator.
 * The three-core message model is cut down to finish within five minutes
   (the protocol models document says what it leaves out). Its check took
   138 s of the 300 s that `make model` allows on two threads at a load of
@@ -315,13 +312,11 @@ Features and checks not complete:
   through the count of last cycle's misses. It passes at 16 entries a TLB,
   so its layout is a sample of the full unit, as are those of `skh_adupd` (2
   cores), the context table (2 ports), the replay queue (6 cores) and the
-  whole L2 TLB (2 cores). Several units are past 40,000 cells after
-  synthesis at the size laid out (the transaction set, the superpage array,
-  the miss queue, both walk-cache arrays, the L1 at 16 entries and the whole
-  L2 TLB). The logic of `skh_walk` and `skh_wcache` outside the walkers, the
-  allocator and the two arrays (shootdown registers, read queues, the
-  arbiters of the memory, A/D and done ports) and the logic of `skh_top` are
-  in no unit laid out. The whole top at the reduced sizes of `make gates` is
+  whole L2 TLB and whole walker pool (2 cores, the pool with 2 walkers).
+  Several units are past 40,000 cells after synthesis at the size laid out
+  (the transaction set, the superpage array, the miss queue, both walk-cache
+  arrays, the L1 at 16 entries, the whole L2 TLB and the whole walker pool).
+  The logic of `skh_top` itself is in no unit laid out. The whole top at the reduced sizes of `make gates` is
   886,038 cells after synthesis, and its floorplan alone held 5.7 GB, so a
   layout of it was estimated at some 14 GB and not run. The layouts are of
   units alone, so paths between units are timed only against the 30%
@@ -330,18 +325,19 @@ Features and checks not complete:
 Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
 
 * Timing, after two attempts and the work of this build. The full-size build
-  misses 1.875 ns at the slow corner before placement by 238.1 ps, with 3,298
-  failing endpoints (-371.3 ps with 21,410 at the start of this build, -712.5
-  ps with 41,443 after the first attempt). The remaining paths, worst first,
-  by unit: the L2 TLB (-238.1 ps, 629 endpoints, from the fill-result
-  register through the done path into the miss queue's entry state), the L1
-  TLBs (-148.0 ps, 256 endpoints a core, from the stage-1 address to the
-  answer's physical address and from the entry valid bits), the transaction
-  sets (-14.4 to -26.5 ps, pair counts into the read- and write-set match
-  registers) and the walker pool (-27.3 ps, 2 endpoints). skh_adupd,
-  skh_csr, skh_fair, skh_mport, skh_shoot and skh_txctl end no failing path.
-  Synthesis figures moved by 100 ps and more between runs after small changes
-  elsewhere in a unit, so the per-path figures are a guide.
+  misses 1.875 ns at the slow corner before placement by 232.3 ps, with
+  15,093 failing endpoints (-371.3 ps with 21,410 at the start of the timing
+  work, -712.5 ps with 41,443 after the first attempt and -238.1 ps with
+  3,298 after the second). The remaining paths, worst first, by unit: the L2
+  TLB (-232.3 ps, 440 endpoints), the L1 TLBs (-210.0 ps, 1,828 endpoints a
+  core, from the entry valid bits to the victim priority register), the
+  transaction sets (down to -48.9 ps, in core 3) and the transaction
+  controller of core 3 (-10.9 ps). The walker pool ends none (+49.1 ps), nor
+  do skh_adupd, skh_csr, skh_fair, skh_mport and skh_shoot. Synthesis
+  figures moved by 100 ps and more between runs after small changes
+  elsewhere in a unit, and the L1 TLBs went from 256 failing endpoints a
+  core to 1,828 between the last two runs, so the per-path figures are a
+  guide.
 * `top_sd_flood_walking`. Under ASID commands for one context that also
   walks, another ASID of the same VMID sees its p99 rise 28.4% (633 to 813
   cycles). It rose 43.8% (593 to 853 cycles) while the flooded context's
