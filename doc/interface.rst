@@ -602,7 +602,10 @@ address hits a level-1 G-stage table entry, so only its G-stage leaf is read.
 Without the caches the same walk makes 24 reads.
 
 A walk fills an entry only from a PTE it has read itself, at the check of
-that PTE, and only when the walk is not stale, dead or cancelled then. Stage-1
+that PTE, and only when the walk is not dead or cancelled then. A stale walk
+fills no stage-1 entry, but it can still fill G-stage entries while the
+commands that made it stale leave the G-stage cache alone (see Miss queue and
+walker pool, section Stale walks and walkers). Stage-1
 entries come from valid non-leaf PTEs whose next-table page number fits in 38
 bits. G-stage entries come from valid PTEs within 48 bits that do not end the
 walk with a fault. Faults are never cached. A fill with the tag and level
@@ -1170,6 +1173,8 @@ issued again only if it turns out to be a leaf.
 A walk's result, and any walk-cache fill it makes, may be filled only when no
 matching command was applied after its last batch was issued. Every PTE it
 used was then read after the last matching apply cycle and found unchanged. A
+G-stage walk-cache fill needs this only of VMID, GPA and GLOBAL commands,
+because the other types cannot have changed a G-stage PTE. A
 result already offered on the done port in the walker pool's apply cycle of a
 matching command goes to the L2 with fill clear. A result is never offered for
 the first time in that cycle, since the L2 applied the command a cycle earlier
@@ -1260,16 +1265,18 @@ checker, so every simulation checks it as well.
        is written after it, and a lookup of such a context whose compare or
        select meets the apply cycle answers a miss.
      - The walkers present no fill of a walk that a command covers, except
-       a table PTE that an address command does not order.
+       a table PTE that an address command does not order and a G-stage PTE
+       under a command that leaves the G-stage cache alone.
      - eight entries in each cache (one a partition group), two walkers,
        k-induction of depth 3
    * - walker
      - From the apply cycle of a command that covers its walk, the walker
        offers no result with fill set until it has issued a PTE read after the
        apply cycle or gone back to the start of the walk. Until then it
-       presents no walk-cache fill either, unless the command is an address
-       command. It never offers a covered walk's result for the first time
-       in the apply cycle.
+       presents no stage-1 fill either, unless the command is an address
+       command, and no G-stage fill under a VMID, GPA or GLOBAL command. It
+       never offers a covered walk's result for the first time in the apply
+       cycle.
      - The done port offers a walker only its own result, takes only an
        offered one and keeps offering it until it is taken.
      - one walker with the abort inputs of two cores, bounded to 20 cycles
@@ -1281,9 +1288,11 @@ changed: a PTE read or in flight, or a walk-cache entry of a kind the command
 clears. An address command covers a walk only while the walk's deepest
 stage-1 PTE could be the leaf that maps the address, as described above, so a
 table PTE that was in flight at its apply cycle may still be filled into the
-stage-1 walk cache. A walk that has read nothing, such as one that found its
-whole translation in the G-stage walk cache, has nothing to re-read and is
-not covered by a command that leaves that cache alone.
+stage-1 walk cache. In the same way, a G-stage PTE may be filled under a
+command that leaves the G-stage cache alone. A walk that has read nothing,
+such as one that found its whole translation in the G-stage walk cache, has
+nothing to re-read and is not covered by a command that leaves that cache
+alone.
 
 The walk caches and the walker are proved on their own inputs, so their apply
 cycle there is the walker pool's, one cycle after the broadcast.
@@ -1299,10 +1308,11 @@ is handed out again only after the scrubber has cleared its entries. An
 address command reaches the superpage array through the probe and the banks
 through their probe of one row. The walk caches hold nothing in scope after
 the apply cycle and drop every fill of a context it reaches that meets it. A
-covered walk fills
-neither the walk caches nor the L2 until it has read its PTEs again after the
-apply cycle, and those reads go through walk caches that hold nothing in
-scope, so every PTE it then uses was read after the command. A result that a
+covered walk fills neither the L2 nor the stage-1 walk cache until it has read
+its PTEs again after the apply cycle, and fills the G-stage cache before then
+only under a command that leaves that cache alone. Those reads go through
+walk caches that hold nothing in scope, so every PTE it then uses was read
+after the command. A result that a
 walker offered up to the L2's apply cycle is watched by the L2 for the
 command, and one first offered later comes from a walk that the walker pool
 has already marked, so the cycle between the two apply cycles leaves no gap.
@@ -1908,6 +1918,30 @@ walker.
 The 2,000-cycle bound on stale walks (see Service and acknowledge) holds for a
 walk that keeps its walker, that is while a walker is free or no other core
 waits below its quota.
+
+A stale walk still fills the G-stage walk cache while the commands that made
+it stale leave that cache alone. An ADDR_ASID, ADDR or ASID command orders
+stage-1 PTEs only, so the G-stage PTEs that the walk reads after the last
+VMID, GPA or GLOBAL command that matched it are still good to cache. When a
+batch ends with its G-stage read back and only commands of the first three
+types were applied during it, the walk checks that read and fills it as a
+clean walk would. It then goes on to its next read and stays stale, so each
+later batch re-reads every kept PTE as before, and its result and stage-1
+fills still wait for a batch that no matching command interrupts.
+
+Fills that a command covers are still dropped. Any command that makes the
+walk stale drops a stage-1 fill still waiting for its grant, and a VMID, GPA
+or GLOBAL command drops a waiting G-stage fill as well. A G-stage read that
+was in flight when such a command was applied is read again in the next batch
+before it is checked. A G-stage leaf that needs its A or D bit set waits for
+a batch that no command interrupts, so no update starts from a stale walk.
+
+For example, with ASID commands for one guest ASID every 14 cycles or so, the
+walks of that ASID never get a re-read batch answered before the next
+command. They still step through the G-stage walks of their stage-1 tables
+and fill the G-stage cache with the VMID's table entries, so another ASID of
+the same VMID finds those entries for its first walks, as it does when no
+command comes.
 
 Walker reads and the memory port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

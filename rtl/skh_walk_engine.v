@@ -249,6 +249,7 @@ module skh_walk_engine (
   reg     [     PART_W-1:0] part_q;
   reg                       dead_q;
   reg                       stale_q;
+  reg                       g_stale_q;
 
   // Captured context
   reg     [      VPN_W-1:0] vpn_q;
@@ -679,16 +680,25 @@ module skh_walk_engine (
   wire issue_current = (issue_pos_q == count_q);
   wire batch_done = (state_q == ST_WAIT) && (out_q == {OUT_W{1'b0}});
 
+  // A stage-1 command leaves G-stage PTEs as they were, so a batch that only
+  // such commands made stale still checks its G-stage read. The walk stays
+  // stale and re-reads everything with its next read. A leaf that wants an
+  // A/D update waits for a batch that no command hits, so no update starts
+  // from a stale walk.
+  wire current_back = batch_open_q && (issue_pos_q > count_q);
+  wire g_check_stale = current_back && (phase_q == PHASE_G) && !g_stale_q && !verify_only_q &&
+      !ad_g;
+
   // Fill candidates at the check of a read
   // A leaf is filled only once its A/D update is in memory, and a walk that
   // logged an update fills nothing.
   // A command's hit or an abort in the check cycle clears the fill, so the
   // fill's fields are loaded without those two terms.
-  wire check_kept = (state_q == ST_CHECK) && !err_q && !stale_q && !dead_q && !logged_q;
-  wire s1_fill_shape = check_kept && (phase_q == PHASE_S1) && !s1_fault && !pte_leaf &&
-      pte_ppn_cacheable;
-  wire g_fill_shape = check_kept && (phase_q == PHASE_G) && !g_fault && !pte_ppn_wide && !ad_start &&
-      (!pte_leaf || final_q || !g_implicit_denied);
+  wire check_kept = (state_q == ST_CHECK) && !err_q && !dead_q && !logged_q;
+  wire s1_fill_shape = check_kept && !stale_q && (phase_q == PHASE_S1) && !s1_fault &&
+      !pte_leaf && pte_ppn_cacheable;
+  wire g_fill_shape = check_kept && !g_stale_q && (phase_q == PHASE_G) && !g_fault &&
+      !pte_ppn_wide && !ad_start && (!pte_leaf || final_q || !g_implicit_denied);
   wire s1_fill = s1_fill_shape && !inv_hit && !abort_hit;
   wire g_fill = g_fill_shape && !inv_hit && !abort_hit;
 
@@ -925,7 +935,7 @@ module skh_walk_engine (
             if (differ_q) begin
               state_q <= ST_START;
             end else if (batch_dirty_q || (leaf_suspect_q && s1_leaf_known)) begin
-              state_q <= ST_ISSUE;
+              state_q <= g_check_stale ? ST_CHECK : ST_ISSUE;
             end else begin
               stale_q <= 1'b0;
               verify_only_q <= 1'b0;
@@ -1233,12 +1243,32 @@ module skh_walk_engine (
     end
   end
 
-  // Walk-cache fill, held until granted and dropped when the walk goes stale
+  // G-stage PTEs held by the walk are out of date only after a command that
+  // covers G-stage entries, until the next batch reads them all again
+  wire batch_opens = (state_q == ST_ISSUE) && !batch_open_q && !inv_hit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      g_stale_q <= 1'b0;
+    end else if (alloc_i) begin
+      g_stale_q <= 1'b0;
+    end else if (inv_hit && inv_g) begin
+      g_stale_q <= 1'b1;
+    end else if ((state_q == ST_START) || batch_opens) begin
+      g_stale_q <= 1'b0;
+    end
+  end
+
+  // Walk-cache fill, held until granted. A command that makes the walk stale
+  // drops a stage-1 fill, and a G-stage fill only when it covers G-stage
+  // entries.
+  wire fill_hit = inv_hit && (inv_g || !fl_gstage_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fl_valid_q <= 1'b0;
       fl_fresh_q <= 1'b0;
-    end else if (alloc_i || inv_hit || dies || (state_q == ST_START) || (ad_ok && ad_log_q)) begin
+    end else if (alloc_i || fill_hit || dies || (state_q == ST_START) || (ad_ok && ad_log_q)) begin
       fl_valid_q <= 1'b0;
       fl_fresh_q <= 1'b0;
     end else if (s1_fill || g_fill) begin

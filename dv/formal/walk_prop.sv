@@ -21,6 +21,7 @@ module walk_prop (
     req_valid_o,
     req_ready_i,
     fl_valid_o,
+    fl_gstage_o,
     done_valid_o,
     done_fill_o,
     present_i,
@@ -58,6 +59,7 @@ module walk_prop (
   input logic req_valid_o;
   input logic req_ready_i;
   input logic fl_valid_o;
+  input logic fl_gstage_o;
   input logic done_valid_o;
   input logic done_fill_o;
   input logic present_i;
@@ -133,20 +135,24 @@ module walk_prop (
 
   // Covered since an apply cycle, with no read issued after it. Address
   // commands order leaf PTEs only, so a walk-cache fill of a table PTE that
-  // was in flight at their apply cycle is allowed.
+  // was in flight at their apply cycle is allowed. A command that leaves the
+  // G-stage cache alone cannot have changed a G-stage PTE, so it allows a
+  // G-stage fill too.
   wire address_kind = kind == SDT_ADDR_ASID || kind == SDT_ADDR;
   logic exposed_q = 1'b0;
   logic exposed_addr_q = 1'b0;
+  logic exposed_g_q = 1'b0;
 
   always_ff @(posedge clk) begin
     exposed_q <= rst_n && !alloc_i && ((hit && !address_kind) || (exposed_q && !reread));
     exposed_addr_q <= rst_n && !alloc_i && ((hit && address_kind) || (exposed_addr_q && !reread));
+    exposed_g_q <= rst_n && !alloc_i && ((hit && clears_g) || (exposed_g_q && !reread));
   end
 
   always_comb begin
     if (started && rst_n) begin
       p_no_answer : assert (!((exposed_q || exposed_addr_q || hit) && done_valid_o && done_fill_o));
-      p_no_fill : assert (!(exposed_q && fl_valid_o));
+      p_no_fill : assert (!(exposed_q && fl_valid_o && (!fl_gstage_o || exposed_g_q)));
       p_no_first_offer : assert (!(hit && !offered_q && done_valid_o));
     end
   end
@@ -155,6 +161,7 @@ module walk_prop (
     if (started && rst_n) begin
       c_answer_exposed : cover ((exposed_q || exposed_addr_q) && done_valid_o);
       c_reread : cover (exposed_q && req_valid_o && req_ready_i);
+      c_g_fill_exposed : cover (exposed_q && fl_valid_o && fl_gstage_o);
     end
   end
 
@@ -181,6 +188,7 @@ bind skh_walk_engine walk_prop u_walk_prop (
     .req_valid_o(req_valid_o),
     .req_ready_i(req_ready_i),
     .fl_valid_o(fl_valid_o),
+    .fl_gstage_o(fl_gstage_o),
     .done_valid_o(done_valid_o),
     .done_fill_o(done_fill_o),
     .present_i(present_i),

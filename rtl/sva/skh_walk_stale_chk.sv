@@ -20,6 +20,7 @@ module skh_walk_stale_chk (
     req_valid_o,
     req_ready_i,
     fl_valid_o,
+    fl_gstage_o,
     done_valid_o,
     done_fill_o,
     present_i,
@@ -57,6 +58,7 @@ module skh_walk_stale_chk (
   input logic req_valid_o;
   input logic req_ready_i;
   input logic fl_valid_o;
+  input logic fl_gstage_o;
   input logic done_valid_o;
   input logic done_fill_o;
   input logic present_i;
@@ -116,18 +118,23 @@ module skh_walk_stale_chk (
 
   // Covered since an apply cycle, with no read issued after it. Address
   // commands order leaf PTEs only, so a walk-cache fill of a table PTE that
-  // was in flight at their apply cycle is allowed.
+  // was in flight at their apply cycle is allowed. A command that leaves the
+  // G-stage cache alone cannot have changed a G-stage PTE, so it allows a
+  // G-stage fill too.
   wire address_kind = kind == SDT_ADDR_ASID || kind == SDT_ADDR;
   logic exposed_q;
   logic exposed_addr_q;
+  logic exposed_g_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exposed_q <= 1'b0;
       exposed_addr_q <= 1'b0;
+      exposed_g_q <= 1'b0;
     end else begin
       exposed_q <= !alloc_i && ((hit && !address_kind) || (exposed_q && !reread));
       exposed_addr_q <= !alloc_i && ((hit && address_kind) || (exposed_addr_q && !reread));
+      exposed_g_q <= !alloc_i && ((hit && clears_g) || (exposed_g_q && !reread));
     end
   end
 
@@ -136,7 +143,7 @@ module skh_walk_stale_chk (
   else $error("fillable result from a walk that a command covered before its re-read");
 
   a_stale_no_fill :
-  assert property (exposed_q |-> !fl_valid_o)
+  assert property (exposed_q && fl_valid_o |-> fl_gstage_o && !exposed_g_q)
   else $error("walk-cache fill from a walk that a command covered before its re-read");
 
   c_stale_answer :
@@ -162,6 +169,9 @@ module skh_walk_stale_chk (
   c_stale_reread :
   cover property (exposed_q && req_valid_o && req_ready_i);
 
+  c_stale_g_fill :
+  cover property (exposed_q && fl_valid_o && fl_gstage_o);
+
 endmodule
 
 bind skh_walk_engine skh_walk_stale_chk u_skh_walk_stale_chk (
@@ -185,6 +195,7 @@ bind skh_walk_engine skh_walk_stale_chk u_skh_walk_stale_chk (
     .req_valid_o(req_valid_o),
     .req_ready_i(req_ready_i),
     .fl_valid_o(fl_valid_o),
+    .fl_gstage_o(fl_gstage_o),
     .done_valid_o(done_valid_o),
     .done_fill_o(done_fill_o),
     .present_i(present_i),

@@ -43,11 +43,10 @@ mutants and coverage), and no data corruption or hang is known. Its sign-off
 results are in the tables under Measured results: `make ci`, `make synth`,
 `make pnr` by unit, `make gates`, `make model` and `make isa`. The release
 misses some of its targets, and the known issues at the end list each one
-with its best figure: the full-size timing at 533 MHz before placement, one
-test of the isolation target under shootdown floods, the layout of the
-walker (proof of equivalence not decided) and of parts of the design that
-no unit covers, `make ci`'s time on two cores (102 minutes against 100),
-and the whole-regression coverage run outside CI.
+with its best figure: the full-size timing at 533 MHz before placement, the
+layout of the walker (proof of equivalence not decided) and of parts of the
+design that no unit covers, `make ci`'s time on two cores (102 minutes
+against 100), and the whole-regression coverage run outside CI.
 
 ## Features in this build
 
@@ -94,7 +93,8 @@ These parts are built and run at the top level for every core, with
   waits on, single-stage Sv39 and Sv48 walks and
   nested walks over Sv39x4 and Sv48x4, every fault in the privileged
   architecture's order, every PTE read a coherent ReadOnce, and stale walks
-  that re-read their PTEs instead of restarting. A stale walk's miss is
+  that re-read their PTEs instead of restarting and that still fill the
+  G-stage walk cache under stage-1 commands. A stale walk's miss is
   answered within the specified 2,000 cycles with four misses of one region
   in flight under commands into it every 100 cycles.
 * The walk caches: a 64-entry stage-1 non-leaf cache and a 64-entry G-stage
@@ -203,7 +203,7 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Group of cores missing on one page | one walk | one walk (3 reads) for every group | `make test T=top_follow_plain`, `T=top_follow_tx` |
 | Core 1's plain walk beside a CAS held for core 0 | its latency alone | 310 cycles, 310 alone | `make test T=top_ad_cas_per_core` |
 | Other contexts' p99 under ASID and VMID commands for one context that makes no lookups | rise of at most 25% | other VMID 0.0%, other ASID of the VMID +8.4% | `make test T=top_sd_flood_other_ctx` |
-| Same, while the flooded context walks | rise of at most 25% | other VMID +3.4%, other ASID of the VMID +28.4% (633 to 813 cycles, known failure) | `make test T=top_sd_flood_walking` |
+| Same, while the flooded context walks | rise of at most 25% | other VMID +3.4% (636 to 658 cycles), other ASID of the VMID -2.5% (633 to 617 cycles) | `make test T=top_sd_flood_walking` |
 | Cross-check with Spike | every access agrees | 96 of 96 accesses in 3 cases, 3 of 3 planted disagreements caught | `make isa` |
 | Lint, default build and six corners | clean | clean, Verilator and slang | `make lint` |
 | Latches, loops, drivers | none | none | `make elab` |
@@ -342,19 +342,6 @@ Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
   skh_csr, skh_fair, skh_mport, skh_shoot and skh_txctl end no failing path.
   Synthesis figures moved by 100 ps and more between runs after small changes
   elsewhere in a unit, so the per-path figures are a guide.
-* `top_sd_flood_walking`. Under ASID commands for one context that also
-  walks, another ASID of the same VMID sees its p99 rise 28.4% (633 to 813
-  cycles). It rose 43.8% (593 to 853 cycles) while the flooded context's
-  stale walks kept their walkers. Now they give their walkers up while other
-  cores wait (see the interface specification, section Stale walks and
-  walkers). The rest of the rise comes from the first lookups of the measured
-  phase, which hold the p99 in both runs. Without commands, the flooded
-  context's walks in the 200 cycles before them fill the G-stage walk cache
-  with entries of the shared VMID, so the other ASID's first walks are short.
-  Under the commands those walks stay stale, and a stale walk fills no walk
-  cache, so the other ASID's first walks run cold, as the other VMID's do in
-  both runs. Without lookups of the flooded context
-  (`top_sd_flood_other_ctx`) the rises are 0.0% and 8.4%.
 * `make ci` took 101 min 57 s on two cores, against 100 minutes, and 33 min
   35 s on six cores, against 30 minutes on eight, which were not measured
   alone. Coverage adds about 110 CPU-minutes, most of it in the default
