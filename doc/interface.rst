@@ -529,7 +529,7 @@ A transactional walk that goes back to its start after it logged an update
 (a stale walk that found a PTE changed, a walk that used a walk-cache entry
 that a command cleared, or one whose lookup was answered after such a
 command) first takes back every update that it alone logged. The same holds
-for a stale walk that gives up its walker to another core's miss, whose miss
+for a stale walk that gives up its walker under a quota, whose miss
 is walked again later. The restarted walk then logs what it needs from the
 PTEs it reads again, so its update of a PTE replaces its own earlier one and
 is never compared with it. For example, if a transactional load's walk logs
@@ -1151,9 +1151,8 @@ commands never stop. Such a flood delays only the walks that the commands
 match. A command never makes a walk of another context stale, and never
 clears or blocks another context's TLB or walk-cache entries. Walks of other
 contexts share with the flooded walks only the walkers and the walkers' path
-to the memory port. While no walker is free, a flooded walk gives up its
-walker at its next stale mark to a waiting miss of another core below its
-quota, so the flood holds walkers only while nobody else waits for one.
+to the memory port, and a stale walk of a core or partition beyond its
+walker quota gives up its walker as above.
 
 We let the walk's reads in flight finish first, so the home never holds two
 reads of one PTE for a walker, and then issue every kept PTE and the next read
@@ -1889,36 +1888,22 @@ Stale walks and walkers
 
 A walk that a command makes stale keeps its walker and re-reads its PTEs. A
 steady flood of matching commands can keep it stale for as long as the flood
-lasts, so in some cases the walk gives the walker up at a stale mark and its
-miss goes back to waiting. In the first allocation cycle the allocator flags
-every walk that would do so, and a command that makes a flagged walk stale
-releases its walker in the walker pool's apply cycle. A walk is flagged when
-either of these holds:
+lasts. The walk gives its walker up at a stale mark, and its miss goes back
+to waiting, only when its core is beyond CORE_QUOTA while another core
+waits, or its partition is beyond its quota while another partition waits
+below its own. In the first allocation cycle the allocator flags every such
+walk, and a command that makes a flagged walk stale releases its walker in
+the walker pool's apply cycle. A walk waiting on its compare-and-set or
+offering its result keeps its walker, and so does a walk that the command
+does not reach. A walk given up starts again from its root (through the walk
+caches) when its entry next takes a walker.
 
-* Its core is beyond CORE_QUOTA while another core waits, or its partition is
-  beyond its quota while another partition waits below its own.
-* No walker is free, and an entry of another core waits whose core holds
-  fewer walkers than its CORE_QUOTA, in a partition below its maximum or in
-  the walk's own partition.
-
-A walk that leads a transactional following entry of another core is never
-flagged by the second rule, for the reason given above for victims. A walk
-waiting on its compare-and-set or offering its result keeps its walker, and
-so does a walk that the command does not reach. A walk given up starts again
-from its root (through the walk caches) when its entry next takes a walker,
-and the round-robin above lets its core take its turn like any other.
-
-For example, cores 0 and 1 walk in an ASID that gets ASID commands every 14
-cycles or so, one miss each, and cores 2 to 7 miss in other contexts. A
-re-read batch needs at least one 60-cycle read, so the two walks never finish.
-Once all six walkers are busy and core 3 waits below its quota, the next
-command releases both walkers, and core 3's miss takes one of them. Core 0's
-miss waits until its turn comes round, and is flagged again once it has a
-walker.
+A flooded walk within its quotas holds its walker for as long as the flood
+goes on, and the other cores share the walkers that are left. The G-stage
+fills below keep the walks of other ASIDs of a flooded VMID short.
 
 The 2,000-cycle bound on stale walks (see Service and acknowledge) holds for a
-walk that keeps its walker, that is while a walker is free or no other core
-waits below its quota.
+walk that keeps its walker.
 
 A stale walk still fills the G-stage walk cache while the commands that made
 it stale leave that cache alone. An ADDR_ASID, ADDR or ASID command orders

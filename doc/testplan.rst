@@ -421,8 +421,8 @@ that uses the table.
    * - ``sd_flood_walking``
      - The same flood and limits, while cores 0 and 1 also walk in the
        flooded context one miss at a time, as every core translates in
-       ``sd_latency``. Their walks are made stale again and again, and give
-       up their walkers while no walker is free and other cores wait.
+       ``sd_latency``. Their walks are made stale again and again and hold
+       walkers meanwhile.
      -
 
 Protocol cases
