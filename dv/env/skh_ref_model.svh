@@ -50,6 +50,18 @@ class skh_ref_model;
   // Writes of every walk that translate_window ran
   skh_ad_write_t window_writes[$];
 
+  // PTE reads by line and CASes by word that the home answered with an
+  // error, by the cycle it served them. A walk of a lookup may have met such
+  // an error when it lies in the lookup's window, widened back by
+  // error_lookback to cover a walk that the lookup merged into. Each result
+  // of translate_window notes in window_error which of the two it took (bit 0
+  // a read error, bit 1 a CAS error).
+  longint unsigned read_error_cycles[bit [41:0]][$];
+  longint unsigned cas_error_cycles[bit [44:0]][$];
+  longint unsigned error_lookback;
+  bit [1:0] window_error[$];
+  bit [1:0] walk_took_error;
+
   // Value each PTE read took in this walk. A PTE whose values differ only in
   // A and D is read with the same choice again, which keeps the odometer of
   // a nested walk small.
@@ -151,8 +163,10 @@ class skh_ref_model;
     int runs;
     results.delete();
     window_writes.delete();
-    if (history.num() == 0) begin
+    window_error.delete();
+    if (history.num() == 0 && read_error_cycles.num() == 0 && cas_error_cycles.num() == 0) begin
       results.push_back(translate(ctx, va, acc));
+      window_error.push_back(2'b00);
       foreach (walk_writes[i]) window_writes.push_back(walk_writes[i]);
       return;
     end
@@ -164,7 +178,9 @@ class skh_ref_model;
     runs = 0;
     do begin
       choice_pos = 0;
+      walk_took_error = 2'b00;
       results.push_back(translate(ctx, va, acc));
+      window_error.push_back(walk_took_error);
       foreach (walk_writes[i]) window_writes.push_back(walk_writes[i]);
       runs++;
     end while (next_choice() && runs < max_choices);
@@ -176,6 +192,29 @@ class skh_ref_model;
     if (a.fault == FLT_NONE) return a.pa == b.pa;
     if (a.fault == FLT_GUEST_PAGE) return a.gpa == b.gpa;
     return 1'b1;
+  endfunction
+
+  // Whether an error the home gave falls in the window of the lookup
+  function bit error_in_window(longint unsigned at[$]);
+    longint unsigned from;
+    if (!enumerating) return 1'b0;
+    from = window_accept > error_lookback ? window_accept - error_lookback : 0;
+    foreach (at[i]) if (at[i] >= from && at[i] <= window_answer) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // One more digit of the odometer: 0 the request succeeded, 1 it failed
+  function bit error_choice(int kind);
+    int digit;
+    if (choice_pos == choice_digit.size()) begin
+      choice_digit.push_back(0);
+      choice_radix.push_back(2);
+    end
+    if (choice_digit[choice_pos] > 1) choice_digit[choice_pos] = 1;
+    digit = choice_digit[choice_pos];
+    choice_pos++;
+    if (digit == 1) walk_took_error[kind] = 1'b1;
+    return digit == 1;
   endfunction
 
   function void set_error_line(bit [47:0] pa, bit error);
@@ -209,6 +248,9 @@ class skh_ref_model;
         end
         walk_choice[pa[47:3]] = pte;
       end
+    end
+    if (read_error_cycles.exists(pa[47:6]) && error_in_window(read_error_cycles[pa[47:6]])) begin
+      if (error_choice(0)) return 1'b0;
     end
     return !error_lines.exists(pa[47:6]);
   endfunction
@@ -301,7 +343,9 @@ class skh_ref_model;
     write.old = old;
     write.value = value;
     walk_writes.push_back(write);
-    if (cas_error_words.exists(pa[47:3])) begin
+    if (cas_error_words.exists(pa[47:3]) ||
+        cas_error_cycles.exists(pa[47:3]) && error_in_window(cas_error_cycles[pa[47:3]]) &&
+        error_choice(1)) begin
       access_fault(result, 1'b1);
       return 1'b0;
     end

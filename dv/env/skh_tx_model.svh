@@ -39,6 +39,7 @@ class skh_tx_rec;
   bit [7:0] explicit_code;
   bit observed;
   bit committed;
+  longint unsigned commit_cycle;
   longint unsigned abort_cycle;
 
   // Token holder for this attempt: surely, or only if the grant was still there
@@ -295,6 +296,7 @@ class skh_tx_model;
     depth[core] = 0;
     rec.ending = 1'b0;
     rec.committed = 1'b1;
+    rec.commit_cycle = now;
     conflict_count[core] = 0;
 
     // Every read must match memory at the commit point, with the

@@ -42,6 +42,10 @@ class skh_home_txn;
 
   skh_agent agent;
 
+  // Failed by the error injector, and its first failed beat sent
+  bit injected;
+  bit reported;
+
   function bit [41:0] line();
     return addr[47:6];
   endfunction
@@ -84,6 +88,25 @@ class skh_home_watch;
 
   // The link went down, so nothing outstanding will be performed
   virtual function void block_reset();
+  endfunction
+endclass
+
+// Error injector of the home. It picks the block requests that fail as the
+// home serves them, gives the data of each failed response, and hears when
+// the first failed beat of each goes out and when the link goes down.
+class skh_home_errors;
+  virtual function bit pick(skh_home_txn txn);
+    return 1'b0;
+  endfunction
+
+  virtual function bit [511:0] data(skh_home_txn txn);
+    return txn.data;
+  endfunction
+
+  virtual function void reported(skh_home_txn txn);
+  endfunction
+
+  virtual function void link_down();
   endfunction
 endclass
 
@@ -159,6 +182,7 @@ class skh_home;
   skh_agent agents[int];
 
   bit error_lines[bit [41:0]];
+  skh_home_errors errors;
 
   // Block requests for these lines wait here until the test lets them go
   bit hold_lines[bit [41:0]];
@@ -348,6 +372,7 @@ class skh_home;
     end
     if (tx_model != null) tx_model.block_reset(cycle);
     foreach (watchers[i]) watchers[i].block_reset();
+    if (errors != null) errors.link_down();
   endfunction
 
   // Memory writes of the block go through here, so the reference model keeps
@@ -673,7 +698,8 @@ class skh_home;
     bit [41:0] line;
     bit err;
     line = txn.line();
-    err = error_lines.exists(line);
+    txn.injected = txn.from_block && errors != null && errors.pick(txn);
+    err = error_lines.exists(line) || txn.injected;
     txn.data = '0;
     case (txn.op)
       REQ_READ_ONCE, REQ_READ_SHARED, REQ_READ_UNIQUE: begin
@@ -710,7 +736,7 @@ class skh_home;
         end
         txn.rsp_op = RSP_WB_DONE;
         txn.beats_left = 1;
-        err = 1'b0;
+        err = txn.injected;
         if (txn.from_block && early_writeback_lines.exists(line)) remove_from_line(txn);
       end
       REQ_CAS: begin
@@ -748,6 +774,7 @@ class skh_home;
       end
     endcase
 
+    if (txn.injected) txn.data = errors.data(txn);
     txn.err[0] = 1'b0;
     txn.err[1] = 1'b0;
     if (err) begin
@@ -812,6 +839,10 @@ class skh_home;
       vif.rsp_data <= txn.data[beat*256+:256];
       vif.rsp_beat <= beat[0];
       vif.rsp_err <= txn.err[beat];
+      if (txn.err[beat] && !txn.reported) begin
+        txn.reported = 1'b1;
+        if (errors != null) errors.reported(txn);
+      end
       rsp_beats_sent++;
       txn.next_beat++;
       txn.beats_left--;

@@ -82,6 +82,10 @@ class skh_scoreboard;
   int unsigned windowed;
   int unsigned old_answers;
 
+  // Answers that only an error response of the home explains, by the kind
+  // of request that failed (0 a PTE read, 1 a CAS)
+  int unsigned error_answers[2];
+
   // Plain lookups accepted and not yet answered. Their walks are the only
   // ones that may write a PTE by CAS.
   skh_lookup live[$];
@@ -171,6 +175,19 @@ class skh_scoreboard;
     // acknowledge of a change may still get any older one.
     ref_model.translate_window(item.ctx, item.va, item.acc, item.accept_cycle,
                                item.accept_cycle + longint'(item.latency), choices);
+    if (ref_model.window_error.size() == choices.size()) begin
+      bit plain_match;
+      bit [1:0] error_kinds;
+      plain_match = 1'b0;
+      error_kinds = 2'b00;
+      foreach (choices[i]) begin
+        if (!answer_is(item, choices[i])) continue;
+        if (ref_model.window_error[i] == 2'b00) plain_match = 1'b1;
+        else if (error_kinds == 2'b00) error_kinds = ref_model.window_error[i];
+      end
+      if (!plain_match && error_kinds[0]) error_answers[0]++;
+      if (!plain_match && error_kinds[1]) error_answers[1]++;
+    end
     model = choices[0];
     if (choices.size() > 1) begin
       windowed++;

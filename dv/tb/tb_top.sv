@@ -452,6 +452,7 @@ module tb_top;
     TESTS_BENCH,
     TESTS_BASIC,
     TESTS_TX,
+    TESTS_ERR,
     TESTS_CSR,
     TESTS_FAIR,
     TESTS_ISO,
@@ -543,6 +544,7 @@ module tb_top;
 
     test_name = test;
     if (is_follow_test(test)) hand_test_to(TESTS_FOLLOW);
+    else if (is_err_test(test)) hand_test_to(TESTS_ERR);
     else if (is_alloc_test(test)) hand_test_to(TESTS_ALLOC);
     else if (is_quota_test(test)) hand_test_to(TESTS_QUOTA);
     else if (test.substr(0, 2) == "sd_") hand_test_to(TESTS_SD);
@@ -580,6 +582,7 @@ module tb_top;
 
   `include "skh_apb.svh"
   `include "skh_csr_tests.svh"
+  `include "skh_err_tests.svh"
   `include "skh_fair_tests.svh"
   `include "skh_iso_tests.svh"
   `include "skh_pc_tests.svh"
@@ -598,6 +601,12 @@ module tb_top;
   initial begin
     take_test(TESTS_TX);
     run_tx_test(test_name);
+    give_test_back();
+  end
+
+  initial begin
+    take_test(TESTS_ERR);
+    run_err_test(test_name);
     give_test_back();
   end
 
