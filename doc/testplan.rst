@@ -298,6 +298,78 @@ faulting walks included.
        level. Stage-1 cases give page faults and G-stage cases guest-page
        faults, and each answer is checked against the reference model too.
 
+Error responses under traffic
+-----------------------------
+
+``err_random`` runs all the traffic of the random tests at once while the home
+fails a random share of the block's requests. Each core keeps up to six plain
+lookups of host and guest contexts in flight, with ADUE set at random over
+pages whose A or D is often clear, and runs lock-elision sections on shared
+lines (as in ``tx_random``) or transactions that translate and store to lines
+of their own. Page tables change and shootdowns follow as in ``sd_random``.
+Every few hundred cycles the home draws new error rates for PTE reads, CASes,
+ReadUniques and WriteBacks, a latency of 8 to 160 cycles, response, snoop and
+credit gaps, and at times holds every credit back for up to 400 cycles. It
+starts with 1 to 12 REQ credits and 2 to 8 WDAT credits. With few REQ credits
+the commands come less often (every 300 + 2400 / credits cycles on average),
+because a walk whose re-reads take longer than the gap between matching
+commands may never end.
+
+A failed response has the error flag on its first beat, its second or both,
+and carries random data, so a block that used the data would translate
+wrongly. Half the failed CASes return the compare value as the old value.
+The test checks the following.
+
+* The translation model knows which PTE reads and CASes failed and when. A
+  lookup whose walk reads a line with a failed read in the lookup's window may
+  get the access fault of that read, and one whose walk checks a leaf with a
+  failed CAS may get the fault of that CAS, whatever the lookup itself needs,
+  because the walk updates the leaf for every requester merged into it. The
+  window is widened back by the age of the oldest lookup out, which bounds a
+  walk that the lookup merged into. Some answer must need a failed read and
+  some a failed CAS.
+* A failed ReadUnique lets the transaction abort with reason 10, code 0 and no
+  retry hint. Every committed transaction must own each line it wrote through
+  a ReadUnique of its own, sent after its BEGIN, that did not fail, and some
+  transaction must abort with reason 10.
+* At random quiet moments the home stops failing requests and waits until
+  every failed response has gone out. ERR_STATUS, ERR_ADDR_LO, ERR_ADDR_HI and
+  ERR_INFO must then hold what a model of the error log gives from the failed
+  responses in the order they went out, and ``irq_o`` must follow IRQ_ENABLE.
+  The test clears some or all bits and writes new enables. In between,
+  ``irq_o`` may be high only while an enabled bit can be set.
+* A lookup that needs no entry is answered in 2 cycles, unless it was taken
+  while its core's END waited, because a commit parks it.
+* At the end, memory matches the transaction model, every elided increment is
+  in memory once, the commit, abort, PTE-read and shootdown counters match the
+  bench's counts since the last reset, the home holds its four SNP credits,
+  and the block has its whole REQ credit count outstanding at once when every
+  core stores to enough fresh lines against a 400-cycle home.
+
+Traffic stops after 25 sections a core or 80,000 cycles
+(``+SECTIONS``, ``+TRAFFIC_CYCLES``), and every section must then end within
+60,000 cycles. ``+RESETS=n`` resets the block n times at random moments, and
+then the counters count from the last reset, the error log starts empty, and
+lines lost at a reset are taken from memory. ``+ERR_READ``, ``+ERR_CAS``,
+``+ERR_UNIQUE`` and ``+ERR_WB`` set the highest error rates in percent (6, 40,
+10 and 10), and ``+ERR_BEATS`` picks the failed beats (1 the first, 2 the
+second, 4 both).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - test
+     - build and arguments
+   * - ``top_err_random``
+     - default build
+   * - ``top_err_random_resets``
+     - default build, three resets
+   * - ``top_err_random_c2``
+     - two cores, 30 sections a core
+   * - ``top_err_random_c2_l512_w2``
+     - two cores, 512 L2 TLB entries and two walkers, 30 sections a core
+
 Shootdown and walk-cache tests
 ------------------------------
 

@@ -203,18 +203,34 @@ class skh_ref_model;
     return 1'b0;
   endfunction
 
-  // One more digit of the odometer: 0 the request succeeded, 1 it failed
-  function bit error_choice(int kind);
-    int digit;
+  // One more binary digit of the odometer
+  function bit binary_choice();
+    bit digit;
     if (choice_pos == choice_digit.size()) begin
       choice_digit.push_back(0);
       choice_radix.push_back(2);
     end
     if (choice_digit[choice_pos] > 1) choice_digit[choice_pos] = 1;
-    digit = choice_digit[choice_pos];
+    digit = choice_digit[choice_pos] == 1;
     choice_pos++;
-    if (digit == 1) walk_took_error[kind] = 1'b1;
-    return digit == 1;
+    return digit;
+  endfunction
+
+  // 0 the request succeeded, 1 it failed
+  function bit error_choice(int kind);
+    bit failed;
+    failed = binary_choice();
+    if (failed) walk_took_error[kind] = 1'b1;
+    return failed;
+  endfunction
+
+  // A walk serves every requester merged into its entry, so it may update a
+  // leaf for another requester whatever this lookup needs, and a failed CAS
+  // of that leaf ends the walk for all of them. The fault is the one a read
+  // error of the leaf gives.
+  function bit shared_cas_error(bit [47:0] pa);
+    return cas_error_cycles.exists(pa[47:3]) && error_in_window(cas_error_cycles[pa[47:3]]) &&
+        error_choice(1);
   endfunction
 
   function void set_error_line(bit [47:0] pa, bit error);
@@ -343,9 +359,7 @@ class skh_ref_model;
     write.old = old;
     write.value = value;
     walk_writes.push_back(write);
-    if (cas_error_words.exists(pa[47:3]) ||
-        cas_error_cycles.exists(pa[47:3]) && error_in_window(cas_error_cycles[pa[47:3]]) &&
-        error_choice(1)) begin
+    if (cas_error_words.exists(pa[47:3])) begin
       access_fault(result, 1'b1);
       return 1'b0;
     end
@@ -435,14 +449,18 @@ class skh_ref_model;
       guest_fault(result, gpa, implicit, arch);
       return 1'b0;
     end
+    if (level > 0 && (pte[PTE_PPN_LSB+:PTE_PPN_W] & ((44'd1 << (9 * level)) - 1)) != '0) begin
+      guest_fault(result, gpa, implicit, arch);
+      return 1'b0;
+    end
+    if (ctx.adue && shared_cas_error(leaf_addr)) begin
+      access_fault(result, implicit);
+      return 1'b0;
+    end
     leaf_acc = implicit ? (pte_store ? SKH_ACC_STORE : SKH_ACC_LOAD) : acc;
     if ((implicit || arch) && !g_allows(
             ctx, leaf_acc, implicit && !pte_store, pte[PTE_R], pte[PTE_W], pte[PTE_X]
         )) begin
-      guest_fault(result, gpa, implicit, arch);
-      return 1'b0;
-    end
-    if (level > 0 && (pte[PTE_PPN_LSB+:PTE_PPN_W] & ((44'd1 << (9 * level)) - 1)) != '0) begin
       guest_fault(result, gpa, implicit, arch);
       return 1'b0;
     end
@@ -568,11 +586,42 @@ class skh_ref_model;
         result.fault = FLT_PAGE;
         return result;
       end
-      if (arch && !s1_allows(ctx, acc, pte[PTE_R], pte[PTE_W], pte[PTE_X], pte[PTE_U])) begin
+      if (level > 0 && (pte[PTE_PPN_LSB+:PTE_PPN_W] & ((44'd1 << (9 * level)) - 1)) != '0) begin
         result.fault = FLT_PAGE;
         return result;
       end
-      if (level > 0 && (pte[PTE_PPN_LSB+:PTE_PPN_W] & ((44'd1 << (9 * level)) - 1)) != '0) begin
+      if ((ctx.virt ? ctx.hadue : ctx.adue) && shared_cas_error(leaf_pa)) begin
+        access_fault(result, 1'b1);
+        return result;
+      end
+
+      // Another requester merged into the walk may want A or D of a VS-stage
+      // leaf that this lookup does not need. The store to the guest page that
+      // holds the leaf ends the walk for everyone when its G-stage
+      // translation fails.
+      if (enumerating && ctx.virt && ctx.hadue && ((!pte[PTE_A] && (pte[PTE_R] || pte[PTE_X])) ||
+                                                   (!pte[PTE_D] && pte[PTE_W])) && binary_choice()) begin
+        int unused_size;
+        bit [7:0] unused_flags;
+        bit [47:0] unused_pa;
+        int unsigned reads;
+        reads = result.reads;
+        if (!gstage(
+                ctx,
+                64'(leaf_gpa),
+                1'b1,
+                SKH_ACC_STORE,
+                arch,
+                result,
+                unused_pa,
+                unused_size,
+                unused_flags,
+                1'b1
+            ))
+          return result;
+        result.reads = reads;
+      end
+      if (arch && !s1_allows(ctx, acc, pte[PTE_R], pte[PTE_W], pte[PTE_X], pte[PTE_U])) begin
         result.fault = FLT_PAGE;
         return result;
       end

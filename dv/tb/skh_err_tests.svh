@@ -36,6 +36,8 @@ typedef struct {
 class skh_err_injector extends skh_home_errors;
   skh_ref_model ref_model;
   bit enabled;
+  bit debug;
+  bit real_data;
   int percent[8];
 
   // Picked and not yet reported by a failed beat, by request opcode
@@ -89,6 +91,10 @@ class skh_err_injector extends skh_home_errors;
     failed = enabled && chance(percent[txn.op]);
     if (txn.op == REQ_READ_UNIQUE) uniques[{txn.src, txn.line()}].push_back('{cycle, failed});
     if (!failed) return 1'b0;
+    if (debug) begin
+      $display("cycle %0d: home fails op %0d of %h for core %0d, txid %h", cycle, txn.op, txn.addr,
+               txn.src, txn.txid);
+    end
     picked[txn.op]++;
     pending[txn.op]++;
     if (txn.op == REQ_READ_ONCE) ref_model.read_error_cycles[txn.line()].push_back(cycle);
@@ -101,7 +107,7 @@ class skh_err_injector extends skh_home_errors;
   // old value, which a block that missed the flag would take for success.
   virtual function bit [511:0] data(skh_home_txn txn);
     bit [511:0] value;
-    if (txn.op == REQ_WRITE_BACK) return txn.data;
+    if (txn.op == REQ_WRITE_BACK || real_data) return txn.data;
     for (int i = 0; i < 16; i++) value[i*32+:32] = $urandom;
     if (txn.op == REQ_CAS) begin
       if (chance(50)) value[63:0] = txn.wdat_data[0][63:0];
@@ -165,6 +171,19 @@ int err_sections_done;
 int err_resets_made;
 int unsigned err_checkpoints;
 
+// Lookups that need no entry are answered in cycle 2, except that one taken
+// in the first cycle of a commit is parked until the commit's clears have
+// landed. These are checked against the END windows of their core.
+typedef struct {
+  longint unsigned from;
+  longint unsigned to;
+} skh_err_window_t;
+
+skh_lookup err_fast[MAX_CORES][$];
+skh_err_window_t err_end_windows[MAX_CORES][$];
+int unsigned err_fast_checked;
+int unsigned err_fast_parked;
+
 // Counts of the bench at the last reset, which clears the block's counters
 longint unsigned err_reset_cycle;
 int unsigned err_base_commits[MAX_CORES];
@@ -186,6 +205,7 @@ task automatic err_reset(int cycles);
   @(posedge clk);
   #2 rst_n = 1'b0;
   err_snapshot();
+  for (int c = 0; c < CORES; c++) err_fast[c].delete();
   err_irq_enable = '0;
   repeat (cycles) @(posedge clk);
   #3 rst_n = 1'b1;
@@ -231,7 +251,9 @@ endtask
 task automatic err_home_stress();
   err_stress_running = 1'b1;
   while (err_running) begin
-    foreach (err_max_percent[op]) err_injector.percent[op] = $urandom_range(0, err_max_percent[op]);
+    foreach (err_max_percent[op]) begin
+      err_injector.percent[op] = $urandom_range(err_max_percent[op] / 3, err_max_percent[op]);
+    end
     home.latency = chance(60) ? $urandom_range(20, 60) : $urandom_range(8, 160);
     home.rsp_gap_percent = $urandom_range(0, 70);
     home.snoop_gap_percent = $urandom_range(0, 30);
@@ -250,12 +272,65 @@ task automatic err_home_stress();
   err_stress_running = 1'b0;
 endtask
 
+task automatic err_fast_watch();
+  bit in_end[MAX_CORES];
+  longint unsigned end_from[MAX_CORES];
+  forever begin
+    @(posedge clk);
+    for (int c = 0; c < CORES; c++) begin
+      skh_lookup keep[$];
+      bit ending;
+      ending = tx_cores[c].op_waiting && tx_cores[c].op_op == TXOP_END;
+      if (ending && !in_end[c]) end_from[c] = tx_cores[c].op_accept_cycle;
+      if (!ending && in_end[c]) err_end_windows[c].push_back('{end_from[c], cycle});
+      in_end[c] = ending;
+      for (int i = 0; i < err_fast[c].size(); i++) begin
+        skh_lookup item;
+        bit parked;
+        item = err_fast[c][i];
+        if (!item.answered) begin
+          keep.push_back(item);
+          continue;
+        end
+        err_fast_checked++;
+        if (item.latency <= 2) continue;
+        parked = ending && item.accept_cycle >= end_from[c];
+        for (int w = 0; w < err_end_windows[c].size(); w++) begin
+          if (item.accept_cycle >= err_end_windows[c][w].from &&
+              item.accept_cycle <= err_end_windows[c][w].to) begin
+            parked = 1'b1;
+          end
+        end
+        if (parked) err_fast_parked++;
+        else begin
+          fail($sformatf("answered %0d cycles after acceptance outside any commit, bound 2: %s",
+                         item.latency, item.describe()));
+        end
+      end
+      err_fast[c] = keep;
+    end
+  end
+endtask
+
 // Plain lookups of host and guests, a few outstanding on every core
 task automatic err_lookup_stream(int core);
   while (err_running) begin
     int queued;
     queued = cores[core].pending() - cores[core].sd.pending();
-    if (queued < 6) ad_random_lookup(core, 60);
+    if (queued < 6) begin
+      skh_lookup item;
+      ad_random_lookup(core, 60);
+      for (int lane = 0; lane < 3; lane++) begin
+        if (cores[core].lane_queue[lane].size() == 0) continue;
+        if (item == null || cores[core].lane_queue[lane][$].seq > item.seq) begin
+          item = cores[core].lane_queue[lane][$];
+        end
+      end
+      if (item != null && item.max_latency == 2) begin
+        item.max_latency = 0;
+        err_fast[core].push_back(item);
+      end
+    end
     wait_cycles($urandom_range(0, 8));
   end
 endtask
@@ -423,7 +498,7 @@ function automatic int err_reads_since_reset(int core);
   reads = 0;
   foreach (home.req_log[i]) begin
     if (home.req_log[i].op == REQ_READ_ONCE && int'(home.req_log[i].src) == core &&
-        home.req_log[i].cycle >= err_reset_cycle) begin
+        home.req_log[i].cycle > err_reset_cycle) begin
       reads++;
     end
   end
@@ -555,14 +630,18 @@ task automatic test_err_random();
   void'($value$plusargs("ERR_WB=%d", err_max_percent[REQ_WRITE_BACK]));
 
   // The home's credit counts take effect at the next link-up
-  home.req_credits = $urandom_range(1, 12);
+  home.req_credits = chance(15) ? 1 : $urandom_range(2, 12);
   home.wdat_credits = $urandom_range(2, 8);
   void'($value$plusargs("REQ_CREDITS=%d", home.req_credits));
   void'($value$plusargs("WDAT_CREDITS=%d", home.wdat_credits));
   pulse_reset(3);
   err_snapshot();
 
+  // Snoops queue behind each other in the block while the home sends up to
+  // four at once and the cores hold their checks in commits, so a load can be
+  // inserted well after the snoop to its line left the home and still meet it
   tx_model.strict = 1'b0;
+  tx_model.race_cycles = 48;
   home.expect_ack_only = 1'b0;
   home.start_log();
   build_reg_table();
@@ -572,6 +651,7 @@ task automatic test_err_random();
     tx_cores[c].gap_percent = $urandom_range(0, 30);
     cores[c].gap_percent = $urandom_range(0, 40);
     cores[c].answer_bound = 100000;
+    tx_cores[c].answer_bound = 100000;
     err_lines[c] = tx_area(6);
   end
   elide_lines = tx_area(elide_line_count);
@@ -586,6 +666,9 @@ task automatic test_err_random();
   snooper.request_percent = 3;
 
   err_injector = new(ref_model);
+  err_injector.debug = $test$plusargs("ERRDEBUG");
+  err_injector.real_data = $test$plusargs("ERR_REAL_DATA");
+  void'($value$plusargs("ERR_BEATS=%d", home.error_beats));
   home.errors = err_injector;
   irq_checked_by_test = 1'b1;
   err_irq_enable = '0;
@@ -600,6 +683,7 @@ task automatic test_err_random();
   fork
     err_lookback_watch();
     err_irq_watch();
+    err_fast_watch();
   join_none
   fork
     err_home_stress();
@@ -687,6 +771,8 @@ task automatic test_err_random();
       err_injector.overflows, err_checkpoints, err_resets_made);
   $display("err random: %0d commits checked line by line, %0d memory-error aborts, %0d fault aborts, lookback %0d cycles",
            commits_checked, mem_error_aborts, fault_aborts, ref_model.error_lookback);
+  $display("err random: %0d lookups without an entry timed, %0d of them parked by a commit",
+           err_fast_checked, err_fast_parked);
   foreach (err_max_percent[op]) begin
     if (err_max_percent[op] > 0 && err_injector.picked[op] == 0) begin
       fail($sformatf("no request of opcode %0d was failed", op));

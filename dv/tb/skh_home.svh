@@ -151,7 +151,7 @@ class skh_home;
   int inval_cycles;
   bit expect_ack_only = 1;
   int snoop_bound = 4000;
-  int error_beats = 3;  // 1 beat 0, 2 beat 1, 3 one or both at random
+  int error_beats = 3;  // 1 beat 0, 2 beat 1, 3 one or both at random, 4 both
 
   // Credits as the home sees them
   bit link_up;
@@ -779,7 +779,7 @@ class skh_home;
     txn.err[1] = 1'b0;
     if (err) begin
       int pick;
-      pick = error_beats == 3 ? $urandom_range(2, 0) : error_beats - 1;
+      pick = error_beats == 3 ? $urandom_range(2, 0) : error_beats == 4 ? 2 : error_beats - 1;
       if (txn.beats_left == 1) pick = 0;
       if (pick != 1) txn.err[0] = 1'b1;
       if (pick != 0) txn.err[1] = 1'b1;
