@@ -327,7 +327,10 @@ The test checks the following.
   because the walk updates the leaf for every requester merged into it. The
   window is widened back by the age of the oldest lookup out, which bounds a
   walk that the lookup merged into. Some answer must need a failed read and
-  some a failed CAS.
+  some a failed CAS. For the same reason a guest lookup with henvcfg.ADUE set
+  may get the guest-page fault of the store to the page that holds its
+  VS-stage leaf, when the leaf lacks an A or D bit that another requester may
+  want.
 * A failed ReadUnique lets the transaction abort with reason 10, code 0 and no
   retry hint. Every committed transaction must own each line it wrote through
   a ReadUnique of its own, sent after its BEGIN, that did not fail, and some
@@ -353,7 +356,8 @@ then the counters count from the last reset, the error log starts empty, and
 lines lost at a reset are taken from memory. ``+ERR_READ``, ``+ERR_CAS``,
 ``+ERR_UNIQUE`` and ``+ERR_WB`` set the highest error rates in percent (6, 40,
 10 and 10), and ``+ERR_BEATS`` picks the failed beats (1 the first, 2 the
-second, 4 both).
+second, 4 both). ``+ERR_REAL_DATA`` sends the real data with a failed
+response, and ``+ERRDEBUG`` prints every failure the home picks.
 
 .. list-table::
    :header-rows: 1
