@@ -369,6 +369,9 @@ response, and ``+ERRDEBUG`` prints every failure the home picks.
      - default build
    * - ``top_err_random_resets``
      - default build, three resets
+   * - ``top_err_random_resets_151``
+     - the same on another seed, on which a transactional lookup that faults
+       is answered aborted
    * - ``top_err_random_c2``
      - two cores, 30 sections a core
    * - ``top_err_random_c2_l512_w2``
