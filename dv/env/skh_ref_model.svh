@@ -50,6 +50,18 @@ class skh_ref_model;
   // Writes of every walk that translate_window ran
   skh_ad_write_t window_writes[$];
 
+  // PTE reads by line and CASes by word that the home answered with an
+  // error, by the cycle it served them. A walk of a lookup may have met such
+  // an error when it lies in the lookup's window, widened back by
+  // error_lookback to cover a walk that the lookup merged into. Each result
+  // of translate_window notes in window_error which of the two it took (bit 0
+  // a read error, bit 1 a CAS error).
+  longint unsigned read_error_cycles[bit [41:0]][$];
+  longint unsigned cas_error_cycles[bit [44:0]][$];
+  longint unsigned error_lookback;
+  bit [1:0] window_error[$];
+  bit [1:0] walk_took_error;
+
   // Value each PTE read took in this walk. A PTE whose values differ only in
   // A and D is read with the same choice again, which keeps the odometer of
   // a nested walk small.
@@ -151,8 +163,10 @@ class skh_ref_model;
     int runs;
     results.delete();
     window_writes.delete();
-    if (history.num() == 0) begin
+    window_error.delete();
+    if (history.num() == 0 && read_error_cycles.num() == 0 && cas_error_cycles.num() == 0) begin
       results.push_back(translate(ctx, va, acc));
+      window_error.push_back(2'b00);
       foreach (walk_writes[i]) window_writes.push_back(walk_writes[i]);
       return;
     end
@@ -164,7 +178,9 @@ class skh_ref_model;
     runs = 0;
     do begin
       choice_pos = 0;
+      walk_took_error = 2'b00;
       results.push_back(translate(ctx, va, acc));
+      window_error.push_back(walk_took_error);
       foreach (walk_writes[i]) window_writes.push_back(walk_writes[i]);
       runs++;
     end while (next_choice() && runs < max_choices);
@@ -176,6 +192,45 @@ class skh_ref_model;
     if (a.fault == FLT_NONE) return a.pa == b.pa;
     if (a.fault == FLT_GUEST_PAGE) return a.gpa == b.gpa;
     return 1'b1;
+  endfunction
+
+  // Whether an error the home gave falls in the window of the lookup
+  function bit error_in_window(longint unsigned at[$]);
+    longint unsigned from;
+    if (!enumerating) return 1'b0;
+    from = window_accept > error_lookback ? window_accept - error_lookback : 0;
+    foreach (at[i]) if (at[i] >= from && at[i] <= window_answer) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // One more binary digit of the odometer
+  function bit binary_choice();
+    bit digit;
+    if (choice_pos == choice_digit.size()) begin
+      choice_digit.push_back(0);
+      choice_radix.push_back(2);
+    end
+    if (choice_digit[choice_pos] > 1) choice_digit[choice_pos] = 1;
+    digit = choice_digit[choice_pos] == 1;
+    choice_pos++;
+    return digit;
+  endfunction
+
+  // 0 the request succeeded, 1 it failed
+  function bit error_choice(int kind);
+    bit failed;
+    failed = binary_choice();
+    if (failed) walk_took_error[kind] = 1'b1;
+    return failed;
+  endfunction
+
+  // A walk serves every requester merged into its entry, so it may update a
+  // leaf for another requester whatever this lookup needs, and a failed CAS
+  // of that leaf ends the walk for all of them. The fault is the one a read
+  // error of the leaf gives.
+  function bit shared_cas_error(bit [47:0] pa);
+    return cas_error_cycles.exists(pa[47:3]) && error_in_window(cas_error_cycles[pa[47:3]]) &&
+        error_choice(1);
   endfunction
 
   function void set_error_line(bit [47:0] pa, bit error);
@@ -209,6 +264,9 @@ class skh_ref_model;
         end
         walk_choice[pa[47:3]] = pte;
       end
+    end
+    if (read_error_cycles.exists(pa[47:6]) && error_in_window(read_error_cycles[pa[47:6]])) begin
+      if (error_choice(0)) return 1'b0;
     end
     return !error_lines.exists(pa[47:6]);
   endfunction
@@ -391,14 +449,18 @@ class skh_ref_model;
       guest_fault(result, gpa, implicit, arch);
       return 1'b0;
     end
+    if (level > 0 && (pte[PTE_PPN_LSB+:PTE_PPN_W] & ((44'd1 << (9 * level)) - 1)) != '0) begin
+      guest_fault(result, gpa, implicit, arch);
+      return 1'b0;
+    end
+    if (ctx.adue && shared_cas_error(leaf_addr)) begin
+      access_fault(result, implicit);
+      return 1'b0;
+    end
     leaf_acc = implicit ? (pte_store ? SKH_ACC_STORE : SKH_ACC_LOAD) : acc;
     if ((implicit || arch) && !g_allows(
             ctx, leaf_acc, implicit && !pte_store, pte[PTE_R], pte[PTE_W], pte[PTE_X]
         )) begin
-      guest_fault(result, gpa, implicit, arch);
-      return 1'b0;
-    end
-    if (level > 0 && (pte[PTE_PPN_LSB+:PTE_PPN_W] & ((44'd1 << (9 * level)) - 1)) != '0) begin
       guest_fault(result, gpa, implicit, arch);
       return 1'b0;
     end
@@ -524,11 +586,42 @@ class skh_ref_model;
         result.fault = FLT_PAGE;
         return result;
       end
-      if (arch && !s1_allows(ctx, acc, pte[PTE_R], pte[PTE_W], pte[PTE_X], pte[PTE_U])) begin
+      if (level > 0 && (pte[PTE_PPN_LSB+:PTE_PPN_W] & ((44'd1 << (9 * level)) - 1)) != '0) begin
         result.fault = FLT_PAGE;
         return result;
       end
-      if (level > 0 && (pte[PTE_PPN_LSB+:PTE_PPN_W] & ((44'd1 << (9 * level)) - 1)) != '0) begin
+      if ((ctx.virt ? ctx.hadue : ctx.adue) && shared_cas_error(leaf_pa)) begin
+        access_fault(result, 1'b1);
+        return result;
+      end
+
+      // Another requester merged into the walk may want A or D of a VS-stage
+      // leaf that this lookup does not need. The store to the guest page that
+      // holds the leaf ends the walk for everyone when its G-stage
+      // translation fails.
+      if (enumerating && ctx.virt && ctx.hadue && ((!pte[PTE_A] && (pte[PTE_R] || pte[PTE_X])) ||
+                                                   (!pte[PTE_D] && pte[PTE_W])) && binary_choice()) begin
+        int unused_size;
+        bit [7:0] unused_flags;
+        bit [47:0] unused_pa;
+        int unsigned reads;
+        reads = result.reads;
+        if (!gstage(
+                ctx,
+                64'(leaf_gpa),
+                1'b1,
+                SKH_ACC_STORE,
+                arch,
+                result,
+                unused_pa,
+                unused_size,
+                unused_flags,
+                1'b1
+            ))
+          return result;
+        result.reads = reads;
+      end
+      if (arch && !s1_allows(ctx, acc, pte[PTE_R], pte[PTE_W], pte[PTE_X], pte[PTE_U])) begin
         result.fault = FLT_PAGE;
         return result;
       end
