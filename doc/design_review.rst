@@ -290,9 +290,9 @@ closed.
 Stale walks under a shootdown flood
 -----------------------------------
 
-This change was made after release 1.0 and has not been reviewed. The
-rule it changes is in the interface specification, section Stale walks and
-walkers.
+These faults were found by tests of the built design, not in the review of
+the plan. The rules they change are in the interface specification, section
+Stale walks and walkers.
 
 .. list-table::
    :header-rows: 1
@@ -306,10 +306,10 @@ walkers.
    * - SW-1
      - ASID commands for one guest context, about one every 14 cycles, kept the walks of the two cores that walked in it stale for the whole flood, because no re-read batch was answered before the next command. Each of the two cores held one walker, within its CORE_QUOTA of 2, so neither walk gave its walker up, and the six cores in other contexts shared the four walkers left. In ``top_sd_flood_walking`` another ASID of the same VMID saw its p99 rise 43.8% (593 to 853 cycles), against the 25% target.
      - high
-     - While no walker is free, a walk within its quotas is also flagged to give up its walker at its next stale mark, when an entry of another core waits whose core is below its CORE_QUOTA, in a partition below its maximum or in the walk's own. A walk that leads a transactional follower of another core is not flagged. The miss goes back to waiting and takes its turn in the round-robin.
-     - ``walk_alloc`` unit bench (the model's flag, checked every cycle, and a directed case where core 1's miss takes the walker that a stale mark frees without a cancel); ``top_sd_flood_walking`` (p99 633 to 813 cycles, +28.4%, still above the target, see the README); ``top_sd_stale_walk_progress`` and ``top_sd_stale_walk_progress_4``. Synthesis, layout and coverage were not run again after this change.
+     - A first fix let a stale walk within its quotas give its walker up, while no walker was free, to a waiting miss of another core below its CORE_QUOTA. It brought the rise to 28.4%, but under commands that reach every context the freed walker went to another walk that was made stale in turn. ``top_sd_latency`` then answered 156 lookups where it needs 160, and VM B's p99 in ``top_iso_target`` rose 9.8% where it had fallen 6.8%, so the rule was taken out again. SW-2 is the fix.
+     - ``top_sd_latency`` (161 answers again), ``top_iso_target`` (-6.8%), ``walk_alloc`` unit bench, walker pool model (``make model``).
    * - SW-2
-     - With SW-1 in place the other ASID's p99 still rose 28.4% (633 to 813 cycles) in ``top_sd_flood_walking``. The flooded walks stayed stale, and a stale walk filled no walk cache, so the G-stage entries of the shared VMID that those walks fill when no command comes were missing, and the other ASID's first walks ran cold.
+     - The flooded walks stayed stale, and a stale walk filled no walk cache, so the G-stage entries of the shared VMID that those walks fill when no command comes were missing, and the other ASID's first walks ran cold.
      - high
      - A batch that only ADDR_ASID, ADDR or ASID commands made stale still checks its G-stage read and fills the G-stage walk cache, and the walk stays stale. A VMID, GPA or GLOBAL command applied since the batch was issued still stops G-stage fills and drops a pending one. Stage-1 fills, the result and a leaf that wants an A/D update still wait for a batch that no command interrupts.
-     - walker proof (``walk bounded``, property ``p_no_fill``, which allows a covered walk a G-stage fill only under a command that leaves the G-stage cache alone, and cover ``c_g_fill_exposed``) and the checker's ``a_stale_no_fill`` in every simulation; ``top_sd_flood_walking`` (p99 633 to 617 cycles, -2.5%); ``top_sd_stale_walk_progress``, ``top_sd_walk_after_ack``, ``top_sd_random`` and ``top_sd_random_guests`` with the scoreboard's check that no lookup accepted after an acknowledge returns the old translation. Synthesis, layout and coverage were not run again after this change.
+     - walker proof (``walk prove``, property ``p_no_fill``, which allows a covered walk a G-stage fill only under a command that leaves the G-stage cache alone, and cover ``c_g_fill_exposed``) and the checker's ``a_stale_no_fill`` in every simulation; ``top_sd_flood_walking`` (p99 593 to 739 cycles, +24.6%); ``top_sd_stale_walk_progress``, ``top_sd_walk_after_ack``, ``top_sd_random`` and ``top_sd_random_guests`` with the scoreboard's check that no lookup accepted after an acknowledge returns the old translation.
