@@ -196,13 +196,13 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Reads per repeated nested walk with stage modes that differ (Sv48 over Sv39x4, Sv39 over Sv48x4) | (none) | 2 after the first walk in both | `make test T=top_sd_wcache_modes` |
 | Stale-walk progress, four misses of one 1 GiB region, ADDR_ASID into it every 100 cycles | every miss within 2,000 cycles | slowest 468 cycles | `make test T=top_sd_stale_walk_progress_4` |
 | Fairness, 8 cores on 16 lines, 200,000 cycles, token on | every core at least 60% of its equal share | lowest core at 92.0% | `make test T=top_fair_target` |
-| Isolation, VM B's p99 translation latency with VM A flooding, maxima equal to quotas | rise of at most 25%, no VM B abort from VM A | +9.8% (263 to 289 cycles), no VM B abort; host partition quota 0 and maximum 1, VM A quota and maximum 2, VM B 4 | `make test T=top_iso_target` |
-| Isolation on five more seeds | rise of at most 25%, no VM B abort from VM A | +2.6%, -2.4%, +0.4%, +5.3%, +4.2%, no VM B abort | `make test T=top_iso_target` with the test's line given seeds 1 to 5 in a test list of its own |
-| Same workload with the maxima at reset (walkers shared) | reported only | -8.3% (263 to 241 cycles), no VM B abort | `make test T=top_iso_shared` |
+| Isolation, VM B's p99 translation latency with VM A flooding, maxima equal to quotas | rise of at most 25%, no VM B abort from VM A | -6.8% (263 to 245 cycles), no VM B abort; host partition quota 0 and maximum 1, VM A quota and maximum 2, VM B 4 | `make test T=top_iso_target` |
+| Isolation on five more seeds | rise of at most 25%, no VM B abort from VM A | +3.4%, -1.6%, -3.4%, +0.4%, +2.9%, no VM B abort | `make test T=top_iso_target` with the test's line given seeds 1 to 5 in a test list of its own |
+| Same workload with the maxima at reset (walkers shared) | reported only | -11.7% (263 to 232 cycles), no VM B abort | `make test T=top_iso_shared` |
 | Group of cores missing on one page | one walk | one walk (3 reads) for every group | `make test T=top_follow_plain`, `T=top_follow_tx` |
 | Core 1's plain walk beside a CAS held for core 0 | its latency alone | 310 cycles, 310 alone | `make test T=top_ad_cas_per_core` |
 | Other contexts' p99 under ASID and VMID commands for one context that makes no lookups | rise of at most 25% | other VMID 0.0%, other ASID of the VMID +8.4% | `make test T=top_sd_flood_other_ctx` |
-| Same, while the flooded context walks | rise of at most 25% | other VMID +3.4% (636 to 658 cycles), other ASID of the VMID -2.5% (633 to 617 cycles) | `make test T=top_sd_flood_walking` |
+| Same, while the flooded context walks | rise of at most 25% | other VMID +3.4% (636 to 658 cycles), other ASID of the VMID +24.6% (593 to 739 cycles) | `make test T=top_sd_flood_walking` |
 | Cross-check with Spike | every access agrees | 96 of 96 accesses in 3 cases, 3 of 3 planted disagreements caught | `make isa` |
 | Lint, default build and six corners | clean | clean, Verilator and slang | `make lint` |
 | Latches, loops, drivers | none | none | `make elab` |
@@ -215,7 +215,7 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -232.3 ps, 15,093 failing endpoints, no path from an input to an output; 1,879,159 cells, 340,164 registers, 313,571.7 um2 | `make synth` |
 | Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for 27 units and parts (table below), among them the whole transaction set at full size, the whole L1 TLB at 16 entries a TLB, the whole L2 TLB at two cores and the whole walker pool at two cores and two walkers; the whole L1 TLB at full size misses setup by 8.8 ps at WC; the top's own logic is in no unit laid out (known issues) | `make pnr` |
 | Reduced top netlist (2 cores, 512 entries, 2 walkers) | passes a top-level test, every control output known after reset from X | `top_random` passes (14,776 cycles), 208 of 208 reset checks | `make gates` |
-| Protocol models, with the registered snoop path, the late RETRY report, the retry table and the A/D step at END | no error, under 5 minutes each | pipeline model 747,196 states in 18 s, walker run 2,028,756 states in 62 s, cut-down three-core message model 4,494,160 states in 138 s, no error; the model checker on two threads at a load of about 25, before the last two walker changes, which no model holds | `make model` (with the checker's threads set to 2) |
+| Protocol models, with the registered snoop path, the late RETRY report, the retry table, the A/D step at END and the walker pool | no error, under 5 minutes each | pipeline model 747,196 states in 22 s, cut-down three-core message model 4,494,160 states in 181 s, its walker run 2,028,756 states in 99 s, walker pool model 358,847 states in 18 s, its leader run 160,244 in 5 s and its partition run 502,074 in 26 s, no error; the model checker on two threads at a load of about 20 | `make model MODEL_THREADS=2` |
 
 Coverage by unit (`make coverage`, inside `make ci`; checkers under
 `rtl/sva` are excluded as `dv/coverage/exclusions.tsv` says):
@@ -301,12 +301,13 @@ Features and checks not complete:
   the banks' probe and scrub and the fill engine are checked in simulation
   only. The walker's proof covers one walker, not the allocator.
 * The three-core message model is cut down to finish within five minutes
-  (the protocol models document says what it leaves out). Its check took
-  138 s of the 300 s that `make model` allows on two threads at a load of
-  about 25, and 211 s on eight threads at a load of 35 to 50 on an earlier
-  build, so a busier machine can fail it for time. The models were last run
-  before the allocator's stale-walk release and the walker's trail reads
-  changed, and they model neither the allocator nor the trail.
+  (the protocol models document says what it and the walker pool model leave
+  out). Its check took 181 s of the 300 s that `make model` allows on two
+  threads at a load of about 20, and 211 s on eight threads at a load of 35
+  to 50 on an earlier build, so a busier machine can fail it for time. The
+  walker pool model has no walk caches, G-stage or address commands, so the
+  G-stage fills of stale walks and the walker's trail reads are checked only
+  by the walker's proof and in simulation.
 * Layout, after two attempts where a unit failed. The whole L1 TLB at full
   size fails setup by 8.8 ps at WC on `dtlb_req_ready_o`, whose port keeps
   the top's 60% output budget and whose path runs from the CAM's entry state
