@@ -778,8 +778,11 @@ module skh_walk_engine (
       end
       case (state_q)
         ST_LOAD: begin
+          // An abort here, or one in the ST_START that follows, reaches ST_DONE
+          // without the clears of ST_START, so the result flags are cleared here.
           dead_q <= ld_abort;
           fault_q <= FLT_NONE;
+          gpa_imp_q <= 1'b0;
           state_q <= ld_abort ? ST_DONE : ST_START;
         end
 
