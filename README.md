@@ -242,7 +242,7 @@ Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed i
 |---|---|---|---|---|---|---|---|
 | skh_adupd | CORES=2 WALKERS=6 | 25,396 | 3,576.8 | 0 | 204.4 / 572.0 | 70.6 / 31.6 | equal |
 | skh_mport | CORES=8 | 35,656 | 4,551.7 | 0 | 119.8 / 444.0 | 72.6 / 29.7 | equal |
-| skh_fair | CORES=8 | 3,581 | 493.1 | 0 | 74.0 / 427.7 | 82.5 / 39.1 | equal |
+| skh_fair | CORES=8 | 3,563 | 496.2 | 0 | 82.7 / 434.3 | 85.0 / 39.9 | equal |
 | skh_shoot | CORES=8 | 4,722 | 621.1 | 0 | 464.2 / 604.8 | 81.7 / 38.3 | equal |
 | skh_csr | CORES=8 L2TLB_ENTRIES=2048 WALKERS=6 | 42,301 | 5,318.7 | 0 | 319.3 / 519.3 | 83.0 / 39.5 | equal |
 | skh_txctl | CORE_ID=0 | 338 | 41.9 | 0 | 355.1 / 558.4 | 82.9 / 39.0 | equal |
@@ -266,7 +266,7 @@ Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed i
 | skh_wcache_array (G-stage) | G_STAGE=1 DATA_W=41 WALKER_W=3 | 47,063 | 6,255.5 | 0 | 413.0 / 900.8 | 63.7 / 29.4 | equal |
 | skh_wcache_array (stage 1) | G_STAGE=0 DATA_W=39 WALKER_W=3 | 48,826 | 6,419.3 | 0 | 427.1 / 900.8 | 67.3 / 31.1 | equal |
 | skh_walk_engine | CORES=8 | 18,723 | 2,714.1 | 0 | 165.9 / 473.6 | 80.9 / 38.0 | equal |
-| skh_walk_alloc | CORES=8 WALKERS=6 | 7,681 | 991.9 | 0 | 129.6 / 453.2 | 80.9 / 37.7 | equal |
+| skh_walk_alloc | CORES=8 WALKERS=6 | 7,502 | 968.2 | 0 | 128.2 / 449.5 | 84.4 / 38.8 | equal |
 | skh_walk (walkers, allocator, A/D port, walk caches) | CORES=2 WALKERS=2 | 133,353 | 18,228.7 | 0 | 278.1 / 567.6 | 66.5 / 27.4 | equal |
 
 Each was laid out on the RTL of this build (the context table, superpage
