@@ -1540,7 +1540,7 @@ already under way see the old or the new value as follows.
    * - PART_MASK way, superpage and context group masks
      - fills that start after the write. A fill in progress keeps the masks it latched at its start, and a waiting miss fills with the masks current when its fill starts.
    * - PART_MASK walk-cache group mask
-     - walk-cache fills taken in the cycle after the write and later. Entries already cached stay, and lookups do not use the groups.
+     - walk-cache fills taken after the write. Entries already cached stay, and lookups do not use the groups.
    * - CORE_QUOTA, PART_QUOTA quota
      - every walker allocation and cancellation judged from the cycle after the value holds, because the walker pool registers the quotas first, so lowering a quota can cancel walks already running
    * - PART_QUOTA maximum
