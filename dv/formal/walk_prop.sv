@@ -27,6 +27,7 @@ module walk_prop (
     present_i,
     done_i,
     stale_q,
+    g_stale_q,
     dead_q,
     final_q,
     phase_q,
@@ -34,7 +35,9 @@ module walk_prop (
     fault_q,
     pte_leaf,
     redo_q,
+    batch_open_q,
     batch_dirty_q,
+    issue_pos_q,
     leaf_suspect_q,
     verify_only_q,
     engine_offered_q,
@@ -88,6 +91,7 @@ module walk_prop (
   input logic present_i;
   input logic done_i;
   input logic stale_q;
+  input logic g_stale_q;
   input logic dead_q;
   input logic final_q;
   input logic phase_q;
@@ -95,7 +99,9 @@ module walk_prop (
   input logic [FLT_W-1:0] fault_q;
   input logic pte_leaf;
   input logic redo_q;
+  input logic batch_open_q;
   input logic batch_dirty_q;
+  input logic [4:0] issue_pos_q;
   input logic leaf_suspect_q;
   input logic verify_only_q;
   input logic engine_offered_q;
@@ -254,7 +260,13 @@ module walk_prop (
           (slot_live_q == '0 && !chk_valid_q));
 
       // Exposed walks
-      i_exposed_fill : assert (!(exposed_q && fl_valid_o));
+      i_exposed_fill : assert (!(exposed_q && fl_valid_o && !fl_gstage_o));
+      i_exposed_g_fill : assert (!(exposed_g_q && fl_valid_o));
+      i_exposed_g : assert (!exposed_g_q || exposed_q);
+      // A batch opened after the command clears g_stale_q, and until its
+      // first read goes out the walk is still exposed.
+      i_exposed_g_stale : assert (!(exposed_g_q && !dead_q && !settled) || g_stale_q ||
+          (batch && (!batch_open_q || issue_pos_q == '0)));
       i_exposed_state : assert (!exposed || (state_q != ST_LOAD && state_q != ST_S1LOOK));
       i_exposed_stale : assert (!(exposed_q && !dead_q && !settled) || stale_q ||
           (state_q == ST_DONE && faulted));
@@ -314,6 +326,7 @@ bind skh_walk_engine walk_prop u_walk_prop (
     .present_i(present_i),
     .done_i(done_i),
     .stale_q(stale_q),
+    .g_stale_q(g_stale_q),
     .dead_q(dead_q),
     .final_q(final_q),
     .phase_q(phase_q),
@@ -321,7 +334,9 @@ bind skh_walk_engine walk_prop u_walk_prop (
     .fault_q(fault_q),
     .pte_leaf(pte_leaf),
     .redo_q(redo_q),
+    .batch_open_q(batch_open_q),
     .batch_dirty_q(batch_dirty_q),
+    .issue_pos_q(issue_pos_q),
     .leaf_suspect_q(leaf_suspect_q),
     .verify_only_q(verify_only_q),
     .engine_offered_q(offered_q),
