@@ -1297,10 +1297,11 @@ The walker does not meet its fill rule yet, and its bounded check fails at
 step 21. A walk holds a G-stage fill that has not been granted and then checks
 a stage-1 table PTE in the apply cycle of an ASID command that covers it. The
 check loads that PTE into the held fill and, because the fill still counts as
-a G-stage fill, the command does not drop it, so a stage-1 fill read before
-the command is presented. Dropping the held fill in that cycle as well gives
-an unbounded proof, k-induction of depth 1 with the invariants of the
-walker's state, which we list again once the walker is changed.
+a G-stage fill, the command does not drop it. The walker then presents a
+stage-1 fill of a PTE read before the command. Dropping the held fill in
+that cycle as well gives an unbounded proof, k-induction of depth 1 with the
+invariants of the walker's state, which we list again once the walker is
+changed.
 
 The walk caches and the walker are proved on their own inputs, so their apply
 cycle there is the walker pool's, one cycle after the broadcast.
