@@ -311,5 +311,5 @@ Stale walks and walkers.
    * - SW-2
      - The flooded walks stayed stale, and a stale walk filled no walk cache, so the G-stage entries of the shared VMID that those walks fill when no command comes were missing, and the other ASID's first walks ran cold.
      - high
-     - A batch that only ADDR_ASID, ADDR or ASID commands made stale still checks its G-stage read and fills the G-stage walk cache, and the walk stays stale. A VMID, GPA or GLOBAL command applied since the batch was issued still stops G-stage fills and drops a pending one. Stage-1 fills, the result and a leaf that wants an A/D update still wait for a batch that no command interrupts.
+     - A batch that only ADDR_ASID, ADDR or ASID commands made stale still checks its G-stage read and fills the G-stage walk cache, and the walk stays stale. A VMID, GPA or GLOBAL command applied since the batch was issued still stops G-stage fills and drops a pending one. Stage-1 fills, the result and a leaf that wants an A/D update still wait for a batch that no command interrupts. A stage-1 check in the apply cycle of a command loads its PTE over a held G-stage fill, so the command drops the held fill then whatever its stage (a case the walker's proof found).
      - walker proof (``walk prove``, property ``p_no_fill``, which allows a covered walk a G-stage fill only under a command that leaves the G-stage cache alone, and cover ``c_g_fill_exposed``) and the checker's ``a_stale_no_fill`` in every simulation; ``top_sd_flood_walking`` (p99 593 to 739 cycles, +24.6%); ``top_sd_stale_walk_progress``, ``top_sd_walk_after_ack``, ``top_sd_random`` and ``top_sd_random_guests`` with the scoreboard's check that no lookup accepted after an acknowledge returns the old translation.

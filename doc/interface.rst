@@ -1278,8 +1278,7 @@ checker, so every simulation checks it as well.
        cycle.
      - The done port offers a walker only its own result, takes only an
        offered one and keeps offering it until it is taken.
-     - one walker with the abort inputs of two cores, bounded to 24 cycles,
-       open (see below)
+     - one walker with the abort inputs of two cores, k-induction of depth 1
 
 A command covers a walk when the walk is in the command's scope by the last
 column of the shootdown table and holds something the command could have
@@ -1293,15 +1292,11 @@ such as one that found its whole translation in the G-stage walk cache, has
 nothing to re-read and is not covered by a command that leaves that cache
 alone.
 
-The walker does not meet its fill rule yet, and its bounded check fails at
-step 21. A walk holds a G-stage fill that has not been granted and then checks
-a stage-1 table PTE in the apply cycle of an ASID command that covers it. The
-check loads that PTE into the held fill and, because the fill still counts as
-a G-stage fill, the command does not drop it. The walker then presents a
-stage-1 fill of a PTE read before the command. Dropping the held fill in
-that cycle as well gives an unbounded proof, k-induction of depth 1 with the
-invariants of the walker's state, which we list again once the walker is
-changed.
+A walk can hold a G-stage fill that has not been granted and then check a
+stage-1 table PTE in the apply cycle of an ASID command that covers it. The
+check loads that PTE over the held fill, so the command drops the fill in
+that cycle whatever its stage. The proof found this case, which the
+walker's fill rule had missed.
 
 The walk caches and the walker are proved on their own inputs, so their apply
 cycle there is the walker pool's, one cycle after the broadcast.

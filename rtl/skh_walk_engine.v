@@ -1264,8 +1264,9 @@ module skh_walk_engine (
 
   // Walk-cache fill, held until granted. A command that makes the walk stale
   // drops a stage-1 fill, and a G-stage fill only when it covers G-stage
-  // entries.
-  wire fill_hit = inv_hit && (inv_g || !fl_gstage_q);
+  // entries. A stage-1 check in the hit cycle loads its PTE over a held
+  // G-stage fill, so the fill is dropped then as well.
+  wire fill_hit = inv_hit && (inv_g || !fl_gstage_q || s1_fill_shape);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
