@@ -726,9 +726,12 @@ refill for a transactional lookup that finds every entry of that TLB marked
 aborts the transaction with the TLB-capacity reason, so a transaction that
 needs a 49th DTLB (or 33rd ITLB) translation aborts. A transactional lookup
 that faults aborts the transaction with the fault reason, and the lookup is
-still answered with its fault. A transactional lookup made while no
-transaction is active, or after the transaction aborted, is answered with
-``aborted`` set and no translation. Marks are cleared at commit and at abort.
+still answered with its fault, one cycle ahead of the abort event. A faulting
+refill whose lane is busy raises the abort only when its answer goes out,
+because an abort that came first would turn that answer into an aborted one.
+A transactional lookup made while no transaction is active, or after the
+transaction aborted, is answered with ``aborted`` set and no translation.
+Marks are cleared at commit and at abort.
 
 A translation obtained by a transactional walk that logged a deferred A/D
 update is filled only into the requesting core's L1, marked and flagged

@@ -399,8 +399,11 @@ module skh_l1tlb_miss #(
       assign walk_paddr[b] = paddr;
       assign walk_gpa[b] = g_gpa;
 
-      assign refill_fault[b] = new_answer[b] && tx_q[b] && !kill_now[b] && !new_aborted[b]
-          && (new_fault[b] != FLT_NONE);
+      // A fault raises its abort in the cycle its answer goes to the lane. An
+      // answer left waiting would otherwise be killed by its own abort.
+      assign refill_fault[b] = take[b] && tx_q[b] && !kill_now[b] && (pending_q[b]
+          ? (!answer_aborted_q[b] && (answer_fault_q[b] != FLT_NONE))
+          : (!new_aborted[b] && (new_fault[b] != FLT_NONE)));
 
       // Buffer state
       always @(*) begin
