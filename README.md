@@ -398,6 +398,14 @@ Known weaknesses of what is built:
   again from the G-stage root, without the G-stage table hits.
 * A transactional walk that logged and restarted answers as deferred even if
   its restart logged nothing.
+* The interface specification does not say where a core's conflict count
+  stops after TOKEN_THRESHOLD is raised (the design keeps counting past the
+  old value), nor whether a write of 0 ends the current holder's tenure.
+  `top_mix_random` accepts either outcome and skips its TOKEN_STATUS check
+  for a holder whose transaction saw such a write. It checks the partition a
+  miss keeps and the masks a fill latches only through the answers and the
+  counters. `top_err_random` clears the error log only at quiet moments, so
+  a clear that races a new error is not tested.
 * `top_pc_own_walker_cas` covers one plain load at one timing, with no store
   and no guest. `top_pc_retry_with_committed_data` covers a committed line
   that waits for WDAT credits, not one whose WriteBack the home has accepted.
