@@ -97,9 +97,25 @@ class skh_err_injector extends skh_home_errors;
     end
     picked[txn.op]++;
     pending[txn.op]++;
-    if (txn.op == REQ_READ_ONCE) ref_model.read_error_cycles[txn.line()].push_back(cycle);
-    if (txn.op == REQ_CAS) ref_model.cas_error_cycles[txn.addr[47:3]].push_back(cycle);
+    if (txn.op == REQ_READ_ONCE) note_read_error(txn.line());
+    if (txn.op == REQ_CAS) note_cas_error(txn.addr[47:3]);
     return 1'b1;
+  endfunction
+
+  // Copied out and back, because Verilator cannot push onto a queue inside
+  // another object's associative array
+  function void note_read_error(bit [41:0] line);
+    longint unsigned cycles[$];
+    if (ref_model.read_error_cycles.exists(line)) cycles = ref_model.read_error_cycles[line];
+    cycles.push_back(cycle);
+    ref_model.read_error_cycles[line] = cycles;
+  endfunction
+
+  function void note_cas_error(bit [44:0] word);
+    longint unsigned cycles[$];
+    if (ref_model.cas_error_cycles.exists(word)) cycles = ref_model.cas_error_cycles[word];
+    cycles.push_back(cycle);
+    ref_model.cas_error_cycles[word] = cycles;
   endfunction
 
   // A failed response carries random data, so a block that used it would
