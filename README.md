@@ -265,13 +265,15 @@ Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed i
 | skh_l2tlb_replay | CORES=6 | 41,659 | 6,040.9 | 0 | 673.9 / 976.8 | 98.8 / 39.7 | equal |
 | skh_wcache_array (G-stage) | G_STAGE=1 DATA_W=41 WALKER_W=3 | 47,063 | 6,255.5 | 0 | 413.0 / 900.8 | 63.7 / 29.4 | equal |
 | skh_wcache_array (stage 1) | G_STAGE=0 DATA_W=39 WALKER_W=3 | 48,826 | 6,419.3 | 0 | 427.1 / 900.8 | 67.3 / 31.1 | equal |
-| skh_walk_engine | CORES=8 | 18,723 | 2,714.1 | 0 | 165.9 / 473.6 | 80.9 / 38.0 | equal |
+| skh_walk_engine | CORES=8 | 18,747 | 2,718.8 | 0 | 233.1 / 498.7 | 84.5 / 38.9 | equal |
 | skh_walk_alloc | CORES=8 WALKERS=6 | 7,502 | 968.2 | 0 | 128.2 / 449.5 | 84.4 / 38.8 | equal |
-| skh_walk (walkers, allocator, A/D port, walk caches) | CORES=2 WALKERS=2 | 133,353 | 18,228.7 | 0 | 278.1 / 567.6 | 66.5 / 27.4 | equal |
+| skh_walk (walkers, allocator, A/D port, walk caches) | CORES=2 WALKERS=2 | 134,916 | 18,411.7 | 0 | 222.4 / 542.0 | 65.9 / 29.5 | equal |
 
-Each was laid out on the RTL of this build (the context table, superpage
-array and whole L2 TLB before a change that a proof showed to keep their
-logic, see [syn/pnr/README.rst](syn/pnr/README.rst)). The L1 TLB, the
+Each was laid out on the RTL of this build, except the context table,
+superpage array and whole L2 TLB, laid out before a change that a proof
+showed to keep their logic, and the four L1 TLB rows, laid out before a small
+change to the miss buffers' fault abort that they do not hold (see
+[syn/pnr/README.rst](syn/pnr/README.rst)). The L1 TLB, the
 transaction set, the L2 TLB and the walker pool are past 40,000 cells at full
 size. The transaction set is laid out whole at full size, the L1 TLB whole at
 16 entries a TLB, the L2 TLB whole at two cores and the walker pool whole at
