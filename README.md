@@ -206,11 +206,11 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Cross-check with Spike | every access agrees | 96 of 96 accesses in 3 cases, 3 of 3 planted disagreements caught | `make isa` |
 | Lint, default build and six corners | clean | clean, Verilator and slang | `make lint` |
 | Latches, loops, drivers | none | none | `make elab` |
-| Regression | every test passes | 239 passed, 0 failed, 1 known failure (listed below) | `make test` |
-| Proofs | every listed proof passes | 15 passed, none open: token unit, shootdown unit, L1 entry array at 4 entries, L1 answer, superpage array and context table at 8 entries, walk caches at 8 entries, walker stale-walk property (no first offer of a covered result in an apply cycle included) by k-induction of depth 1 with invariants of the walker's state, each with its covers; 494 s of proofs in all, two at a time, inside `make ci` | `make formal` |
+| Regression | every test passes | 249 passed, 0 failed, no known failure | `make test` |
+| Proofs | every listed proof passes | 15 passed, none open: token unit, shootdown unit, L1 entry array at 4 entries, L1 answer, superpage array and context table at 8 entries, walk caches at 8 entries, walker stale-walk property (no first offer of a covered result in an apply cycle included) by k-induction of depth 1 with invariants of the walker's state, each with its covers; 569 s of proofs in all, two at a time, inside `make ci` | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (two at most) | 56 rows: 53 killed, 2 proved equivalent (M007, M017), 1 waived (M038), none survive | `make mutants` |
-| Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | 96.2% of lines (2,301 of 2,393) and 96.7% of branches (1,301 of 1,346), 11 of 11 cover points, over the leaf and unit tests and the 39 top-level tests of `dv/coverage/ci.list` (not the whole regression, see the known issues); by unit in the table below | `make coverage` (inside `make ci`) |
-| make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 33 min 35 s for `.ci/run` on six cores (`taskset -c 2-7`) while the two-core run held the other two, not measured on eight; 101 min 57 s on two cores (`taskset -c 0,1`, packages already installed), its first 40 minutes beside the six-core run and other jobs not pinned to cores | `make ci` |
+| Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | 97.2% of lines (2,321 of 2,387) and 97.4% of branches (1,321 of 1,356), 11 of 11 cover points, over the leaf and unit tests and the 39 top-level tests of `dv/coverage/ci.list` (not the whole regression, see the known issues); by unit in the table below | `make coverage` (inside `make ci`) |
+| make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 23 min 56 s for `.ci/run` on eight cores (commit 3b146c6, packages already installed); 76 min 4 s on two cores (`taskset -c 0,1`, commit 052014d, before the last walker, token unit and L1 fixes and the nine `mix_random` and `err_random` lines), while other jobs ran on the other six | `make ci` |
 | Setup slack of units alone, unit constraints, before placement | no negative slack | on earlier builds of each unit, not rerun on this one: skh_walk +49.7 ps (walkers +69.4, walk caches +136.9, allocator +49.7), walker allocator alone +94.4, skh_l1tlb -12.9, skh_l2tlb -269.6 (miss queue); on the earlier build skh_txset +3.9, skh_adupd +149.3, skh_mport -2.6 | `make synth SYN_TOP=unit SYN_PARAMS=... SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc"` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -232.3 ps, 15,093 failing endpoints, no path from an input to an output; 1,879,159 cells, 340,164 registers, 313,571.7 um2 | `make synth` |
 | Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for 27 units and parts (table below), among them the whole transaction set at full size, the whole L1 TLB at 16 entries a TLB, the whole L2 TLB at two cores and the whole walker pool at two cores and two walkers; the whole L1 TLB at full size misses setup by 8.8 ps at WC; the top's own logic is in no unit laid out (known issues) | `make pnr` |
@@ -224,17 +224,17 @@ Coverage by unit (`make coverage`, inside `make ci`; checkers under
 |---|---|---|
 | skh_l1tlb | 184 of 192, 95.8% | 160 of 166, 96.4% |
 | skh_txctl | 89 of 89, 100% | 37 of 38, 97.4% |
-| skh_txset | 298 of 317, 94.0% | 204 of 214, 95.3% |
-| skh_l2tlb | 597 of 601, 99.3% | 244 of 244, 100% |
-| skh_walk | 578 of 624, 92.6% | 240 of 262, 91.6% |
+| skh_txset | 315 of 317, 99.4% | 212 of 214, 99.1% |
+| skh_l2tlb | 583 of 587, 99.3% | 244 of 244, 100% |
+| skh_walk | 586 of 632, 92.7% | 249 of 272, 91.5% |
 | skh_wcache | 121 of 127, 95.3% | 56 of 56, 100% |
 | skh_adupd | 130 of 130, 100% | 95 of 96, 99.0% |
 | skh_shoot | 14 of 14, 100% | 20 of 20, 100% |
 | skh_fair | 37 of 37, 100% | 36 of 36, 100% |
-| skh_mport | 131 of 140, 93.6% | 137 of 142, 96.5% |
+| skh_mport | 140 of 140, 100% | 140 of 142, 98.6% |
 | skh_csr | 109 of 109, 100% | 46 of 46, 100% |
 | leaf modules (synchronizer, RAM, arbiter, FIFO) | 13 of 13, 100% | 26 of 26, 100% |
-| total | 2,301 of 2,393, 96.2% | 1,301 of 1,346, 96.7% |
+| total | 2,321 of 2,387, 97.2% | 1,321 of 1,356, 97.4% |
 
 Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed in each):
 
@@ -294,7 +294,7 @@ Features and checks not complete:
   ten times slower in the coverage build than in the simulator, so the whole
   regression would take several CPU-hours. `make coverage
   COVERAGE_SCOPE=full` runs it outside CI and has not been run. The CI figure
-  says nothing of the other 140 or so top-level tests, nor of the two-core,
+  says nothing of the other 163 top-level tests, nor of the two-core,
   two-walker, eight-walker and 512-entry top-level builds, which it measures
   only through the unit testbenches. Tests that pass in the simulator and
   fail only in Verilator would be listed in `dv/coverage/known_fail.list`,
@@ -320,13 +320,14 @@ Features and checks not complete:
   Several units are past 40,000 cells after synthesis at the size laid out
   (the transaction set, the superpage array, the miss queue, both walk-cache
   arrays, the L1 at 16 entries, the whole L2 TLB and the whole walker pool).
-  The logic of `skh_top` itself is in no unit laid out. The whole top at the reduced sizes of `make gates` is
-  886,038 cells after synthesis, and its floorplan alone held 5.7 GB, so a
-  layout of it was estimated at some 14 GB and not run. The layouts are of
+  The logic of `skh_top` itself is in no unit laid out. The whole top at the
+  reduced sizes of `make gates` is 886,038 cells after synthesis, and its
+  floorplan alone held 5.7 GB, so a layout of it was estimated at some 14 GB
+  and not run. The layouts are of
   units alone, so paths between units are timed only against the 30%
   budgets.
 
-Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
+Targets missed (`dv/tests/cases/known_fail.list` lists no test):
 
 * Timing, after two attempts and the work of this build. The full-size build
   misses 1.875 ns at the slow corner before placement by 232.3 ps, with
@@ -342,13 +343,6 @@ Targets missed and tests that fail (listed in `dv/tests/cases/known_fail.list`):
   elsewhere in a unit, and the L1 TLBs went from 256 failing endpoints a
   core to 1,828 between the last two runs, so the per-path figures are a
   guide.
-* `make ci` took 101 min 57 s on two cores, against 100 minutes, and 33 min
-  35 s on six cores, against 30 minutes on eight, which were not measured
-  alone. Coverage adds about 110 CPU-minutes, most of it in the default
-  top-level build and its 38 runs. The four-core build serves one test of
-  the CI list (`top_alloc_swap_at_max`, for `cover_swap_at_maximum`), which
-  `top_cov_swap_at_max` also hits in the default build, so dropping that
-  build would save some 15 CPU-minutes; this has not been tried.
 * Lookups under the shootdown latency test's command rate: with ASID and
   VMID commands every few cycles each walk is made stale many times, and the
   slowest lookup took 7,575 cycles. The commands themselves meet their
