@@ -44,8 +44,8 @@ results are in the tables under Measured results: `make ci`, `make synth`,
 `make pnr` by unit, `make gates`, `make model` and `make isa`. The release
 misses some of its targets, and the known issues at the end list each one
 with its best figure: the full-size timing at 533 MHz before placement, the
-full-size layout of the L1 TLB, the layout of the top's own logic, which no
-unit covers, and the whole-regression coverage run outside CI.
+layout of the top's own logic, which no unit covers, and the
+whole-regression coverage run outside CI.
 
 ## Features in this build
 
@@ -213,7 +213,7 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 23 min 56 s for `.ci/run` on eight cores (commit 3b146c6, packages already installed); 76 min 4 s on two cores (`taskset -c 0,1`, commit 052014d, before the last walker, token unit and L1 fixes and the nine `mix_random` and `err_random` lines), while other jobs ran on the other six | `make ci` |
 | Setup slack of units alone, unit constraints, before placement | no negative slack | on earlier builds of each unit, not rerun on this one: skh_walk +49.7 ps (walkers +69.4, walk caches +136.9, allocator +49.7), walker allocator alone +94.4, skh_l1tlb -12.9, skh_l2tlb -269.6 (miss queue); on the earlier build skh_txset +3.9, skh_adupd +149.3, skh_mport -2.6 | `make synth SYN_TOP=unit SYN_PARAMS=... SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc"` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -232.3 ps, 15,093 failing endpoints, no path from an input to an output; 1,879,159 cells, 340,164 registers, 313,571.7 um2 | `make synth` |
-| Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for 27 units and parts (table below), among them the whole transaction set at full size, the whole L1 TLB at 16 entries a TLB, the whole L2 TLB at two cores and the whole walker pool at two cores and two walkers; the whole L1 TLB at full size misses setup by 8.8 ps at WC; the top's own logic is in no unit laid out (known issues) | `make pnr` |
+| Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for 28 units and parts (table below), among them the whole transaction set and the whole L1 TLB at full size (13.9 ps of setup slack at WC, where a run on the RTL before the last L1 change failed by 8.8 ps), the whole L2 TLB at two cores and the whole walker pool at two cores and two walkers; the top's own logic is in no unit laid out (known issues) | `make pnr`, the full-size L1 with `PNR_PARAMS.skh_l1tlb=CORE_ID=0` |
 | Reduced top netlist (2 cores, 512 entries, 2 walkers) | passes a top-level test, every control output known after reset from X | `top_random` passes (14,776 cycles), 208 of 208 reset checks | `make gates` |
 | Protocol models, with the registered snoop path, the late RETRY report, the retry table, the A/D step at END and the walker pool | no error, under 5 minutes each | pipeline model 747,196 states in 22 s, cut-down three-core message model 4,494,160 states in 181 s, its walker run 2,028,756 states in 99 s, walker pool model 358,847 states in 18 s, its leader run 160,244 in 5 s and its partition run 502,074 in 26 s, no error; the model checker on two threads at a load of about 20 | `make model MODEL_THREADS=2` |
 
@@ -246,10 +246,10 @@ Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed i
 | skh_shoot | CORES=8 | 4,722 | 621.1 | 0 | 464.2 / 604.8 | 81.7 / 38.3 | equal |
 | skh_csr | CORES=8 L2TLB_ENTRIES=2048 WALKERS=6 | 42,301 | 5,318.7 | 0 | 319.3 / 519.3 | 83.0 / 39.5 | equal |
 | skh_txctl | CORE_ID=0 | 338 | 41.9 | 0 | 355.1 / 558.4 | 82.9 / 39.0 | equal |
-| skh_l1tlb, 16 entries a TLB | CORE_ID=0 D_ENTRIES=16 I_ENTRIES=16 | 53,918 | 7,296.1 | 0 | 75.4 / 396.9 | 74.5 / 29.4 | equal |
-| skh_l1tlb, full size (fails) | CORE_ID=0 | 106,286 | 13,909.3 | 0 | -8.8 / 341.7 | 62.3 / 26.7 | equal |
-| skh_l1tlb_tlb (DTLB lanes and buffers) | ENTRIES=16 LANES=2 BUFS=4 ID_BASE=0 | 32,355 | 4,333.9 | 0 | 111.2 / 445.0 | 68.2 / 27.1 | equal |
-| skh_l1tlb_tlb (ITLB) | ENTRIES=32 LANES=1 BUFS=2 ID_BASE=4 | 34,559 | 4,612.9 | 0 | 80.7 / 423.5 | 72.7 / 32.7 | equal |
+| skh_l1tlb, 16 entries a TLB | CORE_ID=0 D_ENTRIES=16 I_ENTRIES=16 | 54,059 | 7,313.1 | 0 | 69.0 / 398.4 | 71.3 / 26.1 | equal |
+| skh_l1tlb, full size | CORE_ID=0 | 106,508 | 13,948.9 | 0 | 13.9 / 360.1 | 69.4 / 30.0 | equal |
+| skh_l1tlb_tlb (DTLB lanes and buffers) | ENTRIES=16 LANES=2 BUFS=4 ID_BASE=0 | 32,256 | 4,337.2 | 0 | 121.6 / 443.5 | 70.8 / 28.7 | equal |
+| skh_l1tlb_tlb (ITLB) | ENTRIES=32 LANES=1 BUFS=2 ID_BASE=4 | 34,992 | 4,620.6 | 0 | 90.9 / 430.1 | 76.5 / 32.4 | equal |
 | skh_txset (two RAM macros) | CORE_ID=0 | 63,009 | 11,931.3 | 0 | 311.0 / 520.2 | 76.6 / 16.2 | equal |
 | skh_txset_rset |  | 27,982 | 4,141.6 | 0 | 41.7 / 382.0 | 103.0 / 46.9 | equal |
 | skh_txset_wset |  | 23,463 | 3,166.1 | 0 | 124.1 / 451.6 | 97.4 / 44.9 | equal |
@@ -271,13 +271,12 @@ Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed i
 
 Each was laid out on the RTL of this build, except the context table,
 superpage array and whole L2 TLB, laid out before a change that a proof
-showed to keep their logic, and the four L1 TLB rows, laid out before a small
-change to the miss buffers' fault abort that they do not hold (see
-[syn/pnr/README.rst](syn/pnr/README.rst)). The L1 TLB, the
-transaction set, the L2 TLB and the walker pool are past 40,000 cells at full
-size. The transaction set is laid out whole at full size, the L1 TLB whole at
-16 entries a TLB, the L2 TLB whole at two cores and the walker pool whole at
-two cores and two walkers, and each is laid out in parts as well, as the
+showed to keep their logic (see [syn/pnr/README.rst](syn/pnr/README.rst)).
+The L1 TLB, the transaction set, the L2 TLB and the walker pool are past
+40,000 cells at full size. The transaction set and the L1 TLB are laid out
+whole at full size (the L1 also at 16 entries a TLB), the L2 TLB whole at
+two cores and the walker pool whole at two cores and two walkers, and each
+is laid out in parts as well, as the
 layout README describes with the second attempts of the L1 TLB, the L2 TLB
 bank and the replay queue. Ports between
 units carry 30% of the cycle on each side in the unit constraints, which is
@@ -310,20 +309,19 @@ Features and checks not complete:
   walker pool model has no walk caches, G-stage or address commands, so the
   G-stage fills of stale walks and the walker's trail reads are checked only
   by the walker's proof and in simulation.
-* Layout, after two attempts where a unit failed. The whole L1 TLB at full
-  size fails setup by 8.8 ps at WC on `dtlb_req_ready_o`, whose port keeps
-  the top's 60% output budget and whose path runs from the CAM's entry state
-  through the count of last cycle's misses. It passes at 16 entries a TLB,
-  so its layout is a sample of the full unit, as are those of `skh_adupd` (2
-  cores), the context table (2 ports), the replay queue (6 cores) and the
-  whole L2 TLB and whole walker pool (2 cores, the pool with 2 walkers).
-  Several units are past 40,000 cells after synthesis at the size laid out
-  (the transaction set, the superpage array, the miss queue, both walk-cache
-  arrays, the L1 at 16 entries, the whole L2 TLB and the whole walker pool).
-  The logic of `skh_top` itself is in no unit laid out. The whole top at the
-  reduced sizes of `make gates` is 886,038 cells after synthesis, and its
-  floorplan alone held 5.7 GB, so a layout of it was estimated at some 14 GB
-  and not run. The layouts are of
+* Layout. The whole L1 TLB at full size passes with 13.9 ps of setup slack
+  at WC, and a run on the RTL before the miss buffers' last change failed by
+  8.8 ps on `dtlb_req_ready_o`, whose port keeps the top's 60% output
+  budget, so its margin is small. The layouts of `skh_adupd` (2 cores), the
+  context table (2 ports), the replay queue (6 cores), the whole L2 TLB and
+  the whole walker pool (2 cores, the pool with 2 walkers) and the L1 at 16
+  entries are samples of the full units. Several units are past 40,000
+  cells after synthesis at the size laid out (the transaction set, the
+  superpage array, the miss queue, both walk-cache arrays, the L1 TLB, the
+  whole L2 TLB and the whole walker pool). The logic of `skh_top` itself is
+  in no unit laid out. The whole top at the reduced sizes of `make gates` is
+  886,038 cells after synthesis, and its floorplan alone held 5.7 GB, so a
+  layout of it was estimated at some 14 GB and not run. The layouts are of
   units alone, so paths between units are timed only against the 30%
   budgets.
 
