@@ -332,10 +332,12 @@ gates-sim:
 
 # Protocol models, outside CI. The message model runs a second time at two
 # cores with its walker, A/D, one-retrier and progress checks on, which three
-# cores cannot fit. The walker pool model runs twice more, with one walker
-# and two entries a core for transactional leaders, and with two partitions
-# and shorter walks.
-model: $(patsubst $(MODEL_DIR)/%.m,model.%,$(MODELS)) model.skh_msg_walker model.skh_walk_leader model.skh_walk_parts
+# cores cannot fit. The walker pool model runs three times more, with one
+# walker and two entries a core for transactional leaders, with two
+# partitions and shorter walks, and with two cores of two entries in two
+# partitions for the allocation rules.
+model: $(patsubst $(MODEL_DIR)/%.m,model.%,$(MODELS)) model.skh_msg_walker model.skh_walk_leader model.skh_walk_parts \
+  model.skh_walk_alloc
 	@test -n "$(MODELS)" || { echo "model: no models in $(MODEL_DIR)"; exit 1; }
 
 $(BUILD)/model/skh_msg_walker.m: $(MODEL_DIR)/skh_msg.m
@@ -366,6 +368,19 @@ $(BUILD)/model/skh_walk_parts.m: $(MODEL_DIR)/skh_walk.m
 	  || { echo "model: could not set the partition run's constants"; exit 1; }
 
 model.skh_walk_parts: $(BUILD)/model/skh_walk_parts.m
+
+$(BUILD)/model/skh_walk_alloc.m: $(MODEL_DIR)/skh_walk.m
+	@mkdir -p $(@D)
+	@sed -e 's/^  CORES: 3;/  CORES: 2;/' -e 's/^  ENTRIES: 1;/  ENTRIES: 2;/' -e 's/^  PARTS: 1;/  PARTS: 2;/' \
+	  -e 's/^  CONTEXTS: 2;/  CONTEXTS: 1;/' -e 's/^  LEVELS: 2;/  LEVELS: 1;/' -e 's/^  FOLLOWERS: true;/  FOLLOWERS: false;/' \
+	  -e 's/^  AD_UPDATE: true;/  AD_UPDATE: false;/' -e 's/^  PTE_CHANGES: true;/  PTE_CHANGES: false;/' $< >$@
+	@grep -q '^  CORES: 2;' $@ && grep -q '^  ENTRIES: 2;' $@ && grep -q '^  WALKERS: 2;' $@ && grep -q '^  PARTS: 2;' $@ \
+	  && grep -q '^  CONTEXTS: 1;' $@ && grep -q '^  LEVELS: 1;' $@ && grep -q '^  FOLLOWERS: false;' $@ \
+	  && grep -q '^  AD_UPDATE: false;' $@ && grep -q '^  PTE_CHANGES: false;' $@ && grep -q '^  CORE_QUOTA_MIN: 0;' $@ \
+	  && grep -q '^  PROGRESS: true;' $@ \
+	  || { echo "model: could not set the allocation run's constants"; exit 1; }
+
+model.skh_walk_alloc: $(BUILD)/model/skh_walk_alloc.m
 
 model.%:
 	@dir=$(BUILD)/model/$*; mkdir -p $$dir; \

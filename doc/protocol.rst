@@ -23,7 +23,7 @@ seen again.
 Running the models
 ------------------
 
-``make model`` runs the six checks below. By hand, from a scratch folder:
+``make model`` runs the seven checks below. By hand, from a scratch folder:
 
 .. code-block:: sh
 
@@ -37,8 +37,8 @@ finds an error, printing the trace that leads to it. The walker run is the
 message model with ``CORES`` set to 2 and ``WALKER``, ``PROGRESS`` and
 ``RETRIER_CHECK`` set to ``true``. Keeping the retrier of every request adds to
 the states of the three-core run, so that run leaves the one-retrier check
-out. The leader run and the partition run are the walker pool model with the
-constants that the Makefile sets, as the table gives.
+out. The leader, partition and allocation runs are the walker pool model with
+the constants that the Makefile sets, as the table gives.
 
 .. list-table::
    :header-rows: 1
@@ -51,39 +51,44 @@ constants that the Makefile sets, as the table gives.
    * - message model
      - three cores, one line, no walker, retry table of one entry
      - 4,494,160
-     - 181 s
+     - 80 s
      - no error
    * - message model, walker run
      - two cores and a walker, one line, A/D step, one-retrier and progress checks on
      - 2,028,756
-     - 99 s
+     - 47 s
      - no error
    * - pipeline model
      - one core, one line, progress checks on, retry table
      - 747,196
-     - 22 s
+     - 16 s
      - no error
    * - walker pool model
      - three cores of one entry, two walkers, one partition, two contexts, two-PTE walks, followers and A/D updates, progress check on
-     - 358,847
-     - 18 s
+     - 326,451
+     - 19 s
      - no error
    * - walker pool model, leader run
      - two cores of two entries, one walker, one partition, otherwise as the main run
-     - 160,244
-     - 5 s
+     - 145,770
+     - 6 s
      - no error
    * - walker pool model, partition run
      - three cores at CORE_QUOTA 1, two walkers, two partitions, one-PTE walks, no followers or A/D updates, progress check on
-     - 502,074
-     - 26 s
+     - 186,382
+     - 11 s
+     - no error
+   * - walker pool model, allocation run
+     - two cores of two entries at CORE_QUOTA 0 to 2, two walkers, two partitions, one context, one-PTE walks, no followers, A/D updates or PTE changes, progress check on
+     - 577,512
+     - 35 s
      - no error
 
 The times are those of the checker alone, under ``make model`` with its limit
-of 300 s, with two checker threads for each model (``MODEL_THREADS=2``), two
-models at a time (the walker pool model's three runs three at a time), on six
-hardware threads of a machine shared with other jobs (load average about 20). Earlier runs of the first three at a load of 35 to
-50 on eight threads took 211 s, 79 s and 202 s. Translating and compiling
+of 300 s, with two checker threads for each model (``MODEL_THREADS=2``), one
+model at a time, on a machine shared with other jobs (load average 13 to 20).
+Earlier runs of the first three at a load of 35 to 50 on eight threads took
+211 s, 79 s and 202 s, and the allocation run took 89 s at a load of about 45. Translating and compiling
 each model takes another one to two minutes on a loaded machine. A version of the pipeline model with the broadcast
 register one cycle shorter took 58 s for 688,216 states at a load of about
 35, so the times move a great deal with the load, and a busier machine can push a
@@ -239,7 +244,7 @@ message model, every step is a rule that can fire whenever it is enabled:
    * - core
      - misses in either context, or follows another core's walk as a transactional miss
    * - allocator
-     - first cycle: chooses an eligible waiting entry and the walker it takes (a free walker, a victim or a swap, by the eligibility table of the interface specification); second cycle: starts the walk, cancelling a victim only if it still reads and is not stale
+     - judge cycle: chooses an eligible waiting entry and the walker it takes (a free walker, a victim or a swap, by the eligibility table of the interface specification); pick cycle: starts the walk, cancelling a victim only if it still reads and is not stale
    * - walker
      - reads its two PTEs one at a time, re-reads a stale walk's PTEs together with its next read as one step and restarts if one changed, may set A and D by a compare-and-set and wait for it, then offers its result to the L2
    * - shootdown
@@ -251,11 +256,19 @@ which stands for the one-cycle lag of the registers. A walk that has read nothin
 not covered by a command. A walk waiting on its compare-and-set is marked
 stale and keeps its walker, and so does a walk offering its result.
 
+A walk that leads a transactional following entry of another core is
+cancelled and given up like any other walk. Its followers keep following
+while the leader waits again, and only the leader's answer lets them go: they
+are answered after a fill and wait for a walker otherwise. An entry keeps the
+link to its leader until that leader is answered, whatever the entry does in
+between, so a check can tell when an entry walks while its leader still waits.
+
 The partition table and the quotas are chosen by rules before the first miss,
 so one check covers every configuration up to a renaming of cores and
-partitions. A core's CORE_QUOTA is 0 or 1, because a core with one entry never
-holds more than one walker. A partition's maximum is 1 or 2 and its quota at
-most its maximum, and with one partition its quota is 0.
+partitions. A core's CORE_QUOTA runs from 0 to its number of entries, because
+a core never holds more walkers than it has entries. A partition's maximum is
+1 or 2 and its quota runs from 1 to the maximum, because a written 0 is
+stored as 1. With one partition the quota has no effect and is 1.
 
 The model checks these properties:
 
@@ -272,30 +285,104 @@ The model checks these properties:
      - invariant, assertion
    * - a partition never holds more walkers than its maximum
      - assertion at every start, invariant
-   * - a walk that leads a transactional following entry of another core is never cancelled
-     - assertion at the cancel
+   * - no idle walker: while a walker is free and a miss waits that no quota holds back, some waiting entry is eligible for a free walker
+     - invariant
+   * - empty partition: while a walker is free, a waiting miss of a core below its CORE_QUOTA, in a partition that holds no walker, is eligible for it
+     - invariant
+   * - no core keeps every walker: while one core holds every walker beyond its CORE_QUOTA, one of those walks can still be cancelled, and another core waits below its own CORE_QUOTA, that core has an eligible entry
+     - invariant
+   * - no lone follower: a transactional following entry of another core never walks while its leader waits or walks
+     - invariant
    * - deadlock freedom
      - no stuck state, and every miss can always be answered
 
+A miss is held back by no quota when its partition is below its maximum and
+its core is below its CORE_QUOTA, or is at CORE_QUOTA 0 with no walker while
+no other waiting core at quota 0 holds one. Cores at quota 0 take turns, so
+the last condition leaves out the walker that the specification keeps idle
+until the holder's walk ends.
+
+The allocation checks look at one state. The judge cycle acts on the state it
+sees, and the interface specification bounds the time from an eligible entry
+with a free walker to a start (Walker allocation, asserted by the allocator's
+checker), so each check asks only that some entry be eligible. A rule that
+leaves a free walker idle shows up as a state in which no entry is eligible,
+and a rule that holds a miss off shows up as a state in which that miss is not.
 The liveness check asks that from every reachable state some order of steps
 answers every miss. The shootdown issue is always enabled, so a stuck walker
 pool shows up there rather than as a state with no enabled rule.
 
-The constants ``NO_FIRST_OFFER_IN_APPLY``, ``REREAD_BEFORE_FILL`` and
-``L2_WATCH`` are the shootdown rules of the interface specification (Service
-and acknowledge): no result is offered for the first time in the walker
-pool's apply cycle, a stale walk re-reads before its result is filled, and the
-L2 sends an offered result that a command reaches back to waiting. Setting any
-of them to ``false`` makes the checker find a stale answer within a second.
-``CANCEL_CHECKS_LEADER`` is described under
-`Counterexamples`_.
+Each rule under check is a constant, and setting it to ``false`` puts back the
+rule as it stood before. The constants ``NO_FIRST_OFFER_IN_APPLY``,
+``REREAD_BEFORE_FILL`` and ``L2_WATCH`` are the shootdown rules of the
+interface specification (Service and acknowledge): no result is offered for
+the first time in the walker pool's apply cycle, a stale walk re-reads before
+its result is filled, and the L2 sends an offered result that a command
+reaches back to waiting. Setting any of them to ``false`` makes the checker
+find a stale answer within a second. The allocation rules of the design
+review's cases AR-1 to AR-4 are caught as follows, each within a few seconds:
 
-The model runs three times. The main run is as above. A leader, a waiting
+.. list-table::
+   :header-rows: 1
+
+   * - constant
+     - rule put back by ``false``
+     - run
+     - check that fails
+   * - ``ZERO_QUOTA_TAKES_FREE`` (AR-1)
+     - a core at CORE_QUOTA 0 takes a free walker only while every waiting core is at quota 0 and holds none
+     - allocation
+     - no idle walker
+   * - ``PART_QUOTA_AT_LEAST_ONE`` (AR-2)
+     - a partition quota of 0 is kept as 0
+     - partition, allocation
+     - empty partition
+   * - ``LEADERS_NOT_EXEMPT`` (AR-3)
+     - a walk that leads a transactional following entry of another core is never a victim, and the pick cycle looks at the leader flags again
+     - leader
+     - no core keeps every walker
+   * - ``FOLLOWERS_STAY`` (AR-3)
+     - the transactional followers of a cancelled, given-up or returned leader wait for a walker of their own
+     - main, leader
+     - no lone follower
+   * - ``WAIT_BELOW_BY_CORE_QUOTA`` (AR-4)
+     - a partition waits below its quota through any waiting miss
+     - allocation
+     - no idle walker
+
+The model runs four times. The main run is as above. A leader, a waiting
 miss and a full walker pool need four entries, so the main run never has a
 transactional leader while no walker is free. The leader run has that case
 with two cores, one walker and two entries a core. The partition run has two
 partitions, every CORE_QUOTA at 1, walks of one PTE and no following entries
-or A/D updates.
+or A/D updates. The allocation run has two cores of two entries, two walkers
+and two partitions, with CORE_QUOTA from 0 to 2, one context, walks of one
+PTE and no following entries, A/D updates or PTE changes, so its commands
+only mark walks stale and release flagged walks.
+
+Each review case is held by a run at the model's size:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - run
+     - configuration
+   * - AR-1
+     - allocation
+     - Core 0 (CORE_QUOTA 1) walks one miss and has another waiting, and core 1 (CORE_QUOTA 0) waits with no walker. The second walker is free.
+   * - AR-2
+     - partition, allocation
+     - Core 1 waits in a partition that holds no walker, while the other partition waits below its quota. Under the old rule a quota of 0 holds core 1 off for as long as the other partition does.
+   * - AR-3
+     - leader
+     - Core 1 (CORE_QUOTA 0) holds the only walker for a walk that core 0's transactional miss follows, and core 0's second miss waits below its quota.
+   * - AR-4
+     - allocation
+     - Core 0 (CORE_QUOTA 2) holds one walker in partition 0 (quota 1, maximum 2) and has a second miss waiting, and core 1 (CORE_QUOTA 0) waits in partition 1 (quota 1), which holds none. The second walker is free.
+
+The main run also holds the second half of AR-3, where a leader at quota 0
+that is flagged for release gives up its walker at a stale mark.
 
 Properties
 ----------
@@ -395,14 +482,33 @@ abstracted to the RETRY they may add to the merged result.
 The walker pool model has no cycle timing. The events of one cycle are
 separate steps, so it cannot show a walk whose end, stale mark and
 cancellation fall in one cycle, and its flags lag by one step rather than by
-one cycle. The round-robin arbiters and the youngest victim are modelled as
-any eligible choice. That covers them for the safety properties, but the
-liveness check only shows that every miss can still be answered, not that the
-round-robin answers it. Every command reaches every walk of its context, as
+one cycle. The allocator's copy cycle is left out, so the judge cycle sees the
+entries as they stand and the pick cycle drops an entry that no longer waits.
+A walk can be taken as a victim in the step after its start, which the
+specification forbids for two cycles, and that only adds cancellations. The
+round-robin arbiters and the youngest victim are modelled as any eligible
+choice. That covers them for the safety properties, but the liveness check
+only shows that every miss can still be answered, not that the round-robin
+answers it, and the allocation checks show that an entry is eligible, not
+that it starts within the allocator's bound.
+
+For the same reason the liveness check cannot show a miss that keeps being
+cancelled while another core floods. With core 0 at CORE_QUOTA 0 and core 1
+at CORE_QUOTA 1 in two partitions of maximum 2, core 0's miss takes the free
+walker while core 1 is at its quota, and once it walks no other core waits,
+so core 1's next miss cancels it as a walk beyond core 0's quota. Core 0 then
+waits for the next free walker, and this repeats for as long as core 1
+misses again before core 0's walk ends. The allocation run
+reaches this loop, but every state on it can still reach one in which core 1
+stops missing, so no check fails.
+
+Every command reaches every walk of its context, as
 an ASID or VMID command does, so the 1 GiB region and the leaf rule of
 address commands are left out, and so are the walk caches, the G-stage, walk
 faults, the replay queue, merging into an entry, plain following entries,
-dead entries, transactions and their A/D logs. A following entry is answered
+dead entries, transactions and their A/D logs. With the transactions goes the
+rule that a following entry of the token holder's core waits for a walker
+when its core takes the token. A following entry is answered
 at its leader's fill rather than by its own L2 lookup. The walker's trail of
 read PTEs is not modelled either, so the RTL's reads past entry 23, which take
 entry 0 only to avoid an unknown value, are outside the model. The leader run
@@ -410,7 +516,11 @@ has a single walker, so it never has a victim and a free walker at once, and
 the partition run cuts the walks, followers and A/D updates to fit five
 minutes. With two-PTE walks, followers and A/D updates and without the
 liveness check, the partition run passed 11 million states in 280 s on two
-threads and had not finished.
+threads and had not finished. The allocation run has one context and no PTE
+changes for the same reason. With PTE changes it took 275 s for 1.3 million
+states on a loaded machine, and with two contexts it had not finished in
+300 s. Its AR-3 case needs a third core and would not fit, so the leader run
+holds it with one walker.
 
 Counterexamples
 ---------------
@@ -539,24 +649,52 @@ Report after the holder's release (found while adding the late RETRY report)
    RETRY can land after the holder's release. The directed test is
    ``retry_report_after_release``.
 
-Transactional follower between the allocator's two cycles (``CANCEL_CHECKS_LEADER``, leader run, found while writing the walker pool model)
+Transactional follower between the allocator's two cycles (leader run, found while writing the walker pool model)
    Stimulus: one partition with a maximum of 1. Core 1, at CORE_QUOTA 0,
    walks its miss for page P, and core 0, at CORE_QUOTA 1, waits with a miss
    for another page. The allocator's first cycle registers core 1's walk as
    the victim of a swap, and in the next cycle core 0's transactional miss to
-   P follows core 1's walk. Expected: a walk that leads a transactional
-   following entry of another core is never cancelled (Walker allocation).
-   Seen, when the second cycle checks only what the interface specification
-   lists for it (same generation, not ended, not stale, not waiting on its
-   compare-and-set): core 1's walk is cancelled, and the follower waits for a
-   walker of its own, so it would walk alone and log an update that core 1's
-   compare-and-set then makes stale. A victim registered in the first cycle
-   cannot see a follower that joined after it. The model makes the cancel
-   look at the leader flags of the cycle in which it acts, which ``mq_led_o``
-   gives because it is decoded from registers, and the RTL's allocator does
-   the same in its second cycle. A follower that joins in that cycle itself
-   is seen only a cycle later, which the README lists as a known weakness.
-   No directed test has been written.
+   P follows core 1's walk. Expected, under the leader exemption of the time:
+   a walk that leads a transactional following entry of another core is never
+   cancelled. Seen, when the second cycle checks only the victim's generation,
+   end, stale mark and compare-and-set: core 1's walk is cancelled, and the
+   follower waits for a walker of its own, so it would walk alone and log an
+   update that core 1's compare-and-set then makes stale. The model then made
+   the cancel look at the leader flags again. Review case AR-3 has since
+   dropped the exemption, and the follower now keeps following the cancelled
+   leader, so this case is covered by ``FOLLOWERS_STAY``.
+
+AR-1 (``ZERO_QUOTA_TAKES_FREE``, allocation run)
+   Core 0 at CORE_QUOTA 1 and core 1 at CORE_QUOTA 0 share a partition of
+   maximum 2. Core 0 walks one miss and has a second one waiting, and core 1
+   misses. Core 0 is at its quota while core 1 waits, and core 1 is not below
+   its quota while core 0 waits, so neither entry is eligible and the second
+   walker stays idle for as long as core 0 keeps a miss waiting.
+
+AR-2 (``PART_QUOTA_AT_LEAST_ONE``, partition and allocation runs)
+   Core 1 waits in a partition with quota 0 and maximum 1, and core 0 waits
+   in a partition below its quota of 1. The first partition cannot grow while
+   the second waits below its quota, so core 1's miss is not eligible for the
+   free walker, and a partition that keeps waiting below its quota holds it
+   off for as long as it does.
+
+AR-3 (``LEADERS_NOT_EXEMPT`` and ``FOLLOWERS_STAY``, leader and main runs)
+   With the exemption, core 1 at CORE_QUOTA 0 holds the only walker for a walk
+   that core 0's transactional miss follows, and core 0's second miss waits
+   below its quota of 1 with no victim. Without the followers staying, in the
+   main run a leader at CORE_QUOTA 0 walks, another core's transactional miss
+   follows it, and a third core waits. The leader's walk is flagged as beyond
+   its quota, a command marks it stale and releases its walker, and the
+   follower takes that walker while the leader's entry waits again. In the
+   leader run the same happens when the L2 sends the leader's offered result
+   back to waiting.
+
+AR-4 (``WAIT_BELOW_BY_CORE_QUOTA``, allocation run)
+   Core 0 (CORE_QUOTA 2) holds one walker in partition 0 (quota 1, maximum 2)
+   and has a second miss waiting. Core 1 (CORE_QUOTA 0) waits in partition 1
+   (quota 1, maximum 1). Counting core 1's miss, partition 1 waits below its
+   quota, so partition 0 cannot grow and core 0 has no swap. Core 1 is held
+   off by core 0, which is below its quota, and the second walker stays idle.
 
 Rules
 -----
@@ -613,6 +751,7 @@ specification.
    limit plus one home re-snoop interval and one snoop latency.
 #. A grant that sees no BEGIN within the grant timeout is released together
    with the core's token request.
-#. The allocator's second cycle cancels a victim only if ``mq_led_o`` does not
-   flag the walk's entry in that same cycle. A check made when the victim was
-   registered is not enough.
+#. A leader's walk has no exemption from cancellation. A transactional
+   following entry of another core keeps following its leader when the
+   leader's walk is cancelled, given up or sent back to waiting, so no check
+   made when a victim is registered has to see a follower that joined later.

@@ -9,18 +9,18 @@ const
   CONTEXTS: 2;
   -- PTE reads of a walk, root to leaf
   LEVELS: 2;
-  -- transactional misses that follow another core's walk, and walks that
-  -- set A and D by a compare-and-set
+  -- transactional misses that follow another core's walk, walks that set A
+  -- and D by a compare-and-set, and PTE changes ahead of a command
   FOLLOWERS: true;
   AD_UPDATE: true;
+  PTE_CHANGES: true;
   -- lowest core quota explored
   CORE_QUOTA_MIN: 0;
   -- every miss can always be answered
   PROGRESS: true;
 
-  -- Rules under check. Setting one to false takes the rule out, and the
-  -- checker then finds the counterexample for it, the two leader checks in
-  -- the leader run.
+  -- Rules under check. Setting one to false puts the old rule back, and one
+  -- of the runs then finds the counterexample for it.
   -- a walk is never offered for the first time in the walker pool's apply
   -- cycle, the cycle after the L2 applied the command
   NO_FIRST_OFFER_IN_APPLY: true;
@@ -28,10 +28,20 @@ const
   REREAD_BEFORE_FILL: true;
   -- the L2 sends an offered result back to waiting when a command reaches it
   L2_WATCH: true;
-  -- The allocator registers its victims a cycle before they act, and a
-  -- transactional miss can follow the walk in between. The cancel then looks
-  -- at the leader flags again.
-  CANCEL_CHECKS_LEADER: true;
+  -- a core at CORE_QUOTA 0 that holds no walker takes a free walker when no
+  -- other waiting core is below its own quota or at quota 0 with a walker
+  ZERO_QUOTA_TAKES_FREE: true;
+  -- a partition quota of 0 is stored as 1
+  PART_QUOTA_AT_LEAST_ONE: true;
+  -- a walk that leads a transactional following entry of another core can be
+  -- cancelled like any other
+  LEADERS_NOT_EXEMPT: true;
+  -- a transactional following entry keeps following a leader whose walk is
+  -- cancelled, given up or sent back to waiting
+  FOLLOWERS_STAY: true;
+  -- a partition waits below its quota only through misses of cores below
+  -- their own CORE_QUOTA
+  WAIT_BELOW_BY_CORE_QUOTA: true;
 
 type
   Core: scalarset(CORES);
@@ -49,7 +59,9 @@ type
   Entry: record
     state: EntryState;
     ctx: Context;
-    -- leader of a following entry
+    -- Leader of a transactional miss that followed another core's entry.
+    -- The link stays until that leader is answered, whatever the entry does
+    -- meanwhile, so the check on lone walks can see it.
     lead_core: Core;
     lead_slot: Slot;
   end;
@@ -129,7 +141,11 @@ end;
 
 function part_waits_below(p: Part): boolean;
 begin
-  return part_waits(p) & part_count[p] < part_quota[p];
+  return part_waits(p) & part_count[p] < part_quota[p]
+    & (!WAIT_BELOW_BY_CORE_QUOTA
+       | exists c: Core do
+           core_part[c] = p & core_waits(c) & core_count[c] < core_quota[c]
+         end);
 end;
 
 function part_can_grow(p: Part): boolean;
@@ -139,18 +155,41 @@ begin
        | !exists q: Part do q != p & part_waits_below(q) end);
 end;
 
-function other_core_waits(c: Core): boolean;
+-- a waiting core, one with a waiting entry in a partition that waits
+function core_waits_in_part(c: Core): boolean;
 begin
-  return exists d: Core do d != c & core_waits(d) & part_waits(core_part[d]) end;
+  return core_waits(c) & part_waits(core_part[c]);
 end;
 
--- every core that waits in a partition that waits is at quota 0 and holds
--- no walker
-function zero_quota_turns(): boolean;
+function other_core_waits(c: Core): boolean;
 begin
+  return exists d: Core do d != c & core_waits_in_part(d) end;
+end;
+
+-- Cores at quota 0 take turns, so a core at quota 0 that holds a walker
+-- and still waits holds the others off.
+function zero_quota_holder_waits(c: Core): boolean;
+begin
+  return exists d: Core do
+    d != c & core_waits_in_part(d) & core_quota[d] = 0 & core_count[d] > 0
+  end;
+end;
+
+-- a core at quota 0 with no walker may take a free walker
+function zero_quota_turn(c: Core): boolean;
+begin
+  if core_quota[c] != 0 | core_count[c] != 0 then
+    return false;
+  end;
+  if ZERO_QUOTA_TAKES_FREE then
+    return !zero_quota_holder_waits(c)
+      & !exists d: Core do
+          d != c & core_waits_in_part(d) & core_count[d] < core_quota[d]
+        end;
+  end;
+  -- old rule: only while every waiting core is at quota 0 and holds nothing
   return forall d: Core do
-    !(core_waits(d) & part_waits(core_part[d]))
-    | (core_quota[d] = 0 & core_count[d] = 0)
+    !core_waits_in_part(d) | (core_quota[d] = 0 & core_count[d] = 0)
   end;
 end;
 
@@ -165,11 +204,15 @@ begin
   end end;
 end;
 
--- a walk the allocator can cancel: still reading, not stale, not leading
--- a transactional following entry of another core
+-- a walk the allocator can cancel: still reading and not stale
+function cancellable(w: Walker): boolean;
+begin
+  return walker[w].busy & walker[w].phase = WkRead & !walker[w].stale;
+end;
+
 function victim_ok(w: Walker): boolean;
 begin
-  return walker[w].busy & walker[w].phase = WkRead & !walker[w].stale & !leads_tx(w);
+  return cancellable(w) & (LEADERS_NOT_EXEMPT | !leads_tx(w));
 end;
 
 -- walk w can be taken as a victim for a miss of core c
@@ -188,7 +231,7 @@ begin
     if d != c & core_count[d] > core_quota[d] then
       return true;
     end;
-    if part_count[p] < part_quota[p] & q != p & part_count[q] > part_quota[q] then
+    if part_waits_below(p) & q != p & part_count[q] > part_quota[q] then
       return true;
     end;
     return false;
@@ -212,7 +255,7 @@ begin
       -- a victim only when no walker is free
       return !walker_free() & victim_for(c, w);
     end;
-    return !walker[w].busy & zero_quota_turns();
+    return !walker[w].busy & zero_quota_turn(c);
   end;
   return core_count[c] < core_quota[c] & victim_for(c, w);
 end;
@@ -225,7 +268,7 @@ var p: Part;
 begin
   c := walker[w].charge_core;
   p := walker[w].charge_part;
-  return (core_count[c] > core_quota[c] & exists d: Core do d != c & core_waits(d) end)
+  return (core_count[c] > core_quota[c] & exists d: Core do d != c & core_waits_in_part(d) end)
     | (part_count[p] > part_quota[p] & exists q: Part do q != p & part_waits_below(q) end);
 end;
 
@@ -292,19 +335,37 @@ begin
   entry[c][e].state := EFree;
 end;
 
--- following entries of a leader whose walk went back to waiting or ended
--- without a fill wait for a walker, and those of a filled leader hit the L2
+-- A leader that was answered lets its followers go: they hit the L2 after a
+-- fill and wait for a walker otherwise. A leader sent back to waiting keeps
+-- them.
 procedure release_followers(c: Core; e: Slot; filled: boolean; covered: boolean);
 begin
   for d: Core do
     for f: Slot do
-      if entry[d][f].state = EFollow then
+      if entry[d][f].state != EFree & !isundefined(entry[d][f].lead_core) then
         if entry[d][f].lead_core = c & entry[d][f].lead_slot = e then
           undefine entry[d][f].lead_core;
           undefine entry[d][f].lead_slot;
-          if filled then
-            answer(d, f, covered);
-          else
+          if entry[d][f].state = EFollow then
+            if filled then
+              answer(d, f, covered);
+            else
+              entry[d][f].state := EWait;
+            end;
+          end;
+        end;
+      end;
+    end;
+  end;
+end;
+
+procedure requeue_followers(c: Core; e: Slot);
+begin
+  if !FOLLOWERS_STAY then
+    for d: Core do
+      for f: Slot do
+        if entry[d][f].state = EFollow then
+          if entry[d][f].lead_core = c & entry[d][f].lead_slot = e then
             entry[d][f].state := EWait;
           end;
         end;
@@ -347,7 +408,7 @@ begin
   e := walker[w].slot;
   assert entry[c][e].state = EWalk "walk of an entry that is not walking";
   entry[c][e].state := EWait;
-  release_followers(c, e, false, false);
+  requeue_followers(c, e);
   free_walker(w);
 end;
 
@@ -409,7 +470,7 @@ end;
 
 -- A core never holds more walkers than entries and a partition never more
 -- than its maximum, so larger quotas act as these. One partition has no
--- other to lend to, so its quota is 0.
+-- other to lend to, so its quota is the lowest it can store.
 ruleset c: Core; q: Count; p: Part do
   rule "configure core"
     !configured & isundefined(core_quota[c]) & q >= CORE_QUOTA_MIN & q <= ENTRIES
@@ -422,7 +483,9 @@ end;
 
 ruleset p: Part; q: Count; m: Count do
   rule "configure partition"
-    !configured & isundefined(part_quota[p]) & m > 0 & q <= m & (PARTS > 1 | q = 0)
+    !configured & isundefined(part_quota[p]) & m > 0 & q <= m
+    & (q > 0 | !PART_QUOTA_AT_LEAST_ONE)
+    & (PARTS > 1 | q = 0 | (q = 1 & PART_QUOTA_AT_LEAST_ONE))
   ==>
   begin
     part_quota[p] := q;
@@ -508,9 +571,7 @@ begin
     if !walker[w].busy then
       start_walk(w, alloc_core, alloc_slot);
       started := true;
-    elsif alloc_victim & walker[w].phase = WkRead & !walker[w].stale
-          & !(CANCEL_CHECKS_LEADER & leads_tx(w)) then
-      assert !leads_tx(w) "cancelled the walk of a leader of a transactional follower";
+    elsif alloc_victim & cancellable(w) & (LEADERS_NOT_EXEMPT | !leads_tx(w)) then
       requeue(w);
       start_walk(w, alloc_core, alloc_slot);
       started := true;
@@ -639,7 +700,7 @@ end;
 
 ruleset x: Context; change: boolean do
   rule "shootdown issued"
-    configured & os = OsIdle
+    configured & os = OsIdle & (!change | PTE_CHANGES)
   ==>
   var flags: Flags;
   begin
@@ -749,6 +810,57 @@ invariant "followers have a leader"
     entry[c][e].state != EFollow
     | entry[entry[c][e].lead_core][entry[c][e].lead_slot].state = EWait
     | entry[entry[c][e].lead_core][entry[c][e].lead_slot].state = EWalk
+  end end;
+
+-- Allocation checks, on the state as the judge cycle sees it
+
+-- A miss that no quota holds back: its partition is below its maximum and
+-- its core below its CORE_QUOTA, or at quota 0 with no walker and not
+-- waiting for its turn among the cores at quota 0.
+function unheld(c: Core): boolean;
+begin
+  return part_count[core_part[c]] < part_max[core_part[c]]
+    & (core_count[c] < core_quota[c]
+       | (core_quota[c] = 0 & core_count[c] = 0 & !zero_quota_holder_waits(c)));
+end;
+
+function takes_free(c: Core; e: Slot): boolean;
+begin
+  return exists w: Walker do !walker[w].busy & eligible(c, e, w) end;
+end;
+
+function gets_walker(c: Core; e: Slot): boolean;
+begin
+  return exists w: Walker do eligible(c, e, w) end;
+end;
+
+invariant "no walker idle while an unheld miss waits"
+  !configured | !walker_free()
+  | !(exists c: Core do exists e: Slot do entry[c][e].state = EWait & unheld(c) end end)
+  | exists c: Core do exists e: Slot do takes_free(c, e) end end;
+
+invariant "a partition with no walker takes a free one"
+  !configured | !walker_free()
+  | forall c: Core do forall e: Slot do
+      !(entry[c][e].state = EWait & core_count[c] < core_quota[c]
+        & part_count[core_part[c]] = 0)
+      | takes_free(c, e)
+    end end;
+
+invariant "no core keeps every walker from a core below its quota"
+  !configured
+  | forall d: Core do forall c: Core do
+      !(c != d & core_count[d] = WALKERS & core_count[d] > core_quota[d]
+        & core_waits(c) & core_count[c] < core_quota[c]
+        & exists w: Walker do cancellable(w) end)
+      | exists e: Slot do gets_walker(c, e) end
+    end end;
+
+invariant "transactional followers never walk while the leader waits"
+  forall c: Core do forall e: Slot do
+    entry[c][e].state != EWalk | isundefined(entry[c][e].lead_core)
+    | (entry[entry[c][e].lead_core][entry[c][e].lead_slot].state != EWait
+       & entry[entry[c][e].lead_core][entry[c][e].lead_slot].state != EWalk)
   end end;
 
 liveness "misses answered"
