@@ -88,7 +88,9 @@ The times are those of the checker alone, under ``make model`` with its limit
 of 300 s, with two checker threads for each model (``MODEL_THREADS=2``), one
 model at a time, on a machine shared with other jobs (load average 13 to 20).
 Earlier runs of the first three at a load of 35 to 50 on eight threads took
-211 s, 79 s and 202 s, and the allocation run took 89 s at a load of about 45. Translating and compiling
+211 s, 79 s and 202 s, and the allocation run took 89 s at a load of about 45.
+A whole ``make model MODEL_THREADS=2`` at a load of about 30 took 369 s with
+translating and compiling, its longest check being the message model's 116 s. Translating and compiling
 each model takes another one to two minutes on a loaded machine. A version of the pipeline model with the broadcast
 register one cycle shorter took 58 s for 688,216 states at a load of about
 35, so the times move a great deal with the load, and a busier machine can push a
@@ -501,6 +503,13 @@ waits for the next free walker, and this repeats for as long as core 1
 misses again before core 0's walk ends. The allocation run
 reaches this loop, but every state on it can still reach one in which core 1
 stops missing, so no check fails.
+
+A flood of commands can hold a core off in the same way. A core counts as
+waiting only in a partition below its maximum, so in a full partition a stale
+walk beyond its core's quota is not flagged and keeps its walker, and a stale
+walk is no victim for a swap. A core below its quota in that partition then
+waits for as long as the commands keep the walk stale. The leader run reaches
+this with one partition of maximum 1, and again no check fails.
 
 Every command reaches every walk of its context, as
 an ASID or VMID command does, so the 1 GiB region and the leaf rule of
