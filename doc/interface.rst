@@ -1477,7 +1477,7 @@ normally. Bits that a register does not define read 0 and ignore writes.
    * - 0x0C4 + 8p
      - PART_QUOTA[p]
      - RW
-     - walker quota, the walkers partition p may hold while another partition waits below its own quota, 3:0, reset 8; walker maximum 11:8, reset WALKERS, a write of 0 stores 1 and a write above WALKERS stores WALKERS
+     - walker quota, the walkers partition p may hold while another partition waits below its own quota, 3:0, reset 8, a write of 0 stores 1; walker maximum 11:8, reset WALKERS, a write of 0 stores 1 and a write above WALKERS stores WALKERS
    * - 0x400 + 0x40c + 4k
      - COUNT[c][k]
      - RW, write clears
@@ -1781,15 +1781,20 @@ that is answering, as walk results do.
 Walker allocation
 ^^^^^^^^^^^^^^^^^
 
-Allocation takes two cycles, and the walker pool starts at most one walk every
-two cycles. In the first cycle the allocator computes, from registered state
-only, which waiting entries are eligible and which walker each would take,
-chooses round-robin the entry that goes first among the waiting entries of
-each core and partition, and registers all three. In the second it picks
-round-robin over the partitions with an eligible entry, then over the cores
-of the chosen partition, and starts the walk of that core's chosen entry. No path runs from
+Allocation takes three cycles, and the walker pool starts at most one walk
+every two cycles. In the first cycle the allocator registers a copy of the
+queue's ``mq_wait``, core and partition fields, so that no path runs from the
+queue's registers into the allocator's counts. In the second, the judge
+cycle, it computes from its own registers and that copy which waiting entries
+are eligible and which walker each would take, chooses round-robin the entry
+that goes first among the waiting entries of each core and partition, and
+registers all three. In the third, the pick cycle, it picks round-robin over
+the partitions with an eligible entry, then over the cores of the chosen
+partition, and starts the walk of that core's chosen entry. No path runs from
 one walker's state through the arbiters into another walker or the counts in
-one cycle.
+one cycle. An entry that starts waiting in cycle 0 is judged in cycle 1 and
+picked in cycle 2 at the earliest, and ``walk_start_valid`` names it in
+cycle 4.
 
 Each walker records the core and the partition it was charged to when its walk
 started (the core of the entry and the partition the entry was allocated
@@ -1798,36 +1803,48 @@ every start, cancellation and release by those charges, so a rewrite of the
 partition table moves no count. A walker whose end, stale mark and
 cancellation fall in one cycle is released once.
 
-Each partition p has a walker quota (PART_QUOTA[p] bits 3:0) and a walker
-maximum (bits 11:8, 1 to WALKERS), and each core c a walker quota
-(CORE_QUOTA[c]). A partition waits when it has a waiting entry and holds fewer
-walkers than its maximum, and it waits below its quota when it also holds
-fewer walkers than its quota. Partition p can grow when it holds fewer walkers
-than its maximum, and either fewer than its quota or no other partition waits
-below its quota. A partition never holds more walkers than its maximum, even
-when nothing else waits.
+Each partition p has a walker quota (PART_QUOTA[p] bits 3:0, 1 or more) and a
+walker maximum (bits 11:8, 1 to WALKERS), and each core c a walker quota
+(CORE_QUOTA[c]). The rules below use these terms, all judged from the counts
+and the copy of the judge cycle:
 
-Partitions that are all at or above their quotas therefore share the free
-walkers. For example, two partitions with quota 0 that both miss are both
-walked, and neither holds the other off a free walker. A walk is cancelled
-for a partition quota only for a miss of a partition below its own quota.
+* An entry waits when the copy shows it waiting and no walker is charged with it.
+* Partition p waits when it has a waiting entry and holds fewer walkers than
+  its maximum. Core c waits when it has a waiting entry in a partition that waits.
+* Core c is below its quota when it holds fewer than CORE_QUOTA[c] walkers.
+* Partition p waits below its quota when it waits, holds fewer walkers than
+  its quota, and one of its waiting entries belongs to a core below its own
+  quota. A miss that no core quota lets start cannot use the partition's share,
+  so it holds no other partition back.
+* Partition p can grow when it holds fewer walkers than its maximum, and either
+  fewer than its quota or no other partition waits below its quota.
+* A walk is held beyond a quota when its core is beyond CORE_QUOTA while
+  another core waits, or its partition is beyond its quota while another
+  partition waits below its own.
+
+A partition never holds more walkers than its maximum, even when nothing else
+waits. Partitions that are all at or above their quotas share the free
+walkers. For example, two partitions with quota 1 that both miss beyond their
+first walker are both walked, and neither holds the other off a free walker.
 Core quotas are stricter, and while other cores wait no core holds more
-walkers than its quota. Cores at CORE_QUOTA 0 are the one exception, because
-two of them that both wait would otherwise hold each other off and never be
-walked. When every core with a waiting entry of a partition that waits has
-CORE_QUOTA 0 and holds no walker, each of these cores is eligible for a free
-walker as if no other core waited. Such an entry never takes a walker by
-cancellation or by a swap, and waits while no walker is free.
+walkers than its quota.
 
-Cores at quota 0 that wait on their own therefore take turns through the
-round-robin. For example, cores 2 and 3 have CORE_QUOTA 0 and each has two
-misses waiting in partition 0. Core 2's first miss starts on a free walker.
-Core 2 now holds a walker and still waits, so the exception no longer holds.
-Core 3 is held off by core 2's waiting miss, and core 2 is beyond its quota
-while core 3 waits, so it is held off too. When core 2's walk ends, neither
-core holds a walker and the round-robin starts core 3's first miss next. A
-core at quota 0 whose last miss has started no longer waits, and the other
-cores are then judged by the rule above as usual.
+Cores at CORE_QUOTA 0 are served last rather than never. A core at
+CORE_QUOTA 0 that holds no walker may take a free walker, never by
+cancellation or by a swap, while no other waiting core is below its own
+CORE_QUOTA. Cores at quota 0 take turns among themselves, so this holds only
+while no other waiting core at CORE_QUOTA 0 holds a walker. When every waiting
+core is at quota 0 and holds no walker, each of them is eligible, as if no
+other core waited.
+
+For example, cores 2 and 3 have CORE_QUOTA 0 and each has two misses waiting
+in partition 0, and no other core waits. The round-robin starts core 2's first
+miss on a free walker. Core 2 now holds a walker and still waits, so core 3
+is held off, and core 2 is beyond its quota while core 3 waits, so it is held
+off too. When core 2's walk ends, the round-robin starts core 3's first miss
+next. If core 1 (CORE_QUOTA 2) then misses while it holds one walker, it is
+below its quota, and neither core at quota 0 starts until core 1 holds two
+walkers or no longer waits.
 
 A waiting entry of core c in partition p is eligible as follows:
 
@@ -1838,44 +1855,54 @@ A waiting entry of core c in partition p is eligible as follows:
      - entry is eligible when
      - walker it takes
    * - can grow
-     - core c holds fewer than CORE_QUOTA[c] walkers, or no entry of another core of a partition that waits is waiting
-     - a free walker, else the youngest walk held by another core beyond that core's quota or, when partition p is below its quota, by another partition beyond that partition's quota
+     - core c is below its quota, or no other core waits
+     - a free walker, else the youngest walk held by another core beyond that core's quota or, when partition p waits below its quota, by another partition beyond that partition's quota
    * - can grow
-     - a walker is free, and every core with a waiting entry of a partition that waits has CORE_QUOTA 0 and holds no walker
+     - a walker is free, core c has CORE_QUOTA 0 and holds no walker, and no other waiting core is below its CORE_QUOTA or is at CORE_QUOTA 0 and holds a walker
      - a free walker
    * - cannot grow
-     - core c holds fewer than CORE_QUOTA[c] walkers, and a walk of partition p is held by another core beyond that core's quota
+     - core c is below its quota, and a walk of partition p is held by another core beyond that core's quota
      - by a swap, the youngest such walk of partition p
    * - either
      - no walker can be taken
      - none, the entry is not eligible
 
-A walk is never taken as a victim while it waits on its compare-and-set, or
-while it leads a transactional following entry of another core, because that
-entry would then walk on its own and log an update that the leader's
-compare-and-set makes stale, and its transaction would abort with the
-A/D-conflict reason. A plain following entry of a cancelled leader only waits
-for a walker again, so core and partition quotas still cancel such a leader. A partition that cannot grow takes part in the
-round-robin only through its entries that have a swap, so a swap leaves every
-partition's count unchanged and no other partition sees the miss. Core quotas
-therefore hold inside a partition that cannot grow, the default partition
-with its reset maximum of WALKERS included.
+A walk is never taken as a victim while it waits on its compare-and-set,
+while it is stale (it re-reads its PTEs, see Stale walks and walkers), or in
+the two cycles after its start. Any other walk may be taken, including one
+that other entries follow. A following entry whose leader's walk is cancelled
+goes on as Following entries describes. A partition that cannot grow takes
+part in the round-robin only through its entries that have a swap, so a swap
+leaves every partition's count unchanged and no other partition sees the
+miss. Core quotas therefore hold inside a partition that cannot grow, the
+default partition with its reset maximum of WALKERS included.
 
-In the second cycle the winner takes its registered walker. A free walker is
+In the pick cycle the winner takes its registered walker. A free walker is
 started at once. A victim is cancelled only if it still runs the walk that was
-registered in the first cycle (the same generation, not ended, not stale and
+registered in the judge cycle (the same generation, not ended, not stale and
 not waiting on its compare-and-set), and the freed walker starts the winner's
 walk in the same cycle. A victim that has become free in between is taken
 without a cancellation. Otherwise the start is dropped and the entry is judged
-again. An entry that stopped waiting between the two cycles (answered, killed
-by an abort, or merged away) is dropped from the second cycle. The cancelled
-walk's entry goes back to waiting, and its outstanding read completes and is
-discarded by the generation bit of its transaction id. The second cycle never
-follows a start, so no walker registered in the first cycle has been given a
-new walk since. The stale mark is the walker's own register, so a command
-applied in the second cycle itself is not seen there. A walk that gives up its
-walker for such a command does so as the cancellation lands, and the walker is
-released once.
+again. The pick cycle reads the copy taken one cycle after the judge cycle's,
+and drops an entry that this copy no longer shows waiting with the same core
+and partition. An entry leaves waiting only when a walk starts for it, so an
+entry that passes this check still waits when ``walk_start_valid`` names it.
+The cancelled walk's entry goes back to waiting, and its outstanding read
+completes and is discarded by the generation bit of its transaction id. The
+pick cycle never follows a start, so no walker registered in the judge cycle
+has been given a new walk since. Both round-robin arbiters move on at every
+pick, started or dropped, so a pick that keeps failing never holds the other
+partitions and cores off. The stale mark is the walker's own register, so a
+command applied in the pick cycle itself is not seen there. A walk that gives
+up its walker for such a command does so as the cancellation lands, and the
+walker is released once.
+
+Free walkers are never left idle for long while the rules let an entry take
+one. If in each of 8 consecutive cycles a walker is free and a waiting entry
+is eligible for a free walker, judged from the allocator's counts and copy
+of that cycle, a walk starts on a free walker in one of those cycles. The
+bound covers a round-robin turn of each of the three other partitions, each
+taking a pick and the cycle after it. The allocator's checker asserts it.
 
 The quotas are shares guaranteed by cancellation. For example, with cores 0
 and 1 in partition 0 at its reset maximum of six walkers and CORE_QUOTA of 2,
@@ -1886,11 +1913,36 @@ and so on until core 0 holds no more than its quota while core 1 waits.
 For two VMs in partitions 1 and 2 on six walkers, PART_QUOTA[1] and
 PART_QUOTA[2] can be written with quota 3 and maximum 3, so that neither VM
 ever holds more than three walkers and neither VM's walk latency depends on
-whether the other is busy. The host partition 0 keeps maximum 1 or more with
-quota 0, so HS-mode misses are still walked when a walker frees. A maximum
-cannot be 0, because a partition with no walker would never be answered. With
-maxima above the quotas, walkers are shared and an idle partition's quota is
-lent out.
+whether the other is busy. The host partition 0 is then written with quota 0
+and maximum 1, and both read back as 1. A maximum cannot be 0, because a
+partition with no walker would never be answered, and a quota cannot be 0,
+because a partition at quota 0 would never wait below its quota and would
+lose every freed walker to a tenant that floods. With maxima above the quotas,
+walkers are shared and an idle partition's quota is lent out.
+
+Cases with bounds
+"""""""""""""""""
+
+Below, a walker goes free in the first cycle that ``walk_busy`` shows it
+idle, and a miss starts when ``walk_start_valid`` names its entry. When a
+walker is free in the cycle that an eligible entry starts waiting, or goes
+free while it waits, the entry starts at most 5 cycles later if it is the
+only eligible entry. The fifth cycle allows for a start of another entry in
+the cycle before its pick.
+
+.. list-table::
+   :header-rows: 1
+
+   * - setup
+     - what the rules guarantee
+   * - Two cores in partition 0 at its reset values, six walkers, CORE_QUOTA[0] 0 and CORE_QUOTA[1] 2. Core 1 has six misses queued, so it holds up to six walkers while core 0 has no miss. Then core 0 misses.
+     - Core 1 holds two or more walkers and is not below its quota, so core 0's miss takes the first walker that goes free in or after the cycle its entry starts waiting, and starts at most 5 cycles after that walker goes free. Core 1 starts nothing while core 0 waits, so this is at most one walk end of core 1 after core 0's entry waits, and none if a walker is free then.
+   * - The same at WALKERS=2. Core 1 holds both walkers, two of its misses walking and four waiting.
+     - When one of core 1's walks ends, core 1 holds one walker and is below its quota, so it takes the freed walker and core 0 stays held off. Core 0's miss starts only at a walk end that finds no miss of core 1 waiting, here the fifth walk end after core 0 missed if core 1 adds no misses. While core 1 keeps a miss waiting at every walk end, core 0 waits for as long as that lasts. The rules allow this, because core 1 is below its own quota.
+   * - Six walkers. The host partition 0 written with quota 0 (stored 1) and maximum 1, partitions 1 and 2 with quota and maximum 3. VM A (partition 1) floods, VM B (partition 2) may miss, and an HS-mode miss of a core below its CORE_QUOTA waits in partition 0.
+     - Partition 0 holds no walker and waits below its quota, so it can grow, and in the round-robin over partitions it goes ahead of the partition granted last. The HS-mode miss takes the first walker that goes free in or after the cycle its entry starts waiting if only VM A waits below its quota, and at most the second if VM B does too. It starts at most 5 cycles after that walker goes free. It never waits for VM A to stop flooding.
+   * - Four cores, six walkers, CORE_QUOTA 2. Partition 1 (cores 0 and 1) with quota 2, partition 2 (cores 2 and 3) with quota 4, both maxima 6. Core 0 holds two walkers, core 2 holds two with two misses waiting, and core 1 misses.
+     - Core 2 is at its core quota, so partition 2 does not wait below its quota and partition 1 can grow. Core 1 is below its quota and two walkers are free, so core 1's miss starts at most 5 cycles after its entry starts waiting. Core 2 starts nothing while core 1 waits.
 
 Stale walks and walkers
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -1898,10 +1950,10 @@ Stale walks and walkers
 A walk that a command makes stale keeps its walker and re-reads its PTEs. A
 steady flood of matching commands can keep it stale for as long as the flood
 lasts. The walk gives its walker up at a stale mark, and its miss goes back
-to waiting, only when its core is beyond CORE_QUOTA while another core
-waits, or its partition is beyond its quota while another partition waits
-below its own. In the first allocation cycle the allocator flags every such
-walk, and a command that makes a flagged walk stale releases its walker in
+to waiting, only when it is held beyond a quota in the sense of Walker
+allocation: its core is beyond CORE_QUOTA while another core waits, or its
+partition is beyond its quota while another partition waits below its own.
+In the judge cycle the allocator flags every such walk, and a command that makes a flagged walk stale releases its walker in
 the walker pool's apply cycle. A walk waiting on its compare-and-set or
 offering its result keeps its walker, and so does a walk that the command
 does not reach. A walk given up starts again from its root (through the walk
@@ -1955,9 +2007,11 @@ read's slot and PTE word in the next cycle and compares or keeps the PTE in
 the cycle after, so a PTE whose last beat comes back in cycle r is checked in
 cycle r+4. A walker sees the grant of its A/D request, and of its walk-cache
 lookup or fill, one cycle after the request was taken. A walk that ends in
-cycle 0 is offered on the done port from cycle 1. The allocator registers an entry's eligibility in cycle 0 and chooses it in
-cycle 1, the choice reaches the walker in cycle 2, and ``walk_start_valid``
-for that entry is shown in cycle 3.
+cycle 0 is offered on the done port from cycle 1. For an entry that starts
+waiting in cycle 0 while a walker is free, the allocator copies the queue's
+fields in cycle 0, registers the entry's eligibility in cycle 1 and chooses it
+in cycle 2, the choice reaches the walker in cycle 3, and
+``walk_start_valid`` for that entry is shown in cycle 4.
 
 A/D updates
 ~~~~~~~~~~~
