@@ -282,7 +282,11 @@ module skh_csr #(
   wire [CFG_SNP_LIM_W-1:0] lim_merged = (merged[CFG_SNP_LIM_W-1:0] > SNP_LIM_TOP) ? SNP_LIM_TOP
       : merged[CFG_SNP_LIM_W-1:0];
 
-  // A walker maximum of 0 would leave the partition's misses unwalked
+  // A walker maximum of 0 would leave the partition's misses unwalked, and a
+  // quota of 0 would let a tenant that floods take every walker it frees
+  wire [QUOTA_W-1:0] quota_written = merged[QUOTA_W-1:0];
+  wire [QUOTA_W-1:0] quota_merged = (quota_written == {QUOTA_W{1'b0}}) ?
+      {{(QUOTA_W - 1) {1'b0}}, 1'b1} : quota_written;
   wire [QUOTA_W-1:0] max_written = merged[PART_MAX_LSB+:QUOTA_W];
   wire [QUOTA_W-1:0] max_merged = (max_written > PART_MAX_TOP) ? PART_MAX_TOP :
       ((max_written < PART_MAX_LOW) ? PART_MAX_LOW : max_written);
@@ -334,7 +338,7 @@ module skh_csr #(
         part_mask_q[word_part] <= merged;
       end
       if (sel_part_quota) begin
-        part_quota_q[word_part] <= merged[QUOTA_W-1:0];
+        part_quota_q[word_part] <= quota_merged;
         part_max_q[word_part]   <= max_merged;
       end
     end

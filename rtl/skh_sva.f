@@ -17,6 +17,7 @@ rtl/sva/skh_rst_sync_chk.sv
 rtl/sva/skh_shoot_chk.sv
 rtl/sva/skh_txctl_chk.sv
 rtl/sva/skh_txset_chk.sv
+rtl/sva/skh_walk_alloc_chk.sv
 rtl/sva/skh_walk_chk.sv
 rtl/sva/skh_walk_stale_chk.sv
 rtl/sva/skh_wcache_array_chk.sv

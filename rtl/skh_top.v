@@ -276,7 +276,10 @@ module skh_top #(
 
   // Miss queue and walker pool
   wire [MQ_ENTRIES-1:0] mq_wait;
+  // verilator lint_off UNUSEDSIGNAL
+  // The walker pool no longer reads the leader flags
   wire [MQ_ENTRIES-1:0] mq_led;
+  // verilator lint_on UNUSEDSIGNAL
   wire [MQ_ENTRIES*CORE_W-1:0] mq_core;
   wire [MQ_ENTRIES*PART_W-1:0] mq_part;
   wire walk_start_valid;
@@ -679,7 +682,6 @@ module skh_top #(
       .mq_wait_i(mq_wait),
       .mq_core_i(mq_core),
       .mq_part_i(mq_part),
-      .mq_led_i(mq_led),
       .walk_start_valid_o(walk_start_valid),
       .walk_start_mq_o(walk_start_mq),
       .mq_rd_vpn_i(mq_rd_vpn),

@@ -13,7 +13,6 @@ module skh_walk (
     mq_wait_i,
     mq_core_i,
     mq_part_i,
-    mq_led_i,
     walk_start_valid_o,
     walk_start_mq_o,
     mq_rd_vpn_i,
@@ -87,7 +86,6 @@ module skh_walk (
   input wire [MQ_ENTRIES-1:0] mq_wait_i;
   input wire [MQ_ENTRIES*CORE_W-1:0] mq_core_i;
   input wire [MQ_ENTRIES*PART_W-1:0] mq_part_i;
-  input wire [MQ_ENTRIES-1:0] mq_led_i;
   output wire walk_start_valid_o;
   output wire [MQ_W-1:0] walk_start_mq_o;
   input wire [VPN_W-1:0] mq_rd_vpn_i;
@@ -270,7 +268,6 @@ module skh_walk (
       .mq_wait_i(mq_wait_i),
       .mq_core_i(mq_core_i),
       .mq_part_i(mq_part_i),
-      .mq_led_i(mq_led_i),
       .wk_busy_i(wk_busy),
       .wk_cancel_ok_i(wk_cancel_ok),
       .wk_stale_i(wk_stale),

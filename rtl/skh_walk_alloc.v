@@ -1,20 +1,20 @@
 // Walker allocation
-// Allocation takes two cycles. The judge cycle works from registers only: it
-// decides for every waiting entry whether it may start and which walker it
-// would take (a free walker, a walk held beyond a quota, or a swap inside a
-// partition that cannot grow), chooses each partition and core pair's entry
-// round-robin, and registers that. The pick cycle runs the partition and core
-// arbiters over the registered eligibility, checks that the winner still
-// waits and that its victim still runs the walk seen in the judge cycle, and
-// starts it. Every walker keeps the core and
-// partition it was charged to, and the count registers follow the charges.
+// We first copy the queue's waiting flags, cores and partitions into our own
+// registers. The judge cycle works from registers only: it decides for every
+// waiting entry whether it may start and which walker it would take (a free
+// walker, a walk held beyond a quota, or a swap inside a partition that
+// cannot grow), chooses each partition and core pair's entry round-robin, and
+// registers that. The pick cycle runs the partition and core arbiters over
+// the registered eligibility, checks against the next copy that the winner
+// still waits and that its victim still runs the walk seen in the judge
+// cycle, and starts it. Every walker keeps the core and partition it was
+// charged to, and the count registers follow the charges.
 module skh_walk_alloc (
     clk,
     rst_n,
     mq_wait_i,
     mq_core_i,
     mq_part_i,
-    mq_led_i,
     wk_busy_i,
     wk_cancel_ok_i,
     wk_stale_i,
@@ -52,7 +52,6 @@ module skh_walk_alloc (
   input wire [MQ_ENTRIES-1:0] mq_wait_i;
   input wire [MQ_ENTRIES*CORE_W-1:0] mq_core_i;
   input wire [MQ_ENTRIES*PART_W-1:0] mq_part_i;
-  input wire [MQ_ENTRIES-1:0] mq_led_i;
 
   // Walkers
   input wire [WALKERS-1:0] wk_busy_i;
@@ -128,6 +127,26 @@ module skh_walk_alloc (
     end
   end
 
+  // Copy of the queue's fields
+  // The queue's entry registers fan out widely inside the queue, so a path
+  // from them through the judge or the pick checks into the counts misses the
+  // clock. Every entry read below comes from this copy.
+  reg [MQ_ENTRIES-1:0] copy_wait_q;
+  reg [MQ_ENTRIES*CORE_W-1:0] copy_core_q;
+  reg [MQ_ENTRIES*PART_W-1:0] copy_part_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_wait_q <= {MQ_ENTRIES{1'b0}};
+      copy_core_q <= {(MQ_ENTRIES * CORE_W) {1'b0}};
+      copy_part_q <= {(MQ_ENTRIES * PART_W) {1'b0}};
+    end else begin
+      copy_wait_q <= mq_wait_i;
+      copy_core_q <= mq_core_i;
+      copy_part_q <= mq_part_i;
+    end
+  end
+
   // A walker chosen in the last cycle still shows its old walk
   wire [WALKERS-1:0] pend = alloc_valid_q ? alloc_walker_q : {WALKERS{1'b0}};
 
@@ -144,7 +163,7 @@ module skh_walk_alloc (
         owned[charge_mq_q[w]] = 1'b1;
       end
     end
-    waiting = mq_wait_i & ~owned;
+    waiting = copy_wait_q & ~owned;
   end
 
   // Decoded entry fields
@@ -154,10 +173,10 @@ module skh_walk_alloc (
   always @(*) begin
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       for (c = 0; c < CORES; c = c + 1) begin
-        entry_core[e*CORES+c] = (mq_core_i[e*CORE_W+:CORE_W] == c[CORE_W-1:0]);
+        entry_core[e*CORES+c] = (copy_core_q[e*CORE_W+:CORE_W] == c[CORE_W-1:0]);
       end
       for (p = 0; p < PARTS; p = p + 1) begin
-        entry_part[e*PARTS+p] = (mq_part_i[e*PART_W+:PART_W] == p[PART_W-1:0]);
+        entry_part[e*PARTS+p] = (copy_part_q[e*PART_W+:PART_W] == p[PART_W-1:0]);
       end
     end
   end
@@ -179,18 +198,24 @@ module skh_walk_alloc (
   end
 
   // Partitions below their maximum and below their quota, the cores whose
-  // misses count as waiting, and the partitions that wait below their quota
+  // misses count as waiting, and the partitions that wait below their quota.
+  // A partition waits below its quota only through cores below their own,
+  // because no other miss could use its share.
   reg [PARTS-1:0] part_room;
   reg [PARTS-1:0] part_under;
   reg [CORES-1:0] core_wait;
   reg [PARTS-1:0] part_wait;
+  reg [CORES-1:0] core_under;
 
   always @(*) begin
+    for (c = 0; c < CORES; c = c + 1) begin
+      core_under[c] = (core_count_q[c] < core_quota_q[c*QUOTA_W+:QUOTA_W]);
+    end
     core_wait = {CORES{1'b0}};
     for (p = 0; p < PARTS; p = p + 1) begin
       part_room[p]  = (part_count_q[p] < part_max_q[p*QUOTA_W+:QUOTA_W]);
       part_under[p] = (part_count_q[p] < part_quota_q[p*QUOTA_W+:QUOTA_W]);
-      part_wait[p]  = part_room[p] && part_under[p] && (|wait_pair[p*CORES+:CORES]);
+      part_wait[p]  = part_room[p] && part_under[p] && (|(wait_pair[p*CORES+:CORES] & core_under));
       if (part_room[p]) begin
         core_wait = core_wait | wait_pair[p*CORES+:CORES];
       end
@@ -198,7 +223,6 @@ module skh_walk_alloc (
   end
 
   // Quota state
-  reg [CORES-1:0] core_under;
   reg [CORES-1:0] core_open;
   reg [CORES-1:0] core_beyond;
   reg [CORES-1:0] core_over;
@@ -211,7 +235,6 @@ module skh_walk_alloc (
     for (c = 0; c < CORES; c = c + 1) begin
       core_others = core_wait;
       core_others[c] = 1'b0;
-      core_under[c] = (core_count_q[c] < core_quota_q[c*QUOTA_W+:QUOTA_W]);
       core_open[c] = core_under[c] || !(|core_others);
       core_beyond[c] = (core_count_q[c] > core_quota_q[c*QUOTA_W+:QUOTA_W]);
       core_over[c] = core_beyond[c] && (|core_others);
@@ -224,25 +247,29 @@ module skh_walk_alloc (
     end
   end
 
-  // Cores at quota 0 waiting alone
-  // Two cores at CORE_QUOTA 0 that both wait hold each other off, so while
-  // every waiting core is at quota 0 with no walker we let each of them take
-  // a free walker, never a victim. Once one holds a walker the others are
-  // held off again until its walk ends.
+  // Cores at quota 0
+  // A core at CORE_QUOTA 0 is never below its quota, so on the core rule
+  // alone it would wait for as long as any other core waits. We let one that
+  // holds no walker take a free walker, never a victim, while no other
+  // waiting core is below its quota. Cores at quota 0 still take turns: one
+  // that holds a walker and waits holds the others off until its walk ends.
   reg [CORES-1:0] core_zero;
-  reg zero_wait;
+  reg [CORES-1:0] core_zero_held;
+  reg zero_turn;
 
   always @(*) begin
     for (c = 0; c < CORES; c = c + 1) begin
       core_zero[c] = (core_quota_q[c*QUOTA_W+:QUOTA_W] == {QUOTA_W{1'b0}}) &&
           (core_count_q[c] == {COUNT_W{1'b0}});
+      core_zero_held[c] = (core_quota_q[c*QUOTA_W+:QUOTA_W] == {QUOTA_W{1'b0}}) &&
+          (core_count_q[c] != {COUNT_W{1'b0}});
     end
-    zero_wait = !(|(core_wait & ~core_zero));
+    zero_turn = !(|(core_wait & (core_under | core_zero_held)));
   end
 
   // Walks that may be taken
   // A walk is never taken while it waits on its compare-and-set or while it
-  // leads a transactional following entry of another core.
+  // is stale, since the pick cycle would drop it anyway.
   reg [  PARTS-1:0] part_beyond;
   reg [  CORES-1:0] charge_core_hot  [0:WALKERS-1];
   reg [WALKERS-1:0] free;
@@ -268,7 +295,7 @@ module skh_walk_alloc (
       for (c = 0; c < CORES; c = c + 1) begin
         charge_core_hot[w][c] = (charge_core_q[w] == c[CORE_W-1:0]);
       end
-      movable[w] = charged_q[w] && wk_cancel_ok_i[w] && !pend[w] && !mq_led_i[charge_mq_q[w]];
+      movable[w] = charged_q[w] && wk_cancel_ok_i[w] && !wk_stale_i[w] && !pend[w];
       over[w] = charged_q[w] && ((|(charge_core_hot[w] & core_over)) || part_over[charge_part_q[w]]);
       beyond[w] = movable[w] && (|(charge_core_hot[w] & core_beyond));
       part_held_beyond[w] = movable[w] && part_beyond[charge_part_q[w]];
@@ -280,9 +307,8 @@ module skh_walk_alloc (
   // Walks that an entry of partition p and core c may take when p can grow.
   // For an entry that may start, a walk held beyond its core's quota by
   // another core, or beyond its partition's quota by another partition while
-  // p is below its own, is exactly a walk held beyond a quota while another
-  // core or partition waits, because the entry itself waits. This keeps the
-  // counts of waiting misses out of the choice.
+  // p waits below its own, is exactly a walk held beyond a quota while
+  // another core or partition waits, because the entry itself waits.
   reg [PARTS*CORES*WALKERS-1:0] grow_take;
   reg [PARTS*CORES-1:0] swap_pair;
 
@@ -293,7 +319,7 @@ module skh_walk_alloc (
         for (w = 0; w < WALKERS; w = w + 1) begin
           grow_take[(p*CORES+c)*WALKERS+w] =
               (beyond[w] && (charge_core_q[w] != c[CORE_W-1:0])) ||
-              (part_held_beyond[w] && part_under[p] && (charge_part_q[w] != p[PART_W-1:0]));
+              (part_held_beyond[w] && part_wait[p] && (charge_part_q[w] != p[PART_W-1:0]));
           if (beyond[w] && (charge_part_q[w] == p[PART_W-1:0]) && (charge_core_q[w] != c[CORE_W-1:0])) begin
             swap_pair[p*CORES+c] = 1'b1;
           end
@@ -312,7 +338,7 @@ module skh_walk_alloc (
         if (part_grow[p]) begin
           core_req_d[p*CORES+c] = wait_pair[p*CORES+c] &&
               ((core_open[c] && (any_free || (|grow_take[(p*CORES+c)*WALKERS+:WALKERS]))) ||
-              (zero_wait && any_free));
+              (core_zero[c] && zero_turn && any_free));
         end else begin
           core_req_d[p*CORES+c] = wait_pair[p*CORES+c] && core_under[c] && swap_pair[p*CORES+c];
         end
@@ -331,11 +357,11 @@ module skh_walk_alloc (
   always @(*) begin
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       for (w = 0; w < WALKERS; w = w + 1) begin
-        entry_take[w] = (beyond[w] && (charge_core_q[w] != mq_core_i[e*CORE_W+:CORE_W])) ||
-            (part_held_beyond[w] && (|(entry_part[e*PARTS+:PARTS] & part_under)) &&
-            (charge_part_q[w] != mq_part_i[e*PART_W+:PART_W]));
-        swap_take[w] = beyond[w] && (charge_part_q[w] == mq_part_i[e*PART_W+:PART_W]) &&
-            (charge_core_q[w] != mq_core_i[e*CORE_W+:CORE_W]);
+        entry_take[w] = (beyond[w] && (charge_core_q[w] != copy_core_q[e*CORE_W+:CORE_W])) ||
+            (part_held_beyond[w] && (|(entry_part[e*PARTS+:PARTS] & part_wait)) &&
+            (charge_part_q[w] != copy_part_q[e*PART_W+:PART_W]));
+        swap_take[w] = beyond[w] && (charge_part_q[w] == copy_part_q[e*PART_W+:PART_W]) &&
+            (charge_core_q[w] != copy_core_q[e*CORE_W+:CORE_W]);
       end
       if (|(entry_part[e*PARTS+:PARTS] & part_grow)) begin
         if (any_free) begin
@@ -370,8 +396,8 @@ module skh_walk_alloc (
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       chosen[e] = waiting[e];
       for (f = 0; f < MQ_ENTRIES; f = f + 1) begin
-        same_pair = (mq_core_i[f*CORE_W+:CORE_W] == mq_core_i[e*CORE_W+:CORE_W]) &&
-            (mq_part_i[f*PART_W+:PART_W] == mq_part_i[e*PART_W+:PART_W]);
+        same_pair = (copy_core_q[f*CORE_W+:CORE_W] == copy_core_q[e*CORE_W+:CORE_W]) &&
+            (copy_part_q[f*PART_W+:PART_W] == copy_part_q[e*PART_W+:PART_W]);
         if (f < e) begin
           ahead = entry_prio_q[f] || !entry_prio_q[e];
         end else begin
@@ -409,8 +435,8 @@ module skh_walk_alloc (
       chosen_q <= chosen;
       take_q <= take_d;
       cancel_q <= cancel_d;
-      core_q <= mq_core_i;
-      part_q <= mq_part_i;
+      core_q <= copy_core_q;
+      part_q <= copy_part_q;
       core_hot_q <= entry_core;
       part_hot_q <= entry_part;
       core_req_q <= core_req_d;
@@ -482,20 +508,13 @@ module skh_walk_alloc (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_prio_q <= {MQ_ENTRIES{1'b1}};
-    end else if (advance) begin
-      entry_prio_q <= pick_above;
-    end
-  end
-
-  // Checks of every entry beside the arbiters. A victim that ended, went
-  // stale or sent its compare-and-set since the judge cycle drops the start,
-  // and one that became free is taken without a cancel. The stale mark is
-  // the walker's register, so a command applied in the pick cycle itself is
-  // not seen. Its walk may give up the walker as the cancel lands, and the
-  // walker is then released once.
+  // Checks of every entry beside the arbiters. An entry that the newer copy
+  // no longer shows waiting with the same core and partition drops the
+  // start. A victim that ended, went stale or sent its compare-and-set since
+  // the judge cycle drops it too, and one that became free is taken without
+  // a cancel. The stale mark is the walker's register, so a command applied
+  // in the pick cycle itself is not seen. Its walk may give up the walker as
+  // the cancel lands, and the walker is then released once.
   reg [WALKERS-1:0] wk_free_now;
   reg [WALKERS-1:0] wk_cancel_now;
   reg [MQ_ENTRIES-1:0] entry_ok;
@@ -504,11 +523,11 @@ module skh_walk_alloc (
   always @(*) begin
     for (w = 0; w < WALKERS; w = w + 1) begin
       wk_free_now[w]   = !wk_busy_i[w];
-      wk_cancel_now[w] = wk_cancel_ok_i[w] && !wk_stale_i[w] && !mq_led_i[charge_mq_q[w]];
+      wk_cancel_now[w] = wk_cancel_ok_i[w] && !wk_stale_i[w];
     end
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-      entry_ok[e] = mq_wait_i[e] && (mq_core_i[e*CORE_W+:CORE_W] == core_q[e*CORE_W+:CORE_W]) &&
-          (mq_part_i[e*PART_W+:PART_W] == part_q[e*PART_W+:PART_W]) &&
+      entry_ok[e] = copy_wait_q[e] && (copy_core_q[e*CORE_W+:CORE_W] == core_q[e*CORE_W+:CORE_W]) &&
+          (copy_part_q[e*PART_W+:PART_W] == part_q[e*PART_W+:PART_W]) &&
           (|(take_q[e*WALKERS+:WALKERS] & (wk_free_now | (cancel_q[e] ? wk_cancel_now : {WALKERS{1'b0}}))));
       entry_cancel[e] = !(|(take_q[e*WALKERS+:WALKERS] & wk_free_now));
     end
@@ -541,7 +560,17 @@ module skh_walk_alloc (
   wire start = pick_on && pick_ok;
   wire [WALKERS-1:0] start_walker = start ? pick_walker : {WALKERS{1'b0}};
 
-  assign advance = start;
+  // The arbiters move on at every pick, dropped or not, so that a winner
+  // whose victim keeps changing cannot hold a free walker idle
+  assign advance = pick_on;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_prio_q <= {MQ_ENTRIES{1'b1}};
+    end else if (start) begin
+      entry_prio_q <= pick_above;
+    end
+  end
 
   // Charges
   // A charge ends when its walker is seen idle, or when the walker is given

@@ -166,6 +166,7 @@ function automatic bit [31:0] reg_stored(skh_reg_spec reg_spec, bit [31:0] old, 
   value &= reg_spec.writable;
   if (reg_spec.name == "SNOOP_LIMIT" && value > 32'(DEF_SNP_LIM)) value = 32'(DEF_SNP_LIM);
   if (reg_spec.name == "PART_QUOTA") begin
+    if (value[3:0] == 4'd0) value[3:0] = 4'd1;
     if (value[11:8] == 4'd0) value[11:8] = 4'd1;
     if (value[11:8] > 4'(WALKERS)) value[11:8] = 4'(WALKERS);
   end
@@ -738,7 +739,8 @@ task automatic test_reg_errors();
 endtask
 
 // The walker maximum in PART_QUOTA bits 11:8: its reset value, every value
-// written, and byte strobes that keep the quota and the maximum apart
+// written, and byte strobes that keep the quota and the maximum apart. A
+// quota written as 0 reads back as 1.
 task automatic test_reg_walk_max();
   bit [31:0] value;
   bit error;
@@ -763,7 +765,8 @@ task automatic test_reg_walk_max();
       reg_write(reg_spec.offset, skh_regs_part_quota(32'(quota), 32'(maximum)), reg_spec.describe());
       reg_read(reg_spec.offset, value, reg_spec.describe());
       checks++;
-      if (skh_regs_part_quota_max(value) != want || skh_regs_part_quota_quota(value) != quota ||
+      if (skh_regs_part_quota_max(value) != want ||
+          skh_regs_part_quota_quota(value) != (quota == 0 ? 1 : quota) ||
           value[31:12] != 0 || value[7:4] != 0) begin
         fail($sformatf("%s reads %h after a write of quota %0d and maximum %0d, maximum %0d wanted",
                        reg_spec.describe(), value, quota, maximum, want));

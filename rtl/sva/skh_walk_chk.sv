@@ -45,7 +45,6 @@ module skh_walk_chk (
     cfg_i,
     wk_busy,
     wk_mq,
-    mq_led_i,
     alloc_valid,
     alloc_walker,
     alloc_mq,
@@ -132,7 +131,6 @@ module skh_walk_chk (
 
   input logic [WALKERS-1:0] wk_busy;
   input logic [WALKERS*MQ_W-1:0] wk_mq;
-  input logic [MQ_ENTRIES-1:0] mq_led_i;
   input logic alloc_valid;
   input logic [WALKERS-1:0] alloc_walker;
   input logic [MQ_W-1:0] alloc_mq;
@@ -328,7 +326,24 @@ module skh_walk_chk (
   else $error("more charges than walkers");
 
   // Rules of the judge cycle, restated from the interface specification
-  // over the count registers, and kept for the start two cycles later
+  // over the count registers and the allocator's copy of the queue, a cycle
+  // old, and kept for the start two cycles later
+  logic [MQ_ENTRIES-1:0] copy_wait;
+  logic [MQ_ENTRIES*CORE_W-1:0] copy_core;
+  logic [MQ_ENTRIES*PART_W-1:0] copy_part;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_wait <= '0;
+      copy_core <= '0;
+      copy_part <= '0;
+    end else begin
+      copy_wait <= mq_wait_i;
+      copy_core <= mq_core_i;
+      copy_part <= mq_part_i;
+    end
+  end
+
   logic [MQ_ENTRIES-1:0] taken;
   logic [MQ_ENTRIES-1:0] waiting;
   logic [PARTS-1:0] part_room;
@@ -336,7 +351,6 @@ module skh_walk_chk (
   logic [MQ_ENTRIES-1:0] may_start;
   logic [MQ_ENTRIES*WALKERS-1:0] may_take;
   logic [WALKERS-1:0] walker_movable;
-  logic [WALKERS-1:0] wk_led;
   logic [WALKERS-1:0] started_last;
 
   always_comb begin
@@ -344,6 +358,7 @@ module skh_walk_chk (
     int count_p[PARTS];
     logic [CORES-1:0] core_waits;
     logic [CORES-1:0] core_zero;
+    logic [CORES-1:0] core_below;
     logic zero_alone;
     for (int c = 0; c < CORES; c++) count_c[c] = int'(core_count[c*COUNT_W+:COUNT_W]);
     for (int p = 0; p < PARTS; p++) count_p[p] = int'(part_count[p*COUNT_W+:COUNT_W]);
@@ -351,25 +366,32 @@ module skh_walk_chk (
     for (int w = 0; w < WALKERS; w++) begin
       if (wk_charged[w]) taken[wk_charge_mq[w*MQ_W+:MQ_W]] = 1'b1;
     end
-    waiting = mq_wait_i & ~taken;
+    waiting = copy_wait & ~taken;
     for (int p = 0; p < PARTS; p++) part_room[p] = count_p[p] < max_of(cfg_q, p);
+    for (int c = 0; c < CORES; c++) core_below[c] = count_c[c] < core_quota_of(cfg_q, c);
     part_waits = '0;
     core_waits = '0;
     for (int e = 0; e < MQ_ENTRIES; e++) begin
-      if (waiting[e] && part_room[mq_part_i[e*PART_W+:PART_W]]) begin
-        core_waits[mq_core_i[e*CORE_W+:CORE_W]] = 1'b1;
-        // Only a partition below its quota holds the others back
-        if (count_p[mq_part_i[e*PART_W+:PART_W]] < quota_of(cfg_q, mq_part_i[e*PART_W+:PART_W]))
-          part_waits[mq_part_i[e*PART_W+:PART_W]] = 1'b1;
+      if (waiting[e] && part_room[copy_part[e*PART_W+:PART_W]]) begin
+        core_waits[copy_core[e*CORE_W+:CORE_W]] = 1'b1;
+        // Only a partition below its quota, through a core below its own,
+        // holds the others back
+        if (count_p[copy_part[e*PART_W+:PART_W]] < quota_of(cfg_q, copy_part[e*PART_W+:PART_W]) &&
+            core_below[copy_core[e*CORE_W+:CORE_W]])
+          part_waits[copy_part[e*PART_W+:PART_W]] = 1'b1;
       end
     end
-    // Every waiting core at quota 0 with no walker may take a free walker
+    // A core at quota 0 with no walker may take a free walker while no other
+    // waiting core is below its quota or at quota 0 with a walker
     for (int c = 0; c < CORES; c++) core_zero[c] = core_quota_of(cfg_q, c) == 0 && count_c[c] == 0;
-    zero_alone = (core_waits & ~core_zero) == '0 && wk_charged != '1;
+    zero_alone = 1'b1;
+    for (int c = 0; c < CORES; c++) begin
+      if (core_waits[c] && (core_below[c] || (core_quota_of(cfg_q, c) == 0 && count_c[c] != 0)))
+        zero_alone = 1'b0;
+    end
+    zero_alone = zero_alone && wk_charged != '1;
     for (int w = 0; w < WALKERS; w++) begin
-      wk_led[w] = mq_led_i[wk_charge_mq[w*MQ_W+:MQ_W]];
-      walker_movable[w] = wk_charged[w] && wk_cancel_ok[w] && !started_last[w] &&
-          !mq_led_i[wk_charge_mq[w*MQ_W+:MQ_W]];
+      walker_movable[w] = wk_charged[w] && wk_cancel_ok[w] && !wk_stale[w] && !started_last[w];
     end
     for (int e = 0; e < MQ_ENTRIES; e++) begin
       int   c;
@@ -377,8 +399,8 @@ module skh_walk_chk (
       logic grows;
       logic others_c;
       logic others_p;
-      c = int'(mq_core_i[e*CORE_W+:CORE_W]);
-      p = int'(mq_part_i[e*PART_W+:PART_W]);
+      c = int'(copy_core[e*CORE_W+:CORE_W]);
+      p = int'(copy_part[e*PART_W+:PART_W]);
       others_p = |(part_waits & ~(PARTS'(1) << p));
       others_c = |(core_waits & ~(CORES'(1) << c));
       grows = part_room[p] && (count_p[p] < quota_of(cfg_q, p) || !others_p);
@@ -401,7 +423,7 @@ module skh_walk_chk (
       end
       if (grows) begin
         may_start[e] = waiting[e] &&
-            (count_c[c] < core_quota_of(cfg_q, c) || !others_c || zero_alone);
+            (count_c[c] < core_quota_of(cfg_q, c) || !others_c || (core_zero[c] && zero_alone));
       end else begin
         may_start[e] = waiting[e] && count_c[c] < core_quota_of(cfg_q, c);
       end
@@ -443,16 +465,12 @@ module skh_walk_chk (
   assert property (alloc_start != '0 |=> alloc_start == '0)
   else $error("walks started in two cycles in a row");
 
-  // A walk that is cancelled was cancellable, not stale and led no other
-  // core's entry in the cycle of the pick
+  // A walk that is cancelled was cancellable and not stale in the cycle of
+  // the pick
   a_victim_now :
   assert property ((alloc_start & wk_busy) != '0 |->
-      (alloc_start & wk_busy & ~(wk_cancel_ok & ~wk_stale)) == '0 &&
-      (alloc_start & wk_busy & wk_led) == '0)
-  else
-    $error(
-        "walk cancelled after it ended, went stale, sent its compare-and-set or became a leader"
-    );
+      (alloc_start & wk_busy & ~(wk_cancel_ok & ~wk_stale)) == '0)
+  else $error("walk cancelled after it ended, went stale or sent its compare-and-set");
 
   // PTE read port
   a_req_stable :
@@ -763,7 +781,6 @@ bind skh_walk skh_walk_chk #(
     .cfg_i(cfg_i),
     .wk_busy(wk_busy),
     .wk_mq(wk_mq),
-    .mq_led_i(mq_led_i),
     .alloc_valid(alloc_valid),
     .alloc_walker(alloc_walker),
     .alloc_mq(alloc_mq),

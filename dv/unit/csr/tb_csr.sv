@@ -272,7 +272,7 @@ module tb_csr;
       R_PMAP: m_pmap[index] = merged[16:0];
       R_PMASK: m_pmask[index] = merged;
       R_PQUOTA: begin
-        m_pquota[index] = merged[3:0];
+        m_pquota[index] = merged[3:0] == 0 ? 4'd1 : merged[3:0];
         m_pmax[index] = merged[11:8] == 0 ? 4'd1 : merged[11:8] > WALKERS ? 4'(WALKERS) : merged[11:8];
       end
       R_COUNT: m_count[index][sub] = m_count[index][sub] & ~longint'(mask);

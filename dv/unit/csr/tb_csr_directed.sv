@@ -370,7 +370,7 @@ module tb_csr_directed;
         write_ok(12'(12'h0C0 + 8 * p), data, 4'hF, "PART_MASK");
         e_pmask[p] = data;
         write_ok(12'(12'h0C4 + 8 * p), data, 4'hF, "PART_QUOTA");
-        e_pquota[p] = data[3:0];
+        e_pquota[p] = data[3:0] == 0 ? 4'd1 : data[3:0];
         e_pmax[p] = pass == 0 ? 4'(WALKERS) : 4'd1;
       end
       check_all_rw(pass == 0 ? "after writing all ones" : "after writing zeros");
@@ -425,12 +425,13 @@ module tb_csr_directed;
     e_lim = 10'h100;
     read_check(A_LIM, 32'h100, "SNOOP_LIMIT after bits 9:8 written to 1");
 
-    // The walker maximum is held between 1 and WALKERS
+    // The walker maximum is held between 1 and WALKERS, and the quota of 0
+    // that the last write carries is stored as 1
     for (int value = 0; value < 16; value++) begin
       int p;
       p = value % PARTS;
       write_ok(12'(12'h0C4 + 8 * p), 32'(value) << 8 | 32'(15 - value), 4'b0011, "PART_QUOTA");
-      e_pquota[p] = 4'(15 - value);
+      e_pquota[p] = value == 15 ? 4'd1 : 4'(15 - value);
       e_pmax[p] = value == 0 ? 4'd1 : value > WALKERS ? 4'(WALKERS) : 4'(value);
       read_check(12'(12'h0C4 + 8 * p), 32'(e_pquota[p]) | (32'(e_pmax[p]) << 8),
                  $sformatf("PART_QUOTA[%0d] after a maximum of %0d", p, value));

@@ -21,7 +21,6 @@ module tb_walk_alloc;
   logic [MQ_ENTRIES-1:0] mq_wait;
   logic [MQ_ENTRIES*CORE_W-1:0] mq_core;
   logic [MQ_ENTRIES*PART_W-1:0] mq_part;
-  logic [MQ_ENTRIES-1:0] mq_led;
   logic [WALKERS-1:0] wk_busy;
   logic [WALKERS-1:0] wk_cancel_ok;
   logic [WALKERS-1:0] wk_stale;
@@ -54,7 +53,6 @@ module tb_walk_alloc;
       .mq_wait_i(mq_wait),
       .mq_core_i(mq_core),
       .mq_part_i(mq_part),
-      .mq_led_i(mq_led),
       .wk_busy_i(wk_busy),
       .wk_cancel_ok_i(wk_cancel_ok),
       .wk_stale_i(wk_stale),
@@ -116,10 +114,15 @@ module tb_walk_alloc;
   int hide_in[MQ_ENTRIES];
   int entry_core[MQ_ENTRIES];
   int entry_part[MQ_ENTRIES];
-  // Following entries of other cores, transactional or plain. Only a
-  // transactional one makes its leader show on mq_led.
+  // Entries that lead a transactional following entry of another core. The
+  // allocator is not told, because such a walk is a victim like any other.
   bit led_tx[MQ_ENTRIES];
-  bit led_plain[MQ_ENTRIES];
+
+  // The queue's fields as shown in the cycle before, which the allocator's
+  // copy holds in this one
+  bit shown_wait[MQ_ENTRIES];
+  int shown_core[MQ_ENTRIES];
+  int shown_part[MQ_ENTRIES];
 
   int core_quota_set[CORES];
   int part_quota_set[PARTS];
@@ -135,7 +138,6 @@ module tb_walk_alloc;
   int p_miss;
   int p_cas;
   int p_stale;
-  int p_led;
   int p_rewrite;
   int miss_parts[$];
 
@@ -148,6 +150,7 @@ module tb_walk_alloc;
   int swaps = 0;
   int drops = 0;
   int zero_turns = 0;
+  int progress_waits = 0;
   bit alloc_cancel_seen;
 
   function automatic void fail(string what);
@@ -175,7 +178,6 @@ module tb_walk_alloc;
       mq_wait[e] = used[e] && waits[e];
       mq_core[e*CORE_W+:CORE_W] = CORE_W'(entry_core[e]);
       mq_part[e*PART_W+:PART_W] = PART_W'(entry_part[e]);
-      mq_led[e] = used[e] && led_tx[e];
     end
     for (int w = 0; w < WALKERS; w++) begin
       wk_busy[w] = busy_of(w);
@@ -215,7 +217,7 @@ module tb_walk_alloc;
   endfunction
 
   function automatic bit entry_waiting(int e);
-    if (!(used[e] && waits[e])) return 1'b0;
+    if (!shown_wait[e]) return 1'b0;
     for (int w = 0; w < WALKERS; w++) if (charged[w] && charge_mq[w] == e) return 1'b0;
     return 1'b1;
   endfunction
@@ -225,24 +227,28 @@ module tb_walk_alloc;
     bit part_waits[PARTS];
     bit core_waits[CORES];
     bit room[PARTS];
-    bit zero_only;
+    bit zero_open;
     foreach (part_waits[p]) part_waits[p] = 1'b0;
     foreach (core_waits[c]) core_waits[c] = 1'b0;
     for (int p = 0; p < PARTS; p++) room[p] = count_part(p) < part_max_seen[p];
     for (int e = 0; e < MQ_ENTRIES; e++) begin
-      if (entry_waiting(e) && room[entry_part[e]]) begin
-        core_waits[entry_core[e]] = 1'b1;
-        // Only a partition below its quota holds the others back
-        if (count_part(entry_part[e]) < part_quota_seen[entry_part[e]])
-          part_waits[entry_part[e]] = 1'b1;
+      if (entry_waiting(e) && room[shown_part[e]]) begin
+        core_waits[shown_core[e]] = 1'b1;
+        // Only a partition below its quota holds the others back, and only
+        // through a core below its own
+        if (count_part(shown_part[e]) < part_quota_seen[shown_part[e]] &&
+            count_core(shown_core[e]) < core_quota_seen[shown_core[e]])
+          part_waits[shown_part[e]] = 1'b1;
       end
     end
 
-    // Waiting cores all at quota 0 and holding nothing
-    zero_only = 1'b0;
-    foreach (core_waits[c]) if (core_waits[c]) zero_only = 1'b1;
+    // A core at quota 0 with no walker may take a free walker while no other
+    // waiting core is below its quota or at quota 0 holding a walker
+    zero_open = 1'b1;
     foreach (core_waits[c]) begin
-      if (core_waits[c] && (core_quota_seen[c] != 0 || count_core(c) != 0)) zero_only = 1'b0;
+      if (core_waits[c] && (count_core(c) < core_quota_seen[c] ||
+                            (core_quota_seen[c] == 0 && count_core(c) != 0)))
+        zero_open = 1'b0;
     end
 
     j.any_free = 1'b0;
@@ -251,8 +257,7 @@ module tb_walk_alloc;
       bit other_part = 1'b0;
       if (!charged[w]) j.any_free = 1'b1;
       j.age[w] = charge_age[w];
-      j.movable[w] = charged[w] && cancel_ok_of(w) && !started_last[w] &&
-          !(used[charge_mq[w]] && led_tx[charge_mq[w]]);
+      j.movable[w] = charged[w] && cancel_ok_of(w) && marked_left[w] == 0 && !started_last[w];
       for (int c = 0; c < CORES; c++) if (c != charge_core[w] && core_waits[c]) other_core = 1'b1;
       for (int p = 0; p < PARTS; p++) if (p != charge_part[w] && part_waits[p]) other_part = 1'b1;
       j.over[w] = charged[w] &&
@@ -260,8 +265,8 @@ module tb_walk_alloc;
            (count_part(charge_part[w]) > part_quota_seen[charge_part[w]] && other_part));
     end
     for (int e = 0; e < MQ_ENTRIES; e++) begin
-      int c = entry_core[e];
-      int p = entry_part[e];
+      int c = shown_core[e];
+      int p = shown_part[e];
       bit other_core = 1'b0;
       bit other_part = 1'b0;
       bit any_take = 1'b0;
@@ -271,9 +276,9 @@ module tb_walk_alloc;
       j.grows[e] = room[p] && (count_part(p) < part_quota_seen[p] || !other_part);
       core_ok = count_core(c) < core_quota_seen[c] || !other_core;
 
-      // A core let in only because every waiting core is at quota 0 and
-      // holds nothing takes a free walker and never a victim.
-      j.zero_turn[e] = j.grows[e] && !core_ok && zero_only;
+      // Let in by the quota 0 rule alone: a free walker and never a victim
+      j.zero_turn[e] = j.grows[e] && !core_ok && core_quota_seen[c] == 0 && count_core(c) == 0 &&
+          zero_open;
       for (int w = 0; w < WALKERS; w++) begin
         if (j.zero_turn[e]) begin
           j.allowed[e][w] = !charged[w];
@@ -286,7 +291,7 @@ module tb_walk_alloc;
         any_take |= j.allowed[e][w];
       end
       if (j.grows[e]) begin
-        j.may_start[e] = entry_waiting(e) && room[p] && (core_ok || zero_only) && any_take;
+        j.may_start[e] = entry_waiting(e) && room[p] && (core_ok || j.zero_turn[e]) && any_take;
       end else begin
         j.may_start[e] = entry_waiting(e) && count_core(c) < core_quota_seen[c] && any_take;
       end
@@ -295,14 +300,15 @@ module tb_walk_alloc;
   endfunction
 
   // A victim may still be taken in the pick cycle: free now, or still running
-  // the same walk, not ended, not stale, not on its compare-and-set and not
-  // leading. A walk that gives up its walker in the pick cycle itself does so
-  // as the cancel lands, and counts as a cancel.
+  // the same walk, not ended, not stale and not on its compare-and-set. The
+  // entry is checked on the copy, which shows the judge cycle's queue. A walk
+  // that gives up its walker in the pick cycle itself does so as the cancel
+  // lands, and counts as a cancel.
   function automatic bit pick_valid(int e, int w, bit was_free, int e_core, int e_part);
-    if (!(used[e] && waits[e]) || entry_core[e] != e_core || entry_part[e] != e_part) return 1'b0;
+    if (!shown_wait[e] || shown_core[e] != e_core || shown_part[e] != e_part) return 1'b0;
     if (was_free) return 1'b1;
     if (!busy_of(w)) return 1'b1;
-    return cancel_ok_of(w) && marked_left[w] == 0 && !(used[walker_mq[w]] && led_tx[walker_mq[w]]);
+    return cancel_ok_of(w) && marked_left[w] == 0;
   endfunction
 
   judge_t judged;
@@ -440,9 +446,15 @@ module tb_walk_alloc;
     part_quota_seen = part_quota_set;
     part_max_seen   = part_max_set;
     for (int e = 0; e < MQ_ENTRIES; e++) begin
-      judged_core[e] = entry_core[e];
-      judged_part[e] = entry_part[e];
+      judged_core[e] = shown_core[e];
+      judged_part[e] = shown_part[e];
     end
+    for (int e = 0; e < MQ_ENTRIES; e++) begin
+      shown_wait[e] = mq_wait[e];
+      shown_core[e] = entry_core[e];
+      shown_part[e] = entry_part[e];
+    end
+    if (dut.u_alloc_chk.eligible_free && !dut.u_alloc_chk.free_start) progress_waits++;
 
     @(posedge clk);
     advance();
@@ -501,7 +513,6 @@ module tb_walk_alloc;
               phase[w] = WK_IDLE;
               used[walker_mq[w]] = 1'b0;
               led_tx[walker_mq[w]] = 1'b0;
-              led_plain[walker_mq[w]] = 1'b0;
             end
           end
           default: ;
@@ -523,14 +534,11 @@ module tb_walk_alloc;
         used[e] = 1'b1;
         waits[e] = 1'b1;
         led_tx[e] = 1'b0;
-        led_plain[e] = 1'b0;
         entry_part[e] = miss_parts[$urandom_range(0, miss_parts.size()-1)];
         entry_core[e] = $urandom_range(0, CORES - 1);
       end
     end
     for (int e = 0; e < MQ_ENTRIES; e++) begin
-      if (used[e] && $urandom_range(0, 999) < p_led) led_tx[e] = !led_tx[e];
-      if (used[e] && $urandom_range(0, 999) < p_led) led_plain[e] = !led_plain[e];
       if (used[e] && !waits[e] && $urandom_range(0, 9999) < p_rewrite) begin
         entry_part[e] = $urandom_range(0, PARTS - 1);
       end
@@ -580,7 +588,6 @@ module tb_walk_alloc;
     for (int p = 0; p < PARTS; p++) set_part(p, 15, WALKERS);
     p_cas = 0;
     p_stale = 0;
-    p_led = 0;
     p_rewrite = 0;
   endfunction
 
@@ -591,7 +598,6 @@ module tb_walk_alloc;
         used[e] = 1'b1;
         waits[e] = 1'b1;
         led_tx[e] = 1'b0;
-        led_plain[e] = 1'b0;
         entry_part[e] = p;
         entry_core[e] = c;
         count--;
@@ -716,15 +722,17 @@ module tb_walk_alloc;
   endtask
 
   // Swap inside a partition at its quota while another partition waits below
-  // its own. The waiting partition's core is at its core quota, so its
-  // entries take no part in the round-robin.
+  // its own, through core 3, which is below its core quota. Partition 1 was
+  // granted last, so core 1's swap goes first, and core 3 then finds no walk
+  // held beyond a quota.
   task automatic test_swap_at_quota();
     int start_mark;
     defaults();
-    if (WALKERS < 4) return;
+    if (WALKERS < 4 || CORES < 4) return;
     core_quota_set[0] = 1;
     core_quota_set[1] = 1;
     core_quota_set[2] = WALKERS - 2;
+    core_quota_set[3] = 1;
     set_part(0, 2, WALKERS);
     set_part(1, WALKERS - 1, WALKERS);
     hold_walks = 1'b1;
@@ -744,7 +752,7 @@ module tb_walk_alloc;
            ));
     end
     start_mark = swaps;
-    add_misses(1, 2, 2);
+    add_misses(1, 3, 1);
     add_misses(0, 1, 1);
     settle(20);
     if (swaps != start_mark + 1)
@@ -789,43 +797,21 @@ module tb_walk_alloc;
     drain();
   endtask
 
-  // A walk that leads another core's transactional following entry is never
-  // the victim, and one that leads only plain following entries is
+  // No walk is exempt as a leader: a walk that leads another core's
+  // transactional following entry is taken by a swap like any other
   task automatic test_leader();
     int victim;
-    int start_mark;
     defaults();
     core_quota_set[0] = 1;
     core_quota_set[1] = 1;
     fill_core0(0);
     victim = youngest_of(0);
-    led_plain[walker_mq[victim]] = 1'b1;
-    add_misses(0, 1, 1);
-    settle(10);
-    if (charge_core[victim] != 1) fail("a walk leading plain following entries was not taken");
-    drain();
-
-    defaults();
-    core_quota_set[0] = 1;
-    core_quota_set[1] = 1;
-    fill_core0(0);
-    victim = youngest_of(0);
-    led_tx[walker_mq[victim]] = 1'b1;
-    add_misses(0, 1, 1);
-    settle(10);
-    if (charge_core[victim] != 0) fail("the leader's walk was taken");
-    if (WALKERS > 1 && held_core(1) != 1) fail("core 1 did not swap with the next youngest walk");
-    drain();
-    // With every walk of core 0 leading, nothing is taken
-    defaults();
-    core_quota_set[0] = 1;
-    core_quota_set[1] = 1;
-    fill_core0(0);
     for (int w = 0; w < WALKERS; w++) led_tx[walker_mq[w]] = 1'b1;
-    start_mark = starts;
     add_misses(0, 1, 1);
-    settle(20);
-    if (starts != start_mark) fail("a leader's walk was taken");
+    settle(10);
+    if (!charged[victim] || charge_core[victim] != 1)
+      fail_case($sformatf("the youngest walk, a leader, was not taken (walker %0d)", victim));
+    if (held_core(1) != 1) fail_case("core 1 did not swap with a leader's walk");
     drain();
   endtask
 
@@ -837,8 +823,7 @@ module tb_walk_alloc;
     EV_STALE,
     EV_CAS,
     EV_FREE,
-    EV_UNWAIT,
-    EV_LEAD
+    EV_UNWAIT
   } event_e;
 
   task automatic test_race(event_e ev);
@@ -856,16 +841,18 @@ module tb_walk_alloc;
     entry = -1;
     for (int e = 0; e < MQ_ENTRIES; e++) if (used[e] && entry_core[e] == 1) entry = e;
     guard = 0;
-    if (ev == EV_STALE_EARLY) begin
+    if (ev == EV_STALE_EARLY || ev == EV_UNWAIT) begin
       // The stale mark comes in the judge cycle, so the walker is free by
-      // the pick and is taken without a cancel
+      // the pick and is taken without a cancel. An entry that leaves waiting
+      // in the judge cycle is missing from the copy that the pick reads.
       ahead = judge();
       while (!(ahead.may_start[entry] && ahead.allowed[entry][victim]) && guard < 20) begin
         step();
         guard++;
         ahead = judge();
       end
-      stale_now[victim] = 1'b1;
+      if (ev == EV_UNWAIT) waits[entry] = 1'b0;
+      else stale_now[victim] = 1'b1;
       step();
     end else begin
       do begin
@@ -890,9 +877,7 @@ module tb_walk_alloc;
         phase[victim] = WK_IDLE;
         rewait_in[walker_mq[victim]] = 2;
       end
-      EV_UNWAIT: waits[entry] = 1'b0;
-      EV_LEAD:   led_tx[walker_mq[victim]] = 1'b1;
-      default:   ;
+      default: ;
     endcase
     step();
     step();
@@ -904,7 +889,7 @@ module tb_walk_alloc;
       fail($sformatf("start not dropped after event %s", ev.name()));
     end
     if (ev == EV_UNWAIT) waits[entry] = 1'b1;
-    if (ev == EV_CAS || ev == EV_MARK || ev == EV_LEAD || ev == EV_UNWAIT) begin
+    if (ev == EV_CAS || ev == EV_MARK || ev == EV_UNWAIT) begin
       settle(20);
       if (held_core(1) != 1)
         fail($sformatf("entry not started on retry after event %s", ev.name()));
@@ -1066,6 +1051,171 @@ module tb_walk_alloc;
     drain();
   endtask
 
+  // Cycles until core c holds n walkers, or -1 past the limit
+  task automatic wait_held(int c, int n, int limit, output int waited);
+    waited = 0;
+    while (held_core(c) < n && waited <= limit) begin
+      step();
+      waited++;
+    end
+    if (held_core(c) < n) waited = -1;
+  endtask
+
+  // A core at quota 0 beside one at its quota of 2: the quota 0 core takes a
+  // free walker, and without one it takes the first that goes free, never a
+  // victim. With one walker left to core 1 after a walk ends, core 1 is below
+  // its quota and takes it back, so core 0 waits while core 1 keeps misses.
+  task automatic test_zero_beside_quota();
+    int waited;
+    int mark;
+    int cancel_mark;
+    int walker;
+    defaults();
+    if (WALKERS < 3) return;
+    core_quota_set[0] = 0;
+    core_quota_set[1] = 2;
+    hold_walks = 1'b1;
+    settle(2);
+    add_misses(0, 1, 2);
+    settle(12);
+    if (held_core(1) != 2) fail_case($sformatf("quota 0 beside quota 2: core 1 holds %0d", held_core(1)));
+    add_misses(0, 1, 4);
+    add_misses(0, 0, 2);
+    wait_held(0, 1, 8, waited);
+    if (waited < 0) fail_case("quota 0 beside a core at its quota: no free walker taken");
+    else if (waited > 6)
+      fail_case($sformatf("quota 0 beside a core at its quota: start took %0d cycles", waited));
+    settle(10);
+    if (held_core(1) != 2 || held_core(0) != 1) begin
+      fail_case($sformatf("quota 0 beside quota 2, core 0 still waiting: cores hold %0d and %0d",
+                          held_core(0), held_core(1)));
+    end
+    drain();
+
+    // Core 1 holds every walker, then core 0 misses
+    defaults();
+    core_quota_set[0] = 0;
+    core_quota_set[1] = 2;
+    hold_walks = 1'b1;
+    settle(2);
+    add_misses(0, 1, WALKERS + 2);
+    settle(3 * WALKERS + 6);
+    add_misses(0, 0, 1);
+    mark = starts;
+    cancel_mark = cancels;
+    settle(20);
+    if (starts != mark || held_core(0) != 0)
+      fail_case("quota 0 without a free walker: a walk was taken");
+    walker = youngest_of(1);
+    phase[walker] = WK_DONE;
+    walker_left[walker] = 1;
+    wait_held(0, 1, 12, waited);
+    if (waited < 0) fail_case("quota 0: the walker freed by core 1 was not taken");
+    if (cancels != cancel_mark) fail_case("quota 0: a walk was cancelled");
+    drain();
+  endtask
+
+  // The same at two walkers: core 1 holds both at its quota, and each walker
+  // that frees goes back to core 1 while it has a miss waiting
+  task automatic test_zero_two_walkers();
+    int walker;
+    defaults();
+    if (WALKERS != 2 || CORES < 2) return;
+    core_quota_set[0] = 0;
+    core_quota_set[1] = 2;
+    hold_walks = 1'b1;
+    settle(2);
+    add_misses(0, 1, 6);
+    settle(12);
+    add_misses(0, 0, 1);
+    for (int i = 0; i < 4; i++) begin
+      walker = youngest_of(1);
+      phase[walker] = WK_DONE;
+      walker_left[walker] = 1;
+      settle(12);
+      if (held_core(1) != 2 || held_core(0) != 0) begin
+        fail_case($sformatf("two walkers, walk end %0d: core 1 holds %0d, core 0 %0d", i + 1,
+                            held_core(1), held_core(0)));
+      end
+    end
+    // Core 1 has nothing left waiting, so the fifth walk end goes to core 0
+    walker = youngest_of(1);
+    phase[walker] = WK_DONE;
+    walker_left[walker] = 1;
+    settle(12);
+    if (held_core(0) != 1) fail_case("two walkers: core 0 not walked after core 1's last miss");
+    drain();
+  endtask
+
+  // A partition waits below its quota only through cores below their own.
+  // Core 2 is at its core quota, so partition 2 holds nobody back, and core
+  // 1 takes a free walker although partition 1 is at its quota.
+  task automatic test_part_below_cores();
+    int waited;
+    defaults();
+    if (CORES < 4 || WALKERS < 6) return;
+    for (int c = 0; c < 4; c++) core_quota_set[c] = 2;
+    set_part(1, 2, 6);
+    set_part(2, 4, 6);
+    hold_walks = 1'b1;
+    settle(2);
+    add_misses(1, 0, 2);
+    settle(10);
+    add_misses(2, 2, 2);
+    settle(10);
+    if (held_core(0) != 2 || held_core(2) != 2) fail_case("partition test: setup failed");
+    add_misses(2, 2, 2);
+    add_misses(1, 1, 1);
+    wait_held(1, 1, 8, waited);
+    if (waited < 0) fail_case("core 1 held off by a partition waiting only through a core at its quota");
+    else if (waited > 6) fail_case($sformatf("core 1 started after %0d cycles", waited));
+    if (held_core(2) != 2) fail_case("core 2 grew past its quota while core 1 waited");
+    drain();
+  endtask
+
+  // Free walkers are taken even while swaps of other partitions keep failing.
+  // Core 1 holds partition 1's two walkers beyond its quota, and they go
+  // stale in turn, so core 2's swap is judged on one and dropped at the pick
+  // every time. Partition 0 was granted last, so the arbiter would stay on
+  // partition 1 if a dropped pick did not move it on.
+  task automatic test_progress();
+    int waited;
+    int a;
+    int b;
+    defaults();
+    if (WALKERS < 4 || CORES < 4) return;
+    core_quota_set[1] = 0;
+    core_quota_set[2] = 1;
+    set_part(1, 15, 2);
+    hold_walks = 1'b1;
+    settle(2);
+    add_misses(1, 1, 2);
+    settle(12);
+    add_misses(0, 3, 1);
+    settle(10);
+    if (held_core(1) != 2 || held_core(3) != 1) fail_case("progress test: setup failed");
+    a = -1;
+    b = -1;
+    for (int w = 0; w < WALKERS; w++) begin
+      if (charged[w] && charge_core[w] == 1) begin
+        if (a < 0) a = w;
+        else b = w;
+      end
+    end
+    add_misses(1, 2, 1);
+    add_misses(0, 0, 1);
+    waited = 0;
+    while (held_core(0) == 0 && waited < 40) begin
+      marked_left[a] = waited % 2 == 0 ? 1 : 0;
+      marked_left[b] = waited % 2 == 0 ? 0 : 1;
+      step();
+      waited++;
+    end
+    if (held_core(0) == 0) fail_case("free walker left idle behind a swap that keeps failing");
+    else if (waited > 12) fail_case($sformatf("free walker taken after %0d cycles", waited));
+    drain();
+  endtask
+
   // Random misses of all partitions under random quotas, maxima, compare-and-
   // sets, stale marks, leaders and partition rewrites
   // Core quotas of 1 to 3, with several cores at 0 in one draw of three
@@ -1094,7 +1244,6 @@ module tb_walk_alloc;
     p_miss = 60;
     p_cas = 5;
     p_stale = 5;
-    p_led = 5;
     p_rewrite = 20;
     for (int i = 0; i < cycles; i++) begin
       if (i % 2000 == 1999) begin
@@ -1118,7 +1267,9 @@ module tb_walk_alloc;
       used[e] = 1'b0;
       waits[e] = 1'b0;
       led_tx[e] = 1'b0;
-      led_plain[e] = 1'b0;
+      shown_wait[e] = 1'b0;
+      shown_core[e] = 0;
+      shown_part[e] = 0;
       rewait_in[e] = 0;
       hide_in[e] = 0;
       entry_core[e] = 0;
@@ -1168,19 +1319,25 @@ module tb_walk_alloc;
     test_race(EV_CAS);
     test_race(EV_FREE);
     test_race(EV_UNWAIT);
-    test_race(EV_LEAD);
     test_one_release(1'b0);
     test_one_release(1'b1);
     test_zero_turns(2);
     test_zero_turns(3);
     test_zero_no_victim();
+    test_zero_beside_quota();
+    test_zero_two_walkers();
+    test_part_below_cores();
+    test_progress();
     $display("directed tests: %0d starts, cycle %0d", starts, cycle);
     test_random(40000);
 
     $display("tb_walk_alloc: %0d starts, %0d cancels, %0d swaps, %0d drops, %0d quota 0 turns",
              starts, cancels, swaps, drops, zero_turns);
+    $display("tb_walk_alloc: %0d cycles with a free walker and an eligible entry but no free start",
+             progress_waits);
     if (starts == 0 || cancels == 0 || swaps == 0 || drops == 0 || zero_turns == 0)
       fail("no start, cancel, swap, drop or quota 0 turn seen");
+    if (progress_waits == 0) fail("the progress check never saw a free walker wait");
     if (errors == 0) $display("PASS tb_walk_alloc CORES=%0d WALKERS=%0d", CORES, WALKERS);
     else $fatal(1, "FAIL tb_walk_alloc: %0d errors", errors);
     $finish;
