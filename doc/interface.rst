@@ -1819,15 +1819,25 @@ and the copy of the judge cycle:
 * Partition p can grow when it holds fewer walkers than its maximum, and either
   fewer than its quota or no other partition waits below its quota.
 * A walk is held beyond a quota when its core is beyond CORE_QUOTA while
-  another core waits, or its partition is beyond its quota while another
-  partition waits below its own.
+  another core below its own CORE_QUOTA waits, or its partition is beyond its
+  quota while another partition waits below its own.
 
 A partition never holds more walkers than its maximum, even when nothing else
 waits. Partitions that are all at or above their quotas share the free
 walkers. For example, two partitions with quota 1 that both miss beyond their
 first walker are both walked, and neither holds the other off a free walker.
-Core quotas are stricter, and while other cores wait no core holds more
-walkers than its quota.
+Core quotas are stricter. While another core waits, a core takes a walker only
+while it is below its quota (cores at CORE_QUOTA 0 aside, as below). By the
+definition above, a walk held beyond a core quota is taken only for a core
+below its own CORE_QUOTA, as one held beyond a partition quota is taken only
+for a partition that waits below its own. A core at or above its own
+CORE_QUOTA never cancels a walk, because the victim's core would then wait
+while the canceller holds more than its quota. For example, at two walkers,
+core 1 (CORE_QUOTA 1) walks one miss and has a second waiting when core 0
+(CORE_QUOTA 0) takes the free walker. Core 1 no longer has another core
+waiting, but it is at its quota, so core 0's walk is not held beyond a quota
+and core 1 waits for a walk to end. Otherwise core 1 could take every walk
+that core 0 starts for as long as it keeps missing.
 
 Cores at CORE_QUOTA 0 are served last rather than never. A core at
 CORE_QUOTA 0 that holds no walker may take a free walker, never by
@@ -1856,7 +1866,7 @@ A waiting entry of core c in partition p is eligible as follows:
      - walker it takes
    * - can grow
      - core c is below its quota, or no other core waits
-     - a free walker, else the youngest walk held by another core beyond that core's quota or, when partition p waits below its quota, by another partition beyond that partition's quota
+     - a free walker, else the youngest walk held beyond a quota
    * - can grow
      - a walker is free, core c has CORE_QUOTA 0 and holds no walker, and no other waiting core is below its CORE_QUOTA or is at CORE_QUOTA 0 and holds a walker
      - a free walker
@@ -1950,13 +1960,12 @@ Stale walks and walkers
 A walk that a command makes stale keeps its walker and re-reads its PTEs. A
 steady flood of matching commands can keep it stale for as long as the flood
 lasts. The walk gives its walker up at a stale mark, and its miss goes back
-to waiting, only when it is held beyond a quota in the sense of Walker
-allocation: its core is beyond CORE_QUOTA while another core waits, or its
-partition is beyond its quota while another partition waits below its own.
-In the judge cycle the allocator flags every such walk, and a command that makes a flagged walk stale releases its walker in
-the walker pool's apply cycle. A walk waiting on its compare-and-set or
-offering its result keeps its walker, and so does a walk that the command
-does not reach. A walk given up starts again from its root (through the walk
+to waiting, only when it is held beyond a quota as Walker allocation defines
+it, because only then does a waiting miss have a claim on the walker. In the
+judge cycle the allocator flags every such walk, and a command that makes a
+flagged walk stale releases its walker in the walker pool's apply cycle. A
+walk waiting on its compare-and-set or offering its result keeps its walker,
+and so does a walk that the command does not reach. A walk given up starts again from its root (through the walk
 caches) when its entry next takes a walker.
 
 A flooded walk within its quotas holds its walker for as long as the flood
