@@ -73,7 +73,7 @@ module skh_walk_alloc (
   // Walkers starting a new walk, in the pick cycle
   output wire [WALKERS-1:0] start_o;
 
-  // Walks held beyond a quota while another core or partition waits
+  // Walks held beyond a quota, given up at a stale mark
   output wire [WALKERS-1:0] wk_over_o;
 
   // Charges and counts
@@ -237,7 +237,7 @@ module skh_walk_alloc (
       core_others[c] = 1'b0;
       core_open[c] = core_under[c] || !(|core_others);
       core_beyond[c] = (core_count_q[c] > core_quota_q[c*QUOTA_W+:QUOTA_W]);
-      core_over[c] = core_beyond[c] && (|core_others);
+      core_over[c] = core_beyond[c] && (|(core_wait & core_under));
     end
     for (p = 0; p < PARTS; p = p + 1) begin
       part_others = part_wait;
@@ -305,10 +305,9 @@ module skh_walk_alloc (
   wire any_free = |free;
 
   // Walks that an entry of partition p and core c may take when p can grow.
-  // For an entry that may start, a walk held beyond its core's quota by
-  // another core, or beyond its partition's quota by another partition while
-  // p waits below its own, is exactly a walk held beyond a quota while
-  // another core or partition waits, because the entry itself waits.
+  // Only a core below its own quota takes a walk beyond a core quota. A core
+  // at its quota that cancelled one would hold more than its quota while the
+  // victim's core waits, and could take every walk a quota 0 core starts.
   reg [PARTS*CORES*WALKERS-1:0] grow_take;
   reg [PARTS*CORES-1:0] swap_pair;
 
@@ -318,7 +317,7 @@ module skh_walk_alloc (
         swap_pair[p*CORES+c] = 1'b0;
         for (w = 0; w < WALKERS; w = w + 1) begin
           grow_take[(p*CORES+c)*WALKERS+w] =
-              (beyond[w] && (charge_core_q[w] != c[CORE_W-1:0])) ||
+              (beyond[w] && core_under[c]) ||
               (part_held_beyond[w] && part_wait[p] && (charge_part_q[w] != p[PART_W-1:0]));
           if (beyond[w] && (charge_part_q[w] == p[PART_W-1:0]) && (charge_core_q[w] != c[CORE_W-1:0])) begin
             swap_pair[p*CORES+c] = 1'b1;
@@ -357,7 +356,7 @@ module skh_walk_alloc (
   always @(*) begin
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       for (w = 0; w < WALKERS; w = w + 1) begin
-        entry_take[w] = (beyond[w] && (charge_core_q[w] != copy_core_q[e*CORE_W+:CORE_W])) ||
+        entry_take[w] = (beyond[w] && (|(entry_core[e*CORES+:CORES] & core_under))) ||
             (part_held_beyond[w] && (|(entry_part[e*PARTS+:PARTS] & part_wait)) &&
             (charge_part_q[w] != copy_part_q[e*PART_W+:PART_W]));
         swap_take[w] = beyond[w] && (charge_part_q[w] == copy_part_q[e*PART_W+:PART_W]) &&

@@ -16,7 +16,8 @@ module skh_walk_alloc_chk #(
     wk_charge_mq,
     core_count,
     part_count,
-    start
+    start,
+    pick_core
 );
 
   `include "skh_defs.vh"
@@ -41,6 +42,7 @@ module skh_walk_alloc_chk #(
   input logic [CORES*COUNT_W-1:0] core_count;
   input logic [PARTS*COUNT_W-1:0] part_count;
   input logic [WALKERS-1:0] start;
+  input logic [CORE_W-1:0] pick_core;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -53,6 +55,7 @@ module skh_walk_alloc_chk #(
   logic [MQ_ENTRIES-1:0] waiting;
   logic [MQ_ENTRIES-1:0] free_ready;
   logic any_free;
+  logic [CORES-1:0] core_below;
 
   always_comb begin
     int count_c[CORES];
@@ -65,6 +68,7 @@ module skh_walk_alloc_chk #(
     for (int c = 0; c < CORES; c++) begin
       count_c[c] = int'(core_count[c*COUNT_W+:COUNT_W]);
       quota_c[c] = int'(core_quota[c*QUOTA_W+:QUOTA_W]);
+      core_below[c] = count_c[c] < quota_c[c];
     end
     for (int p = 0; p < PARTS; p++) begin
       count_p[p] = int'(part_count[p*COUNT_W+:COUNT_W]);
@@ -166,6 +170,23 @@ module skh_walk_alloc_chk #(
   c_free_walker_wait :
   cover property (idle_run >= 3);
 
+  // Cancellations
+  // A pick that starts a busy walker cancels its walk. The core of the pick
+  // must have been below its own quota in the judge cycle.
+  logic [CORES-1:0] core_below_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) core_below_q <= '0;
+    else core_below_q <= core_below;
+  end
+
+  a_cancel_below_quota :
+  assert property ((start & wk_busy) != '0 |-> core_below_q[pick_core])
+  else $error("core %0d cancelled a walk while at or above its own quota", pick_core);
+
+  c_cancel :
+  cover property ((start & wk_busy) != '0);
+
 endmodule
 
 bind skh_walk_alloc skh_walk_alloc_chk #(
@@ -185,5 +206,6 @@ bind skh_walk_alloc skh_walk_alloc_chk #(
     .wk_charge_mq(wk_charge_mq_o),
     .core_count(core_count_o),
     .part_count(part_count_o),
-    .start(start_o)
+    .start(start_o),
+    .pick_core(pick_core)
 );

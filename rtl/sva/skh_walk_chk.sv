@@ -414,7 +414,7 @@ module skh_walk_chk (
         end else if (grows) begin
           // A walk is taken only while no walker is free
           may_take[e*WALKERS+w] = (wk_charged == '1) && walker_movable[w] &&
-              ((count_c[vc] > core_quota_of(cfg_q, vc) && |(core_waits & ~(CORES'(1) << vc))) ||
+              ((count_c[vc] > core_quota_of(cfg_q, vc) && |(core_waits & core_below & ~(CORES'(1) << vc))) ||
               (count_p[vp] > quota_of(cfg_q, vp) && |(part_waits & ~(PARTS'(1) << vp))));
         end else begin
           may_take[e*WALKERS+w] = walker_movable[w] && vp == p && vc != c &&

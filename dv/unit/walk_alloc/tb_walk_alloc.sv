@@ -258,7 +258,11 @@ module tb_walk_alloc;
       if (!charged[w]) j.any_free = 1'b1;
       j.age[w] = charge_age[w];
       j.movable[w] = charged[w] && cancel_ok_of(w) && marked_left[w] == 0 && !started_last[w];
-      for (int c = 0; c < CORES; c++) if (c != charge_core[w] && core_waits[c]) other_core = 1'b1;
+      // Only a core below its own quota has a claim on a walk beyond a core quota
+      for (int c = 0; c < CORES; c++) begin
+        if (c != charge_core[w] && core_waits[c] && count_core(c) < core_quota_seen[c])
+          other_core = 1'b1;
+      end
       for (int p = 0; p < PARTS; p++) if (p != charge_part[w] && part_waits[p]) other_part = 1'b1;
       j.over[w] = charged[w] &&
           ((count_core(charge_core[w]) > core_quota_seen[charge_core[w]] && other_core) ||
@@ -1004,7 +1008,8 @@ module tb_walk_alloc;
   // With every waiting core at quota 0 and no walker free, the exception
   // takes no walker: neither by a cancel (partition 1 can grow) nor by a swap
   // (partition 0 is at its maximum). Core 2 holds every walker beyond its
-  // quota of 1 and no longer waits.
+  // quota of 1 and no longer waits. No waiting core is below its quota, so
+  // none of those walks counts as held beyond a quota.
   task automatic test_zero_no_victim();
     int mark;
     int cancel_mark;
@@ -1033,9 +1038,12 @@ module tb_walk_alloc;
     end
     repeat (30) begin
       step();
-      foreach (judged.over[w]) victim |= judged.over[w] && judged.movable[w];
+      foreach (judged.over[w]) begin
+        victim |= judged.movable[w] && charge_core[w] == filler;
+        if (judged.over[w]) fail_case($sformatf("quota 0 without free walkers: walker %0d over", w));
+      end
     end
-    if (!victim) fail_case("quota 0 without free walkers: no walk was there to take");
+    if (!victim) fail_case("quota 0 without free walkers: no walk of core 2 could be cancelled");
     if (starts != mark)
       fail_case($sformatf("quota 0 without free walkers: %0d walks taken", starts - mark));
 
@@ -1170,6 +1178,73 @@ module tb_walk_alloc;
     if (waited < 0) fail_case("core 1 held off by a partition waiting only through a core at its quota");
     else if (waited > 6) fail_case($sformatf("core 1 started after %0d cycles", waited));
     if (held_core(2) != 2) fail_case("core 2 grew past its quota while core 1 waited");
+    drain();
+  endtask
+
+  // A core at its quota never cancels the walk of a core at quota 0. Core 1
+  // (quota 1) walks A in partition 1 and then misses B as core 0 (quota 0)
+  // misses X in partition 0. X takes the free walker, and B, with no other
+  // core waiting, must wait for A to end rather than cancel X. Above two
+  // walkers, core 2 first fills the others within its own and its
+  // partition's quota and maximum.
+  task automatic test_no_cancel_at_quota();
+    int filler;
+    int guard;
+    int x_walker;
+    int cancel_mark;
+    int a_walker;
+    defaults();
+    if (WALKERS > 2 && CORES < 3) return;
+    filler = WALKERS - 2;
+    core_quota_set[0] = 0;
+    core_quota_set[1] = 1;
+    set_part(0, 1, 2);
+    set_part(1, 1, 2);
+    if (filler > 0) begin
+      core_quota_set[2] = filler;
+      set_part(2, filler, filler);
+    end
+    hold_walks = 1'b1;
+    settle(2);
+    if (filler > 0) begin
+      add_misses(2, 2, filler);
+      settle(3 * filler + 6);
+      if (held_core(2) != filler) fail_case("no cancel at quota: filler setup failed");
+    end
+    add_misses(1, 1, 1);
+    settle(8);
+    if (held_core(1) != 1) fail_case("no cancel at quota: core 1 did not start A");
+    a_walker = youngest_of(1);
+
+    cancel_mark = cancels;
+    add_misses(1, 1, 1);
+    add_misses(0, 0, 1);
+    guard = 0;
+    while (held_core(0) == 0 && guard < 12) begin
+      step();
+      guard++;
+    end
+    if (held_core(0) != 1) begin
+      fail_case("no cancel at quota: core 0 did not take the free walker");
+    end else begin
+      x_walker = youngest_of(0);
+      settle(30);
+      if (cancels != cancel_mark || !charged[x_walker] || charge_core[x_walker] != 0) begin
+        fail_case($sformatf("no cancel at quota: core 0's walk taken, %0d cancels, core 1 holds %0d",
+                            cancels - cancel_mark, held_core(1)));
+      end
+      if (held_core(1) != 1)
+        fail_case($sformatf("no cancel at quota: core 1 holds %0d walkers, quota 1", held_core(1)));
+    end
+
+    // A's end frees a walker, which goes to B, and X still runs
+    phase[a_walker] = WK_DONE;
+    walker_left[a_walker] = 1;
+    settle(12);
+    if (held_core(1) != 1 || held_core(0) != 1 || cancels != cancel_mark) begin
+      fail_case($sformatf("no cancel at quota, A ended: cores 0 and 1 hold %0d and %0d, %0d cancels",
+                          held_core(0), held_core(1), cancels - cancel_mark));
+    end
     drain();
   endtask
 
@@ -1328,6 +1403,7 @@ module tb_walk_alloc;
     test_zero_two_walkers();
     test_part_below_cores();
     test_progress();
+    test_no_cancel_at_quota();
     $display("directed tests: %0d starts, cycle %0d", starts, cycle);
     test_random(40000);
 
