@@ -647,7 +647,7 @@ from cycle t+6. An L1 miss that needs a walk thus waits for a walker from
 cycle 8 at the earliest, counted from its lookup.
 
 Walk latency depends on memory. On top of the memory's latency, a walk spends
-three cycles between its entry starting to wait and ``walk_start_valid``, two
+four cycles between its entry starting to wait and ``walk_start_valid``, two
 between issuing each PTE read and showing it to the memory port, four between
 the last beat of each read and its check, and one before its result is offered
 (see Walker reads and the memory port).
@@ -1871,7 +1871,7 @@ A waiting entry of core c in partition p is eligible as follows:
      - a walker is free, core c has CORE_QUOTA 0 and holds no walker, and no other waiting core is below its CORE_QUOTA or is at CORE_QUOTA 0 and holds a walker
      - a free walker
    * - cannot grow
-     - core c is below its quota, and a walk of partition p is held by another core beyond that core's quota
+     - core c is below its quota, and another core holds a walk of partition p and more walkers than its own CORE_QUOTA
      - by a swap, the youngest such walk of partition p
    * - either
      - no walker can be taken
@@ -1959,14 +1959,18 @@ Stale walks and walkers
 
 A walk that a command makes stale keeps its walker and re-reads its PTEs. A
 steady flood of matching commands can keep it stale for as long as the flood
-lasts. The walk gives its walker up at a stale mark, and its miss goes back
-to waiting, only when it is held beyond a quota as Walker allocation defines
-it, because only then does a waiting miss have a claim on the walker. In the
-judge cycle the allocator flags every such walk, and a command that makes a
-flagged walk stale releases its walker in the walker pool's apply cycle. A
-walk waiting on its compare-and-set or offering its result keeps its walker,
-and so does a walk that the command does not reach. A walk given up starts again from its root (through the walk
-caches) when its entry next takes a walker.
+lasts. The walk gives its walker up at a stale mark, and its miss goes back to
+waiting, only when a waiting miss has a claim on the walker. That is the case
+when the walk is held beyond a quota as Walker allocation defines it, or when
+its core holds more walkers than its CORE_QUOTA and a core below its own
+CORE_QUOTA has a waiting entry in the walk's partition. The second case covers
+a partition at its maximum, where the waiting core could take the walk by a
+swap if it were not stale. In the judge cycle the allocator flags every such
+walk, and a command that makes a flagged walk stale releases its walker in the
+walker pool's apply cycle. A walk waiting on its compare-and-set or offering
+its result keeps its walker, and so does a walk that the command does not
+reach. A walk given up starts again from its root (through the walk caches)
+when its entry next takes a walker.
 
 A flooded walk within its quotas holds its walker for as long as the flood
 goes on, and the other cores share the walkers that are left. The G-stage
