@@ -1687,9 +1687,8 @@ key are never both waiting or walking unless one follows the other. The
 second cycle adds one cycle to every walked miss and none to an L2 hit.
 
 ``mq_wait_o`` flags the miss-queue entries waiting for a walker, with their
-core and partition. ``mq_led_o`` flags the entries that lead a transactional
-following entry of another core. It is decoded from the entries' registers alone, and the
-walker pool must never cancel the walk of a flagged entry. The walker pool takes at most one entry every two cycles with
+core and partition. A following entry is never flagged, and the walker pool
+treats the walk of a leader like any other walk. The walker pool takes at most one entry every two cycles with
 ``walk_start_valid``; the L2 drives that entry's fields on ``mq_rd_*`` in the
 same cycle, and the entry stops waiting in the next. ``walk_requeue`` returns
 entries to waiting after a cancel or a stale walk. ``walk_done_*`` (valid and
@@ -1747,8 +1746,27 @@ What a following entry does depends on how its leader ends:
      - makes one L2 lookup, or waits for a walker at once if it has a store among its requesters and the leader had none
    * - answered with a fault, a deferred or an aborted result, or answered dead
      - waits for a walker
-   * - result stale, walk cancelled, or walk returned to waiting
-     - waits for a walker
+   * - result stale, walk cancelled, or walk given up at a stale mark, so that the leader waits again
+     - a plain entry, or a transactional entry of the leader's own core, waits for a walker. A transactional entry of another core keeps following the leader.
+
+Unless its core takes the token, a transactional following entry of another
+core thus waits for a walker only after its leader has been answered, and it
+is never offered to a walker while the leader waits or walks. Its own walk
+would log an update that the leader's compare-and-set then makes stale, and
+its transaction would end with the A/D-conflict reason. A leader's walk has no
+exemption from cancellation. With one, another core's transactional misses
+could follow every walk of a core, and that core would keep every walker
+against its quota. A miss that starts to follow in the cycle its leader's walk
+is cancelled or given up follows the leader as it waits again, whether plain
+or transactional, as a miss that finds its leader waiting does.
+
+For example, core 1's plain load miss walks page X, and core 2's
+transactional load miss to X follows it. Core 3 then misses while core 1
+holds more walkers than its quota, so core 1's walk of X is cancelled and its
+entry waits again. Core 2's entry still follows it. When core 1's entry gets a
+walker again and its walk fills the L2, core 2's entry looks the page up and
+hits. Had core 2's miss been plain, its entry would have waited for a walker
+of its own as soon as the leader's walk was cancelled.
 
 The lookup is an ordinary L2 lookup with the entry's own context, including
 its privilege, SUM and MXR, and its own access kind (store when a store is
@@ -1850,12 +1868,9 @@ A waiting entry of core c in partition p is eligible as follows:
      - no walker can be taken
      - none, the entry is not eligible
 
-A walk is never taken as a victim while it waits on its compare-and-set, or
-while it leads a transactional following entry of another core, because that
-entry would then walk on its own and log an update that the leader's
-compare-and-set makes stale, and its transaction would abort with the
-A/D-conflict reason. A plain following entry of a cancelled leader only waits
-for a walker again, so core and partition quotas still cancel such a leader. A partition that cannot grow takes part in the
+A walk is never taken as a victim while it waits on its compare-and-set. A
+walk that leads following entries can be taken like any other, and its
+followers then act as in Following entries. A partition that cannot grow takes part in the
 round-robin only through its entries that have a swap, so a swap leaves every
 partition's count unchanged and no other partition sees the miss. Core quotas
 therefore hold inside a partition that cannot grow, the default partition
