@@ -1677,9 +1677,12 @@ Replay guarantees the following:
 
 The queue takes a lane's miss in two cycles, so that the merge compare and the
 allocation are never in one cycle. In the first it compares the miss with
-every entry and registers the match vectors. In the second it masks them with
-the entries' current state, compares the miss with the entry that its own
-lane allocated in the cycle between, and merges, follows, allocates or parks.
+every entry and registers the match vectors, the miss itself, and for every
+entry whether the entry lacks the miss's access kind. In the second it masks
+them with the entries' current state, compares the miss with the entry that
+its own lane allocated or merged into in the cycle between, and merges,
+follows, allocates or parks. The second cycle thus starts from registers
+alone.
 Every miss of a page comes down the lane of its bank, so that one compare
 covers the cycle between. A miss is counted exactly once, as merged,
 following, allocated or parked, and two entries of one page, context and walk
