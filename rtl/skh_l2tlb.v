@@ -31,7 +31,6 @@ module skh_l2tlb #(
     l1_rsp_deferred_o,
     l1_rsp_aborted_o,
     mq_wait_o,
-    mq_led_o,
     mq_core_o,
     mq_part_o,
     walk_start_valid_i,
@@ -100,7 +99,6 @@ module skh_l2tlb #(
 
   // Miss queue toward the walker pool
   output wire [MQ_ENTRIES-1:0] mq_wait_o;
-  output wire [MQ_ENTRIES-1:0] mq_led_o;
   output wire [MQ_ENTRIES*CORE_W-1:0] mq_core_o;
   output wire [MQ_ENTRIES*PART_W-1:0] mq_part_o;
   input wire walk_start_valid_i;
@@ -728,7 +726,6 @@ module skh_l2tlb #(
   // lanes. A replay counts as in flight until its miss has been taken.
   reg [LANES-1:0] s5_miss_q;
   reg [LANES-1:0] s5_back_q;
-  reg [LANES-1:0] s5_replay_q;
   reg [LANES*CORE_W-1:0] s5_core_q;
   reg [LANES*MISS_ID_W-1:0] s5_id_q;
   reg [LANES*ACC_W-1:0] s5_acc_q;
@@ -747,7 +744,6 @@ module skh_l2tlb #(
   end
 
   always @(posedge clk) begin
-    s5_replay_q <= s4_replay;
     s5_core_q <= s4_core;
     s5_id_q <= s4_id;
     s5_acc_q <= s4_acc;
@@ -828,16 +824,13 @@ module skh_l2tlb #(
       .rst_n(rst_n),
       .cfg_i(cfg_i),
       .cmp_valid_i(s4_miss),
+      .cmp_replay_i(s4_replay),
       .cmp_core_i(s4_core),
+      .cmp_id_i(s4_id),
+      .cmp_acc_i(s4_acc),
       .cmp_tx_i(s4_tx),
       .cmp_vpn_i(s4_vpn),
       .cmp_ctx_i(s4_ctx),
-      .al_valid_i(s5_miss_q),
-      .al_replay_i(s5_replay_q),
-      .al_core_i(s5_core_q),
-      .al_id_i(s5_id_q),
-      .al_acc_i(s5_acc_q),
-      .al_tx_i(s5_tx_q),
       .al_vpn_i(s5_vpn_q),
       .al_ctx_i(s5_ctx_q),
       .al_merged_o(mq_merged),
@@ -846,7 +839,6 @@ module skh_l2tlb #(
       .tok_holder_i(tok_holder_i),
       .count_o(mq_count),
       .mq_wait_o(mq_wait_o),
-      .mq_led_o(mq_led_o),
       .mq_core_o(mq_core_o),
       .mq_part_o(mq_part_o),
       .walk_start_valid_i(walk_start_valid_i),

@@ -1,16 +1,16 @@
 // L2 TLB miss queue
 // Sixteen entries shared by the cores. An entry waits for a walker or walks,
 // and stays allocated until its requesters are answered. A lane miss takes two
-// cycles: the first compares it with the entries, the second joins an entry of
-// the same context and page (plain with plain, transactional only with the
-// same core's transactional entry) or takes a free one while its core is under
-// its cap. A store joins a walk that has started only if a store is already
-// among its requesters, and with ADUE set the same holds for loads and
-// fetches. A miss that cannot join the oldest entry of its page takes an entry
-// that follows it: that entry is never walked while its leader walks, and once
-// the leader has filled the L2 it makes one L2 lookup, which either answers it
-// or sends it back to wait for a walker. A miss that cannot take an entry is
-// parked for replay instead.
+// cycles: the first compares it with the entries and registers the result,
+// the second joins an entry of the same context and page (plain with plain,
+// transactional only with the same core's transactional entry) or takes a
+// free one while its core is under its cap. A store joins a walk that has
+// started only if a store is already among its requesters, and with ADUE set
+// the same holds for loads and fetches. A miss that cannot join the oldest
+// entry of its page takes an entry that follows it: that entry is never
+// walked while its leader walks, and once the leader has filled the L2 it
+// makes one L2 lookup, which either answers it or sends it back to wait for a
+// walker. A miss that cannot take an entry is parked for replay instead.
 module skh_l2tlb_mq #(
     parameter CORES = 8
 ) (
@@ -18,16 +18,13 @@ module skh_l2tlb_mq #(
     rst_n,
     cfg_i,
     cmp_valid_i,
+    cmp_replay_i,
     cmp_core_i,
+    cmp_id_i,
+    cmp_acc_i,
     cmp_tx_i,
     cmp_vpn_i,
     cmp_ctx_i,
-    al_valid_i,
-    al_replay_i,
-    al_core_i,
-    al_id_i,
-    al_acc_i,
-    al_tx_i,
     al_vpn_i,
     al_ctx_i,
     al_merged_o,
@@ -36,7 +33,6 @@ module skh_l2tlb_mq #(
     tok_holder_i,
     count_o,
     mq_wait_o,
-    mq_led_o,
     mq_core_o,
     mq_part_o,
     walk_start_valid_i,
@@ -107,18 +103,16 @@ module skh_l2tlb_mq #(
 
   // Lane misses at S4, compared with the entries
   input wire [LANES-1:0] cmp_valid_i;
+  input wire [LANES-1:0] cmp_replay_i;
   input wire [LANES*CORE_W-1:0] cmp_core_i;
+  input wire [LANES*MISS_ID_W-1:0] cmp_id_i;
+  input wire [LANES*ACC_W-1:0] cmp_acc_i;
   input wire [LANES-1:0] cmp_tx_i;
   input wire [LANES*VPN_W-1:0] cmp_vpn_i;
   input wire [LANES*CTX_W-1:0] cmp_ctx_i;
 
-  // The same misses a cycle later, merged, allocated or parked
-  input wire [LANES-1:0] al_valid_i;
-  input wire [LANES-1:0] al_replay_i;
-  input wire [LANES*CORE_W-1:0] al_core_i;
-  input wire [LANES*MISS_ID_W-1:0] al_id_i;
-  input wire [LANES*ACC_W-1:0] al_acc_i;
-  input wire [LANES-1:0] al_tx_i;
+  // The same misses a cycle later, merged, allocated or parked. Only their
+  // page and context come in again, as payload.
   input wire [LANES*VPN_W-1:0] al_vpn_i;
   input wire [LANES*CTX_W-1:0] al_ctx_i;
   output wire [LANES-1:0] al_merged_o;
@@ -129,7 +123,6 @@ module skh_l2tlb_mq #(
 
   // Walker pool
   output wire [MQ_ENTRIES-1:0] mq_wait_o;
-  output reg [MQ_ENTRIES-1:0] mq_led_o;
   output wire [MQ_ENTRIES*CORE_W-1:0] mq_core_o;
   output wire [MQ_ENTRIES*PART_W-1:0] mq_part_o;
   input wire walk_start_valid_i;
@@ -275,21 +268,6 @@ module skh_l2tlb_mq #(
     end
   endgenerate
 
-  // Leaders of another core's transactional following entry, from registers
-  // alone. A plain follower of a cancelled leader only waits for a walker
-  // again, so its leader may still be cancelled.
-  always @(*) begin
-    mq_led_o = {MQ_ENTRIES{1'b0}};
-    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-      for (f = 0; f < MQ_ENTRIES; f = f + 1) begin
-        if ((state_q[f] == ST_FOLLOW) && tx_q[f] && (lead_q[f] == e[MQ_W-1:0]) &&
-            (core_q[f] != core_q[e])) begin
-          mq_led_o[e] = 1'b1;
-        end
-      end
-    end
-  end
-
   assign mq_rd_vpn_o = vpn_q[walk_start_mq_i];
   assign mq_rd_ctx_o = ctx_q[walk_start_mq_i];
   assign mq_rd_accmask_o = acc_q[walk_start_mq_i];
@@ -389,18 +367,28 @@ module skh_l2tlb_mq #(
     end
   end
 
-  // Leader events. Entries following a leader that filled the L2 look it up;
-  // any other end of the leader's walk sends them to wait for a walker. Each
-  // follower compares its leader with the done port from registers, so the
-  // late answer only picks between the two.
+  // Leader events. Entries following a leader that filled the L2 look it up,
+  // and a leader answered otherwise sends them to wait for a walker. When
+  // the leader goes back to waiting (a stale result, a cancel or a give-up)
+  // a plain follower waits for a walker too, but a transactional follower of
+  // another core keeps following: its own walk would log an update that the
+  // leader's compare-and-set can make stale. Each follower compares its
+  // leader with the done port from registers, so the late answer only picks
+  // between the outcomes.
   wire dn_filled = dn_answer_o && dn_fillable;
   reg [MQ_ENTRIES-1:0] lead_done;
   reg [MQ_ENTRIES-1:0] lead_requeue;
+  reg [MQ_ENTRIES-1:0] lead_back;
+  reg [MQ_ENTRIES-1:0] keeps;
 
   always @(*) begin
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       lead_done[e] = dn_valid_i && (dn_mq_i == lead_q[e]);
       lead_requeue[e] = walk_requeue_i[e] && (state_q[e] == ST_WALK);
+    end
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      lead_back[e] = lead_requeue[lead_q[e]];
+      keeps[e] = tx_q[e] && (core_q[e] != core_q[lead_q[e]]);
     end
   end
 
@@ -493,6 +481,30 @@ module skh_l2tlb_mq #(
     {(KEY_W - PERM_LSB - PERM_KEY_W) {1'b0}}, {PERM_KEY_W{1'b1}}, {PERM_LSB{1'b0}}
   };
 
+  // The lane's miss, held for its second cycle
+  reg [LANES-1:0] al_valid_q;
+  reg [LANES-1:0] al_replay_q;
+  reg [LANES*CORE_W-1:0] al_core_q;
+  reg [LANES*MISS_ID_W-1:0] al_id_q;
+  reg [LANES*ACC_W-1:0] al_acc_q;
+  reg [LANES-1:0] al_tx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_valid_q <= {LANES{1'b0}};
+    end else begin
+      al_valid_q <= cmp_valid_i;
+    end
+  end
+
+  always @(posedge clk) begin
+    al_replay_q <= cmp_replay_i;
+    al_core_q   <= cmp_core_i;
+    al_id_q     <= cmp_id_i;
+    al_acc_q    <= cmp_acc_i;
+    al_tx_q     <= cmp_tx_i;
+  end
+
   // A new entry's page, context and requester are written in the cycle after
   // its allocation, from this copy of the lane's miss, to keep the wide
   // payload off the allocation decision. So the compare skips entries
@@ -507,10 +519,10 @@ module skh_l2tlb_mq #(
   always @(posedge clk) begin
     wr_vpn_q  <= al_vpn_i;
     wr_ctx_q  <= al_ctx_i;
-    wr_acc_q  <= al_acc_i;
-    wr_core_q <= al_core_i;
-    wr_id_q   <= al_id_i;
-    wr_tx_q   <= al_tx_i;
+    wr_acc_q  <= al_acc_q;
+    wr_core_q <= al_core_q;
+    wr_id_q   <= al_id_q;
+    wr_tx_q   <= al_tx_q;
   end
 
   reg [MQ_ENTRIES-1:0] cmp_merge[0:LANES-1];
@@ -520,6 +532,7 @@ module skh_l2tlb_mq #(
   reg [LANES-1:0] cmp_written_merge;
   reg [LANES-1:0] cmp_written_lead;
   reg [MQ_ENTRIES-1:0] alloc_into[0:LANES-1];
+  reg [MQ_ENTRIES-1:0] merge_into[0:LANES-1];
   reg [MQ_ENTRIES-1:0] prev_alloc_q[0:LANES-1];
   reg [MQ_ENTRIES-1:0] writing;
   reg [KEY_W-1:0] cmp_key;
@@ -527,6 +540,10 @@ module skh_l2tlb_mq #(
   reg [KEY_W-1:0] written_key;
   reg [CORE_W-1:0] cmp_core;
   reg [VPN_W-1:0] cmp_vpn;
+  reg [ACC_W-1:0] cmp_acc;
+  reg [MQ_ENTRIES-1:0] cmp_lacks[0:LANES-1];
+  reg [LANES-1:0] cmp_strict;
+  reg [LANES-1:0] cmp_same_kind;
 
   always @(*) begin
     writing = {MQ_ENTRIES{1'b0}};
@@ -539,6 +556,19 @@ module skh_l2tlb_mq #(
       written_key = walk_key(wr_ctx_q[l*CTX_W+:CTX_W]);
       cmp_core = cmp_core_i[l*CORE_W+:CORE_W];
       cmp_vpn = cmp_vpn_i[l*VPN_W+:VPN_W];
+      cmp_acc = cmp_acc_i[l*ACC_W+:ACC_W];
+
+      // Access check: which entries lack the miss's access kind now, and
+      // whether that keeps it out of a walk under way (a store, or any kind
+      // with ADUE set)
+      cmp_strict[l] = (cmp_acc == ACC_STORE) || cmp_ctx_i[l*CTX_W+CTX_ADUE] ||
+          cmp_ctx_i[l*CTX_W+CTX_HADUE];
+      cmp_same_kind[l] = (al_acc_q[l*ACC_W+:ACC_W] == cmp_acc);
+      for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+        cmp_lacks[l][e] = (cmp_acc == ACC_STORE) ? !acc_q[e][ACC_STORE] :
+            ((cmp_acc == ACC_FETCH) ? !acc_q[e][ACC_FETCH] : !acc_q[e][ACC_LOAD]);
+      end
+
       for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
         cmp_lead[l][e] = cmp_valid_i[l] && (state_q[e] != ST_FREE) && !writing[e] &&
             (vpn_q[e] == cmp_vpn) && ((key_q[e] & ~PERM_MASK) == (cmp_key & ~PERM_MASK));
@@ -547,11 +577,11 @@ module skh_l2tlb_mq #(
       end
 
       // The lane's miss that allocates now
-      cmp_pair_lead[l] = cmp_valid_i[l] && al_valid_i[l] &&
+      cmp_pair_lead[l] = cmp_valid_i[l] && al_valid_q[l] &&
           (al_vpn_i[l*VPN_W+:VPN_W] == cmp_vpn) &&
           ((prev_key & ~PERM_MASK) == (cmp_key & ~PERM_MASK));
       cmp_pair_merge[l] = cmp_pair_lead[l] && ((prev_key & PERM_MASK) == (cmp_key & PERM_MASK)) &&
-          (cmp_tx_i[l] ? (al_tx_i[l] && (al_core_i[l*CORE_W+:CORE_W] == cmp_core)) : !al_tx_i[l]);
+          (cmp_tx_i[l] ? (al_tx_q[l] && (al_core_q[l*CORE_W+:CORE_W] == cmp_core)) : !al_tx_q[l]);
 
       // The lane's miss that allocated in the cycle before
       cmp_written_lead[l] = cmp_valid_i[l] && (|prev_alloc_q[l]) &&
@@ -567,6 +597,10 @@ module skh_l2tlb_mq #(
   reg [MQ_ENTRIES-1:0] match_lead_q[0:LANES-1];
   reg [LANES-1:0] pair_merge_q;
   reg [LANES-1:0] pair_lead_q;
+  reg [MQ_ENTRIES-1:0] lacks_q[0:LANES-1];
+  reg [MQ_ENTRIES-1:0] prev_merge_q[0:LANES-1];
+  reg [LANES-1:0] strict_q;
+  reg [LANES-1:0] same_kind_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -574,6 +608,7 @@ module skh_l2tlb_mq #(
         match_merge_q[l] <= {MQ_ENTRIES{1'b0}};
         match_lead_q[l]  <= {MQ_ENTRIES{1'b0}};
         prev_alloc_q[l]  <= {MQ_ENTRIES{1'b0}};
+        prev_merge_q[l]  <= {MQ_ENTRIES{1'b0}};
       end
       pair_merge_q <= {LANES{1'b0}};
       pair_lead_q  <= {LANES{1'b0}};
@@ -582,10 +617,19 @@ module skh_l2tlb_mq #(
         match_merge_q[l] <= cmp_merge[l] | (prev_alloc_q[l] & {MQ_ENTRIES{cmp_written_merge[l]}});
         match_lead_q[l]  <= cmp_lead[l] | (prev_alloc_q[l] & {MQ_ENTRIES{cmp_written_lead[l]}});
         prev_alloc_q[l]  <= alloc_into[l];
+        prev_merge_q[l]  <= merge_into[l];
       end
       pair_merge_q <= cmp_pair_merge;
       pair_lead_q  <= cmp_pair_lead;
     end
+  end
+
+  always @(posedge clk) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      lacks_q[l] <= cmp_lacks[l];
+    end
+    strict_q    <= cmp_strict;
+    same_kind_q <= cmp_same_kind;
   end
 
   // Miss intake, second cycle: merge, follow, allocate or park. The match
@@ -609,14 +653,16 @@ module skh_l2tlb_mq #(
   reg [LOWER_W-1:0] ahead;
   reg [LANES-1:0] needs;
   reg [CORES*CNT_W-1:0] held_next;
-  reg [MQ_ENTRIES-1:0] merge_into[0:LANES-1];
   reg [LANES-1:0] merged;
   reg [LANES-1:0] park;
   reg [MQ_ENTRIES-1:0] match_merge;
   reg [MQ_ENTRIES-1:0] match_lead;
   reg [MQ_ENTRIES-1:0] lead_cand;
   reg [MQ_ENTRIES-1:0] lead_oldest;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [MQ_ENTRIES-1:0] lead_into[0:LANES-1];
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [MQ_W-1:0] lead_mq[0:LANES-1];
   reg [LANES-1:0] follow;
   reg [MQ_ENTRIES-1:0] elder;
@@ -628,11 +674,7 @@ module skh_l2tlb_mq #(
   reg [MQ_ENTRIES-1:0] start_cand;
   reg [MQ_W-1:0] start_mq;
   reg start_many;
-  reg [MQ_ENTRIES-1:0] acc_held;
   reg [CORE_W-1:0] lane_core;
-  reg [ACC_W-1:0] lane_acc;
-  reg lane_store;
-  reg lane_ad;
   reg [MAX_CORES-1:0] under_cap;
   reg [MAX_CORES-1:0] order_hold;
 
@@ -671,17 +713,16 @@ module skh_l2tlb_mq #(
     needs  = {LANES{1'b0}};
     ahead  = {LOWER_W{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
-      lane_core = al_core_i[l*CORE_W+:CORE_W];
-      lane_acc = al_acc_i[l*ACC_W+:ACC_W];
-      lane_store = (lane_acc == ACC_STORE);
-      lane_ad = al_ctx_i[l*CTX_W+CTX_ADUE] || al_ctx_i[l*CTX_W+CTX_HADUE];
+      lane_core = al_core_q[l*CORE_W+:CORE_W];
       match_merge = match_merge_q[l] | (prev_alloc_q[l] & {MQ_ENTRIES{pair_merge_q[l]}});
       match_lead = match_lead_q[l] | (prev_alloc_q[l] & {MQ_ENTRIES{pair_lead_q[l]}});
+
+      // The entry that the lane's miss of the cycle between allocated or
+      // merged into holds that miss's kind now
       for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-        acc_held[e] = (lane_acc == ACC_STORE) ? acc_q[e][ACC_STORE] :
-            ((lane_acc == ACC_FETCH) ? acc_q[e][ACC_FETCH] : acc_q[e][ACC_LOAD]);
-        blocked[e] = !acc_held[e] && (lane_store || lane_ad);
-        open_cand[e] = al_valid_i[l] && match_merge[e] && live[e] && !(walk_begun[e] && blocked[e]);
+        blocked[e] = strict_q[l] && (prev_alloc_q[l][e] ? !same_kind_q[l] :
+            (lacks_q[l][e] && !(prev_merge_q[l][e] && same_kind_q[l])));
+        open_cand[e] = al_valid_q[l] && match_merge[e] && live[e] && !(walk_begun[e] && blocked[e]);
       end
 
       // A walk that starts now removes a candidate that it would not serve.
@@ -700,27 +741,28 @@ module skh_l2tlb_mq #(
       merged[l] = (|(open_cand & ~blocked)) || start_many ||
           ((|start_cand) && !(walk_start_valid_i && (walk_start_mq_i == start_mq)));
 
-      // Leader: the oldest entry of the context and page, waiting or walking
-      lead_cand = {MQ_ENTRIES{al_valid_i[l]}} & match_lead & leading;
+      // Leader: the oldest entry of the context and page, waiting or walking.
+      // Entries allocated in one cycle come from different lanes and hold
+      // different pages, so the age order is total over one page's entries.
+      // The oldest is then one entry at most, and its number is an OR.
+      lead_cand = {MQ_ENTRIES{al_valid_q[l]}} & match_lead & leading;
       for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
         for (f = 0; f < MQ_ENTRIES; f = f + 1) begin
           elder[f] = older_q[f][e];
         end
         lead_oldest[e] = lead_cand[e] && !(|(lead_cand & elder));
       end
-      lead_into[l] = lead_oldest & (~lead_oldest + {{(MQ_ENTRIES - 1) {1'b0}}, 1'b1});
+      lead_into[l] = lead_oldest;
       lead_mq[l]   = {MQ_W{1'b0}};
       for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-        if (lead_into[l][e]) begin
-          lead_mq[l] = e[MQ_W-1:0];
-        end
+        lead_mq[l] = lead_mq[l] | (lead_oldest[e] ? e[MQ_W-1:0] : {MQ_W{1'b0}});
       end
-      follow[l] = (|lead_cand) && !(al_tx_i[l] && holder_any[lane_core]);
+      follow[l] = (|lead_cand) && !(al_tx_q[l] && holder_any[lane_core]);
 
-      needs[l] = al_valid_i[l] && !merged[l] && under_cap[lane_core] &&
-          (al_replay_i[l] || !order_hold[lane_core]);
+      needs[l] = al_valid_q[l] && !merged[l] && under_cap[lane_core] &&
+          (al_replay_q[l] || !order_hold[lane_core]);
       allocs[l] = needs[l] && free_any[ahead];
-      park[l] = al_valid_i[l] && !merged[l] && !allocs[l];
+      park[l] = al_valid_q[l] && !merged[l] && !allocs[l];
       alloc_into[l] = allocs[l] ? free_pick[ahead] : {MQ_ENTRIES{1'b0}};
       taken = taken | alloc_into[l];
       ahead = ahead + {{(LOWER_W - 1) {1'b0}}, needs[l]};
@@ -739,7 +781,7 @@ module skh_l2tlb_mq #(
     for (c = 0; c < CORES; c = c + 1) begin
       held_up[c] = 1'b0;
       for (l = 0; l < LANES; l = l + 1) begin
-        held_up[c] = held_up[c] | (allocs[l] && (al_core_i[l*CORE_W+:CORE_W] == c[CORE_W-1:0]));
+        held_up[c] = held_up[c] | (allocs[l] && (al_core_q[l*CORE_W+:CORE_W] == c[CORE_W-1:0]));
       end
       held_down[c] = dn_answer_o && (dn_core == c[CORE_W-1:0]);
       held_now = held_q[c*CNT_W+:CNT_W];
@@ -816,8 +858,8 @@ module skh_l2tlb_mq #(
         if (state_q[e] == ST_FOLLOW) begin
           if (lead_done[e] && dn_filled) begin
             state_q[e] <= (acc_q[e][ACC_STORE] && !acc_q[lead_q[e]][ACC_STORE]) ? ST_WAIT : ST_LOOK;
-          end else if ((lead_done[e] && !dn_filled) || lead_requeue[lead_q[e]] ||
-                       (tx_q[e] && holder_any[core_q[e]])) begin
+          end else if ((lead_done[e] && dn_answer_o) || (tx_q[e] && holder_any[core_q[e]]) ||
+                       (!keeps[e] && (lead_done[e] || lead_back[e]))) begin
             state_q[e] <= ST_WAIT;
           end
         end
@@ -852,19 +894,19 @@ module skh_l2tlb_mq #(
         // Lane misses
         for (l = 0; l < LANES; l = l + 1) begin
           if (merge_into[l][e]) begin
-            req_q[e][al_core_i[l*CORE_W+:CORE_W]*MISS_IDS+al_id_i[l*MISS_ID_W+:MISS_ID_W]] <= 1'b1;
-            acc_q[e][al_acc_i[l*ACC_W+:ACC_W]] <= 1'b1;
+            req_q[e][al_core_q[l*CORE_W+:CORE_W]*MISS_IDS+al_id_q[l*MISS_ID_W+:MISS_ID_W]] <= 1'b1;
+            acc_q[e][al_acc_q[l*ACC_W+:ACC_W]] <= 1'b1;
           end
           if (alloc_into[l][e]) begin
             state_q[e] <= follow[l] ? ST_FOLLOW : ST_WAIT;
             lead_q[e] <= lead_mq[l];
             stale_q[e] <= 1'b0;
             watch_q[e] <= 1'b0;
-            dead_q[e] <= al_tx_i[l] && abort_any[al_core_i[l*CORE_W+:CORE_W]];
-            tx_q[e] <= al_tx_i[l];
-            core_q[e] <= al_core_i[l*CORE_W+:CORE_W];
+            dead_q[e] <= al_tx_q[l] && abort_any[al_core_q[l*CORE_W+:CORE_W]];
+            tx_q[e] <= al_tx_q[l];
+            core_q[e] <= al_core_q[l*CORE_W+:CORE_W];
             part_q[e] <= part_of(al_ctx_i[l*CTX_W+:CTX_W], cfg_i);
-            acc_q[e] <= {{(ACC_KINDS - 1) {1'b0}}, 1'b1} << al_acc_i[l*ACC_W+:ACC_W];
+            acc_q[e] <= {{(ACC_KINDS - 1) {1'b0}}, 1'b1} << al_acc_q[l*ACC_W+:ACC_W];
           end
 
           // The requester of an entry allocated in the cycle before. A free

@@ -276,7 +276,7 @@ module skh_top #(
 
   // Miss queue and walker pool
   wire [MQ_ENTRIES-1:0] mq_wait;
-  wire [MQ_ENTRIES-1:0] mq_led;
+  wire [MQ_ENTRIES-1:0] mq_led = {MQ_ENTRIES{1'b0}};
   wire [MQ_ENTRIES*CORE_W-1:0] mq_core;
   wire [MQ_ENTRIES*PART_W-1:0] mq_part;
   wire walk_start_valid;
@@ -637,7 +637,6 @@ module skh_top #(
       .l1_rsp_deferred_o(l1_rsp_deferred),
       .l1_rsp_aborted_o(l1_rsp_aborted),
       .mq_wait_o(mq_wait),
-      .mq_led_o(mq_led),
       .mq_core_o(mq_core),
       .mq_part_o(mq_part),
       .walk_start_valid_i(walk_start_valid),

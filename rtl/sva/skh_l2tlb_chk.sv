@@ -22,6 +22,7 @@ module skh_l2tlb_chk #(
     walk_done_aborted_i,
     walk_start_valid_i,
     walk_start_mq_i,
+    walk_requeue_i,
     mq_wait_o,
     inv_valid_i,
     inv_tag_i,
@@ -39,6 +40,7 @@ module skh_l2tlb_chk #(
     mq_alloc,
     mq_follow,
     mq_alloc_into,
+    mq_lead_into,
     mq_park,
     mq_count,
     rp_hold,
@@ -64,6 +66,7 @@ module skh_l2tlb_chk #(
     mq_dead,
     mq_req,
     dn_head,
+    dn_valid,
     dn_mq
 );
 
@@ -98,6 +101,7 @@ module skh_l2tlb_chk #(
   input logic walk_done_aborted_i;
   input logic walk_start_valid_i;
   input logic [MQ_W-1:0] walk_start_mq_i;
+  input logic [MQ_ENTRIES-1:0] walk_requeue_i;
   input logic [MQ_ENTRIES-1:0] mq_wait_o;
 
   input logic inv_valid_i;
@@ -118,6 +122,7 @@ module skh_l2tlb_chk #(
   input logic [LANES-1:0] mq_alloc;
   input logic [LANES-1:0] mq_follow;
   input logic [MQ_ENTRIES-1:0] mq_alloc_into[LANES];
+  input logic [MQ_ENTRIES-1:0] mq_lead_into[LANES];
   input logic [LANES-1:0] mq_park;
   input logic [CORES*CNT_W-1:0] mq_count;
   input logic [CORES-1:0] rp_hold;
@@ -143,6 +148,7 @@ module skh_l2tlb_chk #(
   localparam [MQ_ST_W-1:0] MQ_WAIT = 3'd1;
   localparam [MQ_ST_W-1:0] MQ_WALK = 3'd2;
   localparam [MQ_ST_W-1:0] MQ_FOLLOW = 3'd3;
+  localparam [MQ_ST_W-1:0] MQ_LOOK = 3'd4;
   localparam [MQ_ST_W-1:0] MQ_PROBE = 3'd5;
   localparam MQ_KEY_W = 41 + PRIV_W + 4;
 
@@ -156,6 +162,7 @@ module skh_l2tlb_chk #(
   input logic [MQ_ENTRIES-1:0] mq_dead;
   input logic [CORES*MISS_IDS-1:0] mq_req[MQ_ENTRIES];
   input logic dn_head;
+  input logic dn_valid;
   input logic [MQ_W-1:0] dn_mq;
 
   // A following entry is never offered to a walker, and its leader waits or
@@ -176,7 +183,45 @@ module skh_l2tlb_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         mq_state[e] == MQ_FOLLOW && mq_tx[e] && tok_holder_i[mq_core[e]] |=> mq_state[e] != MQ_FOLLOW)
     else $error("transactional entry %0d of the token holder kept following", e);
+
+    // How a follower leaves its leader. An answered leader hands its
+    // followers to a lookup or a walker, so none is left behind. A leader
+    // that goes back to waiting keeps its transactional followers of other
+    // cores and sends the others to wait.
+    logic answered;
+    logic back;
+    logic keeps;
+
+    always_comb begin
+      answered = dn_answer && dn_mq == mq_lead[e];
+      back = (walk_requeue_i[mq_lead[e]] && mq_state[mq_lead[e]] == MQ_WALK) ||
+          (dn_valid && !dn_answer && dn_mq == mq_lead[e]);
+      keeps = mq_tx[e] && mq_core[e] != mq_core[mq_lead[e]];
+    end
+
+    a_follow_answered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mq_state[e] == MQ_FOLLOW && answered |=> mq_state[e] == MQ_WAIT || mq_state[e] == MQ_LOOK)
+    else $error("entry %0d still follows after its leader was answered", e);
+
+    a_follow_keeps :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mq_state[e] == MQ_FOLLOW && keeps && !answered && !tok_holder_i[mq_core[e]] |=>
+        mq_state[e] == MQ_FOLLOW)
+    else $error("transactional entry %0d of another core stopped following a live leader", e);
+
+    a_follow_plain_back :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mq_state[e] == MQ_FOLLOW && !keeps && back && !answered |=> mq_state[e] == MQ_WAIT)
+    else $error("entry %0d kept following a leader that went back to waiting", e);
   end
+
+  // The head of the done path is a walk's result or a lookup's hit, so its
+  // entry walks or looks up
+  a_head_begun :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dn_head |-> mq_state[dn_mq] == MQ_WALK || mq_state[dn_mq] == MQ_PROBE)
+  else $error("entry %0d at the head of the done path in state %0d", dn_mq, mq_state[dn_mq]);
 
   a_follow_walk_start :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -291,6 +336,12 @@ module skh_l2tlb_chk #(
     return count;
   endfunction
 
+  logic [MQ_ENTRIES-1:0] following;
+
+  always_comb begin
+    for (int e = 0; e < MQ_ENTRIES; e++) following[e] = (mq_state[e] == MQ_FOLLOW);
+  end
+
   for (genvar l = 0; l < LANES; l++) begin : g_intake
     a_intake_second_cycle :
     assert property (@(posedge clk) disable iff (!rst_n) s5_miss[l] == $past(s4_miss[l]))
@@ -302,6 +353,30 @@ module skh_l2tlb_chk #(
                                 mq_alloc[l] && !mq_follow[l], mq_park[l]}))
     else $error("lane %0d miss merged %0d, allocated %0d (following %0d), parked %0d", l,
                 mq_merged[l], mq_alloc[l], mq_follow[l], mq_park[l]);
+
+    // A new following entry follows in the next cycle, even when its leader
+    // goes back to waiting in the cycle it is made
+    logic made_follow_q;
+    logic [MQ_ENTRIES-1:0] made_into_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        made_follow_q <= 1'b0;
+        made_into_q <= '0;
+      end else begin
+        made_follow_q <= mq_alloc[l] && mq_follow[l];
+        made_into_q <= mq_alloc_into[l];
+      end
+    end
+
+    a_intake_follows :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        made_follow_q |-> $onehot(made_into_q) && (made_into_q & following) == made_into_q)
+    else $error("lane %0d made a following entry that does not follow", l);
+
+    a_intake_one_leader :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mq_lead_into[l]))
+    else $error("lane %0d found leaders %b", l, mq_lead_into[l]);
 
     a_intake_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -586,6 +661,7 @@ bind skh_l2tlb skh_l2tlb_chk #(
     .walk_done_aborted_i(walk_done_aborted_i),
     .walk_start_valid_i(walk_start_valid_i),
     .walk_start_mq_i(walk_start_mq_i),
+    .walk_requeue_i(walk_requeue_i),
     .mq_wait_o(mq_wait_o),
     .inv_valid_i(inv_valid_i),
     .inv_tag_i(inv_tag_i),
@@ -598,11 +674,12 @@ bind skh_l2tlb skh_l2tlb_chk #(
     .s5_core(s5_core_q),
     .s5_id(s5_id_q),
     .s5_tx(s5_tx_q),
-    .s5_replay(s5_replay_q),
+    .s5_replay(u_mq.al_replay_q),
     .mq_merged(mq_merged),
     .mq_alloc(u_mq.allocs),
     .mq_follow(u_mq.follow),
     .mq_alloc_into(u_mq.alloc_into),
+    .mq_lead_into(u_mq.lead_into),
     .mq_park(mq_park),
     .mq_count(mq_count),
     .rp_hold(rp_hold),
@@ -627,6 +704,7 @@ bind skh_l2tlb skh_l2tlb_chk #(
     .mq_dead(u_mq.dead_q),
     .mq_req(u_mq.req_q),
     .dn_head(dn_pending),
+    .dn_valid(dn_accept),
     .dn_mq(dn_mq),
     .dn_fill(fl_start)
 );

@@ -2200,6 +2200,12 @@ module tb_l2tlb;
     return COLD_FIRST;
   endfunction
 
+  function automatic int mq_wait_count();
+    int count = 0;
+    for (int e = 0; e < MQ_ENTRIES; e++) count += int'(mq_wait[e]);
+    return count;
+  endfunction
+
   task automatic wait_following(int count, string phase);
     int waited = 0;
     while (following_now() < count && waited < 200) begin
@@ -2262,30 +2268,113 @@ module tb_l2tlb;
                      walks_of(k, page) - first, lookups_sent - lookups));
     end
 
-    // A cancelled leader sends its follower back to waiting in the same edge
+    // A cancelled leader keeps its transactional follower of another core,
+    // which is answered by a lookup once the leader's second walk fills
     requests.delete();
     page = fresh_page(k, 1'b0);
     hold_done = 1'b1;
     latency_min = 30;
     latency_max = 40;
     first = walks_of(k, page);
+    lookups = lookups_sent;
     requests.push_back(issue(2 % CORES, k, page, 1'b0, 0));
     wait_walks(k, page, first + 1, "follow, leader cancelled");
     requests.push_back(issue(3 % CORES, k, page, 1'b1, 0));
     wait_following(1, "follow, leader cancelled");
+    start_cores[2 % CORES] = 1'b0;
     p_cancel = 1000;
     while (walk_requeue == '0) @(negedge clk);
     p_cancel = 0;
-    @(negedge clk);
-    if (following_now() != 0) fail("follow, leader cancelled: entry still follows after the cancel");
+    settle(5);
+    if (following_now() != 1) fail("follow, leader cancelled: the transactional follower stopped following");
+    if (mq_wait_count() != 1) fail("follow, leader cancelled: expected only the leader waiting");
+    start_cores = '1;
     hold_done = 1'b0;
     latency_min = 3;
     latency_max = 8;
     foreach (requests[i]) wait_answer(requests[i], "follow, leader cancelled");
     wait_idle("follow, leader cancelled");
+    if (walks_of(k, page) - first != 2 || lookups_sent - lookups != 1) begin
+      fail($sformatf("follow, leader cancelled: %0d walks and %0d lookups, expected 2 and 1",
+                     walks_of(k, page) - first, lookups_sent - lookups));
+    end
+
+    // A cancelled leader sends a plain follower (a store behind a load walk)
+    // back to waiting in the same edge
+    requests.delete();
+    page = fresh_page(k, 1'b0);
+    hold_done = 1'b1;
+    latency_min = 30;
+    latency_max = 40;
+    requests.push_back(issue(2 % CORES, k, page, 1'b0, 0));
+    wait_walks(k, page, walks_of(k, page) + 1, "follow, plain leader cancelled");
+    requests.push_back(issue(3 % CORES, k, page, 1'b0, 1));
+    wait_following(1, "follow, plain leader cancelled");
+    p_cancel = 1000;
+    while (walk_requeue == '0) @(negedge clk);
+    p_cancel = 0;
+    @(negedge clk);
+    if (following_now() != 0) fail("follow, plain leader cancelled: entry still follows after the cancel");
+    hold_done = 1'b0;
+    latency_min = 3;
+    latency_max = 8;
+    foreach (requests[i]) wait_answer(requests[i], "follow, plain leader cancelled");
+    wait_idle("follow, plain leader cancelled");
+
+    // A leader that gives its walker up at a matching command keeps its
+    // transactional follower of another core
+    requests.delete();
+    page = fresh_page(k, 1'b0);
+    hold_done = 1'b1;
+    latency_min = 30;
+    latency_max = 40;
+    first = walks_of(k, page);
+    lookups = lookups_sent;
+    requests.push_back(issue(0, k, page, 1'b0, 0));
+    wait_walks(k, page, first + 1, "follow, leader gives up");
+    requests.push_back(issue(1, k, page, 1'b1, 0));
+    wait_following(1, "follow, leader gives up");
+    start_cores[0] = 1'b0;
+    begin
+      skh_sdcmd_t cmd;
+      int shootdowns;
+      int requeues;
+      int leader;
+      cmd = '0;
+      cmd.kind = SDT_ADDR_ASID;
+      cmd.asid = contexts[k].satp[59:44];
+      cmd.addr = page_va(k, page);
+      leader = -1;
+      for (int e = 0; e < MQ_ENTRIES; e++) if (dut.u_mq.state_q[e] == 3'd2) leader = e;
+      shootdowns = total_shootdowns;
+      requeues = total_requeues;
+      directed_cmd = cmd;
+      directed_cmd_pending = 1'b1;
+      while (total_shootdowns == shootdowns) @(negedge clk);
+      if (leader < 0) begin
+        fail("follow, leader gives up: the leader's walk is not in flight at the command");
+      end else if (walking[leader] != null) begin
+        walking[leader].finish_at = -1;
+      end
+      while (total_requeues == requeues) @(negedge clk);
+    end
+    settle(5);
+    if (following_now() != 1) fail("follow, leader gives up: the transactional follower stopped following");
+    if (mq_wait_count() != 1) fail("follow, leader gives up: expected only the leader waiting");
+    start_cores = '1;
+    hold_done = 1'b0;
+    latency_min = 3;
+    latency_max = 8;
+    foreach (requests[i]) wait_answer(requests[i], "follow, leader gives up");
+    wait_idle("follow, leader gives up");
+    if (walks_of(k, page) - first != 2 || lookups_sent - lookups != 1) begin
+      fail($sformatf("follow, leader gives up: %0d walks and %0d lookups, expected 2 and 1",
+                     walks_of(k, page) - first, lookups_sent - lookups));
+    end
 
     // A leader whose result meets a shootdown of its page goes back to
-    // waiting, and so does its follower
+    // waiting, and its transactional follower of another core keeps
+    // following it
     requests.delete();
     k = 0;
     page = fresh_page(k, 1'b0);
@@ -2308,6 +2397,10 @@ module tb_l2tlb;
       stale_cmd = cmd;
       stale_pending = 1'b1;
       hold_done = 1'b0;
+    end
+    while (stale_taken == first && requests[0].answered == 0) @(negedge clk);
+    if (requests[0].answered == 0 && following_now() != 1) begin
+      fail("follow, leader stale: the transactional follower stopped following");
     end
     foreach (requests[i]) wait_answer(requests[i], "follow, leader stale");
     wait_idle("follow, leader stale");
@@ -2559,6 +2652,64 @@ module tb_l2tlb;
     if (met != ((CAP >= MISS_IDS) ? 1 : 2)) begin
       fail($sformatf("intake abort: %0d aborts met a miss in its second cycle", met));
     end
+  endtask
+
+  // A transactional miss of another core whose second intake cycle meets
+  // the cancel of the walk it follows, one cycle either side included. It
+  // follows the leader as it waits again, and is answered by a lookup after
+  // the leader's second walk.
+  task automatic test_intake_cancel();
+    tb_request requests[$];
+    int page;
+    int first;
+    int lookups;
+    int leader;
+    int met;
+    int k;
+    quiet_knobs();
+    k = 1;
+    met = 0;
+    for (int offset = INTAKE_SECOND - 1; offset <= INTAKE_SECOND + 1; offset++) begin
+      string phase;
+      phase = $sformatf("intake, leader cancelled at a+%0d", offset);
+      requests.delete();
+      page = fresh_page(k, 1'b0);
+      hold_done = 1'b1;
+      latency_min = 30;
+      latency_max = 40;
+      first = walks_of(k, page);
+      lookups = lookups_sent;
+      requests.push_back(issue(0, k, page, 1'b0, 0));
+      wait_walks(k, page, first + 1, phase);
+      leader = -1;
+      for (int e = 0; e < MQ_ENTRIES; e++) if (dut.u_mq.state_q[e] == 3'd2) leader = e;
+      requests.push_back(issue(1, k, page, 1'b1, 0));
+      wait_accepted(requests[1], phase);
+      before_cycle(requests[1].accepted + offset);
+      start_cores[0] = 1'b0;
+      p_cancel = 1000;
+      @(negedge clk);
+      p_cancel = 0;
+      if (offset == INTAKE_SECOND && leader >= 0) begin
+        met += int'(in_second_cycle(requests[1]) && walk_requeue[leader]);
+      end
+      settle(3);
+      if (following_now() != 1 || mq_wait_count() != 1) begin
+        fail($sformatf("%s: %0d entries follow and %0d wait, expected 1 and 1", phase,
+                       following_now(), mq_wait_count()));
+      end
+      start_cores = '1;
+      hold_done = 1'b0;
+      latency_min = 3;
+      latency_max = 8;
+      foreach (requests[i]) wait_answer(requests[i], phase);
+      wait_idle(phase);
+      if (walks_of(k, page) - first != 2 || lookups_sent - lookups != 1) begin
+        fail($sformatf("%s: %0d walks and %0d lookups, expected 2 and 1", phase,
+                       walks_of(k, page) - first, lookups_sent - lookups));
+      end
+    end
+    if (met != 1) fail($sformatf("intake, leader cancelled: %0d cancels met the miss's second cycle", met));
   endtask
 
   // A miss whose intake meets the answer of the walk it would follow, or a
@@ -3192,6 +3343,7 @@ module tb_l2tlb;
       test_intake_pairs();
       test_intake_abort();
       test_intake_events();
+      test_intake_cancel();
     end
     if (phases == "all" || phases == "replay") begin
       test_six_hits();
