@@ -701,6 +701,14 @@ and looks it up again once the hold has ended, so it sees the entries after
 the commit's clears, and a hit is answered three cycles after the last cycle
 of the hold at the earliest.
 
+A lookup that waits to be looked up again is picked a cycle ahead, from the
+registers of the cycle before. It goes in cycle t when in cycle t-1 it was
+parked or already waiting, a miss buffer was free and its lane had no miss
+answer waiting. A parked lookup therefore goes in the cycle after it was
+parked, while a miss that found no free buffer goes two cycles after its
+second cycle at the earliest. If the buffer that was free has been taken
+meanwhile, the lookup misses again and waits once more.
+
 No path runs combinationally from an input of ``skh_top`` to an output. Every
 output is driven from flops through a few gates at most, and every input
 reaches a flop through at most one compare or a few gates. ``ctx_i`` is
@@ -1615,6 +1623,20 @@ DTLB and ITLB. A request carries the virtual page number (address bits 49:12),
 the miss buffer id (0 to 3 DTLB, 4 and 5 ITLB), the access kind, the
 transactional flag and the whole context. The L1 keeps the miss buffer until
 an answer names its id.
+
+The port is driven from a request register in the L1. The register is loaded
+when it is empty or the L2 takes its request, from the DTLB and the ITLB in
+turn. Each TLB offers its oldest miss buffer whose request has not yet been
+loaded, or else the lookup that takes a miss buffer in that cycle, so a miss
+found in cycle 1 of its lookup is shown to the L2 in cycle 2. A request stays
+on the port until the L2 takes it. A transactional miss that is killed in the
+cycle it would be loaded (see Lookups in the abort cycle) is not kept in the
+register, so the L2 never sees it.
+
+While the register holds no request, ``l2_req_ctx`` shows the context that the
+core's lookups use in that cycle (``ctx_i`` of the cycle before), which lets
+the L2 resolve its context number ahead of the next miss. The other fields
+then hold their last values.
 
 L2 answers
 ~~~~~~~~~~

@@ -1,8 +1,8 @@
 // Per-core L1 TLB
 // A 48-entry DTLB with two lookup lanes and a 32-entry ITLB with one, both
 // fully associative and answering a hit in cycle 2. D_ENTRIES and I_ENTRIES
-// are made smaller only for layout. Misses go to the L2 over
-// one shared request port, taken in turn by the two TLBs, and refills come
+// are made smaller only for layout. Misses go to the L2 from one request
+// register, loaded in turn from the two TLBs a cycle ahead, and refills come
 // back by miss buffer id. Shootdown commands are applied one cycle after they
 // arrive, and answered two cycles after that, once any abort they caused has
 // been taken by the transaction controller.
@@ -157,12 +157,18 @@ module skh_l1tlb #(
   wire [              1:0] abort_cap;
   wire [              1:0] abort_fault;
 
-  // Request port
+  // Request register
   wire [              1:0] l2_want;
   wire [              1:0] l2_gnt;
-  wire [              1:0] l2_sel;
-  reg                      l2_lock_q;
-  reg  [              1:0] l2_lock_sel_q;
+  wire [              1:0] l2_take;
+  wire [              1:0] l2_kill;
+  wire                     req_free;
+  reg                      req_valid_q;
+  reg  [        VPN_W-1:0] req_vpn_q;
+  reg  [    MISS_ID_W-1:0] req_id_q;
+  reg  [        ACC_W-1:0] req_acc_q;
+  reg                      req_tx_q;
+  reg  [        CTX_W-1:0] req_ctx_q;
   wire [        VPN_W-1:0] d_vpn;
   wire [    MISS_ID_W-1:0] d_id;
   wire [        ACC_W-1:0] d_acc;
@@ -183,8 +189,25 @@ module skh_l1tlb #(
   // reset uses the context driven in the last cycle of reset.
   reg  [        CTX_W-1:0] ctx_q;
 
+  // Lookup key of the context, registered beside it so that the entry
+  // compares start from flops
+  wire                     ctx_virt = ctx_i[CTX_VIRT];
+  wire                     ctx_vs1_on;
+  reg                      key_virt_q;
+  reg  [       VMID_W-1:0] key_vmid_q;
+  reg  [       ASID_W-1:0] key_asid_q;
+  reg                      key_s1en_q;
+
+  assign ctx_vs1_on = (ctx_i[CTX_VSATP_LSB+ATP_MODE_LSB+:ATP_MODE_W] == ATP_SV39)
+      || (ctx_i[CTX_VSATP_LSB+ATP_MODE_LSB+:ATP_MODE_W] == ATP_SV48);
+
   always @(posedge clk) begin
-    ctx_q <= ctx_i;
+    ctx_q      <= ctx_i;
+    key_virt_q <= ctx_virt;
+    key_vmid_q <= ctx_virt ? ctx_i[CTX_HGATP_LSB+ATP_VMID_LSB+:VMID_W] : {VMID_W{1'b0}};
+    key_asid_q <= !ctx_virt ? ctx_i[CTX_SATP_LSB+ATP_ASID_LSB+:ASID_W]
+        : (ctx_vs1_on ? ctx_i[CTX_VSATP_LSB+ATP_ASID_LSB+:ASID_W] : {ASID_W{1'b0}});
+    key_s1en_q <= !ctx_virt || ctx_vs1_on;
   end
 
   assign dtlb_acc[0+:ACC_W] = dtlb_req_store_i[0] ? ACC_STORE : ACC_LOAD;
@@ -211,6 +234,10 @@ module skh_l1tlb #(
       .rsp_gpa_o(dtlb_rsp_gpa_o),
       .rsp_aborted_o(dtlb_rsp_aborted_o),
       .ctx_i(ctx_q),
+      .key_virt_i(key_virt_q),
+      .key_vmid_i(key_vmid_q),
+      .key_asid_i(key_asid_q),
+      .key_s1en_i(key_s1en_q),
       .tx_active_i(tx_active_i),
       .tx_hold_i(tx_hold_i),
       .tx_commit_i(tx_commit_i),
@@ -218,8 +245,8 @@ module skh_l1tlb #(
       .inv_valid_i(inv_app_valid_q),
       .inv_cmd_i(inv_app_cmd_q),
       .l2_valid_o(l2_want[DTLB]),
-      .l2_shown_i(l2_sel[DTLB]),
-      .l2_ready_i(l2_req_ready_i),
+      .l2_kill_o(l2_kill[DTLB]),
+      .l2_take_i(l2_take[DTLB]),
       .l2_vpn_o(d_vpn),
       .l2_id_o(d_id),
       .l2_acc_o(d_acc),
@@ -259,6 +286,10 @@ module skh_l1tlb #(
       .rsp_gpa_o(itlb_rsp_gpa_o),
       .rsp_aborted_o(itlb_rsp_aborted_o),
       .ctx_i(ctx_q),
+      .key_virt_i(key_virt_q),
+      .key_vmid_i(key_vmid_q),
+      .key_asid_i(key_asid_q),
+      .key_s1en_i(key_s1en_q),
       .tx_active_i(tx_active_i),
       .tx_hold_i(tx_hold_i),
       .tx_commit_i(tx_commit_i),
@@ -266,8 +297,8 @@ module skh_l1tlb #(
       .inv_valid_i(inv_app_valid_q),
       .inv_cmd_i(inv_app_cmd_q),
       .l2_valid_o(l2_want[ITLB]),
-      .l2_shown_i(l2_sel[ITLB]),
-      .l2_ready_i(l2_req_ready_i),
+      .l2_kill_o(l2_kill[ITLB]),
+      .l2_take_i(l2_take[ITLB]),
       .l2_vpn_o(i_vpn),
       .l2_id_o(i_id),
       .l2_acc_o(i_acc),
@@ -286,34 +317,58 @@ module skh_l1tlb #(
       .abort_fault_o(abort_fault[ITLB])
   );
 
-  // L2 request port, held on the shown TLB until taken
+  // L2 request register. It loads when it is empty or the L2 takes its
+  // request, from the two TLBs in turn. While it holds no request its context
+  // follows ctx_i, so the context it shows is the one of this cycle's lookups.
+  // The L2 resolves its context number from that a cycle ahead of the miss.
+  assign req_free = !req_valid_q || l2_req_ready_i;
+
   skh_rr_arb #(
       .N(2)
   ) u_l2_arb (
       .clk(clk),
       .rst_n(rst_n),
       .req_i(l2_want),
-      .advance_i(l2_req_valid_o && l2_req_ready_i && !l2_lock_q),
+      .advance_i(req_free),
       .gnt_o(l2_gnt)
   );
 
-  assign l2_sel = l2_lock_q ? l2_lock_sel_q : l2_gnt;
-  assign l2_req_valid_o = |(l2_want & l2_sel);
-  assign l2_req_vpn_o = l2_sel[ITLB] ? i_vpn : d_vpn;
-  assign l2_req_id_o = l2_sel[ITLB] ? i_id : d_id;
-  assign l2_req_acc_o = l2_sel[ITLB] ? i_acc : d_acc;
-  assign l2_req_tx_o = l2_sel[ITLB] ? i_tx : d_tx;
-  assign l2_req_ctx_o = l2_sel[ITLB] ? i_ctx : d_ctx;
+  assign l2_take = l2_gnt & {2{req_free}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      l2_lock_q     <= 1'b0;
-      l2_lock_sel_q <= 2'b00;
-    end else begin
-      l2_lock_q     <= l2_req_valid_o && !l2_req_ready_i;
-      l2_lock_sel_q <= l2_sel;
+      req_valid_q <= 1'b0;
+    end else if (req_free) begin
+      req_valid_q <= l2_gnt[ITLB] ? !l2_kill[ITLB] : (l2_gnt[DTLB] && !l2_kill[DTLB]);
     end
   end
+
+  always @(posedge clk) begin
+    if (req_free) begin
+      if (l2_gnt[ITLB]) begin
+        req_vpn_q <= i_vpn;
+        req_id_q  <= i_id;
+        req_acc_q <= i_acc;
+        req_tx_q  <= i_tx;
+        req_ctx_q <= i_ctx;
+      end else if (l2_gnt[DTLB]) begin
+        req_vpn_q <= d_vpn;
+        req_id_q  <= d_id;
+        req_acc_q <= d_acc;
+        req_tx_q  <= d_tx;
+        req_ctx_q <= d_ctx;
+      end else begin
+        req_ctx_q <= ctx_i;
+      end
+    end
+  end
+
+  assign l2_req_valid_o = req_valid_q;
+  assign l2_req_vpn_o = req_vpn_q;
+  assign l2_req_id_o = req_id_q;
+  assign l2_req_acc_o = req_acc_q;
+  assign l2_req_tx_o = req_tx_q;
+  assign l2_req_ctx_o = req_ctx_q;
 
   // Shootdown: apply, raise the abort, then answer. The answer comes one cycle
   // after the abort request, which the transaction controller acts on at that

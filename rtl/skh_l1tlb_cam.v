@@ -57,9 +57,10 @@ module skh_l1tlb_cam #(
   input wire clk;
   input wire rst_n;
 
-  // Cycle 0 keys. Only the port's page number may come late, every context
-  // field comes from a register. A lane that looks up a replay takes its page
-  // number from look_replay_vpn_i.
+  // Cycle 0 keys. Only the port's page number may come late. Every context
+  // field comes from a register, through the lane's pick of port or replay at
+  // most, and the pick is a register too. A lane that looks up a replay takes
+  // its page number from look_replay_vpn_i.
   input wire [LANES-1:0] look_replay_i;
   input wire [LANES*VPN_W-1:0] look_vpn_i;
   input wire [LANES*VPN_W-1:0] look_replay_vpn_i;

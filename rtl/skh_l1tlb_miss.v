@@ -1,9 +1,10 @@
 // L1 TLB miss buffers
 // Each buffer holds one missed lookup with its context until the L2 refill
-// that names it. The buffers take turns on the L2 request port, and a request
-// once shown is held until it is taken. A refill is checked against every
-// named requester and answered on the requester's own lane, right away when
-// the lane is free in that cycle, else from the buffer in a later cycle.
+// that names it. We offer the L1's request register one request a cycle: the
+// oldest buffer whose request has not gone out, else the lookup that takes a
+// buffer in this cycle. A refill is checked against every named requester and
+// answered on the requester's own lane, right away when the lane is free in
+// that cycle, else from the buffer in a later cycle.
 module skh_l1tlb_miss #(
     parameter BUFS = 4,
     parameter LANES = 2,
@@ -31,8 +32,8 @@ module skh_l1tlb_miss #(
     answer_aborted_o,
     answer_kill_o,
     l2_valid_o,
-    l2_shown_i,
-    l2_ready_i,
+    l2_kill_o,
+    l2_take_i,
     l2_vpn_o,
     l2_id_o,
     l2_acc_o,
@@ -86,10 +87,10 @@ module skh_l1tlb_miss #(
   output wire [LANES-1:0] answer_aborted_o;
   output wire [LANES-1:0] answer_kill_o;
 
-  // L2 request port
+  // Next request, for the L1's request register
   output wire l2_valid_o;
-  input wire l2_shown_i;
-  input wire l2_ready_i;
+  output wire l2_kill_o;
+  input wire l2_take_i;
   output wire [VPN_W-1:0] l2_vpn_o;
   output wire [MISS_ID_W-1:0] l2_id_o;
   output wire [ACC_W-1:0] l2_acc_o;
@@ -153,13 +154,16 @@ module skh_l1tlb_miss #(
   reg  [      GPA_W-1:0] answer_gpa_q     [ 0:BUFS-1];
   reg  [       BUFS-1:0] answer_aborted_q;
 
-  // Request port
-  reg                    lock_q;
-  reg  [       BUFS-1:0] lock_buf_q;
-  wire [       BUFS-1:0] send_want;
-  wire [       BUFS-1:0] send_grant;
+  // Next request
+  reg  [       BUFS-1:0] older_q          [ 0:BUFS-1];
+  wire [       BUFS-1:0] unsent;
+  reg  [       BUFS-1:0] oldest;
+  wire                   from_buf;
+  reg  [      LANES-1:0] first_lane;
+  reg  [       BUFS-1:0] start_first;
+  wire [       BUFS-1:0] start_buf;
+  wire [       BUFS-1:0] start_low;
   wire [       BUFS-1:0] send_pick;
-  wire                   send_take;
   reg  [      VPN_W-1:0] send_vpn;
   reg  [  MISS_ID_W-1:0] send_id;
   reg  [      ACC_W-1:0] send_acc;
@@ -218,22 +222,36 @@ module skh_l1tlb_miss #(
   assign any_free_o = |(~busy_q);
   assign free_o = ~busy_q;
 
-  // Request port
-  assign send_want = busy_q & need_q & ~sent_q & ~dead_q;
+  // Next request. A buffer that missed earlier goes ahead of this cycle's
+  // misses, oldest first. Without one, the first lane that takes a buffer now
+  // is offered straight from stage 1, so its request leaves in the next cycle.
+  assign unsent = busy_q & need_q & ~sent_q & ~dead_q;
 
-  skh_rr_arb #(
-      .N(BUFS)
-  ) u_send_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req_i(send_want),
-      .advance_i(send_take && !lock_q),
-      .gnt_o(send_grant)
-  );
+  always @(*) begin
+    for (i = 0; i < BUFS; i = i + 1) begin
+      oldest[i] = unsent[i];
+      for (l = 0; l < BUFS; l = l + 1) begin
+        if (unsent[l] && older_q[l][i]) begin
+          oldest[i] = 1'b0;
+        end
+      end
+    end
+  end
 
-  assign send_pick  = lock_q ? lock_buf_q : send_grant;
-  assign l2_valid_o = lock_q || (|send_want);
-  assign send_take  = l2_shown_i && l2_ready_i;
+  always @(*) begin
+    first_lane = {LANES{1'b0}};
+    start_first = {BUFS{1'b0}};
+    for (l = 0; l < LANES; l = l + 1) begin
+      if (alloc_valid_i[l] && alloc_ok[l] && !(|first_lane)) begin
+        first_lane[l] = 1'b1;
+        start_first = alloc_buf[l];
+      end
+    end
+  end
+
+  assign from_buf = |unsent;
+  assign send_pick = from_buf ? oldest : start_first;
+  assign l2_valid_o = |send_pick;
 
   always @(*) begin
     send_vpn = {VPN_W{1'b0}};
@@ -243,11 +261,26 @@ module skh_l1tlb_miss #(
     send_ctx = {CTX_W{1'b0}};
     for (i = 0; i < BUFS; i = i + 1) begin
       if (send_pick[i]) begin
-        send_vpn = send_vpn | vaddr_q[i][12+:VPN_W];
-        send_id  = send_id | (ID_BASE[MISS_ID_W-1:0] + i[MISS_ID_W-1:0]);
-        send_acc = send_acc | acc_q[i];
-        send_tx  = send_tx | tx_q[i];
-        send_ctx = send_ctx | ctx_q[i];
+        send_id = send_id | (ID_BASE[MISS_ID_W-1:0] + i[MISS_ID_W-1:0]);
+      end
+    end
+    if (from_buf) begin
+      for (i = 0; i < BUFS; i = i + 1) begin
+        if (oldest[i]) begin
+          send_vpn = send_vpn | vaddr_q[i][12+:VPN_W];
+          send_acc = send_acc | acc_q[i];
+          send_tx  = send_tx | tx_q[i];
+          send_ctx = send_ctx | ctx_q[i];
+        end
+      end
+    end else begin
+      for (l = 0; l < LANES; l = l + 1) begin
+        if (first_lane[l]) begin
+          send_vpn = send_vpn | alloc_vaddr_i[l*VA_W+12+:VPN_W];
+          send_acc = send_acc | alloc_acc_i[l*ACC_W+:ACC_W];
+          send_tx  = send_tx | alloc_tx_i[l];
+          send_ctx = send_ctx | alloc_ctx_i[l*CTX_W+:CTX_W];
+        end
       end
     end
   end
@@ -258,13 +291,22 @@ module skh_l1tlb_miss #(
   assign l2_tx_o  = send_tx;
   assign l2_ctx_o = send_ctx;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lock_q     <= 1'b0;
-      lock_buf_q <= {BUFS{1'b0}};
-    end else begin
-      lock_q     <= l2_shown_i && !l2_ready_i;
-      lock_buf_q <= send_pick;
+  // A request whose transaction aborts in this cycle is dropped with its
+  // buffer. The abort comes late, so it gates only the register's valid flop.
+  assign l2_kill_o = from_buf ? (send_tx && tx_abort_i) : (|(first_lane & alloc_kill_i));
+
+  // Age order of the buffers, a lower lane ahead when two start together
+  always @(posedge clk) begin
+    for (i = 0; i < BUFS; i = i + 1) begin
+      for (l = 0; l < BUFS; l = l + 1) begin
+        if (start_buf[i] && start_buf[l]) begin
+          older_q[i][l] <= start_low[i] && !start_low[l];
+        end else if (start_buf[i]) begin
+          older_q[i][l] <= 1'b0;
+        end else if (start_buf[l]) begin
+          older_q[i][l] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -312,7 +354,6 @@ module skh_l1tlb_miss #(
       wire [  PA_W-1:0] paddr;
       wire [PGSZ_W-1:0] size = refill_entry_i[L1E_SIZE_LSB+:PGSZ_W];
       reg  [ GPA_W-1:0] g_gpa;
-      wire              shown = l2_shown_i && send_pick[b];
       wire [ LANES-1:0] start_lane;
       wire              start;
       wire              start_kill;
@@ -329,6 +370,8 @@ module skh_l1tlb_miss #(
       end
 
       assign start = |start_lane;
+      assign start_buf[b] = start;
+      assign start_low[b] = start_lane[0];
       assign start_kill = |(start_lane & alloc_kill_i);
 
       always @(*) begin
@@ -410,8 +453,9 @@ module skh_l1tlb_miss #(
         need_next = need_q[b];
         if (named[b]) begin
           need_next = 1'b0;
-        end else if (need_q[b] && tx_q[b] && tx_abort_i && !sent_q[b] && !shown) begin
-          // A request not yet shown is dropped with its transaction
+        end else if (need_q[b] && tx_q[b] && tx_abort_i && !sent_q[b]) begin
+          // A request not yet in the request register is dropped with its
+          // transaction
           need_next = 1'b0;
         end
         pending_next = ((pending_q[b] || new_answer[b]) && !take[b]) || owe_abort[b];
@@ -427,7 +471,7 @@ module skh_l1tlb_miss #(
         end else if (start) begin
           busy_q[b] <= 1'b1;
           need_q[b] <= !start_kill;
-          sent_q[b] <= 1'b0;
+          sent_q[b] <= l2_take_i && send_pick[b];
           dead_q[b] <= start_kill;
           pending_q[b] <= start_kill;
         end else if (busy_q[b]) begin
@@ -436,7 +480,7 @@ module skh_l1tlb_miss #(
           pending_q[b] <= pending_next;
           if (named[b]) begin
             sent_q[b] <= 1'b0;
-          end else if (send_take && send_pick[b]) begin
+          end else if (l2_take_i && send_pick[b]) begin
             sent_q[b] <= 1'b1;
           end
           if (tx_q[b] && tx_abort_i) begin

@@ -28,6 +28,10 @@ module skh_l1tlb_tlb #(
     rsp_gpa_o,
     rsp_aborted_o,
     ctx_i,
+    key_virt_i,
+    key_vmid_i,
+    key_asid_i,
+    key_s1en_i,
     tx_active_i,
     tx_hold_i,
     tx_commit_i,
@@ -35,8 +39,8 @@ module skh_l1tlb_tlb #(
     inv_valid_i,
     inv_cmd_i,
     l2_valid_o,
-    l2_shown_i,
-    l2_ready_i,
+    l2_kill_o,
+    l2_take_i,
     l2_vpn_o,
     l2_id_o,
     l2_acc_o,
@@ -76,8 +80,12 @@ module skh_l1tlb_tlb #(
   output wire [LANES*GPA_W-1:0] rsp_gpa_o;
   output wire [LANES-1:0] rsp_aborted_o;
 
-  // Registered context, one cycle behind the core's ctx_i
+  // Registered context, one cycle behind the core's ctx_i, and its lookup key
   input wire [CTX_W-1:0] ctx_i;
+  input wire key_virt_i;
+  input wire [VMID_W-1:0] key_vmid_i;
+  input wire [ASID_W-1:0] key_asid_i;
+  input wire key_s1en_i;
 
   // Transaction controller
   input wire tx_active_i;
@@ -89,10 +97,10 @@ module skh_l1tlb_tlb #(
   input wire inv_valid_i;
   input wire [SDC_W-1:0] inv_cmd_i;
 
-  // L2 request port
+  // Next request for the L1's request register
   output wire l2_valid_o;
-  input wire l2_shown_i;
-  input wire l2_ready_i;
+  output wire l2_kill_o;
+  input wire l2_take_i;
   output wire [VPN_W-1:0] l2_vpn_o;
   output wire [MISS_ID_W-1:0] l2_id_o;
   output wire [ACC_W-1:0] l2_acc_o;
@@ -114,7 +122,12 @@ module skh_l1tlb_tlb #(
   output wire abort_cap_o;
   output wire abort_fault_o;
 
-  localparam REPLAY_W = CTX_W + TAG_W + 1 + ACC_W + VA_W;
+  // Lookup record: key, context, tag, transactional flag, access and address
+  localparam KEY_W = 1 + VMID_W + ASID_W + 1;
+  localparam TAG_LSB = VA_W + ACC_W + 1;
+  localparam CTX_LSB = TAG_LSB + TAG_W;
+  localparam KEY_LSB = CTX_LSB + CTX_W;
+  localparam REPLAY_W = KEY_LSB + KEY_W;
   localparam OFFSET_W = 30;
   localparam COUNT_W = 4;
 
@@ -134,6 +147,7 @@ module skh_l1tlb_tlb #(
   wire                      room;
 
   // Replay queues
+  reg  [         LANES-1:0] replay_go_q;
   reg  [         LANES-1:0] replay_valid0_q;
   reg  [         LANES-1:0] replay_valid1_q;
   reg  [         LANES-1:0] replay_dead0_q;
@@ -153,6 +167,7 @@ module skh_l1tlb_tlb #(
   reg  [         ACC_W-1:0] s1_acc_q        [0:LANES-1];
   reg  [         TAG_W-1:0] s1_tag_q        [0:LANES-1];
   reg  [         CTX_W-1:0] s1_ctx_q        [0:LANES-1];
+  reg  [         KEY_W-1:0] s1_key_q        [0:LANES-1];
 
   // Response registers
   reg  [         LANES-1:0] rsp_valid_q;
@@ -164,7 +179,6 @@ module skh_l1tlb_tlb #(
   reg  [         GPA_W-1:0] rsp_gpa_q       [0:LANES-1];
 
   wire [         LANES-1:0] s0_valid;
-  wire [         LANES-1:0] replay_go;
   wire [   LANES*VPN_W-1:0] look_vpn;
   wire [   LANES*VPN_W-1:0] look_replay_vpn;
   wire [         LANES-1:0] look_virt;
@@ -257,6 +271,7 @@ module skh_l1tlb_tlb #(
       wire [  REPLAY_W-1:0] port_data;
       wire [  REPLAY_W-1:0] s0_data;
       wire [     CTX_W-1:0] s0_ctx;
+      wire [     KEY_W-1:0] s0_key;
       wire [      VA_W-1:0] s0_vaddr;
       wire                  s0_tx;
       wire                  s0_dead;
@@ -283,43 +298,43 @@ module skh_l1tlb_tlb #(
       wire [     GPA_W-1:0] s1_gpa;
       wire [  REPLAY_W-1:0] s1_data;
       wire                  replay_push;
+      wire                  replay_next;
       wire                  replay_kill0;
       wire                  replay_kill1;
 
-      // Stage 0: the port, or a replay while the port is held off
-      assign replay_go[lane] = alive_q && replay_valid0_q[lane] && any_free && !pending_lane[lane];
+      // Stage 0: the port, or a replay while the port is held off. The replay
+      // is picked a cycle ahead from registers, so that its key and the pick
+      // reach the entry compares from flops.
       assign req_ready_o[lane] = alive_q && !tx_hold_q && !replay_busy && !pending_lane[lane]
           && room;
       assign accept = req_valid_i[lane] && req_ready_o[lane];
-      assign s0_valid[lane] = accept || replay_go[lane];
+      assign s0_valid[lane] = accept || replay_go_q[lane];
 
       assign port_data = {
+        key_virt_i,
+        key_vmid_i,
+        key_asid_i,
+        key_s1en_i,
         ctx_i,
         req_tag_i[lane*TAG_W+:TAG_W],
         req_tx_i[lane],
         req_acc_i[lane*ACC_W+:ACC_W],
         req_vaddr_i[lane*VA_W+:VA_W]
       };
-      assign s0_data = replay_go[lane] ? replay_data0_q[lane] : port_data;
-      assign s0_dead = replay_go[lane] && replay_dead0_q[lane];
-      assign s0_ctx = s0_data[REPLAY_W-1-:CTX_W];
+      assign s0_data = replay_go_q[lane] ? replay_data0_q[lane] : port_data;
+      assign s0_dead = replay_go_q[lane] && replay_dead0_q[lane];
+      assign s0_key = s0_data[KEY_LSB+:KEY_W];
+      assign s0_ctx = s0_data[CTX_LSB+:CTX_W];
       assign s0_vaddr = s0_data[VA_W-1:0];
       assign s0_tx = s0_data[VA_W+ACC_W];
 
       // Stage 0 lookup key
       assign look_vpn[lane*VPN_W+:VPN_W] = req_vaddr_i[lane*VA_W+12+:VPN_W];
       assign look_replay_vpn[lane*VPN_W+:VPN_W] = replay_data0_q[lane][12+:VPN_W];
-      assign look_virt[lane] = s0_ctx[CTX_VIRT];
-      assign look_vmid[lane*VMID_W+:VMID_W] = s0_ctx[CTX_VIRT]
-          ? s0_ctx[CTX_HGATP_LSB+ATP_VMID_LSB+:VMID_W] : {VMID_W{1'b0}};
-      assign look_asid[lane*ASID_W+:ASID_W] = !s0_ctx[CTX_VIRT]
-          ? s0_ctx[CTX_SATP_LSB+ATP_ASID_LSB+:ASID_W]
-          : (atp_on(
-          s0_ctx[CTX_VSATP_LSB+ATP_MODE_LSB+:ATP_MODE_W]
-      ) ? s0_ctx[CTX_VSATP_LSB+ATP_ASID_LSB+:ASID_W] : {ASID_W{1'b0}});
-      assign look_s1en[lane] = !s0_ctx[CTX_VIRT] || atp_on(
-          s0_ctx[CTX_VSATP_LSB+ATP_MODE_LSB+:ATP_MODE_W]
-      );
+      assign look_virt[lane] = s0_key[KEY_W-1];
+      assign look_vmid[lane*VMID_W+:VMID_W] = s0_key[1+ASID_W+:VMID_W];
+      assign look_asid[lane*ASID_W+:ASID_W] = s0_key[1+:ASID_W];
+      assign look_s1en[lane] = s0_key[0];
       assign look_plain[lane] = !s0_tx;
 
       // Stage 0 checks of the access, made for every entry in the array
@@ -365,8 +380,9 @@ module skh_l1tlb_tlb #(
         if (s0_valid[lane]) begin
           s1_vaddr_q[lane] <= s0_vaddr;
           s1_acc_q[lane]   <= s0_data[VA_W+:ACC_W];
-          s1_tag_q[lane]   <= s0_data[VA_W+ACC_W+1+:TAG_W];
+          s1_tag_q[lane]   <= s0_data[TAG_LSB+:TAG_W];
           s1_ctx_q[lane]   <= s0_ctx;
+          s1_key_q[lane]   <= s0_key;
         end
       end
 
@@ -409,26 +425,35 @@ module skh_l1tlb_tlb #(
       assign alloc_acc[lane*ACC_W+:ACC_W] = s1_acc_q[lane];
       assign alloc_tag[lane*TAG_W+:TAG_W] = s1_tag_q[lane];
       assign alloc_ctx[lane*CTX_W+:CTX_W] = ctx;
-      assign s1_data = {ctx, s1_tag_q[lane], s1_tx_q[lane], s1_acc_q[lane], vaddr};
+      assign s1_data = {s1_key_q[lane], ctx, s1_tag_q[lane], s1_tx_q[lane], s1_acc_q[lane], vaddr};
 
-      // Replay queue: pop from slot 0, push behind what is left
+      // Replay queue: pop from slot 0, push behind what is left. The next pick
+      // counts a park, which comes from registers, and sees a miss that found
+      // no buffer only a cycle later. A free buffer and a free answer slot
+      // are judged from this cycle's registers, and a replay that finds no
+      // buffer after all is pushed back.
       assign replay_push = s1_park[lane] || (s1_miss[lane] && !alloc_ok[lane]);
+      assign replay_next = replay_go_q[lane] ? (replay_valid1_q[lane] || s1_park[lane])
+          : (replay_valid0_q[lane] || s1_park[lane]);
       assign replay_kill0 = replay_data0_q[lane][VA_W+ACC_W] && tx_abort_i;
       assign replay_kill1 = replay_data1_q[lane][VA_W+ACC_W] && tx_abort_i;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+          replay_go_q[lane]     <= 1'b0;
           replay_valid0_q[lane] <= 1'b0;
           replay_valid1_q[lane] <= 1'b0;
           replay_dead0_q[lane]  <= 1'b0;
           replay_dead1_q[lane]  <= 1'b0;
-        end else if (replay_go[lane]) begin
+        end else if (replay_go_q[lane]) begin
+          replay_go_q[lane]     <= alive_q && replay_next && any_free && !pending_lane[lane];
           replay_valid0_q[lane] <= replay_valid1_q[lane] || replay_push;
           replay_valid1_q[lane] <= replay_valid1_q[lane] && replay_push;
           replay_dead0_q[lane]  <= replay_valid1_q[lane] ? (replay_dead1_q[lane] || replay_kill1)
               : s1_kill[lane];
           replay_dead1_q[lane]  <= s1_kill[lane];
         end else begin
+          replay_go_q[lane]     <= alive_q && replay_next && any_free && !pending_lane[lane];
           replay_valid0_q[lane] <= replay_valid0_q[lane] || replay_push;
           replay_valid1_q[lane] <= replay_valid1_q[lane] || (replay_valid0_q[lane] && replay_push);
           replay_dead0_q[lane]  <= replay_valid0_q[lane] ? (replay_dead0_q[lane] || replay_kill0)
@@ -439,7 +464,7 @@ module skh_l1tlb_tlb #(
       end
 
       always @(posedge clk) begin
-        if (replay_go[lane]) begin
+        if (replay_go_q[lane]) begin
           if (replay_valid1_q[lane]) begin
             replay_data0_q[lane] <= replay_data1_q[lane];
           end else if (replay_push) begin
@@ -501,7 +526,7 @@ module skh_l1tlb_tlb #(
   ) u_cam (
       .clk(clk),
       .rst_n(rst_n),
-      .look_replay_i(replay_go),
+      .look_replay_i(replay_go_q),
       .look_vpn_i(look_vpn),
       .look_replay_vpn_i(look_replay_vpn),
       .look_virt_i(look_virt),
@@ -562,8 +587,8 @@ module skh_l1tlb_tlb #(
       .answer_aborted_o(answer_aborted),
       .answer_kill_o(answer_kill),
       .l2_valid_o(l2_valid_o),
-      .l2_shown_i(l2_shown_i),
-      .l2_ready_i(l2_ready_i),
+      .l2_kill_o(l2_kill_o),
+      .l2_take_i(l2_take_i),
       .l2_vpn_o(l2_vpn_o),
       .l2_id_o(l2_id_o),
       .l2_acc_o(l2_acc_o),

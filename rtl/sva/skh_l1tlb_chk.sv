@@ -38,6 +38,7 @@ module skh_l1tlb_chk #(
     lane_miss_answer,
     lane_replay_full,
     lane_port_miss,
+    lane_replay_empty,
     lane_park,
     lane_uncounted_miss,
     d_fill_write,
@@ -106,6 +107,7 @@ module skh_l1tlb_chk #(
 
   // Stage 1 misses that found no free buffer, and lookups parked by a hold
   input logic [ALL_LANES-1:0] lane_port_miss;
+  input logic [ALL_LANES-1:0] lane_replay_empty;
   input logic [ALL_LANES-1:0] lane_park;
 
   // Stage 1 misses that the ready count left out
@@ -154,6 +156,10 @@ module skh_l1tlb_chk #(
   a_one_answer :
   assert property (@(posedge clk) disable iff (!rst_n) (lane_hit_answer & lane_miss_answer) == '0)
   else $error("two answers for one lane in a cycle");
+
+  a_replay_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_replay_empty == '0)
+  else $error("replay picked on lanes %b with an empty replay queue", lane_replay_empty);
 
   a_replay_room :
   assert property (@(posedge clk) disable iff (!rst_n) lane_replay_full == '0)
@@ -333,12 +339,15 @@ bind skh_l1tlb skh_l1tlb_chk #(
     .lane_hit_answer({u_itlb.s1_answer, u_dtlb.s1_answer}),
     .lane_miss_answer({u_itlb.answer_valid, u_dtlb.answer_valid}),
     .lane_replay_full({
-      u_itlb.replay_valid1_q & ~u_itlb.replay_go
+      u_itlb.replay_valid1_q & ~u_itlb.replay_go_q
           & (u_itlb.s1_park | (u_itlb.s1_miss & ~u_itlb.alloc_ok)),
-      u_dtlb.replay_valid1_q & ~u_dtlb.replay_go
+      u_dtlb.replay_valid1_q & ~u_dtlb.replay_go_q
           & (u_dtlb.s1_park | (u_dtlb.s1_miss & ~u_dtlb.alloc_ok))
     }),
     .lane_port_miss({u_itlb.s1_miss & ~u_itlb.alloc_ok, u_dtlb.s1_miss & ~u_dtlb.alloc_ok}),
+    .lane_replay_empty({
+      u_itlb.replay_go_q & ~u_itlb.replay_valid0_q, u_dtlb.replay_go_q & ~u_dtlb.replay_valid0_q
+    }),
     .lane_park({u_itlb.s1_park, u_dtlb.s1_park}),
     .lane_uncounted_miss({
       u_itlb.s1_miss & ~u_itlb.s1_may_miss, u_dtlb.s1_miss & ~u_dtlb.s1_may_miss
