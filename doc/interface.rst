@@ -725,6 +725,22 @@ replayed later (see Miss queue and walker pool). While a core has a replay
 ready, the replay takes the core's request slot and the L1's request waits. A
 lookup of a following miss-queue entry takes the slot ahead of both.
 
+The L2 resolves the context number of a core's request in the cycle before
+its bank arbitration, from the key (V, VMID and ASID) that the core's request
+slot showed two cycles before, so the arbitration and the context-table search
+never fall in one cycle. While the L1 has no request it shows the context of
+its lookups of that cycle (see L1 to L2 miss requests), so a miss that is sent
+as soon as it is found has its number ready. A request whose key differs from
+the one its slot showed two cycles before, for example after a context change
+while the miss waited, or a replay or a following entry's lookup of another
+context, is arbitrated two cycles later than the figures above. A change of
+the context table drops the numbers that it reaches, and their requests are
+arbitrated one cycle later than otherwise. It reaches a key whose table entry
+an ASID, VMID, GPA or GLOBAL command retires or a fill replaces, and the key
+of a new table entry. So no request is arbitrated with a number that the
+table no longer holds, and commands of one context never delay the requests
+of another.
+
 Transactional-use marks
 ~~~~~~~~~~~~~~~~~~~~~~~
 

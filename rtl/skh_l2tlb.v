@@ -211,12 +211,86 @@ module skh_l2tlb #(
     end
   endgenerate
 
-  // Context numbers of every core's request. We search before bank
-  // arbitration rather than after it, so the search runs beside the grant.
+  // Context numbers of every core's request, resolved a cycle ahead of the
+  // bank arbitration. We register each core's key every cycle, search the
+  // table with it in the next, and keep the result with the key it belongs
+  // to. The L1 shows the context of its newest lookups while it has no
+  // request, so a miss normally finds its number ready. A request whose key
+  // differs waits while its own key is searched, and a result that a change
+  // of the table reaches is dropped until the next search.
   wire [CORES-1:0] ct_hit_a;
   wire [CORES*CTXN_W-1:0] ct_num_a;
   wire [CORES-1:0] ct_hit_g;
   wire [CORES*CTXN_W-1:0] ct_num_g;
+  wire [CORES-1:0] ct_stale;
+
+  reg [CORES-1:0] rk_valid_q;
+  reg [CORES-1:0] rk_virt_q;
+  reg [CORES*VMID_W-1:0] rk_vmid_q;
+  reg [CORES*ASID_W-1:0] rk_asid_q;
+  reg [CORES-1:0] cn_ok_q;
+  reg [CORES-1:0] cn_virt_q;
+  reg [CORES*VMID_W-1:0] cn_vmid_q;
+  reg [CORES*ASID_W-1:0] cn_asid_q;
+  reg [CORES-1:0] cn_hit_a_q;
+  reg [CORES*CTXN_W-1:0] cn_num_a_q;
+  reg [CORES-1:0] cn_hit_g_q;
+  reg [CORES*CTXN_W-1:0] cn_num_g_q;
+  reg [CORES-1:0] cn_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rk_valid_q <= {CORES{1'b0}};
+      cn_ok_q <= {CORES{1'b0}};
+    end else begin
+      rk_valid_q <= l2_req_valid;
+      cn_ok_q <= ~ct_stale;
+    end
+  end
+
+  always @(posedge clk) begin
+    rk_virt_q <= l2_req_virt;
+    rk_vmid_q <= l2_req_vmid;
+    rk_asid_q <= l2_req_asid;
+    cn_virt_q <= rk_virt_q;
+    cn_vmid_q <= rk_vmid_q;
+    cn_asid_q <= rk_asid_q;
+    cn_hit_a_q <= ct_hit_a;
+    cn_num_a_q <= ct_num_a;
+    cn_hit_g_q <= ct_hit_g;
+    cn_num_g_q <= ct_num_g;
+  end
+
+  // The key of each source is compared apart and the view's select picks
+  // last, because a following entry's select comes late from the miss queue
+  function key_same;
+    input [CTX_W-1:0] ctx;
+    input key_virt;
+    input [VMID_W-1:0] key_vmid;
+    input [ASID_W-1:0] key_asid;
+    begin
+      key_same = (ctx[CTX_VIRT] == key_virt)
+          && ((ctx[CTX_VIRT] ? ctx[CTX_HGATP_LSB+ATP_VMID_LSB+:VMID_W] : {VMID_W{1'b0}}) == key_vmid)
+          && ((ctx[CTX_VIRT] ? ctx[CTX_VSATP_LSB+ATP_ASID_LSB+:ASID_W]
+          : ctx[CTX_SATP_LSB+ATP_ASID_LSB+:ASID_W]) == key_asid);
+    end
+  endfunction
+
+  always @(*) begin
+    for (c = 0; c < CORES; c = c + 1) begin
+      if (fq_sel[c]) begin
+        cn_ready[c] = key_same(fq_ctx, cn_virt_q[c], cn_vmid_q[c*VMID_W+:VMID_W],
+                               cn_asid_q[c*ASID_W+:ASID_W]);
+      end else if (rp_sel[c]) begin
+        cn_ready[c] = key_same(rp_ctx[c*CTX_W+:CTX_W], cn_virt_q[c],
+                               cn_vmid_q[c*VMID_W+:VMID_W], cn_asid_q[c*ASID_W+:ASID_W]);
+      end else begin
+        cn_ready[c] = key_same(l1_req_ctx_i[c*CTX_W+:CTX_W], cn_virt_q[c],
+                               cn_vmid_q[c*VMID_W+:VMID_W], cn_asid_q[c*ASID_W+:ASID_W]);
+      end
+      cn_ready[c] = cn_ready[c] && cn_ok_q[c];
+    end
+  end
 
   // Lookups need no miss-queue room, so only a collision hold keeps a core out
   reg [CORES-1:0] l2_hold_q;
@@ -234,7 +308,7 @@ module skh_l2tlb #(
 
   always @(*) begin
     for (c = 0; c < CORES; c = c + 1) begin
-      l2_eligible[c] = l2_run_q && l2_req_valid[c] && !l2_hold_q[c];
+      l2_eligible[c] = l2_run_q && l2_req_valid[c] && !l2_hold_q[c] && cn_ready[c];
     end
   end
 
@@ -340,10 +414,10 @@ module skh_l2tlb #(
           s0_dead[l] = s0_dead[l] | (fq_sel[c] ? fq_dead : (rp_sel[c] && rp_dead[c]));
           s0_stale[l] = s0_stale[l] | req_stale[c];
           s0_follow[l] = s0_follow[l] | fq_sel[c];
-          s0_hit_a[l] = s0_hit_a[l] | ct_hit_a[c];
-          s0_num_a[l*CTXN_W+:CTXN_W] = s0_num_a[l*CTXN_W+:CTXN_W] | ct_num_a[c*CTXN_W+:CTXN_W];
-          s0_hit_g[l] = s0_hit_g[l] | ct_hit_g[c];
-          s0_num_g[l*CTXN_W+:CTXN_W] = s0_num_g[l*CTXN_W+:CTXN_W] | ct_num_g[c*CTXN_W+:CTXN_W];
+          s0_hit_a[l] = s0_hit_a[l] | cn_hit_a_q[c];
+          s0_num_a[l*CTXN_W+:CTXN_W] = s0_num_a[l*CTXN_W+:CTXN_W] | cn_num_a_q[c*CTXN_W+:CTXN_W];
+          s0_hit_g[l] = s0_hit_g[l] | cn_hit_g_q[c];
+          s0_num_g[l*CTXN_W+:CTXN_W] = s0_num_g[l*CTXN_W+:CTXN_W] | cn_num_g_q[c*CTXN_W+:CTXN_W];
         end
       end
     end
@@ -451,14 +525,15 @@ module skh_l2tlb #(
   ) u_ctxtab (
       .clk(clk),
       .rst_n(rst_n),
-      .lk_valid_i(l2_accept),
-      .lk_virt_i(l2_req_virt),
-      .lk_vmid_i(l2_req_vmid),
-      .lk_asid_i(l2_req_asid),
+      .lk_valid_i(rk_valid_q),
+      .lk_virt_i(rk_virt_q),
+      .lk_vmid_i(rk_vmid_q),
+      .lk_asid_i(rk_asid_q),
       .lk_hit_a_o(ct_hit_a),
       .lk_num_a_o(ct_num_a),
       .lk_hit_g_o(ct_hit_g),
       .lk_num_g_o(ct_num_g),
+      .lk_stale_o(ct_stale),
       .fl_valid_i(fl_ct_valid),
       .fl_virt_i(fl_entry[L1E_VIRT]),
       .fl_vmid_i(fl_entry[L1E_VMID_LSB+:VMID_W]),

@@ -16,6 +16,7 @@ module skh_l2tlb_ctxtab #(
     lk_num_a_o,
     lk_hit_g_o,
     lk_num_g_o,
+    lk_stale_o,
     fl_valid_i,
     fl_virt_i,
     fl_vmid_i,
@@ -40,7 +41,7 @@ module skh_l2tlb_ctxtab #(
   input wire clk;
   input wire rst_n;
 
-  // Lookup search, one port per core ahead of bank arbitration
+  // Lookup search, one port per core, a cycle ahead of bank arbitration
   input wire [PORTS-1:0] lk_valid_i;
   input wire [PORTS-1:0] lk_virt_i;
   input wire [PORTS*VMID_W-1:0] lk_vmid_i;
@@ -49,6 +50,9 @@ module skh_l2tlb_ctxtab #(
   output reg [PORTS*CTXN_W-1:0] lk_num_a_o;
   output reg [PORTS-1:0] lk_hit_g_o;
   output reg [PORTS*CTXN_W-1:0] lk_num_g_o;
+
+  // A search of this cycle that the table's change at this edge reaches
+  output reg [PORTS-1:0] lk_stale_o;
 
   // Fill search and allocation
   input wire fl_valid_i;
@@ -261,6 +265,21 @@ module skh_l2tlb_ctxtab #(
   assign fl_alloc = fl_take && !cmd_global;
   assign fl_ok_o = fl_found || fl_alloc;
   assign fl_num_o = fl_found ? fl_found_num : free_num;
+
+  // Searches that the table's change at this edge reaches: one that found an
+  // entry that a command retires or a fill replaces, or whose key a fill adds.
+  // Every other search still holds in the next cycle.
+  reg fill_adds;
+
+  always @(*) begin
+    for (l = 0; l < PORTS; l = l + 1) begin
+      fill_adds = (fl_virt_i == lk_virt_i[l]) && (fl_vmid_i == lk_vmid_i[l*VMID_W+:VMID_W])
+          && (fl_global_i || (fl_asid_i == lk_asid_i[l*ASID_W+:ASID_W]));
+      lk_stale_o[l] = cmd_global
+          || (cmd_retires && (|((lk_match_a[l] | lk_match_g[l]) & cmd_match)))
+          || (fl_take && (fill_adds || (|((lk_match_a[l] | lk_match_g[l]) & victim))));
+    end
+  end
 
   assign scrub_valid_o = scrub_valid_q;
   assign scrub_num_o = scrub_num_q;

@@ -1,5 +1,6 @@
-// L2 context table: retirement in the apply cycle, and lookups and fills
-// that resolve only to live numbers
+// L2 context table: retirement in the apply cycle, lookups and fills that
+// resolve only to live numbers, and lookups that the table's change leaves
+// alone
 module ctxtab_prop #(
     parameter PORTS = 2,
     parameter NUMS  = 128
@@ -7,6 +8,10 @@ module ctxtab_prop #(
     clk,
     rst_n,
     lk_valid_i,
+    lk_virt_i,
+    lk_vmid_i,
+    lk_asid_i,
+    lk_stale_o,
     lk_hit_a_o,
     lk_num_a_o,
     lk_hit_g_o,
@@ -31,6 +36,10 @@ module ctxtab_prop #(
   input logic clk;
   input logic rst_n;
   input logic [PORTS-1:0] lk_valid_i;
+  input logic [PORTS-1:0] lk_virt_i;
+  input logic [PORTS*VMID_W-1:0] lk_vmid_i;
+  input logic [PORTS*ASID_W-1:0] lk_asid_i;
+  input logic [PORTS-1:0] lk_stale_o;
   input logic [PORTS-1:0] lk_hit_a_o;
   input logic [PORTS*CTXN_W-1:0] lk_num_a_o;
   input logic [PORTS-1:0] lk_hit_g_o;
@@ -79,6 +88,30 @@ module ctxtab_prop #(
 
   always_comb begin
     if (!started) assume (!rst_n);
+  end
+
+  // Last cycle's searches, for the rule that one the change of the table
+  // leaves alone gives the same result again
+  logic running_q = 1'b0;
+  logic [PORTS-1:0] kept_q;
+  logic [PORTS-1:0] virt_q;
+  logic [PORTS*VMID_W-1:0] vmid_q;
+  logic [PORTS*ASID_W-1:0] asid_q;
+  logic [PORTS-1:0] hit_a_q;
+  logic [PORTS*CTXN_W-1:0] num_a_q;
+  logic [PORTS-1:0] hit_g_q;
+  logic [PORTS*CTXN_W-1:0] num_g_q;
+
+  always_ff @(posedge clk) begin
+    running_q <= rst_n;
+    kept_q <= ~lk_stale_o;
+    virt_q <= lk_virt_i;
+    vmid_q <= lk_vmid_i;
+    asid_q <= lk_asid_i;
+    hit_a_q <= lk_hit_a_o;
+    num_a_q <= lk_num_a_o;
+    hit_g_q <= lk_hit_g_o;
+    num_g_q <= lk_num_g_o;
   end
 
   // State invariants: a valid entry holds a live number of its own, a key
@@ -145,6 +178,17 @@ module ctxtab_prop #(
       if (fl_valid_i && fl_ok_o) begin
         p_fill_not_retired : assert (!retired_q[fl_num_o]);
       end
+
+      // A search left alone by the change of the table holds a cycle later
+      for (int l = 0; l < PORTS; l++) begin
+        if (running_q && kept_q[l] && lk_virt_i[l] == virt_q[l] &&
+            lk_vmid_i[l*VMID_W+:VMID_W] == vmid_q[l*VMID_W+:VMID_W] &&
+            lk_asid_i[l*ASID_W+:ASID_W] == asid_q[l*ASID_W+:ASID_W]) begin
+          assert (lk_hit_a_o[l] == hit_a_q[l] && lk_hit_g_o[l] == hit_g_q[l]);
+          if (hit_a_q[l]) assert (lk_num_a_o[l*CTXN_W+:CTXN_W] == num_a_q[l*CTXN_W+:CTXN_W]);
+          if (hit_g_q[l]) assert (lk_num_g_o[l*CTXN_W+:CTXN_W] == num_g_q[l*CTXN_W+:CTXN_W]);
+        end
+      end
       if (fill_q && !global_q && fill_retired == '0) begin
         p_fill_live : assert (live_o[fill_num_q]);
       end
@@ -166,6 +210,10 @@ bind skh_l2tlb_ctxtab ctxtab_prop #(
     .clk(clk),
     .rst_n(rst_n),
     .lk_valid_i(lk_valid_i),
+    .lk_virt_i(lk_virt_i),
+    .lk_vmid_i(lk_vmid_i),
+    .lk_asid_i(lk_asid_i),
+    .lk_stale_o(lk_stale_o),
     .lk_hit_a_o(lk_hit_a_o),
     .lk_num_a_o(lk_num_a_o),
     .lk_hit_g_o(lk_hit_g_o),

@@ -29,6 +29,19 @@ module skh_l2tlb_chk #(
     inv_done_tag_o,
     s0_valid,
     s0_core,
+    s0_virt,
+    s0_vmid,
+    s0_asid,
+    s0_hit_a,
+    s0_num_a,
+    s0_hit_g,
+    s0_num_g,
+    ct_valid,
+    ct_global,
+    ct_virt,
+    ct_vmid,
+    ct_asid,
+    ct_num,
     s4_miss,
     s5_miss,
     s5_core,
@@ -108,6 +121,19 @@ module skh_l2tlb_chk #(
   // Lanes, miss queue and replay
   input logic [LANES-1:0] s0_valid;
   input logic [LANES*CORE_W-1:0] s0_core;
+  input logic [LANES-1:0] s0_virt;
+  input logic [LANES*VMID_W-1:0] s0_vmid;
+  input logic [LANES*ASID_W-1:0] s0_asid;
+  input logic [LANES-1:0] s0_hit_a;
+  input logic [LANES*CTXN_W-1:0] s0_num_a;
+  input logic [LANES-1:0] s0_hit_g;
+  input logic [LANES*CTXN_W-1:0] s0_num_g;
+  input logic [CTXT_ENTRIES-1:0] ct_valid;
+  input logic [CTXT_ENTRIES-1:0] ct_global;
+  input logic [CTXT_ENTRIES-1:0] ct_virt;
+  input logic [VMID_W-1:0] ct_vmid[CTXT_ENTRIES];
+  input logic [ASID_W-1:0] ct_asid[CTXT_ENTRIES];
+  input logic [CTXN_W-1:0] ct_num[CTXT_ENTRIES];
   input logic [LANES-1:0] s4_miss;
   input logic [LANES-1:0] s5_miss;
   input logic [LANES*CORE_W-1:0] s5_core;
@@ -245,6 +271,42 @@ module skh_l2tlb_chk #(
         a_s0_once :
         assert (lanes_of(s0_valid, s0_core, c) <= 1)
         else $error("core %0d entered %0d lanes in one cycle", c, lanes_of(s0_valid, s0_core, c));
+      end
+    end
+  end
+
+  // Context numbers resolved a cycle ahead are those of the table now
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (s0_valid[l]) begin
+          logic hit_a;
+          logic hit_g;
+          logic [CTXN_W-1:0] num_a;
+          logic [CTXN_W-1:0] num_g;
+          hit_a = 1'b0;
+          hit_g = 1'b0;
+          num_a = '0;
+          num_g = '0;
+          for (int e = 0; e < CTXT_ENTRIES; e++) begin
+            if (ct_valid[e] && ct_virt[e] == s0_virt[l] && ct_vmid[e] == s0_vmid[l*VMID_W+:VMID_W]) begin
+              if (ct_global[e]) begin
+                hit_g = 1'b1;
+                num_g = ct_num[e];
+              end else if (ct_asid[e] == s0_asid[l*ASID_W+:ASID_W]) begin
+                hit_a = 1'b1;
+                num_a = ct_num[e];
+              end
+            end
+          end
+          a_s0_context :
+          assert (s0_hit_a[l] == hit_a && s0_hit_g[l] == hit_g &&
+                  (!hit_a || s0_num_a[l*CTXN_W+:CTXN_W] == num_a) &&
+                  (!hit_g || s0_num_g[l*CTXN_W+:CTXN_W] == num_g))
+          else $error("lane %0d resolved context hits %b%b numbers %0d %0d, the table gives %b%b %0d %0d",
+                      l, s0_hit_a[l], s0_hit_g[l], s0_num_a[l*CTXN_W+:CTXN_W],
+                      s0_num_g[l*CTXN_W+:CTXN_W], hit_a, hit_g, num_a, num_g);
+        end
       end
     end
   end
@@ -593,6 +655,19 @@ bind skh_l2tlb skh_l2tlb_chk #(
     .inv_done_tag_o(inv_done_tag_o),
     .s0_valid(s0_valid),
     .s0_core(s0_core),
+    .s0_virt(s0_virt),
+    .s0_vmid(s0_vmid),
+    .s0_asid(s0_asid),
+    .s0_hit_a(s0_hit_a),
+    .s0_num_a(s0_num_a),
+    .s0_hit_g(s0_hit_g),
+    .s0_num_g(s0_num_g),
+    .ct_valid(u_ctxtab.ent_valid_q),
+    .ct_global(u_ctxtab.ent_global_q),
+    .ct_virt(u_ctxtab.ent_virt_q),
+    .ct_vmid(u_ctxtab.ent_vmid_q),
+    .ct_asid(u_ctxtab.ent_asid_q),
+    .ct_num(u_ctxtab.ent_num_q),
     .s4_miss(s4_miss),
     .s5_miss(s5_miss_q),
     .s5_core(s5_core_q),

@@ -211,6 +211,14 @@ module tb_l2tlb;
   longint cycle;
   int errors;
   tb_request presenting[CORES];
+
+  // The L1 shows the context of its lookups while it has no request, and the
+  // L2 resolves its context number from that two cycles ahead. So a request
+  // of a context key that its core has not shown waits two cycles, as after
+  // the lookup that missed, and is then presented.
+  logic [CTX_W-1:0] shown_ctx[CORES];
+  int lead[CORES];
+  bit showing[CORES];
   tb_request outstanding[CORES][MISS_IDS];
   tb_request directed[CORES][$];
   tb_walk walking[MQ_ENTRIES];
@@ -925,6 +933,9 @@ module tb_l2tlb;
   function automatic void clear_bench();
     for (int core = 0; core < CORES; core++) begin
       presenting[core] = null;
+      shown_ctx[core] = '0;
+      lead[core] = 0;
+      showing[core] = 1'b0;
       for (int id = 0; id < MISS_IDS; id++) outstanding[core][id] = null;
       directed[core].delete();
       last_abort[core] = -1;
@@ -1030,6 +1041,7 @@ module tb_l2tlb;
         request.allowed.push_back(expected_walk(request.ctx, request.vpn));
         outstanding[core][request.id] = request;
         presenting[core] = null;
+        showing[core] = 1'b0;
       end
     end
 
@@ -1343,7 +1355,16 @@ module tb_l2tlb;
         end
         presenting[core] = request;
       end
-      if (presenting[core] != null) drive_request(core, presenting[core]);
+      if (presenting[core] != null && !showing[core]) begin
+        if (l2_key(skh_pack_ctx(presenting[core].ctx)) != l2_key(shown_ctx[core])) begin
+          lead[core] = 2;
+        end
+        shown_ctx[core] = skh_pack_ctx(presenting[core].ctx);
+        if (lead[core] == 0) showing[core] = 1'b1;
+        else lead[core]--;
+      end
+      if (showing[core]) drive_request(core, presenting[core]);
+      else l1_req_ctx[core*CTX_W+:CTX_W] <= shown_ctx[core];
     end
 
     // Walker pool: one start a cycle on a waiting entry
@@ -1514,6 +1535,19 @@ module tb_l2tlb;
         return;
       end
     end
+  endtask
+
+  // Context key as the L2 resolves it: V, VMID and ASID
+  function automatic logic [30:0] l2_key(logic [CTX_W-1:0] ctx);
+    logic virt;
+    virt = ctx[CTX_VIRT];
+    return {virt, virt ? ctx[CTX_HGATP_LSB+ATP_VMID_LSB+:VMID_W] : VMID_W'(0),
+            virt ? ctx[CTX_VSATP_LSB+ATP_ASID_LSB+:ASID_W] : ctx[CTX_SATP_LSB+ATP_ASID_LSB+:ASID_W]};
+  endfunction
+
+  // Cores whose lookups run in context k from now, as the L1 shows them
+  task automatic show_context(int core, int k);
+    shown_ctx[core] = skh_pack_ctx(contexts[k]);
   endtask
 
   function automatic tb_request issue(int core, int k, int p, bit tx, int kind, int id = -1);
@@ -2459,6 +2493,9 @@ module tb_l2tlb;
           default: name = "load then store of one core";
         endcase
         if (kind == 3) contexts[k].adue = 1'b1;
+        show_context(0, k);
+        show_context(1, k);
+        settle(2);
         requests.delete();
         page = fresh_page(k, 1'b0);
         first = walks_of(k, page);
@@ -2953,6 +2990,8 @@ module tb_l2tlb;
     p_start = 0;
     parks   = total_parks;
     replays = total_replays;
+    for (int core = 0; core < CORES; core++) show_context(core, 2);
+    settle(2);
     for (int core = 0; core < CORES; core++) begin
       for (int i = 0; i < MISS_IDS; i++) begin
         if (core == 1 && i == MISS_IDS - 1) continue;
