@@ -180,8 +180,8 @@ miss intake, ready from registered occupancy and the registered ``ctx_i`` was
 reviewed before its RTL was written. The top-level tests named below are
 written from the interface specification alone.
 
-Two rules were changed while the RTL was built, and that change has not been
-reviewed. The TR-6 fix first covered every following entry of another core,
+Two rules were changed while the RTL was built and were reviewed later with
+the allocation rules below. The TR-6 fix first covered every following entry of another core,
 which kept a core's walk through a core quota of 0 while plain followers
 waited on it (``top_follow_leader_fault_stale_cancel``), so it now covers
 transactional followers only. A partition at its quota is held back only by
@@ -226,20 +226,63 @@ bench ``walk_alloc_c8``).
    * - TR-6
      - A swap cancelled core A's plain walk of page X that core B's transactional miss was following. B walked on its own and logged A, A's CAS then set A in memory, and B's END aborted with the A/D-conflict reason.
      - medium
-     - A walk is never taken as a victim while it waits on its CAS or leads a transactional following entry of another core. A plain follower waits for a walker when its leader is cancelled, so core quotas still cancel such a leader.
+     - A walk is never taken as a victim while it waits on its CAS or leads a transactional following entry of another core. A plain follower waits for a walker when its leader is cancelled, so core quotas still cancel such a leader. AR-3 replaces this rule.
      - ``top_alloc_swap_keeps_leader`` (the followed walk is the youngest of a core at the partition's maximum when another core's miss forces a swap, and B commits with X's leaf read once and A set by one CAS)
    * - TR-7
      - Two cores at CORE_QUOTA 0 both had misses waiting. Each counted as another waiting core for the other, so neither was eligible, even with every walker free, and their lookups hung.
      - high
-     - When every core with a waiting entry of a partition that waits has CORE_QUOTA 0 and holds no walker, each of them may take a free walker, never by cancellation or swap. Such cores take turns, one walk at a time while the holder still waits. This rule was changed while the RTL was built and has not been reviewed.
+     - When every core with a waiting entry of a partition that waits has CORE_QUOTA 0 and holds no walker, each of them may take a free walker, never by cancellation or swap. Such cores take turns, one walk at a time while the holder still waits. AR-1 widens this rule.
      - ``top_quota_zero_c2`` (two cores at quota 0 with four misses each, every lookup answered within the bound of its round's walks in series); unit bench ``walk_alloc_c8`` and ``walk_alloc_c2_w2``
+
+Allocation rules review
+-----------------------
+
+The allocation rules that were changed while the RTL was built were reviewed
+together: TR-6 as narrowed to transactional followers, a partition at its
+quota held back only by a partition waiting below its own quota, the turns of
+cores at CORE_QUOTA 0 (TR-7), and the L1's registered abort and active flags
+(LT-1). No fault was found in LT-1. The rules that replace the others are in
+the interface specification, sections Walker allocation, Stale walks and
+walkers, and Following entries. The tests named below observe a walk's start
+at the ports, as its core's first ReadOnce on REQ.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - AR-1
+     - Two cores and six walkers, with CORE_QUOTA 0 for core 0 and 2 for core 1. Core 1 had two walks and four misses waiting when core 0 missed. The quota-0 rule applied only while every waiting core was at quota 0, and core 1 was at its quota while core 0 waited, so four walkers sat idle and core 0's lookup hung for as long as core 1 kept misses queued.
+     - high
+     - A core at CORE_QUOTA 0 that holds no walker may take a free walker, never by cancellation or swap, while no other waiting core is below its own CORE_QUOTA. Cores at quota 0 still take turns among themselves, and a lone waiting core at quota 0 behaves as before.
+     - ``top_ar_quota_zero_c2`` (core 0's miss starts within 20 cycles of the answer to the core 1 walk that freed a walker, with core 1 holding all six walkers or waiting at its quota, and takes the first walker freed during a flood of core 1); ``top_ar_quota_zero_c2_w2`` (at two walkers core 1 takes back each walker while it is below its quota with misses waiting, and core 0 starts at the fifth walk end, or once core 1's flood has one miss left); ``top_quota_zero_c2``
+   * - AR-2
+     - The isolation setup, with partitions 1 and 2 at quota and maximum 3 and the host partition at quota 0 and maximum 1. VM A flooded, so at each of its walk ends partition 1 waited below its quota while the host partition could not grow, and the freed walker went back to VM A. An HS-mode miss was walked only when VM B missed nothing for a whole host walk, so the hypervisor stalled for as long as VM A flooded.
+     - high
+     - A partition quota written as 0 is stored as 1, as the maximum is, so the host partition waits below its quota and takes a freed walker in its turn of the round-robin.
+     - ``top_ar_host_quota`` (PART_QUOTA[0] written with quota 0 reads back quota and maximum 1, and twelve HS-mode misses under the flood each start by the second tenant walk end after they wait); ``top_walk_max_host``
+   * - AR-3
+     - Four cores and four walkers in partition 0. Core 1 took every walker and core 2's transactional misses followed each of its walks, so no walk could be a victim, and core 3's miss waited while core 1 held four walkers against a quota of 2. Also, a follower that attached in the pick cycle was not seen, so its leader was cancelled, and a leader flagged for give-up released its walker at a matching command. In both cases the follower walked on its own and logged A, and its END aborted with the A/D-conflict reason.
+     - high
+     - No walk is exempt as a leader. A transactional following entry of another core keeps following its leader when the leader's walk is cancelled or given up, and never walks on its own while the leader waits or walks.
+     - ``top_ar_leader_swap`` (core 3's two misses swap two of core 1's followed walks within 48 cycles, leaving two walkers to each, and core 2 holds none), ``top_ar_follow_pick`` (core 2's miss posted from 4 cycles before to 12 after the swapping miss, 17 rounds), ``top_ar_leader_give_up`` (an ADDR_ASID command gives the followed walk's walker to a core at CORE_QUOTA 0). In each, core 2's transaction commits with no abort and every leaf gets A from exactly one CAS on REQ.
+   * - AR-4
+     - Four cores, six walkers and CORE_QUOTA 2. Partition 1 (cores 0 and 1) at quota 2 and partition 2 (cores 2 and 3) at quota 4, both at maximum 6. Core 0 held two walkers, core 2 held two with two misses waiting, and core 1 missed. Partition 2 waited below its quota, so partition 1 could not grow, core 1 had no swap because core 0 was within its quota, and core 2 was at its core quota while core 1 waited. Two walkers stayed idle, and under a flood of commands for core 0's context core 1 waited for the whole flood.
+     - high
+     - A partition waits below its quota only through waiting misses of cores below their own CORE_QUOTA.
+     - ``top_ar_part_core_quota`` (core 1's miss starts within 24 cycles of its lookup, and the walkers held are then 2, 1 and 2); ``top_ar_part_core_quota_flood`` (the same with ASID commands for core 0's context every 14 cycles)
 
 L1 abort timing change
 ----------------------
 
-This change was made while the RTL was built for timing and has not been
-reviewed. The rule it changes is in the interface specification, section
-Lookups in the abort cycle.
+This change was made while the RTL was built for timing and was reviewed
+later with the allocation rules, which found no fault in it. The rule it
+changes is in the interface specification, section Lookups in the abort
+cycle.
 
 .. list-table::
    :header-rows: 1

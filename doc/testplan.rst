@@ -1067,6 +1067,108 @@ room for a dropped start and the REQ arbiter.
        own space's page.
      - TR-4
 
+Quota 0, partition turns and cancelled leaders
+----------------------------------------------
+
+These tests check the allocation rules that let a core at CORE_QUOTA 0 and a
+partition written with quota 0 get walkers while others flood, and the
+following entries whose leader's walk is cancelled or given up. A walk's start
+is seen at the ports, as its core's first ReadOnce on REQ, and the expected
+bounds come from Walker allocation in the interface specification (Cases with
+bounds). A walker that goes free starts an eligible entry within 5 cycles,
+and the entry's first read reaches REQ about 4 cycles after that. The walk
+that freed the walker ended before its own answer, so a waiting core's first
+read must come within 20 cycles of that answer. A miss that finds a walker
+free must send its first read within 24 cycles of its lookup's acceptance (8
+cycles until its entry waits, 5 to its start and 4 to REQ, with room for the
+REQ register). As in the tests above, the home holds a page's leaf line to
+stop a walk at its leaf read, and the walk-cycle counters give the walkers
+each core holds.
+
+Under a flood, the tests count the answers to the flooding cores' walked
+lookups (those answered more than 20 cycles after acceptance, each a walk end
+and so a walker going free). Only answers from 24 cycles after the waiting
+lookup's acceptance are counted, because its entry waits from cycle 8 at the
+earliest and a walk that ended before that is not one it could take.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - test
+     - what it checks
+     - review case
+   * - ``ar_quota_zero``
+     - Two cores, core 0 at CORE_QUOTA 0 and core 1 at 2, Sv48 pages. Core
+       1 misses on six held pages. With six walkers it holds all six, and core
+       0's miss must get no walker for 200 cycles, since it never cancels.
+       When one of core 1's leaves is let go, core 0's first read must come
+       within 20 cycles of that lookup's answer and before any new walk of
+       core 1, whose next miss waits in the ITLB. Then core 0's first miss
+       takes a walker alone, its second waits, and core 1's six misses must
+       leave it at its quota of 2. When core 0's leaf is let go, its second
+       miss must start within 20 cycles of the answer. Last, core 1 keeps five
+       misses out on fresh pages, and each of ten misses of core 0 must start
+       by the first walk end of core 1 that it can take. With two walkers
+       core 1 holds both, and after each of the first four walk ends core 1,
+       below its quota with misses waiting, must take the walker back within
+       20 cycles while core 0 gets none. Core 0 must start within 20 cycles
+       of the fifth. In the flood core 0 must get no walker for 2,000 cycles,
+       and once the flood stops it must start by the answer that leaves core
+       1 one miss out. At six and at two walkers.
+     - AR-1
+   * - ``ar_host_quota``
+     - VM A (cores 0 to 3) and VM B (cores 4 to 6) are Sv39 guests over
+       Sv48x4 in partitions 1 and 2, each at quota and maximum 3, on six
+       walkers. PART_QUOTA[0] written with quota 0 and maximum 0, then with
+       quota 0 and maximum 1, must read back quota 1 and maximum 1. VM A
+       keeps five misses a core out on fresh pages and sends an ADDR command
+       for one of its pages every 100 cycles, and VM B keeps two a core out.
+       From 3,000 cycles on, core 7 makes twelve HS-mode misses one at a
+       time on Sv48 pages 1 GiB apart. At most one tenant walk end may pass
+       between a host miss's wait and its start, and every tenant core must
+       still flood at the end.
+     - AR-2
+   * - ``ar_leader_swap``
+     - Four cores, four walkers, ADUE set. Core 1 holds every walker on four
+       clean pages with held leaves, and core 2's transaction follows each
+       walk with a transactional fetch or load. Core 3's two misses must
+       start within 48 cycles by swaps, and leave core 1 with 2 walkers, core
+       3 with 2 and core 2 with none, while no follower is answered. After the
+       leaves are let go core 2's END must commit with no abort, and every
+       leaf must end with A set by exactly one CAS on REQ.
+     - AR-3
+   * - ``ar_follow_pick``
+     - Core 1 holds every walker, its youngest a walk of clean page X, and
+       core 3's plain miss swaps X's walk out. Core 2's transactional load
+       of X is posted from 4 cycles before core 3's to 12 cycles after, one
+       round each, so that in some round it starts to follow in the pick
+       cycle of the swap. In every round core 3 must start within 48 cycles,
+       core 2 must not be answered while X's leaf is held, its END must
+       commit with no abort, and X's leaf must get A from exactly one CAS.
+     - AR-3
+   * - ``ar_leader_give_up``
+     - A guest on core 0 holds partition 1's one walker, and core 1 holds
+       the other three in partition 0, its youngest a walk of clean page X in
+       a 1 GiB region of its own that core 2's transaction follows. Core 3 at
+       CORE_QUOTA 0 misses on two held pages and must get no walker for 200
+       cycles. Core 1 is then beyond its quota while core 3 waits, so an
+       ADDR_ASID command for X must free X's walker, and core 3's first read
+       must come within 20 cycles of the command's acknowledge. After five
+       more commands for X the walkers held must be 1, 2, 0 and 1, and core
+       2 must commit as in ``ar_leader_swap``.
+     - AR-3
+   * - ``ar_part_core_quota``
+     - Four cores, six walkers, CORE_QUOTA 2. VM 1 (cores 0 and 1, two
+       ASIDs) in partition 1 at quota 2 and VM 2 (cores 2 and 3) in
+       partition 2 at quota 4, both at maximum 6. Core 0 misses on three held
+       pages and core 2 on four in the same cycle, so each must hold 2 and
+       wait at its quota, held off by the other's waiting miss. Core 1's miss
+       must then start within 24 cycles of its lookup, and the walkers held
+       must be 2, 1 and 2. With ``+ASID_FLOOD``, ASID commands for core 0's
+       context come every 14 cycles from 300 cycles before core 1's miss.
+     - AR-4
+
 A/D updating tests
 ------------------
 
