@@ -8,9 +8,12 @@
 // must follow that answer within this many cycles.
 localparam int AR_AFTER_END = 20;
 
-// Lookup accepted to the first read of a walk on a free walker: 8 cycles
-// until its entry waits, 5 to walk_start_valid and about 4 to REQ
-localparam int AR_START_BOUND = 24;
+// Lookup accepted to a read of COUNT[c][12] that must show a walk started on
+// a free walker: 8 cycles until its entry waits, 5 to walk_start_valid, 1 to
+// walk_busy, and a read returns the events before its setup phase. A nested
+// walk makes walk-cache lookups of both stages before its first read, so the
+// counter is the closer measure here.
+localparam int AR_COUNT_BOUND = 16;
 
 // An answer this long after the lookup's acceptance ends a walk that ended
 // after the waiting entry had started to wait. Entries wait from cycle 8 at
@@ -141,6 +144,26 @@ task automatic ar_flood(int core, skh_ctx_t lookup_ctx, bit [63:0] vas[$], int c
     @(posedge clk);
   end
   ar_flooders--;
+endtask
+
+// Reads COUNT[core][12] until it differs from before, or until a read that
+// began at or after deadline still shows before. Returns the start of the
+// first read that showed a new walk, or 0.
+task automatic ar_walk_counted(int core, bit [31:0] before, longint unsigned deadline,
+                               output longint unsigned seen);
+  seen = 0;
+  forever begin
+    bit [31:0] value;
+    longint unsigned start;
+    while (apb_busy) @(posedge clk);
+    start = cycle;
+    reg_read(count_offset(core, COUNT_WALKS), value, "walks started");
+    if (value != before) begin
+      seen = start;
+      return;
+    end
+    if (start >= deadline) return;
+  end
 endtask
 
 // Answers of the recorded lookups that came at or after from and more than
@@ -824,6 +847,8 @@ task automatic test_ar_part_core_quota();
   int held[MAX_CORES];
   int first;
   bit flood;
+  bit [31:0] walks;
+  longint unsigned counted;
   longint unsigned read1;
   skh_lookup item;
   string what;
@@ -866,16 +891,19 @@ task automatic test_ar_part_core_quota();
     wait_cycles(300);
   end
 
-  // Core 1's miss
+  // Core 1's miss, its start seen on the walks-started counter
+  reg_read(count_offset(1, COUNT_WALKS), walks, "walks started");
   first = follow_log.size();
   item = ar_post(1, LANE_DTLB0, guests[0].ctx(spaces[1]), vas[1][0] + 64'h80, what);
   ar_wait_accept(item, what);
+  ar_walk_counted(1, walks, item.accept_cycle + longint'(AR_COUNT_BOUND), counted);
   ar_wait_first_read(first, 1, 2000, read1);
-  $display("%s: core 1's first read %0d cycles after its lookup was accepted (bound %0d)", what,
-           read1 == 0 ? -1 : read1 - item.accept_cycle, AR_START_BOUND);
-  if (read1 == 0 || read1 > item.accept_cycle + longint'(AR_START_BOUND)) begin
-    fail($sformatf("%s: core 1's miss did not start on a free walker within %0d cycles of its lookup",
-                   what, AR_START_BOUND));
+  $display("%s: core 1's walk counted by a read begun %0d cycles after its lookup was accepted (bound %0d), first read on REQ after %0d",
+           what, counted == 0 ? -1 : counted - item.accept_cycle, AR_COUNT_BOUND,
+           read1 == 0 ? -1 : read1 - item.accept_cycle);
+  if (counted == 0) begin
+    fail($sformatf("%s: COUNT[1][12] read %0d cycles after core 1's lookup shows no walk started",
+                   what, AR_COUNT_BOUND));
   end
   alloc_settle(what);
   alloc_held({what, ", after core 1's miss"}, held);
