@@ -146,10 +146,10 @@ task automatic ar_flood(int core, skh_ctx_t lookup_ctx, bit [63:0] vas[$], int c
   ar_flooders--;
 endtask
 
-// Reads COUNT[core][12] until it differs from before, or until a read that
-// began at or after deadline still shows before. Returns the start of the
+// Reads COUNT[core][12] until it differs from last, or until a read that
+// began at or after deadline still shows last. Returns the start of the
 // first read that showed a new walk, or 0.
-task automatic ar_walk_counted(int core, bit [31:0] before, longint unsigned deadline,
+task automatic ar_walk_counted(int core, bit [31:0] last, longint unsigned deadline,
                                output longint unsigned seen);
   seen = 0;
   forever begin
@@ -158,7 +158,7 @@ task automatic ar_walk_counted(int core, bit [31:0] before, longint unsigned dea
     while (apb_busy) @(posedge clk);
     start = cycle;
     reg_read(count_offset(core, COUNT_WALKS), value, "walks started");
-    if (value != before) begin
+    if (value != last) begin
       seen = start;
       return;
     end
