@@ -244,7 +244,8 @@ cores at CORE_QUOTA 0 (TR-7), and the L1's registered abort and active flags
 (LT-1). No fault was found in LT-1. The rules that replace the others are in
 the interface specification, sections Walker allocation, Stale walks and
 walkers, and Following entries. The tests named below observe a walk's start
-at the ports, as its core's first ReadOnce on REQ.
+at the ports, as its core's first ReadOnce on REQ or on its walks-started
+counter.
 
 .. list-table::
    :header-rows: 1
@@ -274,7 +275,7 @@ at the ports, as its core's first ReadOnce on REQ.
      - Four cores, six walkers and CORE_QUOTA 2. Partition 1 (cores 0 and 1) at quota 2 and partition 2 (cores 2 and 3) at quota 4, both at maximum 6. Core 0 held two walkers, core 2 held two with two misses waiting, and core 1 missed. Partition 2 waited below its quota, so partition 1 could not grow, core 1 had no swap because core 0 was within its quota, and core 2 was at its core quota while core 1 waited. Two walkers stayed idle, and under a flood of commands for core 0's context core 1 waited for the whole flood.
      - high
      - A partition waits below its quota only through waiting misses of cores below their own CORE_QUOTA.
-     - ``top_ar_part_core_quota`` (core 1's miss starts within 24 cycles of its lookup, and the walkers held are then 2, 1 and 2); ``top_ar_part_core_quota_flood`` (the same with ASID commands for core 0's context every 14 cycles)
+     - ``top_ar_part_core_quota`` (core 1's walk is on its walks-started counter 16 cycles after its lookup, and the walkers held are then 2, 1 and 2); ``top_ar_part_core_quota_flood`` (the same with ASID commands for core 0's context every 14 cycles)
 
 L1 abort timing change
 ----------------------

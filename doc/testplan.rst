@@ -1078,12 +1078,15 @@ bounds come from Walker allocation in the interface specification (Cases with
 bounds). A walker that goes free starts an eligible entry within 5 cycles,
 and the entry's first read reaches REQ about 4 cycles after that. The walk
 that freed the walker ended before its own answer, so a waiting core's first
-read must come within 20 cycles of that answer. A miss that finds a walker
-free must send its first read within 24 cycles of its lookup's acceptance (8
-cycles until its entry waits, 5 to its start and 4 to REQ, with room for the
-REQ register). As in the tests above, the home holds a page's leaf line to
-stop a walk at its leaf read, and the walk-cycle counters give the walkers
-each core holds.
+read must come within 20 cycles of that answer. A nested walk makes
+walk-cache lookups of both stages before its first read, so a guest's miss
+that finds a walker free is seen on its core's walks-started counter
+(COUNT[c][12]) instead. Its entry waits from cycle 8 after the lookup's
+acceptance, starts within 5 cycles and shows ``walk_busy`` a cycle later, and
+a read returns the events before its setup phase, so a read begun 16 cycles
+after the acceptance must count the walk. As in the tests above, the home
+holds a page's leaf line to stop a walk at its leaf read, and the walk-cycle
+counters give the walkers each core holds.
 
 Under a flood, the tests count the answers to the flooding cores' walked
 lookups (those answered more than 20 cycles after acceptance, each a walk end
@@ -1164,8 +1167,8 @@ earliest and a walk that ended before that is not one it could take.
        partition 2 at quota 4, both at maximum 6. Core 0 misses on three held
        pages and core 2 on four in the same cycle, so each must hold 2 and
        wait at its quota, held off by the other's waiting miss. Core 1's miss
-       must then start within 24 cycles of its lookup, and the walkers held
-       must be 2, 1 and 2. With ``+ASID_FLOOD``, ASID commands for core 0's
+       must then be counted by a read of COUNT[1][12] begun 16 cycles after
+       its lookup, and the walkers held must be 2, 1 and 2. With ``+ASID_FLOOD``, ASID commands for core 0's
        context come every 14 cycles from 300 cycles before core 1's miss.
      - AR-4
 
