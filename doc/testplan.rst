@@ -1076,7 +1076,9 @@ following entries whose leader's walk is cancelled or given up. A walk's start
 is seen at the ports, as its core's first ReadOnce on REQ, and the expected
 bounds come from Walker allocation in the interface specification (Cases with
 bounds). A walker that goes free starts an eligible entry within 5 cycles,
-and the entry's first read reaches REQ about 4 cycles after that. The walk
+and a single-stage walk's first read reaches REQ some 7 cycles after that (a
+walk-cache lookup answered 3 cycles after its take, and 2 cycles to the
+memory port). The walk
 that freed the walker ended before its own answer, so a waiting core's first
 read must come within 20 cycles of that answer. A nested walk makes
 walk-cache lookups of both stages before its first read, so a guest's miss

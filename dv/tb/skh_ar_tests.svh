@@ -2,10 +2,11 @@
 
 // A start is seen at the ports as the core's first ReadOnce on REQ. From a
 // walker going free the allocator starts an eligible entry within 5 cycles,
-// and its first read reaches REQ about 4 cycles after walk_start_valid (the
-// walk-cache grant and two cycles to the memory port). The walk that frees
-// the walker has ended before its own answer, so a waiting core's first read
-// must follow that answer within this many cycles.
+// and a single-stage walk's first read reaches REQ some 7 cycles after
+// walk_start_valid (a walk-cache lookup answered 3 cycles after its take, and
+// two cycles to the memory port). The walk that frees the walker has ended
+// before its own answer, so a waiting core's first read must follow that
+// answer within this many cycles.
 localparam int AR_AFTER_END = 20;
 
 // Lookup accepted to a read of COUNT[c][12] that must show a walk started on
