@@ -270,7 +270,7 @@ counter.
      - Four cores and four walkers in partition 0. Core 1 took every walker and core 2's transactional misses followed each of its walks, so no walk could be a victim, and core 3's miss waited while core 1 held four walkers against a quota of 2. Also, a follower that attached in the pick cycle was not seen, so its leader was cancelled, and a leader flagged for give-up released its walker at a matching command. In both cases the follower walked on its own and logged A, and its END aborted with the A/D-conflict reason.
      - high
      - No walk is exempt as a leader. A transactional following entry of another core keeps following its leader when the leader's walk is cancelled or given up, and never walks on its own while the leader waits or walks.
-     - ``top_ar_leader_swap`` (core 3's two misses swap two of core 1's followed walks within 48 cycles, leaving two walkers to each, and core 2 holds none), ``top_ar_follow_pick`` (core 2's miss posted from 4 cycles before to 12 after the swapping miss, 17 rounds), ``top_ar_leader_give_up`` (an ADDR_ASID command gives the followed walk's walker to a core at CORE_QUOTA 0). In each, core 2's transaction commits with no abort and every leaf gets A from exactly one CAS on REQ.
+     - ``top_ar_leader_swap`` (core 3's two misses swap two of core 1's followed walks within 48 cycles, leaving two walkers to each, and core 2 holds none), ``top_ar_follow_pick`` (core 2's miss posted from 4 cycles before to 12 after the swapping miss, 17 rounds), ``top_ar_leader_give_up`` (an ADDR_ASID command gives the followed walk's walker up to a core below its quota that could take no other walk). In each, core 2's transaction commits with no abort and every leaf gets A from exactly one CAS on REQ.
    * - AR-4
      - Four cores, six walkers and CORE_QUOTA 2. Partition 1 (cores 0 and 1) at quota 2 and partition 2 (cores 2 and 3) at quota 4, both at maximum 6. Core 0 held two walkers, core 2 held two with two misses waiting, and core 1 missed. Partition 2 waited below its quota, so partition 1 could not grow, core 1 had no swap because core 0 was within its quota, and core 2 was at its core quota while core 1 waited. Two walkers stayed idle, and under a flood of commands for core 0's context core 1 waited for the whole flood.
      - high

@@ -1153,15 +1153,18 @@ earliest and a walk that ended before that is not one it could take.
        commit with no abort, and X's leaf must get A from exactly one CAS.
      - AR-3
    * - ``ar_leader_give_up``
-     - A guest on core 0 holds partition 1's one walker, and core 1 holds
-       the other three in partition 0, its youngest a walk of clean page X in
-       a 1 GiB region of its own that core 2's transaction follows. Core 3 at
-       CORE_QUOTA 0 misses on two held pages and must get no walker for 200
-       cycles. Core 1 is then beyond its quota while core 3 waits, so an
-       ADDR_ASID command for X must free X's walker, and core 3's first read
-       must come within 20 cycles of the command's acknowledge. After five
-       more commands for X the walkers held must be 1, 2, 0 and 1, and core
-       2 must commit as in ``ar_leader_swap``.
+     - Core 1 holds the four walkers of partition 0 at its maximum, three
+       of them waiting on CASes that the home holds and the youngest a walk
+       of clean page X, in a 1 GiB region of its own, that waits on its held
+       leaf read while core 2's transaction follows it. An ADDR_ASID command
+       for X makes that walk stale while no core waits. Core 3's miss then
+       finds no walk it may take and must get no walker for 200 cycles. Core
+       1 holds more than its quota while core 3, below its own, waits in the
+       partition, so the next command for X must give X's walker up, and
+       core 3's first read must come within 20 cycles of that command's
+       acknowledge. After four more commands for X the walkers held must be
+       3 by core 1, 0 by core 2 and 1 by core 3, and core 2 must commit as in
+       ``ar_leader_swap``.
      - AR-3
    * - ``ar_part_core_quota``
      - Four cores, six walkers, CORE_QUOTA 2. VM 1 (cores 0 and 1, two

@@ -715,17 +715,15 @@ task automatic test_ar_follow_pick();
   min_checks = rounds * 6;
 endtask
 
-// Core 0's guest walk holds partition 1's walker, and core 1 holds the other
-// three in partition 0, its youngest a walk of clean page X in a 1 GiB region
-// of its own, which core 2's transactional miss follows. Core 3 at
-// CORE_QUOTA 0 then misses on two held pages and must wait, because it never
-// cancels or swaps. Core 1 is beyond its quota while core 3 waits, so an
-// ADDR_ASID command for X makes X's walk give its walker up, and core 3 must
-// start on it. More commands for X follow while X waits again. Core 2 keeps
-// following and commits.
+// Core 1 holds the four walkers of partition 0 at its maximum. Its three
+// older walks wait on CASes that the home holds, and its youngest, of clean
+// page X, waits on its held leaf read while core 2's transactional miss
+// follows it. An ADDR_ASID command makes X's walk stale, and core 3's miss
+// then finds no walk it may take by a swap, a stale walk or one waiting on
+// its CAS being no victim. Core 1 holds more than its quota while core 3,
+// below its own, waits in the partition, so the next command for X must make
+// X's walk give its walker up to core 3. Core 2 keeps following and commits.
 task automatic test_ar_leader_give_up();
-  skh_guest guest;
-  skh_space guest_space;
   skh_space space;
   skh_ctx_t c;
   bit [63:0] vas[$];
@@ -746,49 +744,50 @@ task automatic test_ar_leader_give_up();
   ample_credits();
   alloc_monitor();
   line = tx_area(2);
-  guest = new_guest(ATP_SV39, 14'h0c4);
-  guest_space = new_space(ATP_SV39);
-  program_partition(0, guest.vmid, 1);
   space = new_space(ATP_SV39);
   c = adtx_ctx(space);
-  ar_core_quota(3, 0, "core 3 quota 0");
   first = follow_log.size();
 
-  // Partition 1's walk
-  vas = alloc_held_pages(guest_space, 64'h0000_0000_5000_0000, 1);
-  guest.identity(DATA_BASE, next_data_pa - DATA_BASE);
-  void'(ar_post(0, LANE_DTLB0, guest.ctx(guest_space), vas[0] + 64'h80, what));
+  // Core 1's three older walks, each held at its CAS
+  home.hold_cas = 1'b1;
+  for (int i = 0; i < 3; i++) begin
+    bit [63:0] va;
+    va = 64'h0000_0000_4000_0000 + 64'(i) * 64'h8000;
+    space.map(va, data_ppn(12), 12, PF_RWX_CLEAN);
+    leaves.push_back(space.leaf_addr(va));
+    adtx_watch(leaves[$]);
+    void'(ar_post(1, i == 0 ? LANE_ITLB : i == 1 ? LANE_DTLB0 : LANE_DTLB1, c, va + 64'h80, what));
+  end
   alloc_settle(what);
 
-  // Core 1's three, X last
-  vas = alloc_held_pages(space, 64'h0000_0000_4000_0000, 2);
-  void'(ar_post(1, LANE_ITLB, c, vas[0] + 64'h80, what));
-  void'(ar_post(1, LANE_DTLB0, c, vas[1] + 64'h80, what));
-  alloc_settle(what);
+  // X in a 1 GiB region of its own, youngest
   x = 64'h0000_0000_8010_0000;
   void'(ar_clean_pages(space, x, 1, leaves));
-  void'(ar_post(1, LANE_DTLB1, c, x + 64'h10, what));
-  follow_wait_held(leaves[0], what);
+  void'(ar_post(1, LANE_DTLB0, c, x + 64'h10, what));
+  follow_wait_held(leaves[3], what);
   alloc_settle(what);
-  alloc_held({what, ", before core 3"}, held);
-  alloc_expect(what, "core 0", held[0], 1);
-  alloc_expect(what, "core 1", held[1], 3);
+  alloc_held({what, ", core 1 alone"}, held);
+  alloc_expect(what, "core 1", held[1], 4);
 
   events = tx_cores[2].abort_events;
   tx_cores[2].begin_tx();
-  tx_model.ad_lookup(2, leaves[0], cycle, 1'b0);
+  tx_model.ad_lookup(2, leaves[3], cycle, 1'b0);
   follower = ar_post(2, LANE_DTLB0, c, x + 64'h20, what, 1'b1);
   ar_wait_accept(follower, what);
   wait_cycles(40);
 
-  // Core 3 waits, no walker being free
-  vas = alloc_held_pages(space, 64'h0000_0000_c000_0000, 2);
+  // X goes stale while no core waits, and keeps its walker
+  command = sd_cover(0, SDT_ADDR_ASID, c, x, null, what);
+  sd_wait(command);
+  wait_cycles(20);
+
+  // Core 3 waits, with no walk it may take
+  vas = alloc_held_pages(space, 64'h0000_0000_c000_0000, 1);
   first3 = follow_log.size();
   newcomer = ar_post(3, LANE_DTLB0, c, vas[0] + 64'h40, what);
-  void'(ar_post(3, LANE_DTLB1, c, vas[1] + 64'h40, what));
   ar_wait_accept(newcomer, what);
   wait_cycles(200);
-  if (ar_first_read(first3, 3) != 0) fail($sformatf("%s: core 3 at quota 0 took a walker while none was free", what));
+  if (ar_first_read(first3, 3) != 0) fail($sformatf("%s: core 3 took a stale walk or one waiting on its CAS", what));
 
   // The command that makes X's walk give its walker up
   command = sd_cover(0, SDT_ADDR_ASID, c, x, null, what);
@@ -797,27 +796,27 @@ task automatic test_ar_leader_give_up();
   $display("%s: command acknowledged in cycle %0d, core 3's first read in cycle %0d", what,
            command.ack_cycle, read3);
   if (read3 == 0 || read3 > command.ack_cycle + longint'(AR_AFTER_END)) begin
-    fail($sformatf("%s: core 3 did not start within %0d cycles of the command that made X's walk stale",
+    fail($sformatf("%s: core 3 did not start within %0d cycles of the command for X's stale walk",
                    what, AR_AFTER_END));
   end
-  for (int n = 0; n < 5; n++) begin
+  for (int n = 0; n < 4; n++) begin
     wait_cycles(60);
     command = sd_cover(0, SDT_ADDR_ASID, c, x, null, what);
     sd_wait(command);
   end
   alloc_settle(what);
   alloc_held({what, ", after the commands"}, held);
-  alloc_expect(what, "core 0", held[0], 1);
-  alloc_expect(what, "core 1", held[1], int'(DEF_CORE_QUOTA));
+  alloc_expect(what, "core 1", held[1], 3);
   alloc_expect(what, "core 2", held[2], 0);
   alloc_expect(what, "core 3", held[3], 1);
   if (follower.answered) fail($sformatf("%s: core 2 answered while X's leaf read was held", what));
 
+  home.hold_cas = 1'b0;
   alloc_release_all();
   sd_wait_lookup(follower, 5000);
   ar_follower_commits(2, events, line, leaves, first, what);
   drain_and_compare();
-  min_checks = 1 + 3 + 1 + 2;
+  min_checks = 4 + 1 + 1;
 endtask
 
 // Four cores, six walkers. VM 1 (cores 0 and 1) in partition 1 at quota 2,
