@@ -1072,29 +1072,31 @@ Quota 0, partition turns and cancelled leaders
 
 These tests check the allocation rules that let a core at CORE_QUOTA 0 and a
 partition written with quota 0 get walkers while others flood, and the
-following entries whose leader's walk is cancelled or given up. A walk's start
-is seen at the ports, as its core's first ReadOnce on REQ, and the expected
+following entries whose leader's walk is cancelled or given up. The expected
 bounds come from Walker allocation in the interface specification (Cases with
-bounds). A walker that goes free starts an eligible entry within 5 cycles,
-and a single-stage walk's first read reaches REQ some 7 cycles after that (a
+bounds), and a walk's start is seen at the ports as its core's first ReadOnce
+on REQ. A walker that goes free starts an eligible entry within 5 cycles, and
+a single-stage walk's first read reaches REQ some 7 cycles after that (a
 walk-cache lookup answered 3 cycles after its take, and 2 cycles to the
-memory port). The walk
-that freed the walker ended before its own answer, so a waiting core's first
-read must come within 20 cycles of that answer. A nested walk makes
-walk-cache lookups of both stages before its first read, so a guest's miss
-that finds a walker free is seen on its core's walks-started counter
-(COUNT[c][12]) instead. Its entry waits from cycle 8 after the lookup's
-acceptance, starts within 5 cycles and shows ``walk_busy`` a cycle later, and
-a read returns the events before its setup phase, so a read begun 16 cycles
-after the acceptance must count the walk. As in the tests above, the home
-holds a page's leaf line to stop a walk at its leaf read, and the walk-cycle
-counters give the walkers each core holds.
+memory port). The walk that freed the walker ended before its own answer, so
+a waiting core's first read must come within 20 cycles of that answer.
 
-Under a flood, the tests count the answers to the flooding cores' walked
-lookups (those answered more than 20 cycles after acceptance, each a walk end
-and so a walker going free). Only answers from 24 cycles after the waiting
-lookup's acceptance are counted, because its entry waits from cycle 8 at the
-earliest and a walk that ended before that is not one it could take.
+A nested walk makes walk-cache lookups of both stages before its first read,
+so a guest's miss that finds a walker free is seen on its core's walks-started
+counter (COUNT[c][12]) instead. Its entry waits from cycle 8 after the
+lookup's acceptance, starts within 5 cycles and shows ``walk_busy`` a cycle
+later, and a read returns the events before its setup phase. A read begun 16
+cycles after the acceptance must therefore count the walk. As in the tests
+above, the home holds a page's leaf line to stop a walk at its leaf read, and
+the walk-cycle counters give the walkers each core holds.
+
+Under a flood, each answer to a flooding core's walked lookup (one answered
+more than 20 cycles after its acceptance) stands for a walk end and so for a
+walker going free. A waiting miss may let such answers pass only as the rules
+allow (none for a core at quota 0, one for the host partition) before its
+first read, counting those from 24 cycles after its own acceptance, because
+its entry waits from cycle 8 at the earliest and a walk that ended before
+that is not one it could take.
 
 .. list-table::
    :header-rows: 1
