@@ -260,7 +260,7 @@ counter.
      - Two cores and six walkers, with CORE_QUOTA 0 for core 0 and 2 for core 1. Core 1 had two walks and four misses waiting when core 0 missed. The quota-0 rule applied only while every waiting core was at quota 0, and core 1 was at its quota while core 0 waited, so four walkers sat idle and core 0's lookup hung for as long as core 1 kept misses queued.
      - high
      - A core at CORE_QUOTA 0 that holds no walker may take a free walker, never by cancellation or swap, while no other waiting core is below its own CORE_QUOTA. Cores at quota 0 still take turns among themselves, and a lone waiting core at quota 0 behaves as before.
-     - ``top_ar_quota_zero_c2`` (core 0's miss starts within 20 cycles of the answer to the core 1 walk that freed a walker, with core 1 holding all six walkers or waiting at its quota, and takes the first walker freed during a flood of core 1); ``top_ar_quota_zero_c2_w2`` (at two walkers core 1 takes back each walker while it is below its quota with misses waiting, and core 0 starts at the fifth walk end, or once core 1's flood has one miss left); ``top_quota_zero_c2``
+     - ``top_ar_quota_zero_c2`` (core 0's miss starts within 20 cycles of the answer to the walk that freed a walker, whether core 1 holds all six walkers or waits at its quota beside core 0's first walk, and takes the first walker freed during a flood of core 1); ``top_ar_quota_zero_c2_w2`` (at two walkers core 1 takes back each walker while it is below its quota with misses waiting, and core 0 starts at the fifth walk end, or once core 1's flood has one miss left); ``top_quota_zero_c2``
    * - AR-2
      - The isolation setup, with partitions 1 and 2 at quota and maximum 3 and the host partition at quota 0 and maximum 1. VM A flooded, so at each of its walk ends partition 1 waited below its quota while the host partition could not grow, and the freed walker went back to VM A. An HS-mode miss was walked only when VM B missed nothing for a whole host walk, so the hypervisor stalled for as long as VM A flooded.
      - high
