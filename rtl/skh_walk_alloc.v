@@ -269,7 +269,9 @@ module skh_walk_alloc (
 
   // Walks that may be taken
   // A walk is never taken while it waits on its compare-and-set or while it
-  // is stale, since the pick cycle would drop it anyway.
+  // is stale, since the pick cycle would drop it anyway. A stale walk that a
+  // core below its quota could swap with in a full partition is flagged as
+  // over too, or a flood of commands would keep that core waiting.
   reg [  PARTS-1:0] part_beyond;
   reg [  CORES-1:0] charge_core_hot  [0:WALKERS-1];
   reg [WALKERS-1:0] free;
@@ -296,7 +298,9 @@ module skh_walk_alloc (
         charge_core_hot[w][c] = (charge_core_q[w] == c[CORE_W-1:0]);
       end
       movable[w] = charged_q[w] && wk_cancel_ok_i[w] && !wk_stale_i[w] && !pend[w];
-      over[w] = charged_q[w] && ((|(charge_core_hot[w] & core_over)) || part_over[charge_part_q[w]]);
+      over[w] = charged_q[w] && ((|(charge_core_hot[w] & core_over)) || part_over[charge_part_q[w]] ||
+          ((|(charge_core_hot[w] & core_beyond)) &&
+          (|(wait_pair[charge_part_q[w]*CORES+:CORES] & core_under))));
       beyond[w] = movable[w] && (|(charge_core_hot[w] & core_beyond));
       part_held_beyond[w] = movable[w] && part_beyond[charge_part_q[w]];
     end

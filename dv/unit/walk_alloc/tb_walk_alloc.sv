@@ -196,6 +196,7 @@ module tb_walk_alloc;
   typedef struct {
     bit allowed[MQ_ENTRIES][WALKERS];
     bit may_start[MQ_ENTRIES];
+    bit held[WALKERS];
     bit over[WALKERS];
     bit any_free;
     bit grows[MQ_ENTRIES];
@@ -255,6 +256,7 @@ module tb_walk_alloc;
     for (int w = 0; w < WALKERS; w++) begin
       bit other_core = 1'b0;
       bit other_part = 1'b0;
+      bit swap_claim;
       if (!charged[w]) j.any_free = 1'b1;
       j.age[w] = charge_age[w];
       j.movable[w] = charged[w] && cancel_ok_of(w) && marked_left[w] == 0 && !started_last[w];
@@ -264,9 +266,20 @@ module tb_walk_alloc;
           other_core = 1'b1;
       end
       for (int p = 0; p < PARTS; p++) if (p != charge_part[w] && part_waits[p]) other_part = 1'b1;
-      j.over[w] = charged[w] &&
+      j.held[w] = charged[w] &&
           ((count_core(charge_core[w]) > core_quota_seen[charge_core[w]] && other_core) ||
            (count_part(charge_part[w]) > part_quota_seen[charge_part[w]] && other_part));
+
+      // A core below its quota that could swap with the walk, were it not
+      // stale, has a claim on it even when the partition is full
+      swap_claim = 1'b0;
+      for (int e = 0; e < MQ_ENTRIES; e++) begin
+        if (entry_waiting(e) && shown_part[e] == charge_part[w] &&
+            count_core(shown_core[e]) < core_quota_seen[shown_core[e]])
+          swap_claim = 1'b1;
+      end
+      j.over[w] = j.held[w] ||
+          (charged[w] && count_core(charge_core[w]) > core_quota_seen[charge_core[w]] && swap_claim);
     end
     for (int e = 0; e < MQ_ENTRIES; e++) begin
       int c = shown_core[e];
@@ -287,7 +300,7 @@ module tb_walk_alloc;
         if (j.zero_turn[e]) begin
           j.allowed[e][w] = !charged[w];
         end else if (j.grows[e]) begin
-          j.allowed[e][w] = !charged[w] || (!j.any_free && j.over[w] && j.movable[w]);
+          j.allowed[e][w] = !charged[w] || (!j.any_free && j.held[w] && j.movable[w]);
         end else begin
           j.allowed[e][w] = j.movable[w] && charge_part[w] == p && charge_core[w] != c &&
               count_core(charge_core[w]) > core_quota_seen[charge_core[w]];
@@ -1248,6 +1261,41 @@ module tb_walk_alloc;
     drain();
   endtask
 
+  // A stale walk beyond its core quota in a full partition gives its walker
+  // up to a core below its quota. Partition 0 has maximum 1, core 1 (quota 0)
+  // walks, and core 0 (quota 1) misses while commands keep core 1's walk
+  // stale, so no swap can take it.
+  task automatic test_stale_full_partition();
+    int walker;
+    int waited;
+    defaults();
+    core_quota_set[0] = 1;
+    core_quota_set[1] = 0;
+    set_part(0, 1, 1);
+    hold_walks = 1'b1;
+    settle(2);
+    add_misses(0, 1, 1);
+    settle(8);
+    if (held_core(1) != 1) fail_case("stale in a full partition: core 1 did not start");
+    walker = youngest_of(1);
+    marked_left[walker] = 3;
+    step();
+    add_misses(0, 0, 1);
+    waited = 0;
+    while (held_core(0) == 0 && waited < 40) begin
+      if (charged[walker] && charge_core[walker] == 1 && phase[walker] == WK_RUN) begin
+        if (wk_over[walker]) stale_now[walker] = 1'b1;
+        else marked_left[walker] = 3;
+      end
+      step();
+      waited++;
+    end
+    if (held_core(0) == 0) fail_case("stale in a full partition: core 0 waited for the whole flood");
+    else if (waited > 12)
+      fail_case($sformatf("stale in a full partition: core 0 started after %0d cycles", waited));
+    drain();
+  endtask
+
   // Free walkers are taken even while swaps of other partitions keep failing.
   // Core 1 holds partition 1's two walkers beyond its quota, and they go
   // stale in turn, so core 2's swap is judged on one and dropped at the pick
@@ -1404,6 +1452,7 @@ module tb_walk_alloc;
     test_part_below_cores();
     test_progress();
     test_no_cancel_at_quota();
+    test_stale_full_partition();
     $display("directed tests: %0d starts, cycle %0d", starts, cycle);
     test_random(40000);
 
