@@ -299,7 +299,8 @@ module skh_walk_alloc (
       end
       movable[w] = charged_q[w] && wk_cancel_ok_i[w] && !wk_stale_i[w] && !pend[w];
       over[w] = charged_q[w] && ((|(charge_core_hot[w] & core_over)) || part_over[charge_part_q[w]] ||
-          ((|(charge_core_hot[w] & core_beyond)) && (|(wait_pair[charge_part_q[w]*CORES+:CORES] & core_under))));
+          ((|(charge_core_hot[w] & core_beyond)) &&
+          (|(wait_pair[charge_part_q[w]*CORES+:CORES] & core_under))));
       beyond[w] = movable[w] && (|(charge_core_hot[w] & core_beyond));
       part_held_beyond[w] = movable[w] && part_beyond[charge_part_q[w]];
     end
