@@ -1645,7 +1645,11 @@ when it is empty or the L2 takes its request, from the DTLB and the ITLB in
 turn. Each TLB offers its oldest miss buffer whose request has not yet been
 loaded, or else the lookup that takes a miss buffer in that cycle, so a miss
 found in cycle 1 of its lookup is shown to the L2 in cycle 2. A request stays
-on the port until the L2 takes it. A transactional miss that is killed in the
+on the port until the L2 takes it. The turn is decided from registers, before
+the lookups of the cycle have resolved: a TLB with a buffer not yet loaded
+goes first, then a TLB whose lookup in its second cycle may miss. So when
+both TLBs have such a lookup, a miss can wait a cycle behind a lookup of the
+other TLB that hits. A transactional miss that is killed in the
 cycle it would be loaded (see Lookups in the abort cycle) is not kept in the
 register, so the L2 never sees it.
 

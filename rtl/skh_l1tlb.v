@@ -159,10 +159,16 @@ module skh_l1tlb #(
 
   // Request register
   wire [              1:0] l2_want;
+  wire [              1:0] l2_sure;
+  wire [              1:0] l2_pool;
+  wire [              1:0] l2_valid;
   wire [              1:0] l2_gnt;
   wire [              1:0] l2_take;
   wire [              1:0] l2_kill;
   wire                     req_free;
+  reg                      l2_i_first_q;
+  reg                      req_fresh_q;
+  reg                      req_itlb_q;
   reg                      req_valid_q;
   reg  [        VPN_W-1:0] req_vpn_q;
   reg  [    MISS_ID_W-1:0] req_id_q;
@@ -244,7 +250,9 @@ module skh_l1tlb #(
       .tx_abort_i(tx_abort_i),
       .inv_valid_i(inv_app_valid_q),
       .inv_cmd_i(inv_app_cmd_q),
-      .l2_valid_o(l2_want[DTLB]),
+      .l2_want_o(l2_want[DTLB]),
+      .l2_sure_o(l2_sure[DTLB]),
+      .l2_valid_o(l2_valid[DTLB]),
       .l2_kill_o(l2_kill[DTLB]),
       .l2_take_i(l2_take[DTLB]),
       .l2_vpn_o(d_vpn),
@@ -296,7 +304,9 @@ module skh_l1tlb #(
       .tx_abort_i(tx_abort_i),
       .inv_valid_i(inv_app_valid_q),
       .inv_cmd_i(inv_app_cmd_q),
-      .l2_valid_o(l2_want[ITLB]),
+      .l2_want_o(l2_want[ITLB]),
+      .l2_sure_o(l2_sure[ITLB]),
+      .l2_valid_o(l2_valid[ITLB]),
       .l2_kill_o(l2_kill[ITLB]),
       .l2_take_i(l2_take[ITLB]),
       .l2_vpn_o(i_vpn),
@@ -323,15 +333,31 @@ module skh_l1tlb #(
   // The L2 resolves its context number from that a cycle ahead of the miss.
   assign req_free = !req_valid_q || l2_req_ready_i;
 
-  skh_rr_arb #(
-      .N(2)
-  ) u_l2_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req_i(l2_want),
-      .advance_i(req_free),
-      .gnt_o(l2_gnt)
-  );
+  // Turns between the TLBs, taken from registers, so that the choice does not
+  // wait for stage 1 to resolve its hits. A TLB with a buffer not yet sent
+  // goes ahead of one whose stage 1 lookup may miss. A request that the L2
+  // takes in its first cycle on the port hands the next tie to the other TLB.
+  assign l2_pool = (|l2_sure) ? l2_sure : l2_want;
+  assign l2_gnt[ITLB] = l2_pool[ITLB] && (!l2_pool[DTLB] || l2_i_first_q);
+  assign l2_gnt[DTLB] = l2_pool[DTLB] && !l2_gnt[ITLB];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l2_i_first_q <= 1'b0;
+      req_fresh_q  <= 1'b0;
+      req_itlb_q   <= 1'b0;
+    end else begin
+      if (req_valid_q && req_fresh_q && l2_req_ready_i) begin
+        l2_i_first_q <= !req_itlb_q;
+      end
+      if (req_free) begin
+        req_fresh_q <= |l2_gnt;
+        req_itlb_q  <= l2_gnt[ITLB];
+      end else begin
+        req_fresh_q <= 1'b0;
+      end
+    end
+  end
 
   assign l2_take = l2_gnt & {2{req_free}};
 
@@ -339,7 +365,8 @@ module skh_l1tlb #(
     if (!rst_n) begin
       req_valid_q <= 1'b0;
     end else if (req_free) begin
-      req_valid_q <= l2_gnt[ITLB] ? !l2_kill[ITLB] : (l2_gnt[DTLB] && !l2_kill[DTLB]);
+      req_valid_q <= l2_gnt[ITLB] ? (l2_valid[ITLB] && !l2_kill[ITLB])
+          : (l2_gnt[DTLB] && l2_valid[DTLB] && !l2_kill[DTLB]);
     end
   end
 

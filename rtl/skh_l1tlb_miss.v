@@ -19,6 +19,7 @@ module skh_l1tlb_miss #(
     alloc_tag_i,
     alloc_ctx_i,
     alloc_kill_i,
+    alloc_maybe_i,
     alloc_ok_o,
     any_free_o,
     free_o,
@@ -31,6 +32,8 @@ module skh_l1tlb_miss #(
     answer_gpa_o,
     answer_aborted_o,
     answer_kill_o,
+    l2_want_o,
+    l2_sure_o,
     l2_valid_o,
     l2_kill_o,
     l2_take_i,
@@ -72,6 +75,7 @@ module skh_l1tlb_miss #(
   input wire [LANES*TAG_W-1:0] alloc_tag_i;
   input wire [LANES*CTX_W-1:0] alloc_ctx_i;
   input wire [LANES-1:0] alloc_kill_i;
+  input wire [LANES-1:0] alloc_maybe_i;
   output wire [LANES-1:0] alloc_ok_o;
   output wire any_free_o;
   output wire [BUFS-1:0] free_o;
@@ -87,7 +91,10 @@ module skh_l1tlb_miss #(
   output wire [LANES-1:0] answer_aborted_o;
   output wire [LANES-1:0] answer_kill_o;
 
-  // Next request, for the L1's request register
+  // Next request, for the L1's request register. Want and sure come from
+  // registers, valid only once stage 1 has resolved.
+  output wire l2_want_o;
+  output wire l2_sure_o;
   output wire l2_valid_o;
   output wire l2_kill_o;
   input wire l2_take_i;
@@ -251,6 +258,8 @@ module skh_l1tlb_miss #(
 
   assign from_buf = |unsent;
   assign send_pick = from_buf ? oldest : start_first;
+  assign l2_want_o = from_buf || (|alloc_maybe_i);
+  assign l2_sure_o = from_buf;
   assign l2_valid_o = |send_pick;
 
   always @(*) begin

@@ -38,6 +38,8 @@ module skh_l1tlb_tlb #(
     tx_abort_i,
     inv_valid_i,
     inv_cmd_i,
+    l2_want_o,
+    l2_sure_o,
     l2_valid_o,
     l2_kill_o,
     l2_take_i,
@@ -98,6 +100,8 @@ module skh_l1tlb_tlb #(
   input wire [SDC_W-1:0] inv_cmd_i;
 
   // Next request for the L1's request register
+  output wire l2_want_o;
+  output wire l2_sure_o;
   output wire l2_valid_o;
   output wire l2_kill_o;
   input wire l2_take_i;
@@ -144,6 +148,7 @@ module skh_l1tlb_tlb #(
   reg  [       COUNT_W-1:0] free_count;
   reg  [       COUNT_W-1:0] miss_count;
   wire [         LANES-1:0] s1_may_miss;
+  wire [         LANES-1:0] s1_may_take;
   wire                      room;
 
   // Replay queues
@@ -399,9 +404,10 @@ module skh_l1tlb_tlb #(
       assign hit_ok = sel_hit[lane] && sel_ok[lane];
 
       // Stage 1 lookups counted against the free miss buffers
-      assign s1_may_miss[lane] = s1_valid_q[lane] && !s1_held_q[lane]
+      assign s1_may_take[lane] = s1_valid_q[lane] && !s1_held_q[lane]
           && !(s1_tx_q[lane] && s1_dead_q[lane]) && !s1_bare_q[lane] && !s1_noncanon_q[lane]
-          && !s1_gpa_wide_q[lane] && !sel_sure[lane];
+          && !s1_gpa_wide_q[lane];
+      assign s1_may_miss[lane] = s1_may_take[lane] && !sel_sure[lane];
       // A lookup taken in the cycle the commit hold rose waits in the replay
       // queue, because ready sees the hold one cycle late
       assign s1_park[lane] = s1_valid_q[lane] && s1_held_q[lane] && !dead;
@@ -574,6 +580,7 @@ module skh_l1tlb_tlb #(
       .alloc_tag_i(alloc_tag),
       .alloc_ctx_i(alloc_ctx),
       .alloc_kill_i(s1_kill),
+      .alloc_maybe_i(s1_may_take),
       .alloc_ok_o(alloc_ok),
       .any_free_o(any_free),
       .free_o(buf_free),
@@ -586,6 +593,8 @@ module skh_l1tlb_tlb #(
       .answer_gpa_o(answer_gpa),
       .answer_aborted_o(answer_aborted),
       .answer_kill_o(answer_kill),
+      .l2_want_o(l2_want_o),
+      .l2_sure_o(l2_sure_o),
       .l2_valid_o(l2_valid_o),
       .l2_kill_o(l2_kill_o),
       .l2_take_i(l2_take_i),
