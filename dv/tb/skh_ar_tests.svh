@@ -85,10 +85,6 @@ task automatic ar_wait_first_read(int first, int core, int bound, output longint
   when = ar_first_read(first, core);
 endtask
 
-task automatic ar_wait_accept(skh_lookup item, string what);
-  alloc_wait_accept(item, what);
-endtask
-
 task automatic ar_core_quota(int core, int quota, string what);
   bit [31:0] value;
   reg_write(reg_offset("CORE_QUOTA", core), 32'(quota), what);
@@ -131,7 +127,9 @@ task automatic ar_flood(int core, skh_ctx_t lookup_ctx, bit [63:0] vas[$], int c
   ar_flooders++;
   while (!ar_stop) begin
     int lane;
-    while (items.size() > 0 && items[0].answered) void'(items.pop_front());
+    skh_lookup open[$];
+    foreach (items[i]) if (!items[i].answered) open.push_back(items[i]);
+    items = open;
     lane = ar_lane_room(core);
     if (items.size() < count && lane >= 0) begin
       if (next >= vas.size()) begin
@@ -250,7 +248,7 @@ task automatic test_ar_quota_zero();
   first = follow_log.size();
   vas = fresh_pages(spaces[0], 64'h0000_0050_0000_0000, 1);
   item0 = ar_post(0, LANE_DTLB0, spaces[0].ctx(), vas[0] + 64'h40, what);
-  ar_wait_accept(item0, what);
+  alloc_wait_accept(item0, what);
   wait_cycles(200);
   if (ar_first_read(first, 0) != 0) fail($sformatf("%s: core 0 at quota 0 took a walker while none was free", what));
 
@@ -377,7 +375,7 @@ task automatic test_ar_quota_zero();
       int ends;
       first = follow_log.size();
       item = ar_post(0, n % 2 == 0 ? LANE_DTLB0 : LANE_ITLB, spaces[0].ctx(), pages[n] + 64'h10, what);
-      ar_wait_accept(item, what);
+      alloc_wait_accept(item, what);
       ar_wait_first_read(first, 0, 5000, read0);
       sd_wait_lookup(item, 5000);
       if (read0 == 0) begin
@@ -520,7 +518,7 @@ task automatic test_ar_host_quota();
     first = follow_log.size();
     item = expect_fault(7, i % 2 == 0 ? LANE_DTLB0 : LANE_ITLB, host.ctx(), va,
                         i % 2 == 0 ? SKH_ACC_LOAD : SKH_ACC_FETCH, FLT_NONE, "HS-mode miss");
-    ar_wait_accept(item, what);
+    alloc_wait_accept(item, what);
     ar_wait_first_read(first, 7, 20000, read7);
     sd_wait_lookup(item, 20000);
     if (read7 == 0) begin
@@ -618,7 +616,7 @@ task automatic test_ar_leader_swap();
     followers.push_back(ar_post(2, i < 2 ? LANE_ITLB : i % 2 == 0 ? LANE_DTLB0 : LANE_DTLB1, c,
                                 vas[i] + 64'h100, what, 1'b1));
   end
-  foreach (followers[i]) ar_wait_accept(followers[i], what);
+  foreach (followers[i]) alloc_wait_accept(followers[i], what);
   wait_cycles(40);
 
   // Core 3's misses, also held
@@ -773,7 +771,7 @@ task automatic test_ar_leader_give_up();
   tx_cores[2].begin_tx();
   tx_model.ad_lookup(2, leaves[3], cycle, 1'b0);
   follower = ar_post(2, LANE_DTLB0, c, x + 64'h20, what, 1'b1);
-  ar_wait_accept(follower, what);
+  alloc_wait_accept(follower, what);
   wait_cycles(40);
 
   // X goes stale while no core waits, and keeps its walker
@@ -785,7 +783,7 @@ task automatic test_ar_leader_give_up();
   vas = alloc_held_pages(space, 64'h0000_0000_c000_0000, 1);
   first3 = follow_log.size();
   newcomer = ar_post(3, LANE_DTLB0, c, vas[0] + 64'h40, what);
-  ar_wait_accept(newcomer, what);
+  alloc_wait_accept(newcomer, what);
   wait_cycles(200);
   if (ar_first_read(first3, 3) != 0) fail($sformatf("%s: core 3 took a stale walk or one waiting on its CAS", what));
 
@@ -895,7 +893,7 @@ task automatic test_ar_part_core_quota();
   reg_read(count_offset(1, COUNT_WALKS), walks, "walks started");
   first = follow_log.size();
   item = ar_post(1, LANE_DTLB0, guests[0].ctx(spaces[1]), vas[1][0] + 64'h80, what);
-  ar_wait_accept(item, what);
+  alloc_wait_accept(item, what);
   ar_walk_counted(1, walks, item.accept_cycle + longint'(AR_COUNT_BOUND), counted);
   ar_wait_first_read(first, 1, 2000, read1);
   $display("%s: core 1's walk counted by a read begun %0d cycles after its lookup was accepted (bound %0d), first read on REQ after %0d",
