@@ -158,8 +158,8 @@ Transaction operations and abort events
      - operation handshake, one operation outstanding a core
    * - ``txop_op_i``
      - in
-     - 2
-     - 0 BEGIN, 1 END, 2 ABORT, 3 TEST
+     - 3
+     - 0 BEGIN, 1 END, 2 ABORT, 3 TEST, 4 SUSPEND, 5 RESUME; 6 and 7 are reserved, change nothing and are answered as TEST
    * - ``txop_code_i``
      - in
      - 8
@@ -171,7 +171,7 @@ Transaction operations and abort events
    * - ``txop_rsp_status_o``
      - out
      - 2
-     - 0 OK, 1 not in a transaction, 2 aborted
+     - 0 OK, 1 not in a transaction, 2 aborted, 3 suspended (the core's transaction is suspended and the operation changed nothing)
    * - ``txop_rsp_depth_o``
      - out
      - 3
@@ -845,6 +845,9 @@ Abort reasons
    * - 11
      - explicit ABORT
      - bit 7 of the code
+   * - 12
+     - suspend rule: a transactional lookup or access while suspended, or RESUME in another context
+     - 1
 
 An abort clears the read set, the speculative write-set lines, the marks, the
 deferred log and the deferred L1 entries, and raises exactly one abort event.
@@ -1033,6 +1036,116 @@ SNOOP_LIMIT, S is the home's re-snoop interval (the most cycles from a RETRY on
 SRSP to the home's next snoop for the same request on SNP) and P is the
 block's snoop latency for that snoop (from SNP to SRSP, 6 cycles when no other
 snoop is in the snoop path and no core holds its snoop check).
+
+Suspended transactions
+~~~~~~~~~~~~~~~~~~~~~~
+
+A guest's transaction can be suspended while its core traps into the
+hypervisor, and resumed when the hypervisor returns to the guest, instead of
+being aborted at the trap. The core sends SUSPEND on the trap and RESUME on
+the return; the block never sees the trap itself. A suspended transaction
+keeps its read set, write set, marks, deferred L1 entries and deferred A/D
+log, and every snoop and shootdown is still checked against them. So a
+conflict, or a shootdown of a marked translation, aborts a suspended
+transaction exactly as it aborts a running one. The hypervisor's own work is
+plain: its lookups mark nothing and its walks set A and D by compare-and-set.
+Its plain accesses to the transaction's lines go through the core's data cache
+(agent 8 + c) and are checked like those of any other agent.
+
+The block tells guests apart only by V and VMID. SUSPEND records the V bit
+and the VMID (``hgatp.VMID``) of the core's translation context in the cycle
+it is accepted, and RESUME compares its own cycle's context with them. A
+hypervisor that runs another vCPU of the same VM on the core must therefore
+ABORT the suspended transaction first.
+
+Each core has a suspended-abort flag F, which holds the recorded V and VMID.
+F tells the guest at RESUME that its transaction is gone, whatever the
+hypervisor saw of the abort event. F is set when a suspended transaction
+aborts for any reason but ABORT, and when SUSPEND meets an abort in its own
+cycle. RESUME, ABORT outside a running transaction and reset clear F. BEGIN,
+END, TEST and SUSPEND leave it as it is.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operation
+     - no transaction
+     - running, depth d
+     - suspended, depth d
+   * - BEGIN
+     - starts a transaction at depth 1 (as above)
+     - as above
+     - SUSPENDED, depth d, no change
+   * - END
+     - not in a transaction
+     - as above
+     - SUSPENDED, depth d, no change
+   * - ABORT
+     - not in a transaction, clears F
+     - as above, F unchanged
+     - aborts with the explicit reason and the given code, OK, depth 0, F stays clear
+   * - TEST, and the reserved codes 6 and 7
+     - OK, depth 0
+     - OK, depth d
+     - SUSPENDED, depth d
+   * - SUSPEND
+     - not in a transaction
+     - suspends, records V and VMID, OK, depth d
+     - SUSPENDED, depth d, no change
+   * - RESUME
+     - F set with the same V and VMID: aborted, depth 0; otherwise not in a transaction, depth 0; clears F
+     - not in a transaction, depth d, no change
+     - same V and VMID: runs again, OK, depth d; otherwise aborts with the suspend-rule reason and is answered not in a transaction, depth 0, F clear
+
+An operation taken in the cycle of an abort is answered as follows. SUSPEND
+and RESUME are answered aborted at depth 0. The abort keeps its own reason,
+SUSPEND suspends nothing and sets F with the V and VMID of its cycle, and
+RESUME leaves F clear. A commit cannot meet SUSPEND, because END is answered
+only after its commit has landed and a core has one operation outstanding.
+
+Requests accepted up to and including the SUSPEND cycle take effect as those
+of a running transaction. Their answers go to the core as usual, their refills
+are marked (and deferred where their walk logged an update), their walks log
+their updates, their loads and stores enter the read and write sets, and an
+abort that one of them raises (capacity, fault, memory error) aborts the
+suspended transaction and sets F. From the cycle after SUSPEND up to and
+including the RESUME cycle, a transactional lookup or transactional access of
+the core is answered aborted (``aborted`` set with no translation, or status
+ABORTED), marks nothing and changes nothing else, and it aborts the suspended
+transaction with the suspend-rule reason and sets F. Only the first such
+request raises the abort, and those after it are answered as requests outside
+a transaction. Plain lookups treat deferred entries as misses, as they always
+do. A plain refill that finds every entry of its TLB marked is answered and
+not written, so the hypervisor runs at L2 latency when the guest's transaction
+has pinned the whole TLB. The transaction runs again from the cycle after
+RESUME.
+
+For example, a core that issues SUSPEND in cycle t and a transactional store
+on a lane in cycle t gets that store into its write set. A transactional load
+in cycle t+1 is answered ABORTED, and the abort event with reason 12 follows.
+RESUME in the guest's context later is answered aborted at depth 0.
+
+A guest-page fault is the commonest reason for a guest to trap out of a
+transaction (dirty logging, guest memory paged in). With CTRL.GPF_SUSPEND set,
+a transactional lookup whose answer is a guest-page fault is answered with
+its fault, marks nothing and raises no abort, so the core can suspend the
+transaction and take the trap. Once the hypervisor has raised the G-stage
+permission, the guest's retried access walks again, because faults are never
+cached and an L1 hit that fails its check is treated as a miss, so no fence is
+needed. With the bit clear, a guest-page fault aborts with the fault reason.
+Page faults and access faults abort in either case.
+
+A token holder that suspends releases the token in the cycle after SUSPEND, as
+at a commit or abort, because a suspension can last as long as the hypervisor
+runs. Its retry-table entries become entries of an earlier holder. After
+RESUME the transaction runs on without the token, its conflicts abort it as
+they abort any core, and its conflict count is as it was.
+
+Each abort raises exactly one abort event, in the cycle of the abort, with its
+own reason. While a transaction is suspended, ``txop_rsp_depth_o`` of TEST
+gives the suspended depth. After reset no transaction is suspended and F is
+clear, so a RESUME in the first cycle after reset is answered not in a
+transaction.
 
 Shootdowns
 ----------
@@ -1458,6 +1571,10 @@ normally. Bits that a register does not define read 0 and ignore writes.
      - ERR_INFO
      - RO
      - kind of the logged error in 1:0 (0 PTE read, 1 CAS, 2 ReadUnique, 3 WriteBack), its core in 6:4
+   * - 0x02C
+     - CTRL
+     - RW
+     - bit 0 GPF_SUSPEND: a guest-page fault on a transactional lookup raises no abort (see Suspended transactions), reset 0
    * - 0x040 + 4c
      - CORE_QUOTA[c]
      - RW
@@ -1470,6 +1587,10 @@ normally. Bits that a register does not define read 0 and ignore writes.
      - PART_MAP[e]
      - RW
      - entry e of the partition table (e from 0 to 7): bit 0 valid, 14:1 VMID, 16:15 partition, reset 0
+   * - 0x0A0 + 4c
+     - COUNT_SUSPEND[c]
+     - RW, write clears
+     - aborts of core c with reason code 12, counted as the counters below, reset 0
    * - 0x0C0 + 8p
      - PART_MASK[p]
      - RW
@@ -1599,6 +1720,10 @@ Requests that meet
      - weighted round-robin by CORE_WEIGHT; walker requests count for the core whose miss they serve
    * - an APB write and traffic that uses the register
      - the new value holds from the next cycle for new requests
+   * - SUSPEND and a transactional lookup or access of its core in one cycle
+     - the lookup or access takes effect as one of the running transaction
+   * - SUSPEND or RESUME and an abort of the core's transaction in one cycle
+     - the operation is answered aborted at depth 0; after SUSPEND the suspended-abort flag is set, after RESUME it is clear
 
 Internal interfaces
 -------------------
@@ -1642,6 +1767,19 @@ The combined entry (``L1E_*`` fields) holds the page number of the combined
 page, its PPN, V, VMID, ASID, global bit, combined page size, stage-1 page
 size, whether stage 1 is active, the stage-1 R, W, X, U, A and D bits and the
 G-stage R, W, X, A and D bits. Bits of a stage that is not active are all set.
+
+Transaction flags
+~~~~~~~~~~~~~~~~~
+
+Each core's skh_txctl tells its L1 and its skh_txset the state of the
+transaction. ``active`` is high while a transaction lives, running or
+suspended, and falls only at a commit's clears or an abort, so work accepted
+up to the SUSPEND cycle finishes as a running transaction's. ``susp`` is high
+while transactional lookups and accesses must be refused, from the cycle after
+SUSPEND up to and including the RESUME cycle. A lookup or access that meets
+``susp`` is answered aborted and raises the suspend-rule abort through the
+unit's abort request, as a capacity or fault abort is raised. CTRL.GPF_SUSPEND
+reaches the L1s through the configuration vector.
 
 Miss queue and walker pool
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -15,9 +15,11 @@
 #define SKH_ERR_ADDR_HI         0x020u
 #define SKH_IRQ_ENABLE          0x024u
 #define SKH_ERR_INFO            0x028u
+#define SKH_CTRL                0x02Cu
 #define SKH_CORE_QUOTA(c)       (0x040u + 4u * (c))
 #define SKH_CORE_WEIGHT(c)      (0x060u + 4u * (c))
 #define SKH_PART_MAP(e)         (0x080u + 4u * (e))
+#define SKH_COUNT_SUSPEND(c)    (0x0A0u + 4u * (c))
 #define SKH_PART_MASK(p)        (0x0C0u + 8u * (p))
 #define SKH_PART_QUOTA(p)       (0x0C4u + 8u * (p))
 #define SKH_COUNT(c, k)         (0x400u + 0x40u * (c) + 4u * (k))
@@ -32,6 +34,9 @@
 #define SKH_BUILD_CORES(v)      ((v) & 0xFu)
 #define SKH_BUILD_WALKERS(v)    (((v) >> 4) & 0xFu)
 #define SKH_BUILD_L2TLB(v)      (((v) >> 8) & 0xFFFFu)
+
+/* CTRL fields */
+#define SKH_CTRL_GPF_SUSPEND    0x1u
 
 /* TOKEN_STATUS fields */
 #define SKH_TOKEN_HELD          0x1u
@@ -91,5 +96,6 @@
 #define SKH_ABORT_FAULT         9u
 #define SKH_ABORT_MEM_ERROR     10u
 #define SKH_ABORT_EXPLICIT      11u
+#define SKH_ABORT_SUSPEND       12u
 
 #endif

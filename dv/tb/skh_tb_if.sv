@@ -36,7 +36,7 @@ interface skh_core_if (
   // Transaction operations and abort events
   logic               txop_valid;
   logic               txop_ready;
-  logic [  1:0]       txop_op;
+  logic [  2:0]       txop_op;
   logic [  7:0]       txop_code;
   logic               txop_rsp_valid;
   logic [  1:0]       txop_rsp_status;

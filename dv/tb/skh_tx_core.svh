@@ -60,7 +60,7 @@ class skh_tx_core;
   // Operation channel, one operation outstanding
   bit op_presenting;
   bit op_driven;
-  bit [1:0] op_op;
+  bit [TXOP_W-1:0] op_op;
   bit [7:0] op_code;
   bit op_waiting;
   bit op_done;

@@ -55,7 +55,7 @@ module tb_top;
 
   logic [CORES-1:0] txop_valid;
   logic [CORES-1:0] txop_ready;
-  logic [CORES*2-1:0] txop_op;
+  logic [CORES*TXOP_W-1:0] txop_op;
   logic [CORES*8-1:0] txop_code;
   logic [CORES-1:0] txop_rsp_valid;
   logic [CORES*2-1:0] txop_rsp_status;
@@ -282,7 +282,7 @@ module tb_top;
 
     assign txop_valid[c] = port.txop_valid;
     assign port.txop_ready = txop_ready[c];
-    assign txop_op[c*2+:2] = port.txop_op;
+    assign txop_op[c*TXOP_W+:TXOP_W] = port.txop_op;
     assign txop_code[c*8+:8] = port.txop_code;
     assign port.txop_rsp_valid = txop_rsp_valid[c];
     assign port.txop_rsp_status = txop_rsp_status[c*2+:2];

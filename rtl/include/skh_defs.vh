@@ -132,15 +132,18 @@ localparam WC_S1_ENTRIES = 64;
 localparam WC_G_ENTRIES = 64;
 
 // Transactions
-localparam TXOP_W = 2;
-localparam [TXOP_W-1:0] TXOP_BEGIN = 2'd0;
-localparam [TXOP_W-1:0] TXOP_END = 2'd1;
-localparam [TXOP_W-1:0] TXOP_ABORT = 2'd2;
-localparam [TXOP_W-1:0] TXOP_TEST = 2'd3;
+localparam TXOP_W = 3;
+localparam [TXOP_W-1:0] TXOP_BEGIN = 3'd0;
+localparam [TXOP_W-1:0] TXOP_END = 3'd1;
+localparam [TXOP_W-1:0] TXOP_ABORT = 3'd2;
+localparam [TXOP_W-1:0] TXOP_TEST = 3'd3;
+localparam [TXOP_W-1:0] TXOP_SUSPEND = 3'd4;
+localparam [TXOP_W-1:0] TXOP_RESUME = 3'd5;
 localparam TXST_W = 2;
 localparam [TXST_W-1:0] TXST_OK = 2'd0;
 localparam [TXST_W-1:0] TXST_NOT_IN_TX = 2'd1;
 localparam [TXST_W-1:0] TXST_ABORTED = 2'd2;
+localparam [TXST_W-1:0] TXST_SUSPENDED = 2'd3;
 localparam DEPTH_W = 3;
 localparam MAX_DEPTH = 7;
 localparam CODE_W = 8;
@@ -159,7 +162,8 @@ localparam [ABR_W-1:0] ABR_NESTING = 4'd8;
 localparam [ABR_W-1:0] ABR_FAULT = 4'd9;
 localparam [ABR_W-1:0] ABR_MEM_ERROR = 4'd10;
 localparam [ABR_W-1:0] ABR_EXPLICIT = 4'd11;
-localparam ABR_COUNT = 12;
+localparam [ABR_W-1:0] ABR_SUSPEND = 4'd12;
+localparam ABR_COUNT = 13;
 
 // Transactional accesses
 localparam TXA_TAG_W = 4;
