@@ -332,10 +332,10 @@ gates-sim:
 
 # Protocol models, outside CI. The message model runs a second time at two
 # cores with its walker, A/D, one-retrier and progress checks on, which three
-# cores cannot fit. The walker pool model runs twice more, with one walker
+# cores cannot fit, and a third time at two cores with SUSPEND and RESUME. The walker pool model runs twice more, with one walker
 # and two entries a core for transactional leaders, and with two partitions
 # and shorter walks.
-model: $(patsubst $(MODEL_DIR)/%.m,model.%,$(MODELS)) model.skh_msg_walker model.skh_walk_leader model.skh_walk_parts
+model: $(patsubst $(MODEL_DIR)/%.m,model.%,$(MODELS)) model.skh_msg_walker model.skh_msg_suspend model.skh_walk_leader model.skh_walk_parts
 	@test -n "$(MODELS)" || { echo "model: no models in $(MODEL_DIR)"; exit 1; }
 
 $(BUILD)/model/skh_msg_walker.m: $(MODEL_DIR)/skh_msg.m
@@ -347,6 +347,14 @@ $(BUILD)/model/skh_msg_walker.m: $(MODEL_DIR)/skh_msg.m
 	  || { echo "model: could not set the walker run's constants"; exit 1; }
 
 model.skh_msg_walker: $(BUILD)/model/skh_msg_walker.m
+
+$(BUILD)/model/skh_msg_suspend.m: $(MODEL_DIR)/skh_msg.m
+	@mkdir -p $(@D)
+	@sed -e 's/^  CORES: 3;/  CORES: 2;/' -e 's/^  SUSPEND: false;/  SUSPEND: true;/' $< >$@
+	@grep -q '^  CORES: 2;' $@ && grep -q '^  SUSPEND: true;' $@ \
+	  || { echo "model: could not set the suspend run's constants"; exit 1; }
+
+model.skh_msg_suspend: $(BUILD)/model/skh_msg_suspend.m
 
 $(BUILD)/model/skh_walk_leader.m: $(MODEL_DIR)/skh_walk.m
 	@mkdir -p $(@D)

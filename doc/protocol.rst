@@ -23,7 +23,7 @@ seen again.
 Running the models
 ------------------
 
-``make model`` runs the six checks below. By hand, from a scratch folder:
+``make model`` runs the seven checks below. By hand, from a scratch folder:
 
 .. code-block:: sh
 
@@ -37,7 +37,8 @@ finds an error, printing the trace that leads to it. The walker run is the
 message model with ``CORES`` set to 2 and ``WALKER``, ``PROGRESS`` and
 ``RETRIER_CHECK`` set to ``true``. Keeping the retrier of every request adds to
 the states of the three-core run, so that run leaves the one-retrier check
-out. The leader run and the partition run are the walker pool model with the
+out. The suspend run is the message model with ``CORES`` set to 2 and
+``SUSPEND`` set to ``true``. The leader run and the partition run are the walker pool model with the
 constants that the Makefile sets, as the table gives.
 
 .. list-table::
@@ -57,6 +58,11 @@ constants that the Makefile sets, as the table gives.
      - two cores and a walker, one line, A/D step, one-retrier and progress checks on
      - 2,028,756
      - 99 s
+     - no error
+   * - message model, suspend run
+     - two cores, one line, no walker, SUSPEND and RESUME of one core
+     - 1,672,436
+     - 70 s
      - no error
    * - pipeline model
      - one core, one line, progress checks on, retry table
@@ -351,6 +357,26 @@ one round trip to come back and one to be answered, each of up to 16 cycles
 behind other requests for the line is not counted, because the home serves
 those in order whether or not a token exists.
 
+Suspended transactions
+----------------------
+
+The suspend run lets one core, the first to suspend, take its running
+transaction through SUSPEND and RESUME any number of times. While it is
+suspended its read and write sets stay as they are and every snoop is judged
+against them, requests it sent before SUSPEND are still answered into its
+write set, and its data cache reads any line for the hypervisor, its own
+write-set lines among them. The suspended transaction can resume, be aborted
+by ABORT, by a RESUME in another context or by a refused transactional
+request, or be aborted by a conflict. A holder that suspends releases the
+token as at a commit, so its retry-table entries turn old. Two invariants
+are added: a suspended transaction holds no token, no request for it and no
+grant, and the suspended-abort flag is set only for the core that suspended
+and never while it is still suspended. The serializability checks at commit
+cover a transaction that resumes and commits. With the token release at
+SUSPEND taken out, the first invariant fails, and with snoops not judged
+against a suspended transaction, a committed transaction reads a stale value
+(both were tried on scratch copies of the model).
+
 What the models leave out
 -------------------------
 
@@ -367,6 +393,15 @@ under `Counterexamples`_ that needs a plain load now has to start that load
 inside a transaction. Of the rules set to ``false`` on the cut runs we have
 replayed ``CACHES_BEFORE_BLOCK`` and ``COMMITTED_ANSWERS_OWN`` in the walker
 run and ``RETRY_TABLE`` in the pipeline model, and each still finds its case.
+
+The suspend run has two cores, because with three it passed 9 million
+states in 300 s on two threads without finishing. Only one core suspends, the
+hypervisor's own transaction begun while the flag is set is never suspended,
+and the data cache's plain stores are left out with the rest of the plain
+stores, so the hypervisor's store to a read-set line is covered only in
+simulation. The flag's set and clear rules are in the model, but the
+operations' answers (SUSPENDED, aborted, not in a transaction) are checked
+only in simulation.
 
 Both models have one line. A two-line message model ran past 55 million
 states in ten minutes without finishing, so it was cut. Serializability is

@@ -30,6 +30,10 @@ const
   -- that never begins needs for progress. Only the run with the progress
   -- checks has the withdrawal.
   GRANT_WITHDRAW: PROGRESS;
+  -- SUSPEND and RESUME of one core's transaction across a hypervisor trap,
+  -- with the hypervisor's plain reads through that core's data cache. Only
+  -- the suspend run turns it on, at two cores.
+  SUSPEND: false;
 
   -- Protocol rules under check. Setting one to false replays the plan as
   -- first written, and the checker then finds the counterexample for it.
@@ -54,7 +58,7 @@ type
   SrspOp: enum {ACK, ACK_DATA, RETRY};
   Verdict: enum {VrdNone, VrdConflict, VrdRetry, VrdData};
   HomePhase: enum {HomeIdle, HomeInval, HomeSnoop, HomeRespond};
-  TxState: enum {TxIdle, TxRun, TxApply, TxEnd};
+  TxState: enum {TxIdle, TxRun, TxApply, TxEnd, TxSusp};
   WsState: enum {WsFree, WsPend, WsSpec, WsCommit, WsDrain, WsOrphan};
   CacheState: enum {CacheI, CacheS};
 
@@ -123,6 +127,8 @@ type
     -- ReadUnique at END is out
     ad_read: Value;
     ad_pend: boolean;
+    -- suspended-abort flag
+    susp_abort: boolean;
   end;
 
   RetryEntry: record
@@ -149,6 +155,8 @@ var
   grant_wait: 0..GRANT_TIMEOUT;
   walker_used: boolean;
   retry_table: array[Entry] of RetryEntry;
+  -- the one core that suspends, fixed at its first SUSPEND
+  suspender: Core;
 
 -- Helpers
 
@@ -360,6 +368,9 @@ begin
   undefine core[c].cache_read;
   undefine core[c].ad_read;
   core[c].ad_pend := false;
+  if core[c].tx = TxSusp then
+    core[c].susp_abort := true;
+  end;
   core[c].tx := TxIdle;
   if core[c].holder then
     release_token(c);
@@ -624,9 +635,11 @@ begin
     undefine core[c].timer;
     undefine core[c].ad_read;
     core[c].ad_pend := false;
+    core[c].susp_abort := false;
     token_req[c] := false;
   end;
   undefine retry_table;
+  undefine suspender;
   undefine grant;
   undefine grant_wait;
   walker_used := false;
@@ -736,7 +749,8 @@ ruleset c: Core do
 
     rule "cache miss"
       room(l) & cache[c][l].state = CacheI & !cache[c][l].fill
-      & (PLAIN_READS | (!isundefined(core[c].cache_read) & core[c].cache_read = l))
+      & (PLAIN_READS | (!isundefined(core[c].cache_read) & core[c].cache_read = l)
+         | (SUSPEND & core[c].tx = TxSusp))
     ==>
     begin
       cache[c][l].fill := true;
@@ -786,6 +800,57 @@ ruleset c: Core do
     else
       core[c].tx := TxApply;
     end;
+  end;
+
+  -- A holder releases the token at SUSPEND. The hypervisor's own
+  -- transaction, begun while the flag is set, is never suspended here.
+  rule "suspend"
+    SUSPEND & core[c].tx = TxRun & !core[c].susp_abort
+    & (isundefined(suspender) | suspender = c)
+  ==>
+  begin
+    suspender := c;
+    core[c].tx := TxSusp;
+    release_token(c);
+  end;
+
+  rule "resume"
+    core[c].tx = TxSusp
+  ==>
+  begin
+    core[c].tx := TxRun;
+  end;
+
+  rule "resume in another context"
+    core[c].tx = TxSusp
+  ==>
+  begin
+    abort_tx(c, false);
+    core[c].susp_abort := false;
+  end;
+
+  rule "abort while suspended"
+    core[c].tx = TxSusp
+  ==>
+  begin
+    abort_tx(c, false);
+    core[c].susp_abort := false;
+  end;
+
+  -- a transactional lookup or access while suspended
+  rule "refused request"
+    core[c].tx = TxSusp
+  ==>
+  begin
+    abort_tx(c, false);
+  end;
+
+  -- RESUME, or ABORT outside a running transaction
+  rule "flag cleared"
+    core[c].susp_abort & core[c].tx = TxIdle
+  ==>
+  begin
+    core[c].susp_abort := false;
   end;
 
   rule "commit"
@@ -1049,6 +1114,18 @@ invariant "committed value kept"
        end)
     | (home[l].mem = latest[l]
        & forall c: Core do core[c].ws[l].state != WsCommit & core[c].ws[l].state != WsDrain end)
+  end;
+
+invariant "suspended transaction holds no token"
+  forall c: Core do
+    core[c].tx != TxSusp
+    | (!core[c].holder & !token_req[c] & (isundefined(grant) | grant != c))
+  end;
+
+invariant "flag only after a suspension"
+  forall c: Core do
+    !core[c].susp_abort
+    | (core[c].tx != TxSusp & !isundefined(suspender) & suspender = c)
   end;
 
 -- a RETRY is only given below the limit, so the request it delays is
