@@ -1,11 +1,13 @@
 // Per-core transaction controller
-// We run the core's BEGIN, END, ABORT and TEST operations with nesting
-// flattened to depth seven, and turn every abort source into exactly one abort
-// event. END at depth 1 has the deferred A/D updates handed to the set, waits
-// for ownership, takes the commit decision a cycle ahead with the snoop check
-// held, commits, and then holds the L1 until the clears have landed. Conflict
-// aborts are counted toward the serialization token, and a BEGIN that needs
-// the token is answered once it is granted.
+// We run the core's transaction operations with nesting flattened to depth
+// seven, and turn every abort source into exactly one abort event. END at
+// depth 1 has the deferred A/D updates handed to the set, waits for
+// ownership, takes the commit decision a cycle ahead with the snoop check
+// held, commits, and then holds the L1 until the clears have landed. SUSPEND
+// parks a running transaction with its V and VMID until RESUME, and the
+// suspended-abort flag remembers one that died meanwhile. Conflict aborts are
+// counted toward the serialization token, and a BEGIN that needs the token is
+// answered once it is granted.
 module skh_txctl #(
     // verilator lint_off UNUSEDPARAM
     // Every core builds the same logic, so CORE_ID only names the instance
@@ -21,18 +23,22 @@ module skh_txctl #(
     txop_rsp_valid_o,
     txop_rsp_status_o,
     txop_rsp_depth_o,
+    ctx_v_i,
+    ctx_vmid_i,
     txab_valid_o,
     txab_reason_o,
     txab_code_o,
     txab_retry_o,
     txab_token_o,
     l1_active_o,
+    l1_susp_o,
     l1_hold_o,
     l1_commit_o,
     l1_abort_o,
     l1_abort_req_i,
     l1_abort_reason_i,
     ts_active_o,
+    ts_susp_o,
     ts_abort_o,
     ts_hold_o,
     ts_commit_o,
@@ -66,6 +72,10 @@ module skh_txctl #(
   output wire [TXST_W-1:0] txop_rsp_status_o;
   output wire [DEPTH_W-1:0] txop_rsp_depth_o;
 
+  // Translation context of the core
+  input wire ctx_v_i;
+  input wire [VMID_W-1:0] ctx_vmid_i;
+
   // Abort events
   output wire txab_valid_o;
   output wire [ABR_W-1:0] txab_reason_o;
@@ -75,6 +85,7 @@ module skh_txctl #(
 
   // L1 TLB controls
   output wire l1_active_o;
+  output wire l1_susp_o;
   output wire l1_hold_o;
   output wire l1_commit_o;
   output wire l1_abort_o;
@@ -83,6 +94,7 @@ module skh_txctl #(
 
   // Transaction set controls
   output wire ts_active_o;
+  output wire ts_susp_o;
   output wire ts_abort_o;
   output wire ts_hold_o;
   output wire ts_commit_o;
@@ -114,6 +126,7 @@ module skh_txctl #(
   localparam [ST_W-1:0] ST_CLEAR = 3'd4;
   localparam [ST_W-1:0] ST_TOKEN = 3'd5;
   localparam [ST_W-1:0] ST_APPLY = 3'd6;
+  localparam [ST_W-1:0] ST_SUSP = 3'd7;
 
   localparam CNT_W = CFG_TOK_THR_W;
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
@@ -131,6 +144,7 @@ module skh_txctl #(
   reg                abort_q;
   reg                ts_abort_q;
   reg                ts_active_q;
+  reg                ts_susp_q;
   reg  [  ABR_W-1:0] abort_reason_q;
   reg  [ CODE_W-1:0] abort_code_q;
   reg                abort_retry_q;
@@ -146,12 +160,17 @@ module skh_txctl #(
   reg                grant_q;
   reg                release_q;
 
+  reg                flag_q;
+  reg                rec_v_q;
+  reg  [ VMID_W-1:0] rec_vmid_q;
+
   // Abort sources outside the operation port
   wire tx_live;
   wire ext_abort;
   reg [ABR_W-1:0] ext_reason;
 
-  assign tx_live = (state_q == ST_RUN) || (state_q == ST_APPLY) || (state_q == ST_OWN);
+  assign tx_live = (state_q == ST_RUN) || (state_q == ST_APPLY) || (state_q == ST_OWN)
+      || (state_q == ST_SUSP);
   assign ext_abort = tx_live && (ts_abort_req_i || l1_abort_req_i || ad_abort_req_i);
 
   // One reason when sources meet. The txset goes first, so that a conflict
@@ -187,18 +206,28 @@ module skh_txctl #(
   assign begin_holder = tok_req_q && tok_grant_i;
   assign conflicts_next = (conflicts_q == CNT_MAX) ? CNT_MAX : conflicts_q + 1'b1;
 
+  // Suspended context
+  // RESUME compares the context of its own cycle with the one recorded at
+  // SUSPEND. The compare goes into the operation decode, so the context
+  // inputs reach the flops through one compare and the same mux as the
+  // operation port.
+  wire ctx_same = (ctx_v_i == rec_v_q) && (ctx_vmid_i == rec_vmid_q);
+
   // Next state for each kind of operation
   // Each kind is worked out from registers and unit inputs alone, and the
   // decoded operation picks one of them last. So the operation port reaches
   // the flops through its decode and one mux, not through the whole state
   // machine.
-  localparam KINDS = 5;
+  localparam KINDS = 8;
   localparam K_NONE = 0;
   localparam K_BEGIN = 1;
   localparam K_END = 2;
   localparam K_ABORT = 3;
   localparam K_TEST = 4;
-  localparam NEXT_W = ST_W + 2 * DEPTH_W + TXST_W + ABR_W + CODE_W + CNT_W + 8;
+  localparam K_SUSPEND = 5;
+  localparam K_RESUME = 6;
+  localparam K_RESUME_OTHER = 7;
+  localparam NEXT_W = ST_W + 2 * DEPTH_W + TXST_W + ABR_W + CODE_W + CNT_W + 10;
 
   wire [NEXT_W-1:0] next_of_kind[0:KINDS-1];
 
@@ -209,11 +238,16 @@ module skh_txctl #(
       wire kind_begin = (kind == K_BEGIN);
       wire kind_end = (kind == K_END);
       wire kind_abort = (kind == K_ABORT);
-      wire kind_test = (kind == K_TEST);
+      wire kind_suspend = (kind == K_SUSPEND);
+      wire kind_resume = (kind == K_RESUME) || (kind == K_RESUME_OTHER);
+      wire kind_other = (kind == K_RESUME_OTHER);
 
-      wire nest_abort = (state_q == ST_RUN) && kind_begin && (depth_q == DEPTH_TOP);
-      wire own_abort = (state_q == ST_RUN) && (kind_abort || nest_abort);
+      wire running = (state_q == ST_RUN);
+      wire suspended = (state_q == ST_SUSP);
+      wire nest_abort = running && kind_begin && (depth_q == DEPTH_TOP);
+      wire own_abort = (running && (kind_abort || nest_abort)) || (suspended && (kind_abort || kind_other));
       wire abort_go = ext_abort || own_abort;
+      wire suspend_go = running && kind_suspend && !abort_go;
 
       reg [ABR_W-1:0] abort_reason;
       reg [CODE_W-1:0] abort_code;
@@ -226,26 +260,29 @@ module skh_txctl #(
         end else if (kind_abort) begin
           abort_reason = ABR_EXPLICIT;
           abort_code   = txop_code_i;
+        end else if (kind_other) begin
+          abort_reason = ABR_SUSPEND;
         end else begin
           abort_reason = ABR_NESTING;
         end
 
         case (abort_reason)
-          ABR_CONFLICT, ABR_SHOOTDOWN, ABR_AD_CONFLICT: abort_retry = 1'b1;
+          ABR_CONFLICT, ABR_SHOOTDOWN, ABR_AD_CONFLICT, ABR_SUSPEND: abort_retry = 1'b1;
           ABR_EXPLICIT: abort_retry = abort_code[CODE_W-1];
           default: abort_retry = 1'b0;
         endcase
       end
 
-      // The holder returns its token when it aborts, so its conflicts are
-      // not counted. A grant that falls before a BEGIN took it drops the
-      // request too, so the next BEGIN does not wait for a grant that will
-      // never come.
+      // The holder returns its token when it aborts or suspends, so its
+      // conflicts are not counted. A grant that falls before a BEGIN took it
+      // drops the request too, so the next BEGIN does not wait for a grant
+      // that will never come.
       wire holder_start = (state_q == ST_TOKEN) || ((state_q == ST_IDLE) && kind_begin);
       wire conflict_abort = abort_go && !holder_q && (abort_reason == ABR_CONFLICT);
       wire token_ask = conflict_abort && (cfg_tok_thr_i != {CNT_W{1'b0}})
           && (conflicts_next >= cfg_tok_thr_i);
-      wire holder_end = holder_q && (abort_go || (state_q == ST_COMMIT));
+      wire holder_drop = abort_go || suspend_go || (state_q == ST_COMMIT);
+      wire holder_end = holder_q && holder_drop;
 
       // State, depth and answers
       reg [ST_W-1:0] state;
@@ -274,9 +311,15 @@ module skh_txctl #(
                 rsp_depth  = DEPTH_ONE;
               end
             end else if (kind_take) begin
-              rsp_valid  = 1'b1;
-              rsp_status = (kind_test) ? TXST_OK : TXST_NOT_IN_TX;
-              rsp_depth  = {DEPTH_W{1'b0}};
+              rsp_valid = 1'b1;
+              rsp_depth = {DEPTH_W{1'b0}};
+              if (kind == K_TEST) begin
+                rsp_status = TXST_OK;
+              end else if ((kind == K_RESUME) && flag_q) begin
+                rsp_status = TXST_ABORTED;
+              end else begin
+                rsp_status = TXST_NOT_IN_TX;
+              end
             end
           end
 
@@ -290,14 +333,15 @@ module skh_txctl #(
             end
           end
 
-          // A BEGIN or END that meets an abort is answered aborted. ABORT
-          // and TEST are answered OK at depth 0, as if the abort came first.
+          // An operation that meets an abort is answered aborted, except ABORT
+          // and TEST, which are answered OK at depth 0 as if the abort came
+          // first.
           ST_RUN: begin
             if (abort_go) begin
               state      = ST_IDLE;
               depth      = {DEPTH_W{1'b0}};
               rsp_valid  = kind_take;
-              rsp_status = (kind_begin || kind_end) ? TXST_ABORTED : TXST_OK;
+              rsp_status = (kind_abort || (kind == K_TEST)) ? TXST_OK : TXST_ABORTED;
               rsp_depth  = {DEPTH_W{1'b0}};
             end else if (kind_end && (depth_q == DEPTH_ONE)) begin
               state = ST_APPLY;
@@ -306,10 +350,39 @@ module skh_txctl #(
                 depth = depth_q + 1'b1;
               end else if (kind_end) begin
                 depth = depth_q - 1'b1;
+              end else if (kind_suspend) begin
+                state = ST_SUSP;
               end
               rsp_valid  = 1'b1;
-              rsp_status = TXST_OK;
+              rsp_status = kind_resume ? TXST_NOT_IN_TX : TXST_OK;
               rsp_depth  = depth;
+            end
+          end
+
+          // RESUME in another context aborts with the suspend rule and is
+          // answered as if no transaction had been there.
+          ST_SUSP: begin
+            if (abort_go) begin
+              state      = ST_IDLE;
+              depth      = {DEPTH_W{1'b0}};
+              rsp_valid  = kind_take;
+              rsp_depth  = {DEPTH_W{1'b0}};
+              if (kind_abort || (kind == K_TEST)) begin
+                rsp_status = TXST_OK;
+              end else if (kind_other && !ext_abort) begin
+                rsp_status = TXST_NOT_IN_TX;
+              end else begin
+                rsp_status = TXST_ABORTED;
+              end
+            end else if (kind == K_RESUME) begin
+              state      = ST_RUN;
+              rsp_valid  = 1'b1;
+              rsp_status = TXST_OK;
+              rsp_depth  = depth_q;
+            end else if (kind_take) begin
+              rsp_valid  = 1'b1;
+              rsp_status = TXST_SUSPENDED;
+              rsp_depth  = depth_q;
             end
           end
 
@@ -361,12 +434,21 @@ module skh_txctl #(
         endcase
       end
 
+      // Suspended-abort flag
+      // A suspend-rule abort comes from a request taken while suspended. It
+      // can reach us after a RESUME in the request's cycle, and still sets
+      // the flag, because the request was answered aborted.
+      wire rec_take = running && kind_suspend;
+      wire flag_clear = (kind_resume && (!running || abort_go)) || (kind_abort && !running);
+      wire flag_set = abort_go && (rec_take || (ext_abort && (suspended || ext_reason == ABR_SUSPEND)));
+      wire flag = !flag_clear && (flag_set || flag_q);
+
       // Abort event, A/D apply, conflict count and token request
       wire [ABR_W-1:0] event_reason = abort_go ? abort_reason : abort_reason_q;
       wire [CODE_W-1:0] event_code = abort_go ? abort_code : abort_code_q;
       wire event_retry = abort_go ? abort_retry : abort_retry_q;
       wire event_token = abort_go ? token_ask : abort_token_q;
-      wire apply = (state_q == ST_RUN) && kind_end && (depth_q == DEPTH_ONE) && !abort_go;
+      wire apply = running && kind_end && (depth_q == DEPTH_ONE) && !abort_go;
       reg [CNT_W-1:0] conflicts;
       reg tok_req;
       reg holder;
@@ -390,7 +472,7 @@ module skh_txctl #(
           tok_req = tok_req_q;
         end
 
-        if (abort_go || (state_q == ST_COMMIT)) begin
+        if (holder_drop) begin
           holder = 1'b0;
         end else if (begin_holder && holder_start) begin
           holder = 1'b1;
@@ -414,23 +496,30 @@ module skh_txctl #(
         conflicts,
         tok_req,
         holder,
-        holder_end
+        holder_end,
+        flag,
+        rec_take
       };
     end
   endgenerate
 
-  // Operation pick
+  // Operation pick. The reserved codes are taken as TEST.
   wire op_take;
+  wire op_resume;
   wire [KINDS-1:0] op_kind;
   integer k;
   reg [NEXT_W-1:0] next;
 
   assign op_take = txop_valid_i && txop_ready_o;
+  assign op_resume = op_take && (txop_op_i == TXOP_RESUME);
   assign op_kind[K_NONE] = !op_take;
   assign op_kind[K_BEGIN] = op_take && (txop_op_i == TXOP_BEGIN);
   assign op_kind[K_END] = op_take && (txop_op_i == TXOP_END);
   assign op_kind[K_ABORT] = op_take && (txop_op_i == TXOP_ABORT);
-  assign op_kind[K_TEST] = op_take && (txop_op_i == TXOP_TEST);
+  assign op_kind[K_TEST] = op_take && ((txop_op_i == TXOP_TEST) || (txop_op_i > TXOP_RESUME));
+  assign op_kind[K_SUSPEND] = op_take && (txop_op_i == TXOP_SUSPEND);
+  assign op_kind[K_RESUME] = op_resume && ctx_same;
+  assign op_kind[K_RESUME_OTHER] = op_resume && !ctx_same;
 
   always @(*) begin
     next = {NEXT_W{1'b0}};
@@ -456,6 +545,8 @@ module skh_txctl #(
   wire tok_req_next;
   wire holder_next;
   wire release_next;
+  wire flag_next;
+  wire rec_next;
 
   assign {
     state_next,
@@ -472,7 +563,9 @@ module skh_txctl #(
     conflicts_kept,
     tok_req_next,
     holder_next,
-    release_next
+    release_next,
+    flag_next,
+    rec_next
   } = next;
 
   // State, answers, abort event and token registers
@@ -519,14 +612,38 @@ module skh_txctl #(
     if (!rst_n) begin
       ts_abort_q  <= 1'b0;
       ts_active_q <= 1'b0;
+      ts_susp_q   <= 1'b0;
     end else begin
       ts_abort_q  <= abort_next;
       ts_active_q <= (state_next == ST_RUN) || (state_next == ST_APPLY) || (state_next == ST_OWN)
-          || (state_next == ST_COMMIT);
+          || (state_next == ST_COMMIT) || (state_next == ST_SUSP);
+      ts_susp_q   <= (state_next == ST_SUSP);
     end
   end
 
-  // Ready after reset, commit clears and the grant seen
+  // Suspended-abort flag and the context recorded at SUSPEND
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_q <= 1'b0;
+    end else begin
+      flag_q <= flag_next;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_v_q    <= 1'b0;
+      rec_vmid_q <= {VMID_W{1'b0}};
+    end else if (rec_next) begin
+      rec_v_q    <= ctx_v_i;
+      rec_vmid_q <= ctx_vmid_i;
+    end
+  end
+
+  // Ready after reset, commit clears and the grant seen. A grant that we
+  // held and released is left out, because a suspended transaction can
+  // raise a new request while its old grant is still falling, and that
+  // fall must not drop the new request.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alive_q        <= 1'b0;
@@ -537,13 +654,13 @@ module skh_txctl #(
       alive_q        <= 1'b1;
       commit_clear_q <= (state_q == ST_COMMIT);
       clear_seen_q   <= (state_q == ST_COMMIT) && ts_clear_done_i;
-      grant_q        <= tok_grant_i;
+      grant_q        <= tok_grant_i && !holder_q && !release_q;
     end
   end
 
   // Operation port. Nothing is taken in the abort cycle, so that a request
   // raised for the old transaction in that cycle cannot abort a new one.
-  assign txop_ready_o = alive_q && ((state_q == ST_IDLE) || (state_q == ST_RUN))
+  assign txop_ready_o = alive_q && ((state_q == ST_IDLE) || (state_q == ST_RUN) || (state_q == ST_SUSP))
       && !rsp_valid_q && !abort_q;
   assign txop_rsp_valid_o = rsp_valid_q;
   assign txop_rsp_status_o = rsp_status_q;
@@ -561,11 +678,13 @@ module skh_txctl #(
   assign tx_active = tx_live || (state_q == ST_COMMIT);
 
   assign l1_active_o = tx_active;
+  assign l1_susp_o = (state_q == ST_SUSP);
   assign l1_hold_o = (state_q == ST_COMMIT) || (state_q == ST_CLEAR);
   assign l1_commit_o = commit_clear_q;
   assign l1_abort_o = abort_q;
 
   assign ts_active_o = ts_active_q;
+  assign ts_susp_o = ts_susp_q;
   assign ts_abort_o = ts_abort_q;
   assign ts_hold_o = ready_to_commit || (state_q == ST_COMMIT);
   assign ts_commit_o = (state_q == ST_COMMIT);

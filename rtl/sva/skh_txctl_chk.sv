@@ -9,17 +9,21 @@ module skh_txctl_chk (
     txop_rsp_valid_o,
     txop_rsp_status_o,
     txop_rsp_depth_o,
+    ctx_v_i,
+    ctx_vmid_i,
     txab_valid_o,
     txab_reason_o,
     txab_code_o,
     txab_retry_o,
     txab_token_o,
     l1_active_o,
+    l1_susp_o,
     l1_hold_o,
     l1_commit_o,
     l1_abort_o,
     l1_abort_req_i,
     ts_active_o,
+    ts_susp_o,
     ts_abort_o,
     ts_hold_o,
     ts_commit_o,
@@ -36,7 +40,12 @@ module skh_txctl_chk (
     tok_release_o,
     apply_wait,
     own_wait,
-    depth
+    depth,
+    running,
+    suspended,
+    flag,
+    rec_v,
+    rec_vmid
 );
 
   `include "skh_defs.vh"
@@ -52,6 +61,9 @@ module skh_txctl_chk (
   input logic [TXST_W-1:0] txop_rsp_status_o;
   input logic [DEPTH_W-1:0] txop_rsp_depth_o;
 
+  input logic ctx_v_i;
+  input logic [VMID_W-1:0] ctx_vmid_i;
+
   input logic txab_valid_o;
   input logic [ABR_W-1:0] txab_reason_o;
   input logic [CODE_W-1:0] txab_code_o;
@@ -59,12 +71,14 @@ module skh_txctl_chk (
   input logic txab_token_o;
 
   input logic l1_active_o;
+  input logic l1_susp_o;
   input logic l1_hold_o;
   input logic l1_commit_o;
   input logic l1_abort_o;
   input logic l1_abort_req_i;
 
   input logic ts_active_o;
+  input logic ts_susp_o;
   input logic ts_abort_o;
   input logic ts_hold_o;
   input logic ts_commit_o;
@@ -86,6 +100,11 @@ module skh_txctl_chk (
   input logic apply_wait;
   input logic own_wait;
   input logic [DEPTH_W-1:0] depth;
+  input logic running;
+  input logic suspended;
+  input logic flag;
+  input logic rec_v;
+  input logic [VMID_W-1:0] rec_vmid;
 
   logic op_take;
 
@@ -108,7 +127,7 @@ module skh_txctl_chk (
 
   a_reset_quiet :
   assert property (@(negedge clk) reset_seen_q && !rst_n |-> !txop_ready_o && !txop_rsp_valid_o && !txab_valid_o
-                   && !l1_active_o && !ts_active_o)
+                   && !l1_active_o && !ts_active_o && !l1_susp_o && !ts_susp_o && !flag)
   else $error("port not quiet in reset");
   // verilator lint_on SYNCASYNCNET
 
@@ -124,16 +143,28 @@ module skh_txctl_chk (
   logic               outstanding_q;
   logic [ TXOP_W-1:0] op_q;
   logic [DEPTH_W-1:0] op_depth_q;
+  logic               op_running_q;
+  logic               op_suspended_q;
+  logic               op_flag_q;
+  logic               op_same_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      outstanding_q <= 1'b0;
-      op_q          <= TXOP_TEST;
-      op_depth_q    <= '0;
+      outstanding_q  <= 1'b0;
+      op_q           <= TXOP_TEST;
+      op_depth_q     <= '0;
+      op_running_q   <= 1'b0;
+      op_suspended_q <= 1'b0;
+      op_flag_q      <= 1'b0;
+      op_same_q      <= 1'b0;
     end else if (op_take) begin
-      outstanding_q <= 1'b1;
-      op_q          <= txop_op_i;
-      op_depth_q    <= depth;
+      outstanding_q  <= 1'b1;
+      op_q           <= txop_op_i;
+      op_depth_q     <= depth;
+      op_running_q   <= running;
+      op_suspended_q <= suspended;
+      op_flag_q      <= flag;
+      op_same_q      <= ctx_v_i == rec_v && ctx_vmid_i == rec_vmid;
     end else if (txop_rsp_valid_o) begin
       outstanding_q <= 1'b0;
     end
@@ -154,13 +185,13 @@ module skh_txctl_chk (
 
   a_begin_depth :
   assert property (@(posedge clk) disable iff (!rst_n)
-      txop_rsp_valid_o && op_q == TXOP_BEGIN && txop_rsp_status_o == TXST_OK
+      txop_rsp_valid_o && op_q == TXOP_BEGIN && txop_rsp_status_o == TXST_OK && !op_suspended_q
       |-> {1'b0, txop_rsp_depth_o} == {1'b0, op_depth_q} + 4'd1)
   else $error("BEGIN from depth %0d answered depth %0d", op_depth_q, txop_rsp_depth_o);
 
   a_nesting_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
-      txop_rsp_valid_o && op_q == TXOP_BEGIN && op_depth_q == DEPTH_W'(MAX_DEPTH)
+      txop_rsp_valid_o && op_q == TXOP_BEGIN && op_depth_q == DEPTH_W'(MAX_DEPTH) && op_running_q
       |-> txop_rsp_status_o == TXST_ABORTED && txop_rsp_depth_o == '0)
   else $error("BEGIN at depth seven not aborted");
 
@@ -205,7 +236,7 @@ module skh_txctl_chk (
 
   always_comb begin
     case (txab_reason_o)
-      ABR_CONFLICT, ABR_SHOOTDOWN, ABR_AD_CONFLICT: retry_expected = 1'b1;
+      ABR_CONFLICT, ABR_SHOOTDOWN, ABR_AD_CONFLICT, ABR_SUSPEND: retry_expected = 1'b1;
       ABR_EXPLICIT: retry_expected = txab_code_o[CODE_W-1];
       default: retry_expected = 1'b0;
     endcase
@@ -315,11 +346,114 @@ module skh_txctl_chk (
       txab_valid_o && txab_token_o |-> txab_reason_o == ABR_CONFLICT && tok_req_o)
   else $error("token flag without a conflict request");
 
+  // Suspension
+  a_susp_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l1_susp_o == suspended && ts_susp_o == suspended && (!suspended || l1_active_o))
+  else $error("suspended flags disagree");
+
+  a_susp_no_token :
+  assert property (@(posedge clk) disable iff (!rst_n) suspended |-> !ts_holder_o && !tok_req_o)
+  else $error("token held or requested while suspended");
+
+  a_susp_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_take && txop_op_i == TXOP_SUSPEND && running && ts_holder_o |=> tok_release_o)
+  else $error("holder kept the token at SUSPEND");
+
+  a_susp_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_take && txop_op_i == TXOP_SUSPEND && running |=> rec_v == $past(ctx_v_i) && rec_vmid == $past(ctx_vmid_i))
+  else $error("SUSPEND did not record its context");
+
+  a_susp_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      suspended && !(op_take && txop_op_i == TXOP_RESUME)
+      |=> txab_valid_o || (suspended && depth == $past(depth)))
+  else $error("suspended transaction changed without RESUME or abort");
+
+  // An answer SUSPENDED changes nothing, and only a suspended core gives it
+  a_susp_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txop_rsp_valid_o && txop_rsp_status_o == TXST_SUSPENDED
+      |-> op_suspended_q && suspended && !txab_valid_o && depth == op_depth_q
+          && txop_rsp_depth_o == op_depth_q && flag == op_flag_q
+          && op_q inside {TXOP_BEGIN, TXOP_END, TXOP_TEST, TXOP_SUSPEND, 3'd6, 3'd7})
+  else $error("answer SUSPENDED to operation %0d", op_q);
+
+  a_reserved_test :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txop_rsp_valid_o && op_q inside {TXOP_TEST, 3'd6, 3'd7} && !txab_valid_o
+      |-> txop_rsp_status_o == (op_suspended_q ? TXST_SUSPENDED : TXST_OK) && txop_rsp_depth_o == op_depth_q)
+  else $error("TEST or reserved operation %0d answered %0d", op_q, txop_rsp_status_o);
+
+  a_resume_same :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txop_rsp_valid_o && op_q == TXOP_RESUME && op_suspended_q && op_same_q && !txab_valid_o
+      |-> txop_rsp_status_o == TXST_OK && running && txop_rsp_depth_o == op_depth_q)
+  else $error("RESUME in the recorded context did not run again");
+
+  a_resume_other :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txop_rsp_valid_o && op_q == TXOP_RESUME && op_suspended_q && !op_same_q
+      |-> txab_valid_o && txop_rsp_depth_o == '0 && !l1_active_o
+          && (txop_rsp_status_o == TXST_ABORTED
+              || (txop_rsp_status_o == TXST_NOT_IN_TX && txab_reason_o == ABR_SUSPEND)))
+  else $error("RESUME in another context not aborted with the suspend rule");
+
+  a_resume_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txop_rsp_valid_o && op_q == TXOP_RESUME && !op_running_q && !op_suspended_q
+      |-> txop_rsp_depth_o == '0
+          && txop_rsp_status_o == ((op_flag_q && op_same_q) ? TXST_ABORTED : TXST_NOT_IN_TX))
+  else $error("RESUME outside a transaction answered %0d", txop_rsp_status_o);
+
+  a_resume_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txop_rsp_valid_o && op_q == TXOP_RESUME && op_running_q && !txab_valid_o
+      |-> txop_rsp_status_o == TXST_NOT_IN_TX && txop_rsp_depth_o == op_depth_q && running)
+  else $error("RESUME in a running transaction changed it");
+
+  a_meet_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txop_rsp_valid_o && txab_valid_o && op_q inside {TXOP_SUSPEND, TXOP_RESUME}
+      && !(op_q == TXOP_RESUME && txab_reason_o == ABR_SUSPEND && txop_rsp_status_o == TXST_NOT_IN_TX)
+      |-> txop_rsp_status_o == TXST_ABORTED && txop_rsp_depth_o == '0)
+  else $error("SUSPEND or RESUME in an abort cycle answered %0d", txop_rsp_status_o);
+
+  // Suspended-abort flag: set only by an abort of a suspended transaction,
+  // by SUSPEND in an abort cycle, or by a suspend-rule abort; cleared only by
+  // RESUME or by ABORT outside a running transaction
+  a_flag_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(flag) |-> txab_valid_o && ($past(suspended) || txab_reason_o == ABR_SUSPEND
+          || $past(op_take && txop_op_i == TXOP_SUSPEND && running)))
+  else $error("suspended-abort flag set without a suspended abort");
+
+  a_flag_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(flag) |-> $past(op_take && !running && (txop_op_i == TXOP_RESUME || txop_op_i == TXOP_ABORT))
+          || ($past(op_take && txop_op_i == TXOP_RESUME) && txab_valid_o))
+  else $error("suspended-abort flag cleared without RESUME or ABORT");
+
+  a_flag_resume :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_take && txop_op_i == TXOP_RESUME |=> !flag || (!txab_valid_o && $past(running && flag)))
+  else $error("suspended-abort flag kept after RESUME");
+
+  a_flag_suspended_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      suspended && !(op_take && (txop_op_i == TXOP_ABORT || txop_op_i == TXOP_RESUME)) ##1 txab_valid_o
+      |-> flag)
+  else $error("suspended transaction aborted without setting the flag");
+
   a_grant_timeout :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       tok_grant_i
   ) && !tok_grant_i && !ts_holder_o && !$past(
       ts_holder_o
+  ) && !$past(
+      tok_release_o
   ) |=> !tok_req_o || (txab_valid_o && txab_token_o))
   else $error("request kept after the grant fell without a BEGIN");
 
@@ -335,17 +469,21 @@ bind skh_txctl skh_txctl_chk u_txctl_chk (
     .txop_rsp_valid_o(txop_rsp_valid_o),
     .txop_rsp_status_o(txop_rsp_status_o),
     .txop_rsp_depth_o(txop_rsp_depth_o),
+    .ctx_v_i(ctx_v_i),
+    .ctx_vmid_i(ctx_vmid_i),
     .txab_valid_o(txab_valid_o),
     .txab_reason_o(txab_reason_o),
     .txab_code_o(txab_code_o),
     .txab_retry_o(txab_retry_o),
     .txab_token_o(txab_token_o),
     .l1_active_o(l1_active_o),
+    .l1_susp_o(l1_susp_o),
     .l1_hold_o(l1_hold_o),
     .l1_commit_o(l1_commit_o),
     .l1_abort_o(l1_abort_o),
     .l1_abort_req_i(l1_abort_req_i),
     .ts_active_o(ts_active_o),
+    .ts_susp_o(ts_susp_o),
     .ts_abort_o(ts_abort_o),
     .ts_hold_o(ts_hold_o),
     .ts_commit_o(ts_commit_o),
@@ -362,5 +500,10 @@ bind skh_txctl skh_txctl_chk u_txctl_chk (
     .tok_release_o(tok_release_o),
     .apply_wait(state_q == ST_APPLY),
     .own_wait(state_q == ST_OWN),
-    .depth(depth_q)
+    .depth(depth_q),
+    .running(state_q == ST_RUN),
+    .suspended(state_q == ST_SUSP),
+    .flag(flag_q),
+    .rec_v(rec_v_q),
+    .rec_vmid(rec_vmid_q)
 );
