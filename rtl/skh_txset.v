@@ -26,6 +26,7 @@ module skh_txset #(
     txa_rsp_status_o,
     txa_rsp_rdata_o,
     ctl_active_i,
+    ctl_susp_i,
     ctl_abort_i,
     ctl_hold_i,
     ctl_commit_i,
@@ -93,6 +94,7 @@ module skh_txset #(
 
   // Transaction controller
   input wire ctl_active_i;
+  input wire ctl_susp_i;
   input wire ctl_abort_i;
   input wire ctl_hold_i;
   input wire ctl_commit_i;
@@ -162,7 +164,8 @@ module skh_txset #(
   localparam PAIR_ACTIVE = 2 * LN_W;
   localparam PAIR_GEN = PAIR_ACTIVE + 1;
   localparam PAIR_AD = PAIR_GEN + GEN_W;
-  localparam PAIR_W = PAIR_AD + 1;
+  localparam PAIR_SUSP = PAIR_AD + 1;
+  localparam PAIR_W = PAIR_SUSP + 1;
 
   // Execution queue fields
   localparam EX_BYTES = 0;
@@ -228,6 +231,7 @@ module skh_txset #(
       pair_in[h*LN_W+LN_VALID] = txa_req_valid_i[h];
     end
     pair_in[PAIR_ACTIVE] = ctl_active_i;
+    pair_in[PAIR_SUSP] = ctl_susp_i;
     pair_in[PAIR_GEN+:GEN_W] = gen_q;
   end
 
@@ -404,7 +408,12 @@ module skh_txset #(
   wire ctl_gone = ~ctl_active_i | ctl_abort_i | abort_pend_q | snp_conflict;
   wire pair_stale = ~pair_q[PAIR_ACTIVE] | (pair_q[PAIR_GEN+:GEN_W] != gen_q);
   wire pair_ad = pair_q[PAIR_AD];
-  wire [1:0] ln_killed = {2{ctl_gone | pair_stale}};
+
+  // A pair taken while the transaction was suspended is answered as a killed
+  // one. The first lane of it to go asks for the suspend-rule abort, which
+  // then kills everything after it.
+  wire pair_susp = pair_q[PAIR_SUSP];
+  wire [1:0] ln_killed = {2{ctl_gone | pair_stale | pair_susp}};
 
   // Read set
   wire [1:0] rs_early = ln_valid & ~ln_store;
@@ -524,6 +533,8 @@ module skh_txset #(
 
   assign lane_go = ln_killed[0] ? go_dead : go_live;
   assign rs_ins = go_live & rs_look;
+
+  wire susp_refuse = pair_susp & ~ctl_gone & ~pair_stale & (|lane_go);
 
   wire [1:0] lane_done = done_q | lane_go | ~{pair_q[LN_W+LN_VALID], pair_q[LN_VALID]};
 
@@ -843,7 +854,8 @@ module skh_txset #(
       abort_req_q <= 1'b0;
       abort_reason_q <= ABR_NONE;
     end else begin
-      abort_req_q <= want_abort & (snp_conflict | ws_mem_err | (|write_cap) | (|read_cap) | ad_mismatch);
+      abort_req_q <= want_abort & (snp_conflict | ws_mem_err | (|write_cap) | (|read_cap) | ad_mismatch
+          | susp_refuse);
       if (snp_conflict) begin
         abort_reason_q <= ABR_CONFLICT;
       end else if (ws_mem_err) begin
@@ -854,6 +866,8 @@ module skh_txset #(
         abort_reason_q <= ABR_READ_CAP;
       end else if (ad_mismatch) begin
         abort_reason_q <= ABR_AD_CONFLICT;
+      end else if (susp_refuse) begin
+        abort_reason_q <= ABR_SUSPEND;
       end else begin
         abort_reason_q <= ABR_NONE;
       end
@@ -865,7 +879,7 @@ module skh_txset #(
       abort_pend_q <= 1'b0;
     end else if (!want_abort) begin
       abort_pend_q <= 1'b0;
-    end else if (snp_conflict || ws_mem_err || (|write_cap) || (|read_cap) || ad_mismatch) begin
+    end else if (snp_conflict || ws_mem_err || (|write_cap) || (|read_cap) || ad_mismatch || susp_refuse) begin
       abort_pend_q <= 1'b1;
     end
   end

@@ -7,7 +7,9 @@ module skh_txset_chk #(
     txa_req_valid_i,
     txa_req_ready_o,
     txa_rsp_valid_o,
+    txa_rsp_status_o,
     ctl_active_i,
+    ctl_susp_i,
     ctl_abort_i,
     ctl_hold_i,
     ctl_commit_i,
@@ -57,7 +59,12 @@ module skh_txset_chk #(
     head_valid,
     head_line,
     ws_look_match,
-    rs_tag_match
+    rs_tag_match,
+    pair_susp,
+    lane_go,
+    rs_ins,
+    ex_push,
+    susp_refuse
 );
 
   `include "skh_defs.vh"
@@ -76,8 +83,10 @@ module skh_txset_chk #(
   input logic [LANES-1:0] txa_req_valid_i;
   input logic [LANES-1:0] txa_req_ready_o;
   input logic [LANES-1:0] txa_rsp_valid_o;
+  input logic [LANES*TXR_W-1:0] txa_rsp_status_o;
 
   input logic ctl_active_i;
+  input logic ctl_susp_i;
   input logic ctl_abort_i;
   input logic ctl_hold_i;
   input logic ctl_commit_i;
@@ -132,6 +141,11 @@ module skh_txset_chk #(
   input logic [LANES*LINE_W-1:0] head_line;
   input logic [LANES*WSET_LINES-1:0] ws_look_match;
   input logic [LANES*RSET_WAYS-1:0] rs_tag_match;
+  input logic pair_susp;
+  input logic [LANES-1:0] lane_go;
+  input logic [LANES-1:0] rs_ins;
+  input logic ex_push;
+  input logic susp_refuse;
 
   localparam logic [2:0] ST_FREE = 3'd0;
   localparam logic [2:0] ST_SPEC = 3'd1;
@@ -289,8 +303,32 @@ module skh_txset_chk #(
   else $error("core %0d: abort request outside a live transaction", CORE_ID);
 
   a_abort_reason :
-  assert property (ctl_abort_req_o |-> ctl_abort_reason_o inside {ABR_CONFLICT, ABR_READ_CAP, ABR_WRITE_CAP, ABR_MEM_ERROR, ABR_AD_CONFLICT})
+  assert property (ctl_abort_req_o |-> ctl_abort_reason_o inside {ABR_CONFLICT, ABR_READ_CAP, ABR_WRITE_CAP, ABR_MEM_ERROR, ABR_AD_CONFLICT, ABR_SUSPEND})
   else $error("core %0d: abort request with reason %0d", CORE_ID, ctl_abort_reason_o);
+
+  // Accesses taken while suspended
+  a_susp_active :
+  assert property (ctl_susp_i |-> ctl_active_i)
+  else $error("core %0d: suspended without a live transaction", CORE_ID);
+
+  a_susp_nothing :
+  assert property (head_valid && pair_susp |-> !ws_alloc && rs_ins == '0 && !ex_push)
+  else $error("core %0d: access taken while suspended changed the sets", CORE_ID);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_susp_lane
+    a_susp_aborted :
+    assert property (head_valid && pair_susp && lane_go[lane]
+                     |=> txa_rsp_valid_o[lane] && txa_rsp_status_o[lane*TXR_W+:TXR_W] == TXR_ABORTED)
+    else $error("core %0d: access taken while suspended not answered ABORTED on lane %0d", CORE_ID, lane);
+  end
+
+  a_susp_reason :
+  assert property (ctl_abort_req_o && ctl_abort_reason_o == ABR_SUSPEND |-> $past(susp_refuse))
+  else $error("core %0d: suspend-rule abort without a refused access", CORE_ID);
+
+  a_susp_once :
+  assert property (susp_refuse |=> !susp_refuse)
+  else $error("core %0d: second suspend-rule abort request", CORE_ID);
 
   a_commit_owned :
   assert property (ctl_commit_i |-> $past(ctl_owned_o) && pair_count == '0 && ex_count == '0)
@@ -461,7 +499,9 @@ bind skh_txset skh_txset_chk #(
     .txa_req_valid_i(txa_req_valid_i),
     .txa_req_ready_o(txa_req_ready_o),
     .txa_rsp_valid_o(txa_rsp_valid_o),
+    .txa_rsp_status_o(txa_rsp_status_o),
     .ctl_active_i(ctl_active_i),
+    .ctl_susp_i(ctl_susp_i),
     .ctl_abort_i(ctl_abort_i),
     .ctl_hold_i(ctl_hold_i),
     .ctl_commit_i(ctl_commit_i),
@@ -511,5 +551,10 @@ bind skh_txset skh_txset_chk #(
     .head_valid(pair_valid_q),
     .head_line(ln_line),
     .ws_look_match(u_wset.look_match_q),
-    .rs_tag_match(u_rset.tag_match_q)
+    .rs_tag_match(u_rset.tag_match_q),
+    .pair_susp(pair_susp),
+    .lane_go(lane_go),
+    .rs_ins(rs_ins),
+    .ex_push(ex_push),
+    .susp_refuse(susp_refuse)
 );

@@ -1,4 +1,5 @@
-// Unit test of skh_txset: deferred A/D updates applied through the write set
+// Unit test of skh_txset: deferred A/D updates applied through the write set,
+// and accesses around a suspension
 module tb_txset;
 
   `include "skh_defs.vh"
@@ -24,6 +25,7 @@ module tb_txset;
   logic [LANES*TXR_W-1:0] txa_rsp_status;
   logic [LANES*TXA_DATA_W-1:0] txa_rsp_rdata;
   logic ctl_active;
+  logic ctl_susp;
   logic ctl_abort;
   logic ctl_hold;
   logic ctl_commit;
@@ -82,6 +84,7 @@ module tb_txset;
       .txa_rsp_status_o(txa_rsp_status),
       .txa_rsp_rdata_o(txa_rsp_rdata),
       .ctl_active_i(ctl_active),
+      .ctl_susp_i(ctl_susp),
       .ctl_abort_i(ctl_abort),
       .ctl_hold_i(ctl_hold),
       .ctl_commit_i(ctl_commit),
@@ -435,6 +438,7 @@ module tb_txset;
 
   task automatic tx_abort();
     ctl_active = 1'b0;
+    ctl_susp   = 1'b0;
     ctl_abort  = 1'b1;
     tick();
     ctl_abort = 1'b0;
@@ -868,6 +872,220 @@ module tb_txset;
     cases++;
   endtask
 
+  // Suspension
+  int ru_sent = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && mp_req_valid && mp_req_ready && mp_req_op == REQ_READ_UNIQUE) ru_sent++;
+  end
+
+  function automatic int read_set_lines();
+    return $countones(dut.u_rset.valid_q);
+  endfunction
+
+  // Both lanes in one cycle, lane 0 a store and lane 1 a load
+  task automatic access_pair(input logic [PA_W-1:0] store_addr, input logic [PA_W-1:0] load_addr,
+                             output logic [TXA_TAG_W-1:0] store_tag,
+                             output logic [TXA_TAG_W-1:0] load_tag);
+    int waited = 0;
+    logic taken;
+    store_tag = TXA_TAG_W'(next_tag);
+    load_tag  = TXA_TAG_W'(next_tag + 1);
+    next_tag += 2;
+    tag_busy[store_tag] = 1'b1;
+    tag_busy[load_tag] = 1'b1;
+    rsp_got[store_tag] = 1'b0;
+    rsp_got[load_tag] = 1'b0;
+    txa_req_valid = 2'b11;
+    txa_req_store = 2'b01;
+    txa_req_addr = {load_addr, store_addr};
+    txa_req_size = {2'd3, 2'd3};
+    txa_req_wdata = {64'd0, 64'h1111_2222_3333_4444};
+    txa_req_mask = {8'h00, 8'hff};
+    txa_req_tag = {load_tag, store_tag};
+    do begin
+      @(posedge clk);
+      taken = txa_req_ready[0];
+      waited++;
+    end while (!taken && waited < TIMEOUT);
+    #1 txa_req_valid = 2'b00;
+  endtask
+
+  task automatic expect_status(input logic [TXA_TAG_W-1:0] tag, input logic [TXR_W-1:0] expected,
+                               input string what);
+    logic [TXR_W-1:0] status;
+    logic [TXA_DATA_W-1:0] rdata;
+    answer(tag, status, rdata);
+    if (status != expected) fail($sformatf("%s: answered %0d, expected %0d", what, status, expected));
+  endtask
+
+  // A store taken in the SUSPEND cycle enters the write set. A load taken
+  // after it is answered ABORTED, inserts nothing and asks for the
+  // suspend-rule abort, and a second one asks for nothing more.
+  task automatic case_susp_edge();
+    logic [PA_W-1:0] first;
+    logic [PA_W-1:0] second;
+    logic [LINE_BITS-1:0] first_line;
+    logic [LINE_BITS-1:0] second_line;
+    logic [TXA_TAG_W-1:0] tag;
+    logic [TXA_TAG_W-1:0] late_tag;
+    int lines;
+    int sent;
+    first = 48'h0000_5000_0040;
+    second = 48'h0000_5000_1080;
+    first_line = line_value(line_of(first));
+    second_line = line_value(line_of(second));
+    tx_begin();
+    store(first, 64'h77, 8'h01);
+    first_line = put_word(first_line, first, 64'h77, 8'h01);
+    sent = ru_sent;
+    access (1'b1, second, 2'd3, 64'h0102_0304_0506_0708, 8'hff, tag);
+    ctl_susp = 1'b1;
+    expect_status(tag, TXR_STORED, "store in the SUSPEND cycle");
+    second_line = put_word(second_line, second, 64'h0102_0304_0506_0708, 8'hff);
+    wait_cycles(4);
+    if (abort_reqs != 0) fail("store in the SUSPEND cycle asked for an abort");
+    if (ru_sent != sent + 1) fail("store in the SUSPEND cycle sent no ReadUnique");
+    ctl_susp = 1'b0;
+    check_word(second, 64'h0102_0304_0506_0708);
+    tx_commit();
+    drain();
+    check_line(line_of(first), first_line);
+    check_line(line_of(second), second_line);
+
+    tx_begin();
+    store(first, 64'h88, 8'h01);
+    ctl_susp = 1'b1;
+    lines = read_set_lines();
+    access (1'b0, first, 2'd3, '0, '0, tag);
+    access (1'b0, first + 8, 2'd3, '0, '0, late_tag);
+    expect_status(tag, TXR_ABORTED, "load while suspended");
+    expect_status(late_tag, TXR_ABORTED, "second load while suspended");
+    wait_abort_req(ABR_SUSPEND);
+    wait_cycles(4);
+    if (abort_reqs != 1) fail($sformatf("%0d abort requests while suspended, expected 1", abort_reqs));
+    if (read_set_lines() != lines) fail("load while suspended entered the read set");
+    tx_abort();
+    drain();
+    check_line(line_of(first), first_line);
+    check_line(line_of(second), second_line);
+    cases++;
+  endtask
+
+  // Both lanes taken in one cycle while suspended: both ABORTED, one abort
+  // request, no line allocated or fetched
+  task automatic case_susp_pair();
+    logic [PA_W-1:0] first;
+    logic [PA_W-1:0] second;
+    logic [TXA_TAG_W-1:0] store_tag;
+    logic [TXA_TAG_W-1:0] load_tag;
+    int sent;
+    int lines;
+    first = 48'h0000_5100_0000;
+    second = 48'h0000_5100_2000;
+    tx_begin();
+    store(first, 64'h99, 8'h01);
+    ctl_susp = 1'b1;
+    wait_cycles(2);
+    sent = ru_sent;
+    lines = read_set_lines();
+    access_pair(second, first, store_tag, load_tag);
+    expect_status(store_tag, TXR_ABORTED, "lane 0 store while suspended");
+    expect_status(load_tag, TXR_ABORTED, "lane 1 load while suspended");
+    wait_abort_req(ABR_SUSPEND);
+    wait_cycles(4);
+    if (abort_reqs != 1) fail($sformatf("pair: %0d abort requests, expected 1", abort_reqs));
+    if (ru_sent != sent) fail("pair: store while suspended sent a ReadUnique");
+    if (read_set_lines() != lines) fail("pair: load while suspended entered the read set");
+    tx_abort();
+    drain();
+    cases++;
+  endtask
+
+  // Accesses taken before SUSPEND and still queued behind a load that waits
+  // for its fill run as a live transaction's. After RESUME the transaction
+  // goes on and commits all of them.
+  task automatic case_susp_queued();
+    logic [PA_W-1:0] waiting;
+    logic [PA_W-1:0] other;
+    logic [PA_W-1:0] late;
+    logic [LINE_BITS-1:0] expected;
+    logic [LINE_BITS-1:0] other_expected;
+    logic [LINE_BITS-1:0] late_expected;
+    logic [TXA_TAG_W-1:0] load_tag;
+    logic [TXA_TAG_W-1:0] store_tag;
+    logic [TXR_W-1:0] status;
+    logic [TXA_DATA_W-1:0] rdata;
+    waiting = 48'h0000_5200_0010;
+    other = 48'h0000_5200_3008;
+    late = 48'h0000_5200_4000;
+    expected = line_value(line_of(waiting));
+    other_expected = line_value(line_of(other));
+    late_expected = line_value(line_of(late));
+    hold_ru = 1'b1;
+    tx_begin();
+    store(waiting, 64'h00ab, 8'h01);
+    expected = put_word(expected, waiting, 64'h00ab, 8'h01);
+    access (1'b0, waiting, 2'd3, '0, '0, load_tag);
+    access (1'b1, other, 2'd3, 64'h5555, 8'h03, store_tag);
+    ctl_susp = 1'b1;
+    wait_cycles(6);
+    if (rsp_got[load_tag] || rsp_got[store_tag]) fail("queued: answered before the fill");
+    hold_ru = 1'b0;
+    answer(load_tag, status, rdata);
+    if (status != TXR_DATA || rdata != word_of(expected, waiting)) begin
+      fail($sformatf("queued: load answered %0d with %h", status, rdata));
+    end
+    expect_status(store_tag, TXR_STORED, "queued store");
+    other_expected = put_word(other_expected, other, 64'h5555, 8'h03);
+    wait_cycles(4);
+    if (abort_reqs != 0) fail("queued: abort request while suspended");
+    ctl_susp = 1'b0;
+    store(late, 64'h66, 8'h80);
+    late_expected = put_word(late_expected, late, 64'h66, 8'h80);
+    tx_commit();
+    drain();
+    check_line(line_of(waiting), expected);
+    check_line(line_of(other), other_expected);
+    check_line(line_of(late), late_expected);
+    cases++;
+  endtask
+
+  // An access taken in the RESUME cycle is still refused, and a snoop that
+  // conflicts with a suspended transaction aborts it as a running one
+  task automatic case_susp_resume_cycle();
+    logic [PA_W-1:0] addr;
+    logic [TXA_TAG_W-1:0] tag;
+    logic [VRD_W-1:0] verdict;
+    addr = 48'h0000_5300_0000;
+    tx_begin();
+    check_word_cache(addr);
+    ctl_susp = 1'b1;
+    wait_cycles(3);
+    snoop(SNP_UNIQUE, line_of(addr), verdict);
+    if (verdict != VRD_CONFLICT) fail($sformatf("suspended: SnpUnique verdict %0d", verdict));
+    wait_abort_req(ABR_CONFLICT);
+    tx_abort();
+    drain();
+
+    tx_begin();
+    ctl_susp = 1'b1;
+    wait_cycles(3);
+    access (1'b0, addr, 2'd3, '0, '0, tag);
+    ctl_susp = 1'b0;
+    expect_status(tag, TXR_ABORTED, "load in the RESUME cycle");
+    wait_abort_req(ABR_SUSPEND);
+    tx_abort();
+    drain();
+    cases++;
+  endtask
+
+  task automatic check_word_cache(input logic [PA_W-1:0] addr);
+    logic [TXA_TAG_W-1:0] tag;
+    access (1'b0, addr, 2'd3, '0, '0, tag);
+    expect_status(tag, TXR_CACHE, "load of a line outside the write set");
+  endtask
+
   initial begin
     txa_req_valid = '0;
     txa_req_store = '0;
@@ -877,6 +1095,7 @@ module tb_txset;
     txa_req_mask = '0;
     txa_req_tag = '0;
     ctl_active = 1'b0;
+    ctl_susp = 1'b0;
     ctl_abort = 1'b0;
     ctl_hold = 1'b0;
     ctl_commit = 1'b0;
@@ -906,6 +1125,10 @@ module tb_txset;
     case_same_cycle();
     case_snoop();
     case_mem_error();
+    case_susp_edge();
+    case_susp_pair();
+    case_susp_queued();
+    case_susp_resume_cycle();
 
     if (transfers != 16) fail($sformatf("%0d transfers taken, expected 16", transfers));
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
