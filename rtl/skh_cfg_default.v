@@ -52,5 +52,6 @@ module skh_cfg_default #(
   assign cfg_o[CFG_TOK_THR_LSB+:CFG_TOK_THR_W]   = DEF_TOK_THR;
   assign cfg_o[CFG_SNP_LIM_LSB+:CFG_SNP_LIM_W]   = DEF_SNP_LIM;
   assign cfg_o[CFG_GRANT_TO_LSB+:CFG_GRANT_TO_W] = DEF_GRANT_TO;
+  assign cfg_o[CFG_GPF_SUSP] = 1'b0;
 
 endmodule

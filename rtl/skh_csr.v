@@ -62,6 +62,7 @@ module skh_csr #(
   localparam [WORD_W-1:0] W_ERR_ADDR_HI = 10'h008;
   localparam [WORD_W-1:0] W_IRQ_ENABLE = 10'h009;
   localparam [WORD_W-1:0] W_ERR_INFO = 10'h00A;
+  localparam [WORD_W-1:0] W_CTRL = 10'h00B;
 
   localparam [APB_DATA_W-1:0] ID_VALUE = 32'h534B_4801;
   localparam [CFG_SNP_LIM_W-1:0] SNP_LIM_TOP = 10'd512;
@@ -128,6 +129,7 @@ module skh_csr #(
   reg [CFG_SNP_LIM_W-1:0] snp_lim_q;
   reg [CFG_GRANT_TO_W-1:0] grant_to_q;
   reg [ERR_BITS-1:0] irq_en_q;
+  reg gpf_susp_q;
   reg [ERR_BITS-1:0] err_status_q;
   reg [PA_W-1:0] err_addr_q;
   reg [CORE_W-1:0] err_core_q;
@@ -154,6 +156,8 @@ module skh_csr #(
   wire sel_part_mask = (word[WORD_W-1:3] == 7'h06) && !word[0];
   wire sel_part_quota = (word[WORD_W-1:3] == 7'h06) && word[0];
   wire sel_count = (word[WORD_W-1:7] == 3'b010) && ({1'b0, count_core} < CORES_N);
+  wire sel_count_susp = (word[WORD_W-1:3] == 7'h05) && ({1'b0, word_core} < CORES_N);
+  wire sel_any_count = sel_count || sel_count_susp;
 
   reg mapped;
   reg read_only;
@@ -175,7 +179,7 @@ module skh_csr #(
     end else if (sel_part_quota) begin
       rd_value[QUOTA_W-1:0] = part_quota_q[word_part];
       rd_value[PART_MAX_LSB+:QUOTA_W] = part_max_q[word_part];
-    end else if (sel_count) begin
+    end else if (sel_any_count) begin
       rd_value = count_value;
     end else begin
       case (word)
@@ -207,6 +211,7 @@ module skh_csr #(
           read_only = 1'b1;
         end
         W_IRQ_ENABLE: rd_value[ERR_BITS-1:0] = irq_en_q;
+        W_CTRL: rd_value[0] = gpf_susp_q;
         W_ERR_INFO: begin
           rd_value[ERRK_W-1:0] = err_kind_q;
           rd_value[4+:CORE_W] = err_core_q;
@@ -294,12 +299,14 @@ module skh_csr #(
       snp_lim_q  <= DEF_SNP_LIM;
       grant_to_q <= DEF_GRANT_TO;
       irq_en_q   <= {ERR_BITS{1'b0}};
+      gpf_susp_q <= 1'b0;
     end else if (write_go) begin
       case (word)
         W_TOK_THR: tok_thr_q <= merged[CFG_TOK_THR_W-1:0];
         W_SNP_LIM: snp_lim_q <= lim_merged;
         W_GRANT_TO: grant_to_q <= merged[CFG_GRANT_TO_W-1:0];
         W_IRQ_ENABLE: irq_en_q <= merged[ERR_BITS-1:0];
+        W_CTRL: gpf_susp_q <= merged[0];
         default: ;
       endcase
     end
@@ -378,7 +385,11 @@ module skh_csr #(
 
   assign irq_o = |(err_status_q & irq_en_q);
 
-  // Counters, cleared byte by byte on a write
+  // Counters, cleared byte by byte on a write. COUNT_SUSPEND[c] is the
+  // bank's seventeenth counter of core c.
+  wire [CORE_W-1:0] cnt_core = sel_count_susp ? word_core : count_core;
+  wire [INDEX_W:0] cnt_index = sel_count_susp ? {1'b1, {INDEX_W{1'b0}}} : {1'b0, count_index};
+
   skh_csr_cnt #(
       .CORES  (CORES),
       .WALKERS(WALKERS)
@@ -395,12 +406,12 @@ module skh_csr #(
       .ev_shoot_i(ev_shoot_i),
       .walk_busy_i(walk_busy_i),
       .walk_core_i(walk_core_i),
-      .clr_valid_i(write_go && sel_count),
-      .clr_core_i(count_core),
-      .clr_index_i(count_index),
+      .clr_valid_i(write_go && sel_any_count),
+      .clr_core_i(cnt_core),
+      .clr_index_i(cnt_index),
       .clr_mask_i(strobe_mask),
-      .rd_core_i(count_core),
-      .rd_index_i(count_index),
+      .rd_core_i(cnt_core),
+      .rd_index_i(cnt_index),
       .rd_data_o(count_value)
   );
 
@@ -434,6 +445,7 @@ module skh_csr #(
   assign cfg_o[CFG_TOK_THR_LSB+:CFG_TOK_THR_W]   = tok_thr_q;
   assign cfg_o[CFG_SNP_LIM_LSB+:CFG_SNP_LIM_W]   = snp_lim_q;
   assign cfg_o[CFG_GRANT_TO_LSB+:CFG_GRANT_TO_W] = grant_to_q;
+  assign cfg_o[CFG_GPF_SUSP] = gpf_susp_q;
 
   // PPROT is ignored, and the byte address is word aligned
   wire apb_unused = ^{pprot_i, paddr_i[1:0], write_ones[APB_DATA_W-1:ERR_BITS]};

@@ -1,6 +1,6 @@
 // Per-core event counters of the register block
-// Sixteen 32-bit counters a core, each adding its events of the cycle and
-// stopping at all ones. Events are registered on entry and counted a cycle
+// Seventeen 32-bit counters a core (the sixteen of COUNT and COUNT_SUSPEND),
+// each adding its events of the cycle and stopping at all ones. Events are registered on entry and counted a cycle
 // later, so a read sees the events up to two cycles back. A clear is held a
 // cycle as well, so that it drops the events of the cycle in which the
 // register block asked for it.
@@ -31,16 +31,17 @@ module skh_csr_cnt #(
 
   `include "skh_defs.vh"
 
-  localparam COUNTERS = 16;
-  localparam INDEX_W = 4;
+  localparam COUNTERS = 17;
+  localparam INDEX_W = 5;
   localparam COUNT_W = 32;
   localparam STEP_W = 4;
   localparam UPPER_W = COUNT_W - STEP_W;
-  localparam [INDEX_W-1:0] K_COMMITS = 4'd0;
-  localparam [INDEX_W-1:0] K_WALKS = 4'd12;
-  localparam [INDEX_W-1:0] K_READS = 4'd13;
-  localparam [INDEX_W-1:0] K_SHOOTS = 4'd14;
-  localparam [INDEX_W-1:0] K_CYCLES = 4'd15;
+  localparam [INDEX_W-1:0] K_COMMITS = 5'd0;
+  localparam [INDEX_W-1:0] K_WALKS = 5'd12;
+  localparam [INDEX_W-1:0] K_READS = 5'd13;
+  localparam [INDEX_W-1:0] K_SHOOTS = 5'd14;
+  localparam [INDEX_W-1:0] K_CYCLES = 5'd15;
+  localparam [INDEX_W-1:0] K_SUSPEND = 5'd16;
   localparam [COUNT_W-1:0] COUNT_FULL = {COUNT_W{1'b1}};
 
   input wire clk;
@@ -165,8 +166,9 @@ module skh_csr_cnt #(
             K_READS: step[0] = ev_read_q && ev_read_core_q == CORE_NUM;
             K_SHOOTS: step[0] = ev_shoot_q[core];
             K_CYCLES: step = busy_walkers;
+            K_SUSPEND: step[0] = ev_abort_q[core] && ev_abort_reason_q[core*ABR_W+:ABR_W] == ABR_SUSPEND;
             default:
-            step[0] = ev_abort_q[core] && ev_abort_reason_q[core*ABR_W+:ABR_W] == INDEX_NUM;
+            step[0] = ev_abort_q[core] && {1'b0, ev_abort_reason_q[core*ABR_W+:ABR_W]} == INDEX_NUM;
           endcase
         end
 
@@ -206,15 +208,17 @@ module skh_csr_cnt #(
   endgenerate
 
   // Read port, for cores that exist only
-  integer slot;
+  integer rd_core;
+  integer rd_index;
   reg [COUNT_W-1:0] rd_value;
-  wire [CORE_W+INDEX_W-1:0] rd_slot = {rd_core_i, rd_index_i};
 
   always @(*) begin
     rd_value = {COUNT_W{1'b0}};
-    for (slot = 0; slot < CORES * COUNTERS; slot = slot + 1) begin
-      if (rd_slot == slot[CORE_W+INDEX_W-1:0]) begin
-        rd_value = count_q[slot];
+    for (rd_core = 0; rd_core < CORES; rd_core = rd_core + 1) begin
+      for (rd_index = 0; rd_index < COUNTERS; rd_index = rd_index + 1) begin
+        if (rd_core_i == rd_core[CORE_W-1:0] && rd_index_i == rd_index[INDEX_W-1:0]) begin
+          rd_value = count_q[rd_core*COUNTERS+rd_index];
+        end
       end
     end
   end

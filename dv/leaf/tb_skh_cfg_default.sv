@@ -73,6 +73,7 @@ module tb_skh_cfg_default;
     expect_field("token threshold", CFG_TOK_THR_LSB, 8, TOKEN_THRESHOLD);
     expect_field("snoop limit", CFG_SNP_LIM_LSB, 10, SNOOP_LIMIT);
     expect_field("grant timeout", CFG_GRANT_TO_LSB, 16, GRANT_TIMEOUT);
+    expect_field("guest-page fault suspend", CFG_GPF_SUSP, 1, 0);
 
     if (covered !== {CFG_W{1'b1}}) begin
       $error("fields leave bits uncovered: %b", ~covered);

@@ -56,9 +56,15 @@ static void fill(void) {
 #ifdef SKH_ERR_INFO
   add("ERR_INFO", -1, SKH_ERR_INFO);
 #endif
+#ifdef SKH_CTRL
+  add("CTRL", -1, SKH_CTRL);
+#endif
   for (i = 0; i < CORE_SLOTS; i++) add("CORE_QUOTA", i, SKH_CORE_QUOTA(i));
   for (i = 0; i < CORE_SLOTS; i++) add("CORE_WEIGHT", i, SKH_CORE_WEIGHT(i));
   for (i = 0; i < PART_MAP_SLOTS; i++) add("PART_MAP", i, SKH_PART_MAP(i));
+#ifdef SKH_CTRL
+  for (i = 0; i < CORE_SLOTS; i++) add("COUNT_SUSPEND", i, SKH_COUNT_SUSPEND(i));
+#endif
   for (i = 0; i < PARTITION_SLOTS; i++) add("PART_MASK", i, SKH_PART_MASK(i));
   for (i = 0; i < PARTITION_SLOTS; i++) add("PART_QUOTA", i, SKH_PART_QUOTA(i));
   for (i = 0; i < CORE_SLOTS; i++) {
@@ -143,8 +149,8 @@ int skh_regs_abort_reason(int row) {
   static const unsigned reasons[] = {
       SKH_ABORT_CONFLICT,  SKH_ABORT_SHOOTDOWN,   SKH_ABORT_AD_CONFLICT, SKH_ABORT_READ_CAP,
       SKH_ABORT_WRITE_CAP, SKH_ABORT_TLB_CAP,     SKH_ABORT_ADLOG_CAP,   SKH_ABORT_NESTING,
-      SKH_ABORT_FAULT,     SKH_ABORT_MEM_ERROR,   SKH_ABORT_EXPLICIT};
-  return row >= 1 && row <= 11 ? (int)reasons[row - 1] : -1;
+      SKH_ABORT_FAULT,     SKH_ABORT_MEM_ERROR,   SKH_ABORT_EXPLICIT,    SKH_ABORT_SUSPEND};
+  return row >= 1 && row <= 12 ? (int)reasons[row - 1] : -1;
 }
 
 #ifdef __cplusplus

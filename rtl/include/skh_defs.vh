@@ -300,7 +300,8 @@ localparam CFG_SNP_LIM_LSB = 368;
 localparam CFG_SNP_LIM_W = 10;
 localparam CFG_GRANT_TO_LSB = 378;
 localparam CFG_GRANT_TO_W = 16;
-localparam CFG_W = 394;
+localparam CFG_GPF_SUSP = 394;
+localparam CFG_W = 395;
 
 // Configuration defaults
 localparam [QUOTA_W-1:0] DEF_CORE_QUOTA = 4'd2;

@@ -13,7 +13,9 @@ module skh_csr_chk #(
     irq_o,
     cfg_o,
     err_status_q,
-    irq_en_q
+    irq_en_q,
+    gpf_susp_q,
+    ctrl_write
 );
 
   `include "skh_defs.vh"
@@ -32,6 +34,8 @@ module skh_csr_chk #(
 
   input logic [4:0] err_status_q;
   input logic [4:0] irq_en_q;
+  input logic gpf_susp_q;
+  input logic ctrl_write;
 
 
   // Reset
@@ -89,6 +93,14 @@ module skh_csr_chk #(
   assert property (cfg_o[CFG_SNP_LIM_LSB+:CFG_SNP_LIM_W] <= 512)
   else $error("snoop-delay limit above 512");
 
+  a_ctrl_cfg :
+  assert property (cfg_o[CFG_GPF_SUSP] == gpf_susp_q)
+  else $error("GPF_SUSPEND not on the configuration bundle");
+
+  a_ctrl_written :
+  assert property (gpf_susp_q != $past(gpf_susp_q) |-> $past(ctrl_write))
+  else $error("CTRL changed without a write to it");
+
   for (genvar core = CORES; core < MAX_CORES; core++) begin : g_absent
     a_absent_core :
     assert property (cfg_o[CFG_CQ_LSB+core*QUOTA_W+:QUOTA_W] == '0
@@ -112,5 +124,7 @@ bind skh_csr skh_csr_chk #(
     .irq_o(irq_o),
     .cfg_o(cfg_o),
     .err_status_q(err_status_q),
-    .irq_en_q(irq_en_q)
+    .irq_en_q(irq_en_q),
+    .gpf_susp_q(gpf_susp_q),
+    .ctrl_write(write_go && word == W_CTRL)
 );

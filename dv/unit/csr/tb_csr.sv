@@ -123,8 +123,12 @@ module tb_csr;
   logic [31:0] m_pmask[PARTS];
   logic [3:0] m_pquota[PARTS];
   logic [3:0] m_pmax[PARTS];
-  longint m_count[MAX_CORES][16];
-  longint m_count_setup[MAX_CORES][16];
+  // Counter 16 of a core is its COUNT_SUSPEND
+  localparam int COUNTERS = 17;
+  localparam int K_SUSPEND = 16;
+  logic m_ctrl;
+  longint m_count[MAX_CORES][COUNTERS];
+  longint m_count_setup[MAX_CORES][COUNTERS];
 
   task automatic model_reset();
     m_thr = 8'd4;
@@ -135,10 +139,11 @@ module tb_csr;
     m_err_addr = '0;
     m_err_core = '0;
     m_err_kind = '0;
+    m_ctrl = 1'b0;
     for (int c = 0; c < MAX_CORES; c++) begin
       m_quota[c] = 4'd2;
       m_weight[c] = 4'd1;
-      for (int k = 0; k < 16; k++) m_count[c][k] = 0;
+      for (int k = 0; k < COUNTERS; k++) m_count[c][k] = 0;
     end
     for (int e = 0; e < PT_ENTRIES; e++) m_pmap[e] = '0;
     for (int p = 0; p < PARTS; p++) begin
@@ -162,6 +167,8 @@ module tb_csr;
     R_ADDR_HI,
     R_IRQ_EN,
     R_ERR_INFO,
+    R_CTRL,
+    R_SUSP,
     R_QUOTA,
     R_WEIGHT,
     R_PMAP,
@@ -187,6 +194,7 @@ module tb_csr;
       12'h020: return R_ADDR_HI;
       12'h024: return R_IRQ_EN;
       12'h028: return R_ERR_INFO;
+      12'h02C: return R_CTRL;
       default: ;
     endcase
     if (a >= 12'h040 && a < 12'h060) begin
@@ -200,6 +208,11 @@ module tb_csr;
     if (a >= 12'h080 && a < 12'h0A0) begin
       index = (a - 12'h080) / 4;
       return R_PMAP;
+    end
+    if (a >= 12'h0A0 && a < 12'h0C0) begin
+      index = (a - 12'h0A0) / 4;
+      sub = K_SUSPEND;
+      return index < CORES ? R_SUSP : R_NONE;
     end
     if (a >= 12'h0C0 && a < 12'h0E0) begin
       index = (a - 12'h0C0) / 8;
@@ -228,6 +241,8 @@ module tb_csr;
       R_ADDR_HI: return 32'(m_err_addr[47:32]);
       R_IRQ_EN: return 32'(m_irq_en);
       R_ERR_INFO: return 32'(m_err_kind) | (32'(m_err_core) << 4);
+      R_CTRL: return 32'(m_ctrl);
+      R_SUSP: return m_count[index][sub][31:0];
       R_QUOTA: return 32'(m_quota[index]);
       R_WEIGHT: return 32'(m_weight[index]);
       R_PMAP: return 32'(m_pmap[index]);
@@ -266,6 +281,7 @@ module tb_csr;
       R_LIM: m_lim = merged[9:0] > 512 ? 10'd512 : merged[9:0];
       R_GTO: m_gto = merged[15:0];
       R_IRQ_EN: m_irq_en = merged[4:0];
+      R_CTRL: m_ctrl = merged[0];
       R_ERR: m_err = m_err & ~(data[4:0] & mask[4:0]);
       R_QUOTA: m_quota[index] = merged[3:0];
       R_WEIGHT: m_weight[index] = merged[3:0];
@@ -275,7 +291,7 @@ module tb_csr;
         m_pquota[index] = merged[3:0];
         m_pmax[index] = merged[11:8] == 0 ? 4'd1 : merged[11:8] > WALKERS ? 4'(WALKERS) : merged[11:8];
       end
-      R_COUNT: m_count[index][sub] = m_count[index][sub] & ~longint'(mask);
+      R_COUNT, R_SUSP: m_count[index][sub] = m_count[index][sub] & ~longint'(mask);
       default: ;
     endcase
   endtask
@@ -296,6 +312,7 @@ module tb_csr;
     bundle[CFG_TOK_THR_LSB+:CFG_TOK_THR_W]   = m_thr;
     bundle[CFG_SNP_LIM_LSB+:CFG_SNP_LIM_W]   = m_lim;
     bundle[CFG_GRANT_TO_LSB+:CFG_GRANT_TO_W] = m_gto;
+    bundle[CFG_GPF_SUSP] = m_ctrl;
     return bundle;
   endfunction
 
@@ -326,7 +343,7 @@ module tb_csr;
         int count_index;
         if (pready) fail("no wait state");
         expect_rdata = pwrite ? 32'h0 : model_read(paddr);
-        if (!pwrite && decode(paddr, count_core, count_index) == R_COUNT) begin
+        if (!pwrite && decode(paddr, count_core, count_index) inside {R_COUNT, R_SUSP}) begin
           expect_rdata = m_count_setup[count_core][count_index][31:0];
         end
         expect_err = model_error(paddr, pwrite);
@@ -356,24 +373,26 @@ module tb_csr;
       clear_core = -1;
       clear_index = -1;
       if (write_done) begin
-        if (decode(paddr, clear_core, clear_index) != R_COUNT) begin
+        if (!(decode(paddr, clear_core, clear_index) inside {R_COUNT, R_SUSP})) begin
           clear_core = -1;
           clear_index = -1;
         end
       end
       for (int c = 0; c < CORES; c++) begin
         int busy;
-        longint add[16];
-        for (int k = 0; k < 16; k++) add[k] = 0;
+        longint add[COUNTERS];
+        int reason;
+        for (int k = 0; k < COUNTERS; k++) add[k] = 0;
         add[0] = ev_commit[c];
-        if (ev_abort[c]) add[ev_abort_reason[c*ABR_W+:ABR_W]] += 1;
+        reason = ev_abort_reason[c*ABR_W+:ABR_W];
+        if (ev_abort[c]) add[reason == ABR_SUSPEND ? K_SUSPEND : reason] += 1;
         add[12] = ev_walk && ev_walk_core == c;
         add[13] = ev_read && ev_read_core == c;
         add[14] = ev_shoot[c];
         busy = 0;
         for (int w = 0; w < WALKERS; w++) if (walk_busy[w] && walk_core[w*CORE_W+:CORE_W] == c) busy++;
         add[15] = busy;
-        for (int k = 0; k < 16; k++) begin
+        for (int k = 0; k < COUNTERS; k++) begin
           if (c == clear_core && k == clear_index) continue;
           if (m_count[c][k] + add[k] >= FULL) begin
             if (m_count[c][k] != FULL && add[k] != 0) saturations++;
@@ -433,12 +452,13 @@ module tb_csr;
     logic [11:0] table_addr[] = '{
         12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h020, 12'h024,
         12'h028, 12'h02C, 12'h030, 12'h03C, 12'h044, 12'h05C, 12'h064, 12'h07C, 12'h084, 12'h09C,
-        12'h0A0, 12'h0C0, 12'h0C4, 12'h0D8, 12'h0DC, 12'h0E0, 12'h100, 12'h3FC, 12'h400, 12'h43C,
+        12'h0A0, 12'h0A4, 12'h0BC, 12'h0C0, 12'h0C4, 12'h0D8, 12'h0DC, 12'h0E0, 12'h100, 12'h3FC, 12'h400, 12'h43C,
         12'h478, 12'h5FC, 12'h600, 12'hFFC};
-    case ($urandom_range(3))
+    case ($urandom_range(4))
       0: return table_addr[$urandom_range(table_addr.size() - 1)];
       1: return 12'h400 + 12'($urandom_range(8 * 16 - 1) * 4);
       2: return 12'h040 + 12'($urandom_range(47) * 4);
+      3: return 12'h0A0 + 12'($urandom_range(8) * 4);
       default: return 12'($urandom_range(4095));
     endcase
   endfunction
@@ -448,7 +468,7 @@ module tb_csr;
     if (events_on) begin
       ev_commit = CORES'($urandom) & CORES'($urandom);
       ev_abort = CORES'($urandom) & CORES'($urandom);
-      for (int c = 0; c < CORES; c++) ev_abort_reason[c*ABR_W+:ABR_W] = ABR_W'($urandom_range(11, 1));
+      for (int c = 0; c < CORES; c++) ev_abort_reason[c*ABR_W+:ABR_W] = ABR_W'($urandom_range(12, 1));
       ev_walk = $urandom_range(1);
       ev_walk_core = CORE_W'($urandom_range(CORES - 1));
       ev_read = $urandom_range(1);
@@ -531,8 +551,8 @@ module tb_csr;
     repeat (2) @(posedge clk);
     #1;
     for (int c = 0; c < CORES; c++) begin
-      for (int k = 0; k < 16; k++) begin
-        dut.u_cnt.count_q[c*16+k] = 32'hFFFF_FFF0;
+      for (int k = 0; k < COUNTERS; k++) begin
+        dut.u_cnt.count_q[c*COUNTERS+k] = 32'hFFFF_FFF0;
         m_count[c][k] = 64'hFFFF_FFF0;
       end
     end

@@ -29,6 +29,7 @@ module tb_csr_directed;
   localparam logic [11:0] A_ADDR_HI = 12'h020;
   localparam logic [11:0] A_IRQ_EN = 12'h024;
   localparam logic [11:0] A_INFO = 12'h028;
+  localparam logic [11:0] A_CTRL = 12'h02C;
 
   // Inputs change at the falling edge and outputs are sampled 3 ns later,
   // well before the rising edge at which the block takes them.
@@ -129,6 +130,7 @@ module tb_csr_directed;
   logic [9:0] e_lim;
   logic [15:0] e_gto;
   logic [4:0] e_irq_en;
+  logic e_ctrl;
   logic [3:0] e_quota[MAX_CORES];
   logic [3:0] e_weight[MAX_CORES];
   logic [16:0] e_pmap[PT_ENTRIES];
@@ -141,6 +143,7 @@ module tb_csr_directed;
     e_lim = 10'd512;
     e_gto = 16'd1024;
     e_irq_en = '0;
+    e_ctrl = 1'b0;
     for (int c = 0; c < MAX_CORES; c++) begin
       e_quota[c]  = 4'd2;
       e_weight[c] = 4'd1;
@@ -169,6 +172,7 @@ module tb_csr_directed;
     bundle[CFG_TOK_THR_LSB+:CFG_TOK_THR_W]   = e_thr;
     bundle[CFG_SNP_LIM_LSB+:CFG_SNP_LIM_W]   = e_lim;
     bundle[CFG_GRANT_TO_LSB+:CFG_GRANT_TO_W] = e_gto;
+    bundle[CFG_GPF_SUSP] = e_ctrl;
     return bundle;
   endfunction
 
@@ -244,11 +248,16 @@ module tb_csr_directed;
     return 12'(12'h400 + core * 64 + k * 4);
   endfunction
 
+  function automatic logic [11:0] suspend_addr(int core);
+    return 12'(12'h0A0 + core * 4);
+  endfunction
+
   task automatic check_all_rw(string what);
     read_check(A_THR, 32'(e_thr), {what, ", TOKEN_THRESHOLD"});
     read_check(A_LIM, 32'(e_lim), {what, ", SNOOP_LIMIT"});
     read_check(A_GTO, 32'(e_gto), {what, ", GRANT_TIMEOUT"});
     read_check(A_IRQ_EN, 32'(e_irq_en), {what, ", IRQ_ENABLE"});
+    read_check(A_CTRL, 32'(e_ctrl), {what, ", CTRL"});
     for (int c = 0; c < CORES; c++) begin
       read_check(12'(12'h040 + 4 * c), 32'(e_quota[c]), $sformatf("%s, CORE_QUOTA[%0d]", what, c));
       read_check(12'(12'h060 + 4 * c), 32'(e_weight[c]), $sformatf("%s, CORE_WEIGHT[%0d]", what, c));
@@ -275,6 +284,7 @@ module tb_csr_directed;
     check_all_rw(what);
     for (int c = 0; c < CORES; c++) begin
       for (int k = 0; k < 16; k++) read_check(count_addr(c, k), 32'h0, $sformatf("%s, COUNT[%0d][%0d]", what, c, k));
+      read_check(suspend_addr(c), 32'h0, $sformatf("%s, COUNT_SUSPEND[%0d]", what, c));
     end
     checks++;
     if (irq !== 1'b0) fail({what, ": irq high"});
@@ -473,11 +483,12 @@ module tb_csr_directed;
     read_check(A_ADDR_HI, 32'h0, "ERR_ADDR_HI after a write");
     read_check(A_INFO, 32'h0, "ERR_INFO after a write");
 
-    unmapped = '{12'h02C, 12'h030, 12'h034, 12'h038, 12'h03C, 12'h0A0, 12'h0AC, 12'h0BC, 12'h0E0,
-                 12'h0F8, 12'h100, 12'h200, 12'h3FC, 12'h600, 12'h604, 12'h800, 12'hC0C, 12'hFFC};
+    unmapped = '{12'h030, 12'h034, 12'h038, 12'h03C, 12'h0E0, 12'h0F8, 12'h100, 12'h200, 12'h3FC,
+                 12'h600, 12'h604, 12'h800, 12'hC0C, 12'hFFC};
     for (int c = CORES; c < MAX_CORES; c++) begin
       unmapped.push_back(12'(12'h040 + 4 * c));
       unmapped.push_back(12'(12'h060 + 4 * c));
+      unmapped.push_back(suspend_addr(c));
       unmapped.push_back(count_addr(c, 0));
       unmapped.push_back(count_addr(c, 15));
     end
@@ -499,7 +510,7 @@ module tb_csr_directed;
     expect_value("read right after a write", rdata, 32'h17);
     apb(1'b1, 12'h0D0, 32'hC001_D00D, 4'hF, 3'd0, rdata, error, 1'b1);
     apb(1'b1, 12'h0D4, 32'h0000_0203, 4'hF, 3'd0, rdata, error, 1'b1);
-    apb(1'b1, 12'h02C, 32'hFFFF_FFFF, 4'hF, 3'd0, rdata, error, 1'b1);
+    apb(1'b1, 12'h030, 32'hFFFF_FFFF, 4'hF, 3'd0, rdata, error, 1'b1);
     checks++;
     if (!error) fail("unmapped write in a back-to-back run without PSLVERR");
     apb(1'b0, 12'h0D0, 32'h0, 4'h0, 3'd0, rdata, error, 1'b1);
@@ -647,7 +658,77 @@ module tb_csr_directed;
 
   task automatic deposit(int core, int k, logic [31:0] value);
     @(negedge clk);
-    dut.u_cnt.count_q[core*16+k] = value;
+    dut.u_cnt.count_q[core*17+k] = value;
+  endtask
+
+  // CTRL: bit 0 alone is kept, by its byte strobe, and reaches the bundle
+  task automatic step_ctrl();
+    write_ok(A_CTRL, 32'hFFFF_FFFF, 4'hF, "CTRL all ones");
+    e_ctrl = 1'b1;
+    read_check(A_CTRL, 32'h1, "CTRL after writing all ones");
+    check_cfg("CTRL set");
+    write_ok(A_CTRL, 32'h0, 4'b1110, "CTRL without the lane of bit 0");
+    read_check(A_CTRL, 32'h1, "CTRL after a write without its lane");
+    write_ok(A_CTRL, 32'hFFFF_FFFE, 4'hF, "CTRL bit 0 clear");
+    e_ctrl = 1'b0;
+    read_check(A_CTRL, 32'h0, "CTRL after clearing bit 0");
+    check_cfg("CTRL clear");
+    write_ok(A_CTRL, 32'h1, 4'b0001, "CTRL bit 0 by its lane");
+    e_ctrl = 1'b1;
+    check_cfg("CTRL set by its lane");
+    check_all_rw("after CTRL writes");
+  endtask
+
+  // COUNT_SUSPEND counts aborts with reason 12 only, and the walk counter,
+  // which shares index 12 in COUNT, does not see them
+  task automatic step_suspend_counters();
+    logic [31:0] walks[MAX_CORES];
+    for (int c = 0; c < CORES; c++) begin
+      apb_read_raw(count_addr(c, 12), walks[c]);
+      for (int n = 0; n < c + 2; n++) begin
+        @(negedge clk);
+        ev_abort = CORES'(1) << c;
+        ev_abort_reason = '0;
+        ev_abort_reason[c*ABR_W+:ABR_W] = ABR_SUSPEND;
+        @(negedge clk);
+        ev_abort = '0;
+      end
+      @(negedge clk);
+      ev_abort = CORES'(1) << c;
+      ev_abort_reason = '0;
+      ev_abort_reason[c*ABR_W+:ABR_W] = ABR_EXPLICIT;
+      @(negedge clk);
+      ev_abort = '0;
+    end
+    stop_events();
+    for (int c = 0; c < CORES; c++) begin
+      read_check(suspend_addr(c), 32'(c + 2), $sformatf("COUNT_SUSPEND[%0d] after suspend-rule aborts", c));
+      read_check(count_addr(c, 12), walks[c], $sformatf("COUNT[%0d][12] after suspend-rule aborts", c));
+    end
+
+    // Clear by lanes, saturation, and a clear that drops its cycle's event
+    write_ok(suspend_addr(0), 32'h0, 4'b0001, "COUNT_SUSPEND clear of lane 0");
+    read_check(suspend_addr(0), 32'h0, "COUNT_SUSPEND[0] after its clear");
+    deposit(CORES - 1, 16, 32'hFFFF_FFFE);
+    for (int n = 0; n < 3; n++) begin
+      @(negedge clk);
+      ev_abort = CORES'(1) << (CORES - 1);
+      ev_abort_reason = '0;
+      ev_abort_reason[(CORES-1)*ABR_W+:ABR_W] = ABR_SUSPEND;
+    end
+    stop_events();
+    read_check(suspend_addr(CORES - 1), 32'hFFFF_FFFF, "COUNT_SUSPEND at its limit");
+    write_ok(suspend_addr(CORES - 1), 32'h0, 4'b1000, "COUNT_SUSPEND clear of lane 3");
+    read_check(suspend_addr(CORES - 1), 32'h00FF_FFFF, "COUNT_SUSPEND after clearing lane 3");
+    write_ok(suspend_addr(CORES - 1), 32'h0, 4'hF, "COUNT_SUSPEND clear");
+    read_check(suspend_addr(CORES - 1), 32'h0, "COUNT_SUSPEND after a full clear");
+  endtask
+
+  task automatic apb_read_raw(logic [11:0] addr, output logic [31:0] value);
+    logic error;
+    apb(1'b0, addr, 32'h0, 4'h0, 3'd0, value, error);
+    checks++;
+    if (error) fail($sformatf("read of %h answered with PSLVERR", addr));
   endtask
 
   task automatic step_counters();
@@ -849,6 +930,8 @@ module tb_csr_directed;
     step_token_status();
     step_error_log();
     step_counters();
+    step_ctrl();
+    step_suspend_counters();
     step_reset_cut();
 
     if (checks < 1000) fail($sformatf("only %0d checks ran", checks));
