@@ -362,6 +362,7 @@ module skh_top #(
 
   // Transaction control toward the TLBs
   wire [CORES-1:0] tx_active;
+  wire [CORES-1:0] tx_susp;
   wire [CORES-1:0] tx_hold;
   wire [CORES-1:0] tx_commit;
   wire [CORES-1:0] tx_abort;
@@ -370,6 +371,7 @@ module skh_top #(
 
   // Transaction controller to transaction set
   wire [CORES-1:0] ts_active;
+  wire [CORES-1:0] ts_susp;
   wire [CORES-1:0] ts_abort;
   wire [CORES-1:0] ts_hold;
   wire [CORES-1:0] ts_commit;
@@ -519,18 +521,22 @@ module skh_top #(
           .txop_rsp_valid_o(txop_rsp_valid_o[core]),
           .txop_rsp_status_o(txop_rsp_status_o[core*TXST_W+:TXST_W]),
           .txop_rsp_depth_o(txop_rsp_depth_o[core*DEPTH_W+:DEPTH_W]),
+          .ctx_v_i(ctx_i[core*CTX_W+CTX_VIRT]),
+          .ctx_vmid_i(ctx_i[core*CTX_W+CTX_HGATP_LSB+ATP_VMID_LSB+:VMID_W]),
           .txab_valid_o(txab_valid_o[core]),
           .txab_reason_o(txab_reason_o[core*ABR_W+:ABR_W]),
           .txab_code_o(txab_code_o[core*CODE_W+:CODE_W]),
           .txab_retry_o(txab_retry_o[core]),
           .txab_token_o(txab_token_o[core]),
           .l1_active_o(tx_active[core]),
+          .l1_susp_o(tx_susp[core]),
           .l1_hold_o(tx_hold[core]),
           .l1_commit_o(tx_commit[core]),
           .l1_abort_o(tx_abort[core]),
           .l1_abort_req_i(l1_abort_req[core]),
           .l1_abort_reason_i(l1_abort_reason[core*ABR_W+:ABR_W]),
           .ts_active_o(ts_active[core]),
+          .ts_susp_o(ts_susp[core]),
           .ts_abort_o(ts_abort[core]),
           .ts_hold_o(ts_hold[core]),
           .ts_commit_o(ts_commit[core]),
@@ -568,6 +574,7 @@ module skh_top #(
           .txa_rsp_status_o(txa_rsp_status_o[core*2*TXR_W+:2*TXR_W]),
           .txa_rsp_rdata_o(txa_rsp_rdata_o[core*2*TXA_DATA_W+:2*TXA_DATA_W]),
           .ctl_active_i(ts_active[core]),
+          .ctl_susp_i(ts_susp[core]),
           .ctl_abort_i(ts_abort[core]),
           .ctl_hold_i(ts_hold[core]),
           .ctl_commit_i(ts_commit[core]),
