@@ -16,7 +16,11 @@ module skh_fair_chk #(
     delay_run_q,
     delay_q,
     res_hits_checked,
-    res_meets_pending
+    res_meets_pending,
+    held,
+    released,
+    ent_valid_q,
+    ent_old_q
 );
 
   `include "skh_defs.vh"
@@ -38,6 +42,10 @@ module skh_fair_chk #(
   input logic [CFG_SNP_LIM_W-1:0] delay_q;
   input logic res_hits_checked;
   input logic res_meets_pending;
+  input logic held;
+  input logic released;
+  input logic [7:0] ent_valid_q;
+  input logic [7:0] ent_old_q;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -106,6 +114,20 @@ module skh_fair_chk #(
   assert property (!((|snp_retry_take_i) && $past(res_hits_checked)) && !res_meets_pending)
   else $error("snoop result for a request retried in the same or the previous cycle");
 
+  // Release, at commit, abort or SUSPEND alike: it comes in the cycle the
+  // grantee's holder bit falls, ends the grant, and ages every entry
+  a_release_as_holder_falls :
+  assert property (released |-> !held && $past(held))
+  else $error("release without the holder bit falling");
+
+  a_release_ends_grant :
+  assert property (released |=> !grant_q)
+  else $error("grant kept after the release");
+
+  a_release_ages_table :
+  assert property (released |=> (ent_valid_q & ~ent_old_q) == '0)
+  else $error("retry entry of the released holder not aged");
+
   a_timer_idle_without_grant :
   assert property (!grant_q |=> !delay_run_q)
   else $error("delay timer running without a grant");
@@ -130,5 +152,9 @@ bind skh_fair skh_fair_chk #(
     .delay_q(delay_q),
     .res_hits_checked(res_done && (|(res_hit & cur_hit))),
     .res_meets_pending(res_done && pend && take_line_q == snp_res_line_i
-        && take_src_q == snp_res_src_i)
+        && take_src_q == snp_res_src_i),
+    .held(held),
+    .released(released),
+    .ent_valid_q(ent_valid_q),
+    .ent_old_q(ent_old_q)
 );

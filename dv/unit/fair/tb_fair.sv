@@ -28,6 +28,7 @@ module tb_fair;
   logic [CORES-1:0] l1_abort_req;
   logic [CORES*ABR_W-1:0] l1_abort_reason;
   logic [CORES-1:0] holder;
+  logic [CORES-1:0] susp;
 
   // Token
   logic [CORES-1:0] tok_req;
@@ -98,18 +99,22 @@ module tb_fair;
           .txop_rsp_valid_o(txop_rsp_valid[core]),
           .txop_rsp_status_o(txop_rsp_status[core*TXST_W+:TXST_W]),
           .txop_rsp_depth_o(),
+          .ctx_v_i(1'b1),
+          .ctx_vmid_i(VMID_W'(core)),
           .txab_valid_o(txab_valid[core]),
           .txab_reason_o(txab_reason[core*ABR_W+:ABR_W]),
           .txab_code_o(),
           .txab_retry_o(),
           .txab_token_o(txab_token[core]),
           .l1_active_o(),
+          .l1_susp_o(),
           .l1_hold_o(),
           .l1_commit_o(),
           .l1_abort_o(),
           .l1_abort_req_i(l1_abort_req[core]),
           .l1_abort_reason_i(l1_abort_reason[core*ABR_W+:ABR_W]),
           .ts_active_o(),
+          .ts_susp_o(susp[core]),
           .ts_abort_o(),
           .ts_hold_o(),
           .ts_commit_o(),
@@ -311,6 +316,33 @@ module tb_fair;
     end
   endtask
 
+  // A holder that suspends gives the token back in the next cycle, and
+  // after RESUME it runs on without it
+  int suspend_rate = 0;
+  int suspends_seen = 0;
+  int holder_suspends = 0;
+
+  task automatic suspend_resume(int index, int length);
+    logic answered;
+    logic held;
+    held = holder[index];
+    operate(index, TXOP_SUSPEND);
+    if (held && !conflict_go[index] && !shoot_go[index]) begin
+      if (!tok_release[index] || holder[index]) fail($sformatf("core %0d: no release the cycle after SUSPEND", index));
+      holder_suspends++;
+    end
+    wait_answer(index, 100, answered);
+    if (!answered) fail($sformatf("core %0d: SUSPEND not answered", index));
+    if (txop_rsp_status[index*TXST_W+:TXST_W] == TXST_OK) suspends_seen++;
+    repeat (length) @(posedge clk);
+    #1;
+    if (holder[index] || (susp[index] && tok_req[index])) fail($sformatf("core %0d: token kept while suspended", index));
+    operate(index, TXOP_RESUME);
+    wait_answer(index, 100, answered);
+    if (!answered) fail($sformatf("core %0d: RESUME not answered", index));
+    if (holder[index]) fail($sformatf("core %0d: holder after RESUME", index));
+  endtask
+
   // BEGIN, then commit or get a conflict abort; a BEGIN that waits for the
   // token must be answered only while the core holds it
   task automatic run_transaction(int index, bit commit, int length);
@@ -324,6 +356,7 @@ module tb_fair;
     if (asked && holder[index]) begins_waited[index]++;
     repeat (length) @(posedge clk);
     #1;
+    if ($urandom_range(99) < suspend_rate) suspend_resume(index, $urandom_range(length, 1));
     if (commit) begin
       operate(index, TXOP_END);
       wait_answer(index, 100, answered);
@@ -538,6 +571,7 @@ module tb_fair;
 
     // A retried line is protected from the next holder
     check_protection();
+    check_protection_suspend();
 
     // Reset while the token is held
     ask_token(1);
@@ -557,13 +591,14 @@ module tb_fair;
     for (int index = 0; index < CORES; index++) begin
       if (grants_seen[index] == 0) fail($sformatf("core %0d never granted", index));
     end
-    if (retries_seen == 0 || refusals_seen == 0 || releases_seen == 0 || old_refusals_seen == 0) begin
-      fail($sformatf("too little coverage: %0d RETRY, %0d refusals, %0d releases, %0d protected",
-                     retries_seen, refusals_seen, releases_seen, old_refusals_seen));
+    if (retries_seen == 0 || refusals_seen == 0 || releases_seen == 0 || old_refusals_seen < 2
+        || suspends_seen == 0 || holder_suspends < 2) begin
+      fail($sformatf("too little coverage: %0d RETRY, %0d refusals, %0d releases, %0d protected, %0d suspends, %0d by holders",
+                     retries_seen, refusals_seen, releases_seen, old_refusals_seen, suspends_seen, holder_suspends));
     end
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
-    $display("PASS tb_fair: %0d cores, %0d releases, %0d timeouts, %0d RETRY, %0d refusals",
-             CORES, releases_seen, timeouts_seen, retries_seen, refusals_seen);
+    $display("PASS tb_fair: %0d cores, %0d releases, %0d timeouts, %0d RETRY, %0d refusals, %0d suspends (%0d by holders)",
+             CORES, releases_seen, timeouts_seen, retries_seen, refusals_seen, suspends_seen, holder_suspends);
     $finish;
   end
 
@@ -607,6 +642,47 @@ module tb_fair;
     wait_answer(1, 100, answered);
   endtask
 
+  // As above, with the holder suspending instead of committing. Its entry
+  // turns old at the release, and after RESUME the core commits without
+  // the token.
+  task automatic check_protection_suspend();
+    logic answered;
+    ask_token(0);
+    ask_token(1);
+    begin_held(0);
+    force_snoop(0, 42'd21, 5'd12, 1'b1);
+    if (!retry_ok[0]) fail("first RETRY refused before SUSPEND");
+    @(posedge clk);
+    #1 release_snoop(0);
+    operate(0, TXOP_SUSPEND);
+    if (!tok_release[0] || holder[0]) fail("holder did not release the token the cycle after SUSPEND");
+    wait_answer(0, 100, answered);
+    if (tok_req[0]) fail("request kept after SUSPEND");
+    repeat (3) @(posedge clk);
+    #1;
+    begin_held(1);
+    force_snoop(1, 42'd21, 5'd13, 1'b0);
+    if (retry_ok[1]) fail("RETRY budget for a line retried by a holder that suspended");
+    else old_refusals_seen++;
+    res_valid = 1'b1;
+    res_retry = 1'b0;
+    res_line  = 42'd21;
+    res_src   = 5'd12;
+    @(posedge clk);
+    #1 res_valid = 1'b0;
+    release_snoop(1);
+    operate(0, TXOP_RESUME);
+    wait_answer(0, 100, answered);
+    if (txop_rsp_status[0+:TXST_W] != TXST_OK) fail("RESUME of the former holder not OK");
+    if (holder[0]) fail("former holder holds the token again after RESUME");
+    operate(1, TXOP_END);
+    wait_answer(1, 100, answered);
+    operate(0, TXOP_END);
+    wait_answer(0, 100, answered);
+    if (txop_rsp_status[0+:TXST_W] != TXST_OK) fail("commit after RESUME not OK");
+    holder_suspends++;
+  endtask
+
   task automatic force_snoop(int index, logic [LINE_W-1:0] line, logic [AGENT_W-1:0] src, logic take);
     forced[index] = 1'b1;
     snoops_on = 1'b1;
@@ -625,6 +701,7 @@ module tb_fair;
   endtask
 
   task automatic random_phase();
+    suspend_rate = 25;
     snoop_rate = 20;
     threshold = 2;
     limit = 30;
