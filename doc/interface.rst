@@ -1065,6 +1065,15 @@ aborts for any reason but ABORT, and when SUSPEND meets an abort in its own
 cycle. RESUME, ABORT outside a running transaction and reset clear F. BEGIN,
 END, TEST and SUSPEND leave it as it is.
 
+A few cases follow from these rules. RESUME in a running transaction changes
+nothing, F included, unless it meets an abort. ABORT taken in the cycle in
+which a suspended transaction aborts for another reason clears F, as any ABORT
+outside a running transaction does. A SUSPEND taken while the transaction is
+already suspended records nothing, so an abort in its cycle leaves F with the
+V and VMID of the first SUSPEND. A suspend-rule abort always sets F, also when
+the refused request was taken in the RESUME cycle and its abort reaches the
+transaction after RESUME has run it again.
+
 .. list-table::
    :header-rows: 1
 
@@ -2264,11 +2273,15 @@ L1 and the transaction controller
 ``tx_active`` enables marks, ``tx_hold`` stops every lookup, ``tx_commit``
 clears marks and deferred flags, and ``tx_abort`` clears marks, drops deferred
 entries and answers transactional misses as aborted. The L1 raises
-``tx_abort_req`` with the shootdown, TLB-capacity or fault reason. The abort
-and active flags of one cycle reach only registers of the L1 (see Lookups in
-the abort cycle). The transaction set takes the same two flags from flops of
-its own in the controller, which hold the same values as the L1's, so that
-its wide answer registers do not hang on the shared abort net.
+``tx_abort_req`` with the shootdown, TLB-capacity, fault or suspend-rule
+reason, and ``tx_susp`` refuses new transactional lookups (see Transaction
+flags). The abort and active flags of one cycle reach only registers of the L1
+(see Lookups in the abort cycle). The transaction set takes the abort, active
+and ``susp`` flags from flops of its own in the controller, which hold the
+same values as the L1's, so that its wide answer registers do not hang on the
+shared abort net. The set records ``susp`` with each access it takes, and
+asks for the suspend-rule abort when the first refused access reaches its
+access stage. Among the set's own reasons, the suspend rule comes last.
 
 Snoop fan-out
 ~~~~~~~~~~~~~
@@ -2296,8 +2309,8 @@ Token and the snoop check
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each transaction controller raises ``tok_req`` at its threshold, sees its
-``tok_grant`` and pulses ``tok_release`` in the cycle after the holder's commit
-or abort. Its ``ts_holder`` output tells the token unit that the grant has
+``tok_grant`` and pulses ``tok_release`` in the cycle after the holder's
+commit, abort or SUSPEND, so the token unit needs no change for suspension. Its ``ts_holder`` output tells the token unit that the grant has
 been taken. Each transaction set shows the line and requesting agent of the
 snoop in its check register, and the token unit answers in the same cycle with
 ``tok_retry_ok``, which is set only for the holder and only when the holder may
@@ -2321,6 +2334,7 @@ Configuration bundle
 ~~~~~~~~~~~~~~~~~~~~
 
 The register block drives ``cfg`` with the partition table, the partition
-masks, quotas and walker maxima, the core quotas and weights and the token controls, in the
-``CFG_*`` layout of ``skh_defs.vh``. Quotas and weights of cores at or above
+masks, quotas and walker maxima, the core quotas and weights, the token
+controls and CTRL.GPF_SUSPEND (``CFG_GPF_SUSP``), in the ``CFG_*`` layout of
+``skh_defs.vh``. Quotas and weights of cores at or above
 ``CORES`` are 0.
