@@ -1054,7 +1054,9 @@ Its plain accesses to the transaction's lines go through the core's data cache
 
 The block tells guests apart only by V and VMID. SUSPEND records the V bit
 and the VMID (``hgatp.VMID``) of the core's translation context in the cycle
-it is accepted, and RESUME compares its own cycle's context with them. A
+it is accepted, and RESUME compares its own cycle's context with them. Both
+take ``ctx_i`` of that very cycle, not the registered copy that lookups use,
+and both fields are compared also when V is 0. A
 hypervisor that runs another vCPU of the same VM on the core must therefore
 ABORT the suspended transaction first.
 
@@ -1070,9 +1072,11 @@ nothing, F included, unless it meets an abort. ABORT taken in the cycle in
 which a suspended transaction aborts for another reason clears F, as any ABORT
 outside a running transaction does. A SUSPEND taken while the transaction is
 already suspended records nothing, so an abort in its cycle leaves F with the
-V and VMID of the first SUSPEND. A suspend-rule abort always sets F, also when
-the refused request was taken in the RESUME cycle and its abort reaches the
-transaction after RESUME has run it again.
+V and VMID of the first SUSPEND. The suspend-rule abort of a refused lookup
+or access always sets F, also when the request was taken in the RESUME cycle
+and its abort reaches the transaction after RESUME has run it again. The
+suspend-rule abort of a RESUME in another context leaves F clear, as the
+table gives.
 
 .. list-table::
    :header-rows: 1
