@@ -356,9 +356,12 @@ module skh_txctl_chk (
   assert property (@(posedge clk) disable iff (!rst_n) suspended |-> !ts_holder_o && !tok_req_o)
   else $error("token held or requested while suspended");
 
+  // The holder's SUSPEND in cycle t: in t+1 the release pulses, the holder
+  // bit is low and the susp flags are high, as after a commit or abort
   a_susp_release :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_take && txop_op_i == TXOP_SUSPEND && running && ts_holder_o |=> tok_release_o)
+      op_take && txop_op_i == TXOP_SUSPEND && running && ts_holder_o
+      |=> tok_release_o && !ts_holder_o && (ts_susp_o || txab_valid_o) ##1 !tok_release_o)
   else $error("holder kept the token at SUSPEND");
 
   a_susp_record :
