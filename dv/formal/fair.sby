@@ -7,7 +7,7 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 12
+cover: depth 16
 
 [engines]
 prove: abc pdr

@@ -1,10 +1,13 @@
-// Token exclusivity at two cores, the token unit with two real controllers
+// Token exclusivity at two cores, the token unit with two real controllers,
+// SUSPEND and RESUME included
 module fair_prop (
     clk,
     rst_n,
     txop_valid,
     txop_op,
     txop_code,
+    ctx_v,
+    ctx_vmid,
     l1_abort_req,
     l1_abort_reason,
     ts_owned,
@@ -34,6 +37,8 @@ module fair_prop (
   input logic [1:0] txop_valid;
   input logic [2*TXOP_W-1:0] txop_op;
   input logic [2*CODE_W-1:0] txop_code;
+  input logic [1:0] ctx_v;
+  input logic [2*VMID_W-1:0] ctx_vmid;
   input logic [1:0] l1_abort_req;
   input logic [2*ABR_W-1:0] l1_abort_reason;
   input logic [1:0] ts_owned;
@@ -62,6 +67,7 @@ module fair_prop (
   logic [CORES-1:0] tok_release;
   logic [CORES-1:0] holder;
   logic [CORES-1:0] retry_ok;
+  logic [CORES-1:0] susp;
   logic tok_held;
   logic [CORE_W-1:0] tok_holder;
 
@@ -98,6 +104,8 @@ module fair_prop (
         .txop_ready_o(),
         .txop_op_i(txop_op[core*TXOP_W+:TXOP_W]),
         .txop_code_i(txop_code[core*CODE_W+:CODE_W]),
+        .ctx_v_i(ctx_v[core]),
+        .ctx_vmid_i(ctx_vmid[core*VMID_W+:VMID_W]),
         .txop_rsp_valid_o(),
         .txop_rsp_status_o(),
         .txop_rsp_depth_o(),
@@ -110,12 +118,14 @@ module fair_prop (
         .l1_hold_o(),
         .l1_commit_o(),
         .l1_abort_o(),
+        .l1_susp_o(),
         .l1_abort_req_i(l1_abort_req[core]),
         .l1_abort_reason_i(l1_abort_reason[core*ABR_W+:ABR_W]),
         .ts_active_o(),
         .ts_abort_o(),
         .ts_hold_o(),
         .ts_commit_o(),
+        .ts_susp_o(susp[core]),
         .ts_holder_o(holder[core]),
         .ts_owned_i(ts_owned[core]),
         .ts_vrd_pending_i(ts_vrd_pending[core]),
@@ -137,9 +147,13 @@ module fair_prop (
   logic started = 1'b0;
   logic [CORES-1:0] holder_prev = '0;
 
+  // Core 0 released the token at its SUSPEND and is still suspended
+  logic handed_over = 1'b0;
+
   always_ff @(posedge clk) begin
     started <= 1'b1;
     holder_prev <= rst_n ? holder : '0;
+    handed_over <= rst_n && susp[0] && (handed_over || (holder_prev[0] && tok_release[0]));
   end
 
   always_comb begin
@@ -153,6 +167,8 @@ module fair_prop (
       p_one_holder : assert ((holder & (holder - 1'b1)) == 0);
       p_holder_granted : assert ((holder & ~tok_grant) == '0);
       p_kept_until_release : assert ((holder_prev & ~holder & ~tok_release) == '0);
+      p_suspended_not_holder : assert ((susp & holder) == '0);
+      p_suspended_not_granted : assert ((susp & tok_grant & ~tok_release) == '0);
     end
   end
 
@@ -161,6 +177,8 @@ module fair_prop (
     if (started && rst_n) begin
       c_holder : cover (holder[1]);
       c_released : cover (holder_prev[0] && tok_release[0]);
+      c_released_at_suspend : cover (holder_prev[0] && tok_release[0] && susp[0]);
+      c_handed_over : cover (handed_over && holder[1]);
     end
   end
 
