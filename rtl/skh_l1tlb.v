@@ -61,11 +61,13 @@ module skh_l1tlb #(
     inv_done_o,
     inv_done_tag_o,
     tx_active_i,
+    tx_susp_i,
     tx_hold_i,
     tx_commit_i,
     tx_abort_i,
     tx_abort_req_o,
-    tx_abort_reason_o
+    tx_abort_reason_o,
+    cfg_gpf_susp_i
 );
 
   `include "skh_defs.vh"
@@ -132,11 +134,15 @@ module skh_l1tlb #(
 
   // Transaction controller
   input wire tx_active_i;
+  input wire tx_susp_i;
   input wire tx_hold_i;
   input wire tx_commit_i;
   input wire tx_abort_i;
   output wire tx_abort_req_o;
   output wire [ABR_W-1:0] tx_abort_reason_o;
+
+  // CTRL.GPF_SUSPEND
+  input wire cfg_gpf_susp_i;
 
   localparam DTLB = 0;
   localparam ITLB = 1;
@@ -156,6 +162,9 @@ module skh_l1tlb #(
   wire [              1:0] abort_shoot;
   wire [              1:0] abort_cap;
   wire [              1:0] abort_fault;
+  wire [              1:0] abort_susp;
+  wire                     susp_ask;
+  reg                      susp_asked_q;
 
   // Request port
   wire [              1:0] l2_want;
@@ -212,9 +221,11 @@ module skh_l1tlb #(
       .rsp_aborted_o(dtlb_rsp_aborted_o),
       .ctx_i(ctx_q),
       .tx_active_i(tx_active_i),
+      .tx_susp_i(tx_susp_i),
       .tx_hold_i(tx_hold_i),
       .tx_commit_i(tx_commit_i),
       .tx_abort_i(tx_abort_i),
+      .cfg_gpf_susp_i(cfg_gpf_susp_i),
       .inv_valid_i(inv_app_valid_q),
       .inv_cmd_i(inv_app_cmd_q),
       .l2_valid_o(l2_want[DTLB]),
@@ -235,7 +246,8 @@ module skh_l1tlb #(
       .refill_aborted_i(l2_rsp_aborted_i),
       .abort_shoot_o(abort_shoot[DTLB]),
       .abort_cap_o(abort_cap[DTLB]),
-      .abort_fault_o(abort_fault[DTLB])
+      .abort_fault_o(abort_fault[DTLB]),
+      .abort_susp_o(abort_susp[DTLB])
   );
 
   skh_l1tlb_tlb #(
@@ -260,9 +272,11 @@ module skh_l1tlb #(
       .rsp_aborted_o(itlb_rsp_aborted_o),
       .ctx_i(ctx_q),
       .tx_active_i(tx_active_i),
+      .tx_susp_i(tx_susp_i),
       .tx_hold_i(tx_hold_i),
       .tx_commit_i(tx_commit_i),
       .tx_abort_i(tx_abort_i),
+      .cfg_gpf_susp_i(cfg_gpf_susp_i),
       .inv_valid_i(inv_app_valid_q),
       .inv_cmd_i(inv_app_cmd_q),
       .l2_valid_o(l2_want[ITLB]),
@@ -283,7 +297,8 @@ module skh_l1tlb #(
       .refill_aborted_i(l2_rsp_aborted_i),
       .abort_shoot_o(abort_shoot[ITLB]),
       .abort_cap_o(abort_cap[ITLB]),
-      .abort_fault_o(abort_fault[ITLB])
+      .abort_fault_o(abort_fault[ITLB]),
+      .abort_susp_o(abort_susp[ITLB])
   );
 
   // L2 request port, held on the shown TLB until taken
@@ -351,19 +366,35 @@ module skh_l1tlb #(
   assign inv_done_o = inv_done_q;
   assign inv_done_tag_o = inv_done_tag_q;
 
+  // Suspend rule. Only the first lookup refused under a suspension asks for
+  // the abort, and the later ones are answered as outside a transaction.
+  // The flag drops with the suspension, so a lookup refused in the RESUME
+  // cycle, which asks in the cycle after, leaves no flag for the next one.
+  assign susp_ask = (|abort_susp) && !susp_asked_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      susp_asked_q <= 1'b0;
+    end else begin
+      susp_asked_q <= (susp_ask || susp_asked_q) && tx_susp_i && tx_active_i && !tx_abort_i;
+    end
+  end
+
   // Abort requests, shootdown first
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_req_q    <= 1'b0;
       abort_reason_q <= ABR_NONE;
     end else begin
-      abort_req_q <= (|abort_shoot) || (|abort_cap) || (|abort_fault);
+      abort_req_q <= (|abort_shoot) || (|abort_cap) || (|abort_fault) || susp_ask;
       if (|abort_shoot) begin
         abort_reason_q <= ABR_SHOOTDOWN;
       end else if (|abort_cap) begin
         abort_reason_q <= ABR_TLB_CAP;
       end else if (|abort_fault) begin
         abort_reason_q <= ABR_FAULT;
+      end else if (susp_ask) begin
+        abort_reason_q <= ABR_SUSPEND;
       end else begin
         abort_reason_q <= ABR_NONE;
       end

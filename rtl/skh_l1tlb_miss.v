@@ -54,6 +54,7 @@ module skh_l1tlb_miss #(
     fill_full_i,
     tx_active_i,
     tx_abort_i,
+    cfg_gpf_susp_i,
     abort_cap_o,
     abort_fault_o
 );
@@ -116,6 +117,7 @@ module skh_l1tlb_miss #(
 
   input wire tx_active_i;
   input wire tx_abort_i;
+  input wire cfg_gpf_susp_i;
 
   output wire abort_cap_o;
   output wire abort_fault_o;
@@ -181,6 +183,8 @@ module skh_l1tlb_miss #(
   wire [       BUFS-1:0] cap_full;
   wire [       BUFS-1:0] refill_cap;
   wire [       BUFS-1:0] refill_fault;
+  wire [       BUFS-1:0] spare;
+  wire [       BUFS-1:0] entry_user;
   wire                   refill_final;
   wire [       PA_W-1:0] new_paddr        [ 0:BUFS-1];
   wire [      FLT_W-1:0] new_fault        [ 0:BUFS-1];
@@ -291,7 +295,7 @@ module skh_l1tlb_miss #(
       && (|(named & ~dead_q));
   assign fill_kill_o = !(|(named & ~dead_q & ~kill_now));
   assign fill_entry_o = refill_entry_i;
-  assign fill_mark_o = |(named & ~dead_q & ~kill_now & tx_q);
+  assign fill_mark_o = |(named & ~dead_q & ~kill_now & tx_q & entry_user);
   assign fill_deferred_o = refill_deferred_i;
 
   // Kills of this cycle, applied at the answer register. A waiting answer
@@ -378,7 +382,7 @@ module skh_l1tlb_miss #(
 
       // New answer of this cycle
       assign cap_full[b] = named[b] && !dead_q[b] && tx_q[b] && (refill_fault_i == FLT_NONE)
-          && !refill_aborted_i && fill_full_i;
+          && !refill_aborted_i && fill_full_i && entry_user[b];
       assign refill_cap[b] = cap_full[b] && !kill_now[b];
 
       assign new_answer[b] = !dead_q[b] && named[b];
@@ -399,11 +403,20 @@ module skh_l1tlb_miss #(
       assign walk_paddr[b] = paddr;
       assign walk_gpa[b] = g_gpa;
 
+      // Guest-page fault rule. With it on, a transactional requester answered
+      // with a guest-page fault raises no abort, and it neither marks the
+      // refill nor counts against a full array. A deferred refill is still
+      // marked, because its logged update must keep its translation until the
+      // transaction ends.
+      assign spare[b] = cfg_gpf_susp_i && (new_fault[b] == FLT_GUEST_PAGE);
+      assign entry_user[b] = !spare[b] || refill_deferred_i;
+
       // A fault raises its abort in the cycle its answer goes to the lane. An
       // answer left waiting would otherwise be killed by its own abort.
       assign refill_fault[b] = take[b] && tx_q[b] && !kill_now[b] && (pending_q[b]
-          ? (!answer_aborted_q[b] && (answer_fault_q[b] != FLT_NONE))
-          : (!new_aborted[b] && (new_fault[b] != FLT_NONE)));
+          ? (!answer_aborted_q[b] && (answer_fault_q[b] != FLT_NONE)
+             && !(cfg_gpf_susp_i && (answer_fault_q[b] == FLT_GUEST_PAGE)))
+          : (!new_aborted[b] && (new_fault[b] != FLT_NONE) && !spare[b]));
 
       // Buffer state
       always @(*) begin

@@ -29,9 +29,11 @@ module skh_l1tlb_tlb #(
     rsp_aborted_o,
     ctx_i,
     tx_active_i,
+    tx_susp_i,
     tx_hold_i,
     tx_commit_i,
     tx_abort_i,
+    cfg_gpf_susp_i,
     inv_valid_i,
     inv_cmd_i,
     l2_valid_o,
@@ -52,7 +54,8 @@ module skh_l1tlb_tlb #(
     refill_aborted_i,
     abort_shoot_o,
     abort_cap_o,
-    abort_fault_o
+    abort_fault_o,
+    abort_susp_o
 );
 
   `include "skh_defs.vh"
@@ -81,9 +84,11 @@ module skh_l1tlb_tlb #(
 
   // Transaction controller
   input wire tx_active_i;
+  input wire tx_susp_i;
   input wire tx_hold_i;
   input wire tx_commit_i;
   input wire tx_abort_i;
+  input wire cfg_gpf_susp_i;
 
   // Applied shootdown
   input wire inv_valid_i;
@@ -113,6 +118,7 @@ module skh_l1tlb_tlb #(
   output wire abort_shoot_o;
   output wire abort_cap_o;
   output wire abort_fault_o;
+  output wire abort_susp_o;
 
   localparam REPLAY_W = CTX_W + TAG_W + 1 + ACC_W + VA_W;
   localparam OFFSET_W = 30;
@@ -145,6 +151,7 @@ module skh_l1tlb_tlb #(
   reg  [         LANES-1:0] s1_valid_q;
   reg  [         LANES-1:0] s1_tx_q;
   reg  [         LANES-1:0] s1_dead_q;
+  reg  [         LANES-1:0] s1_refuse_q;
   reg  [         LANES-1:0] s1_held_q;
   reg  [         LANES-1:0] s1_bare_q;
   reg  [         LANES-1:0] s1_noncanon_q;
@@ -191,6 +198,7 @@ module skh_l1tlb_tlb #(
   wire [         LANES-1:0] s1_miss;
   wire [         LANES-1:0] s1_park;
   wire [         LANES-1:0] s1_fault_abort;
+  wire [         LANES-1:0] s1_susp_abort;
   wire [         LANES-1:0] s1_kill;
   wire [         LANES-1:0] alloc_ok;
   wire                      any_free;
@@ -215,6 +223,8 @@ module skh_l1tlb_tlb #(
   wire                      fill_full;
   wire                      replay_busy;
   wire                      miss_fault;
+  wire                      tx_live;
+  wire                      tx_take;
 
   genvar lane;
   integer b;
@@ -229,6 +239,12 @@ module skh_l1tlb_tlb #(
       tx_hold_q <= tx_hold_i;
     end
   end
+
+  // Transaction flags. A live transaction keeps its misses and refills, and
+  // only one that is also not suspended takes new transactional lookups from
+  // the port. Both are registered with the lookup before any use.
+  assign tx_live = tx_active_i && !tx_abort_i;
+  assign tx_take = tx_live && !tx_susp_i;
 
   // Room for the lanes' next lookups
   // Ready comes from registers alone. A stage 1 lookup may take a miss buffer
@@ -346,6 +362,7 @@ module skh_l1tlb_tlb #(
           s1_valid_q[lane]    <= 1'b0;
           s1_tx_q[lane]       <= 1'b0;
           s1_dead_q[lane]     <= 1'b0;
+          s1_refuse_q[lane]   <= 1'b0;
           s1_held_q[lane]     <= 1'b0;
           s1_bare_q[lane]     <= 1'b0;
           s1_noncanon_q[lane] <= 1'b0;
@@ -353,7 +370,8 @@ module skh_l1tlb_tlb #(
         end else begin
           s1_valid_q[lane]    <= s0_valid[lane];
           s1_tx_q[lane]       <= s0_valid[lane] && s0_tx;
-          s1_dead_q[lane]     <= s0_dead || (s0_tx && (tx_abort_i || !tx_active_i));
+          s1_dead_q[lane]     <= s0_dead || (s0_tx && !(accept ? tx_take : tx_live));
+          s1_refuse_q[lane]   <= accept && s0_tx && tx_live && tx_susp_i;
           s1_held_q[lane]     <= s0_valid[lane] && tx_hold_i;
           s1_bare_q[lane]     <= bare;
           s1_noncanon_q[lane] <= noncanon;
@@ -371,9 +389,11 @@ module skh_l1tlb_tlb #(
       end
 
       // Stage 1: answers without an entry. Only a transaction that had
-      // ended by the lookup's first cycle makes it dead here. An abort or end
-      // in stage 1 comes too late to steer the lookup, so it runs on and
-      // s1_kill turns its answer, buffer or replay into an aborted one.
+      // ended by the lookup's first cycle makes it dead here, or a suspension
+      // that the lookup came in under. A replay was taken before, so a
+      // suspension leaves it live. An abort or end in stage 1 comes too late
+      // to steer the lookup, so it runs on and s1_kill turns its answer,
+      // buffer or replay into an aborted one.
       assign dead = s1_tx_q[lane] && s1_dead_q[lane];
       assign s1_kill[lane] = s1_tx_q[lane] && (tx_abort_i || !tx_active_i);
       assign early = dead || s1_bare_q[lane] || s1_noncanon_q[lane] || s1_gpa_wide_q[lane];
@@ -391,7 +411,7 @@ module skh_l1tlb_tlb #(
       assign s1_park[lane] = s1_valid_q[lane] && s1_held_q[lane] && !dead;
       assign s1_answer[lane] = s1_valid_q[lane] && !s1_park[lane] && (early || hit_ok);
       assign s1_miss[lane] = s1_valid_q[lane] && !s1_park[lane] && !early && !hit_ok;
-      assign sel_hold[lane] = s1_tx_q[lane];
+      assign sel_hold[lane] = s1_tx_q[lane] && !s1_dead_q[lane];
       assign mark_set[lane] = s1_valid_q[lane] && s1_tx_q[lane] && !s1_park[lane] && !early
           && !s1_kill[lane] && hit_ok;
 
@@ -403,7 +423,11 @@ module skh_l1tlb_tlb #(
           : s1_bare_q[lane] ? vaddr[PA_W-1:0] : sel_paddr[lane*PA_W+:PA_W];
       assign s1_gpa = (s1_fault == FLT_GUEST_PAGE) ? vaddr[GPA_W-1:0] : {GPA_W{1'b0}};
       assign s1_fault_abort[lane] = s1_answer[lane] && s1_tx_q[lane] && !dead && !s1_kill[lane]
-          && (s1_fault != FLT_NONE);
+          && (s1_fault != FLT_NONE) && !(cfg_gpf_susp_i && (s1_fault == FLT_GUEST_PAGE));
+
+      // A transactional lookup refused under a suspension asks for the
+      // suspend-rule abort, unless the transaction is already going
+      assign s1_susp_abort[lane] = s1_refuse_q[lane] && !s1_kill[lane];
 
       assign alloc_vaddr[lane*VA_W+:VA_W] = vaddr;
       assign alloc_acc[lane*ACC_W+:ACC_W] = s1_acc_q[lane];
@@ -585,10 +609,12 @@ module skh_l1tlb_tlb #(
       .fill_full_i(fill_full),
       .tx_active_i(tx_active_i),
       .tx_abort_i(tx_abort_i),
+      .cfg_gpf_susp_i(cfg_gpf_susp_i),
       .abort_cap_o(abort_cap_o),
       .abort_fault_o(miss_fault)
   );
 
   assign abort_fault_o = miss_fault || (|s1_fault_abort);
+  assign abort_susp_o  = |s1_susp_abort;
 
 endmodule

@@ -8,10 +8,20 @@ module skh_l1tlb_chk #(
     rst_n,
     dtlb_req_valid_i,
     dtlb_req_ready_o,
+    dtlb_req_tx_i,
+    dtlb_req_tag_i,
     itlb_req_valid_i,
     itlb_req_ready_o,
+    itlb_req_tx_i,
+    itlb_req_tag_i,
     dtlb_rsp_valid_o,
+    dtlb_rsp_tag_o,
+    dtlb_rsp_fault_o,
+    dtlb_rsp_aborted_o,
     itlb_rsp_valid_o,
+    itlb_rsp_tag_o,
+    itlb_rsp_fault_o,
+    itlb_rsp_aborted_o,
     tx_hold_i,
     l2_req_valid_o,
     l2_req_ready_i,
@@ -26,10 +36,13 @@ module skh_l1tlb_chk #(
     inv_tag_i,
     inv_done_o,
     inv_done_tag_o,
+    tx_active_i,
+    tx_susp_i,
     tx_commit_i,
     tx_abort_i,
     tx_abort_req_o,
     tx_abort_reason_o,
+    cfg_gpf_susp_i,
     inv_marked,
     buf_busy,
     buf_waiting,
@@ -40,6 +53,13 @@ module skh_l1tlb_chk #(
     lane_port_miss,
     lane_park,
     lane_uncounted_miss,
+    lane_mark_set,
+    d_fill_valid,
+    d_fill_plain,
+    d_fill_changed,
+    i_fill_valid,
+    i_fill_plain,
+    i_fill_changed,
     d_fill_write,
     d_fill_target,
     d_fill_over,
@@ -66,10 +86,20 @@ module skh_l1tlb_chk #(
 
   input logic [D_LANES-1:0] dtlb_req_valid_i;
   input logic [D_LANES-1:0] dtlb_req_ready_o;
+  input logic [D_LANES-1:0] dtlb_req_tx_i;
+  input logic [D_LANES*TAG_W-1:0] dtlb_req_tag_i;
   input logic itlb_req_valid_i;
   input logic itlb_req_ready_o;
+  input logic itlb_req_tx_i;
+  input logic [TAG_W-1:0] itlb_req_tag_i;
   input logic [D_LANES-1:0] dtlb_rsp_valid_o;
+  input logic [D_LANES*TAG_W-1:0] dtlb_rsp_tag_o;
+  input logic [D_LANES*FLT_W-1:0] dtlb_rsp_fault_o;
+  input logic [D_LANES-1:0] dtlb_rsp_aborted_o;
   input logic itlb_rsp_valid_o;
+  input logic [TAG_W-1:0] itlb_rsp_tag_o;
+  input logic [FLT_W-1:0] itlb_rsp_fault_o;
+  input logic itlb_rsp_aborted_o;
   input logic tx_hold_i;
 
   input logic l2_req_valid_o;
@@ -86,10 +116,13 @@ module skh_l1tlb_chk #(
   input logic [SD_TAG_W-1:0] inv_tag_i;
   input logic inv_done_o;
   input logic [SD_TAG_W-1:0] inv_done_tag_o;
+  input logic tx_active_i;
+  input logic tx_susp_i;
   input logic tx_commit_i;
   input logic tx_abort_i;
   input logic tx_abort_req_o;
   input logic [ABR_W-1:0] tx_abort_reason_o;
+  input logic cfg_gpf_susp_i;
 
   // A marked entry matched in the apply cycle, either TLB
   input logic inv_marked;
@@ -110,6 +143,18 @@ module skh_l1tlb_chk #(
 
   // Stage 1 misses that the ready count left out
   input logic [ALL_LANES-1:0] lane_uncounted_miss;
+
+  // Stage 1 lookups that mark the entry they hit
+  input logic [ALL_LANES-1:0] lane_mark_set;
+
+  // Refills offered to the entry arrays, those with no transactional user,
+  // and the entries they rewrite, killed refills included
+  input logic d_fill_valid;
+  input logic d_fill_plain;
+  input logic [D_ENTRIES-1:0] d_fill_changed;
+  input logic i_fill_valid;
+  input logic i_fill_plain;
+  input logic [I_ENTRIES-1:0] i_fill_changed;
 
   // Entry arrays, with only the refills that are kept as fill writes
   input logic d_fill_write;
@@ -245,7 +290,7 @@ module skh_l1tlb_chk #(
 
   a_abort_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_abort_req_o |-> tx_abort_reason_o inside {ABR_SHOOTDOWN, ABR_TLB_CAP, ABR_FAULT})
+      tx_abort_req_o |-> tx_abort_reason_o inside {ABR_SHOOTDOWN, ABR_TLB_CAP, ABR_FAULT, ABR_SUSPEND})
   else $error("abort request with reason %0d", tx_abort_reason_o);
 
   // Lookup ports. Ready sees the hold one cycle late, and a lookup taken in
@@ -285,6 +330,151 @@ module skh_l1tlb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) lane_uncounted_miss == '0)
   else $error("stage 1 misses %b left out of the ready count", $sampled(lane_uncounted_miss));
 
+  // Suspended transactions. A refused lookup is a transactional one taken
+  // from the port while the live transaction is suspended. Its abort request
+  // comes two cycles after it was taken, so requests are counted against the
+  // suspension that was up two cycles before.
+  logic [   ALL_LANES-1:0] lane_taken;
+  logic [   ALL_LANES-1:0] lane_tx;
+  logic [       TAG_W-1:0] lane_tag         [ALL_LANES];
+  logic [   ALL_LANES-1:0] lane_rsp;
+  logic [   ALL_LANES-1:0] lane_rsp_aborted;
+  logic [   ALL_LANES-1:0] lane_rsp_tx;
+  logic [       TAG_W-1:0] lane_rsp_tag     [ALL_LANES];
+  logic [       FLT_W-1:0] lane_rsp_fault   [ALL_LANES];
+  logic [(1<<TAG_W)-1:0] d_tag_tx;
+  logic [(1<<TAG_W)-1:0] i_tag_tx;
+  logic [   ALL_LANES-1:0] refused;
+  logic [   ALL_LANES-1:0] refused_q1;
+  logic [   ALL_LANES-1:0] refused_q2;
+  logic [       TAG_W-1:0] refused_tag_q1   [ALL_LANES];
+  logic [       TAG_W-1:0] refused_tag_q2   [ALL_LANES];
+  logic                    live_q;
+  logic                    gpf_susp_q;
+  logic [             2:0] susp_seen_q;
+  logic                    asked_susp_q;
+  logic                    asked_any_q;
+  logic                    window_new;
+  logic                    asked_susp;
+  logic                    asked_any;
+  logic                    susp_req;
+  logic [   ALL_LANES-1:0] fault_answer;
+
+  always_comb begin
+    lane_taken = {itlb_req_valid_i && itlb_req_ready_o, dtlb_req_valid_i & dtlb_req_ready_o};
+    lane_tx = {itlb_req_tx_i, dtlb_req_tx_i};
+    lane_rsp = {itlb_rsp_valid_o, dtlb_rsp_valid_o};
+    lane_rsp_aborted = {itlb_rsp_aborted_o, dtlb_rsp_aborted_o};
+    for (int l = 0; l < D_LANES; l++) begin
+      lane_tag[l] = dtlb_req_tag_i[l*TAG_W+:TAG_W];
+      lane_rsp_tag[l] = dtlb_rsp_tag_o[l*TAG_W+:TAG_W];
+      lane_rsp_fault[l] = dtlb_rsp_fault_o[l*FLT_W+:FLT_W];
+      lane_rsp_tx[l] = d_tag_tx[lane_rsp_tag[l]];
+    end
+    lane_tag[D_LANES] = itlb_req_tag_i;
+    lane_rsp_tag[D_LANES] = itlb_rsp_tag_o;
+    lane_rsp_fault[D_LANES] = itlb_rsp_fault_o;
+    lane_rsp_tx[D_LANES] = i_tag_tx[itlb_rsp_tag_o];
+    refused = lane_taken & lane_tx & {ALL_LANES{tx_susp_i && tx_active_i && !tx_abort_i}};
+    for (int l = 0; l < ALL_LANES; l++) begin
+      fault_answer[l] = lane_rsp[l] && lane_rsp_tx[l] && !lane_rsp_aborted[l]
+          && lane_rsp_fault[l] != FLT_NONE && !(gpf_susp_q && lane_rsp_fault[l] == FLT_GUEST_PAGE);
+    end
+    susp_req = tx_abort_req_o && tx_abort_reason_o == ABR_SUSPEND;
+    window_new = susp_seen_q[1] && !susp_seen_q[2];
+    asked_susp = asked_susp_q && !window_new;
+    asked_any = asked_any_q && !window_new;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < D_LANES; l++) begin
+      if (lane_taken[l]) d_tag_tx[lane_tag[l]] <= lane_tx[l];
+    end
+    if (lane_taken[D_LANES]) i_tag_tx[lane_tag[D_LANES]] <= lane_tx[D_LANES];
+    for (int l = 0; l < ALL_LANES; l++) begin
+      refused_tag_q1[l] <= lane_tag[l];
+      refused_tag_q2[l] <= refused_tag_q1[l];
+    end
+    gpf_susp_q <= cfg_gpf_susp_i;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_q1   <= '0;
+      refused_q2   <= '0;
+      live_q       <= 1'b0;
+      susp_seen_q  <= '0;
+      asked_susp_q <= 1'b0;
+      asked_any_q  <= 1'b0;
+    end else begin
+      refused_q1   <= refused;
+      refused_q2   <= refused_q1;
+      live_q       <= tx_active_i && !tx_abort_i;
+      susp_seen_q  <= {susp_seen_q[1:0], tx_susp_i};
+      asked_susp_q <= asked_susp || susp_req;
+      asked_any_q  <= asked_any || (tx_abort_req_o && (|refused_q2));
+    end
+  end
+
+  a_susp_no_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) (refused_q1 & lane_mark_set) == '0)
+  else $error("lookups %b taken while suspended mark an entry", $sampled(refused_q1 & lane_mark_set));
+
+  generate
+    genvar lane;
+    for (lane = 0; lane < ALL_LANES; lane = lane + 1) begin : g_refused
+      a_susp_answer :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          refused_q2[lane] |-> lane_rsp[lane] && lane_rsp_aborted[lane]
+          && lane_rsp_tag[lane] == refused_tag_q2[lane])
+      else $error("lookup taken while suspended on lane %0d not answered aborted in cycle 2", lane);
+    end
+  endgenerate
+
+  a_susp_once :
+  assert property (@(posedge clk) disable iff (!rst_n) susp_req |-> !asked_susp)
+  else $error("second suspend-rule abort request in one suspension");
+
+  a_susp_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) susp_req |-> |refused_q2)
+  else $error("suspend-rule abort request with no lookup refused two cycles before");
+
+  a_susp_raised :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|refused_q2) && live_q |-> tx_abort_req_o || asked_any)
+  else $error("lookup refused under a suspension raised no abort request");
+
+  // Guest-page fault rule. A fault abort request goes out beside the answer
+  // that caused it, and only a fault the rule leaves out needs none.
+  a_fault_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_abort_req_o && tx_abort_reason_o == ABR_FAULT |-> |fault_answer)
+  else $error("fault abort request with no faulting transactional answer beside it");
+
+  a_fault_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) (|fault_answer) && live_q |-> tx_abort_req_o)
+  else $error("transactional answer with fault and no abort request, lanes %b", $sampled(fault_answer));
+
+  // No refill rewrites a marked entry, and a plain one finds no room when
+  // every entry is marked
+  a_d_no_rewrite :
+  assert property (@(posedge clk) disable iff (!rst_n) (d_fill_changed & d_mark) == '0)
+  else $error("refill rewrites a marked DTLB entry");
+
+  a_i_no_rewrite :
+  assert property (@(posedge clk) disable iff (!rst_n) (i_fill_changed & i_mark) == '0)
+  else $error("refill rewrites a marked ITLB entry");
+
+  a_d_plain_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_fill_valid && d_fill_plain && (&d_mark) |-> d_fill_changed == '0)
+  else $error("plain refill written into a DTLB with every entry marked");
+
+  a_i_plain_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_fill_valid && i_fill_plain && (&i_mark) |-> i_fill_changed == '0)
+  else $error("plain refill written into an ITLB with every entry marked");
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {dtlb_req_ready_o, itlb_req_ready_o, dtlb_rsp_valid_o, itlb_rsp_valid_o, l2_req_valid_o}
@@ -301,10 +491,20 @@ bind skh_l1tlb skh_l1tlb_chk #(
     .rst_n(rst_n),
     .dtlb_req_valid_i(dtlb_req_valid_i),
     .dtlb_req_ready_o(dtlb_req_ready_o),
+    .dtlb_req_tx_i(dtlb_req_tx_i),
+    .dtlb_req_tag_i(dtlb_req_tag_i),
     .itlb_req_valid_i(itlb_req_valid_i),
     .itlb_req_ready_o(itlb_req_ready_o),
+    .itlb_req_tx_i(itlb_req_tx_i),
+    .itlb_req_tag_i(itlb_req_tag_i),
     .dtlb_rsp_valid_o(dtlb_rsp_valid_o),
+    .dtlb_rsp_tag_o(dtlb_rsp_tag_o),
+    .dtlb_rsp_fault_o(dtlb_rsp_fault_o),
+    .dtlb_rsp_aborted_o(dtlb_rsp_aborted_o),
     .itlb_rsp_valid_o(itlb_rsp_valid_o),
+    .itlb_rsp_tag_o(itlb_rsp_tag_o),
+    .itlb_rsp_fault_o(itlb_rsp_fault_o),
+    .itlb_rsp_aborted_o(itlb_rsp_aborted_o),
     .tx_hold_i(tx_hold_i),
     .l2_req_valid_o(l2_req_valid_o),
     .l2_req_ready_i(l2_req_ready_i),
@@ -319,10 +519,13 @@ bind skh_l1tlb skh_l1tlb_chk #(
     .inv_tag_i(inv_tag_i),
     .inv_done_o(inv_done_o),
     .inv_done_tag_o(inv_done_tag_o),
+    .tx_active_i(tx_active_i),
+    .tx_susp_i(tx_susp_i),
     .tx_commit_i(tx_commit_i),
     .tx_abort_i(tx_abort_i),
     .tx_abort_req_o(tx_abort_req_o),
     .tx_abort_reason_o(tx_abort_reason_o),
+    .cfg_gpf_susp_i(cfg_gpf_susp_i),
     .inv_marked(u_dtlb.u_cam.inv_marked_o || u_itlb.u_cam.inv_marked_o),
     .buf_busy({u_itlb.u_miss.busy_q, u_dtlb.u_miss.busy_q}),
     .buf_waiting({
@@ -343,6 +546,13 @@ bind skh_l1tlb skh_l1tlb_chk #(
     .lane_uncounted_miss({
       u_itlb.s1_miss & ~u_itlb.s1_may_miss, u_dtlb.s1_miss & ~u_dtlb.s1_may_miss
     }),
+    .lane_mark_set({u_itlb.mark_set, u_dtlb.mark_set}),
+    .d_fill_valid(u_dtlb.u_cam.fill_valid_i),
+    .d_fill_plain(!u_dtlb.u_cam.fill_mark_i),
+    .d_fill_changed(u_dtlb.u_cam.fill_changed),
+    .i_fill_valid(u_itlb.u_cam.fill_valid_i),
+    .i_fill_plain(!u_itlb.u_cam.fill_mark_i),
+    .i_fill_changed(u_itlb.u_cam.fill_changed),
     .d_fill_write(u_dtlb.u_cam.fill_write && !u_dtlb.u_cam.fill_kill_i),
     .d_fill_target(u_dtlb.u_cam.fill_target),
     .d_fill_over(u_dtlb.u_cam.fill_over),
