@@ -502,13 +502,13 @@ module skh_top #(
           .inv_done_o(l1_inv_done[core]),
           .inv_done_tag_o(l1_inv_done_tag[core*SD_TAG_W+:SD_TAG_W]),
           .tx_active_i(tx_active[core]),
-          .tx_susp_i(1'b0),
+          .tx_susp_i(tx_susp[core]),
           .tx_hold_i(tx_hold[core]),
           .tx_commit_i(tx_commit[core]),
           .tx_abort_i(tx_abort[core]),
           .tx_abort_req_o(l1_abort_req[core]),
           .tx_abort_reason_o(l1_abort_reason[core*ABR_W+:ABR_W]),
-          .cfg_gpf_susp_i(1'b0)
+          .cfg_gpf_susp_i(cfg_bundle[CFG_GPF_SUSP])
       );
 
       skh_txctl #(
