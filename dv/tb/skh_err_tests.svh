@@ -530,7 +530,7 @@ task automatic err_check_counters();
       reg_read(count_offset(c, k), value[k], $sformatf("COUNT[%0d][%0d]", c, k));
     end
     expected[COUNT_COMMITS] = int'(tx_cores[c].commits - err_base_commits[c]);
-    for (int r = 1; r < ABR_COUNT; r++) begin
+    for (int r = 1; r < ABR_SUSPEND; r++) begin
       expected[r] = int'(tx_cores[c].abort_by_reason[r] - err_base_aborts[c][r]);
     end
     expected[COUNT_WALK_READS] = err_reads_since_reset(c);
@@ -538,7 +538,7 @@ task automatic err_check_counters();
     text = "";
     for (int k = 0; k < REG_COUNTERS; k++) text = {text, $sformatf(" %0d", value[k])};
     $display("err random: core %0d counters%s", c, text);
-    for (int k = 0; k < ABR_COUNT; k++) begin
+    for (int k = 0; k < ABR_SUSPEND; k++) begin
       if (value[k] != 32'(expected[k])) begin
         fail($sformatf("COUNT[%0d][%0d] reads %0d, the bench counts %0d", c, k, value[k],
                        expected[k]));

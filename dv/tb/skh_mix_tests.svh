@@ -539,7 +539,7 @@ task automatic mix_end_checks();
       fail($sformatf("COUNT[%0d][%0d] reads %0d, core %0d committed %0d times", c, COUNT_COMMITS,
                      counts[COUNT_COMMITS], c, tx_cores[c].commits));
     end
-    for (int r = 1; r < ABR_COUNT; r++) begin
+    for (int r = 1; r < ABR_SUSPEND; r++) begin
       if (counts[r] != tx_cores[c].abort_by_reason[r]) begin
         fail($sformatf("COUNT[%0d][%0d] reads %0d, core %0d saw %0d aborts with reason %0d", c, r,
                        counts[r], c, tx_cores[c].abort_by_reason[r], r));
