@@ -313,3 +313,45 @@ Stale walks and walkers.
      - high
      - A batch that only ADDR_ASID, ADDR or ASID commands made stale still checks its G-stage read and fills the G-stage walk cache, and the walk stays stale. A VMID, GPA or GLOBAL command applied since the batch was issued still stops G-stage fills and drops a pending one. Stage-1 fills, the result and a leaf that wants an A/D update still wait for a batch that no command interrupts. A stage-1 check in the apply cycle of a command loads its PTE over a held G-stage fill, so the command drops the held fill then whatever its stage (a case the walker's proof found).
      - walker proof (``walk prove``, property ``p_no_fill``, which allows a covered walk a G-stage fill only under a command that leaves the G-stage cache alone, and cover ``c_g_fill_exposed``) and the checker's ``a_stale_no_fill`` in every simulation; ``top_sd_flood_walking`` (p99 593 to 739 cycles, +24.6%); ``top_sd_stale_walk_progress``, ``top_sd_walk_after_ack``, ``top_sd_random`` and ``top_sd_random_guests`` with the scoreboard's check that no lookup accepted after an acknowledge returns the old translation.
+
+Suspended transactions
+----------------------
+
+Each row is a case that suspended transactions must handle, with the rule
+of the interface specification (section Suspended transactions) that closes
+it and the test that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SR-1
+     - The block never sees the trap. A RESUME sent after the hypervisor has switched the core to another guest would run the first guest's transaction on in the other guest's address space, and two vCPUs of one VM cannot be told apart at all.
+     - high
+     - SUSPEND records V and VMID, and a RESUME in any other context aborts the transaction with reason 12 and is answered not in a transaction. A hypervisor that runs another vCPU of the same VM must ABORT the suspended transaction first.
+     - ``top_sus_context`` (RESUME in another VMID and in the host's context, ABORT before a vCPU switch, and the takeover without it); ``top_sus_random``
+   * - SR-2
+     - A store taken in the cycle of SUSPEND could be refused by one unit and enter the write set in another, and the transaction would go on with a store that it was told had failed.
+     - high
+     - Requests taken up to and including the SUSPEND cycle are those of the running transaction. The refusal starts in the next cycle (``susp``), and ``active`` stays high while suspended.
+     - ``top_sus_store_edge`` (store and SUSPEND in one cycle, then a load in a later cycle); ``top_sus_refuse``
+   * - SR-3
+     - An abort in the SUSPEND cycle could leave SUSPEND answered OK with nothing suspended, and a transaction that the hypervisor begins and ends meanwhile could clear any trace of it. The guest's RESUME would then be answered not in a transaction, as if nothing had been lost.
+     - high
+     - SUSPEND or RESUME taken in the cycle of an abort is answered aborted at depth 0, and SUSPEND sets F. F is cleared only by RESUME, ABORT outside a running transaction and reset, so the hypervisor's own BEGIN and END leave it set and the guest's RESUME is answered aborted.
+     - ``top_sus_abort_edge`` (a conflict swept over the SUSPEND cycle, and the hypervisor's transaction while F is set); ``top_sus_conflict``
+   * - SR-4
+     - A transactional walk in flight at SUSPEND finishes while the core runs the hypervisor. Taken as plain, it would set A and D by CAS for a transaction that may still abort and fill an unmarked entry. Dropped, it would make the guest's store walk again after RESUME.
+     - medium
+     - The walk finishes as one of the running transaction. It logs its update, and its refill is marked and deferred, so the guest's later store hits it and END sets D through the write set.
+     - ``top_sus_walk``
+   * - SR-5
+     - A guest-page fault is the commonest reason to trap out of a transaction (dirty logging, guest memory paged in). If it aborts the transaction before the core can suspend it, a guest under dirty logging never commits a transaction that stores to a page not yet logged.
+     - medium
+     - With CTRL.GPF_SUSPEND set, a transactional lookup that gets a guest-page fault is answered with the fault and raises no abort. The core suspends, the hypervisor raises the permission, and the retried access walks again with no fence, because faults are never cached. With the bit clear the fault aborts as before.
+     - ``top_sus_gpf`` (with the bit set and clear); ``top_sus_reserved`` (CTRL read back)

@@ -1375,6 +1375,144 @@ commands accepted, ERR_STATUS must read 0 and no core may hold the token.
        events, lookups and shootdowns of a failing seed.
      -
 
+Suspended transaction tests
+---------------------------
+
+A guest's transaction is suspended when its core traps into the hypervisor.
+The bench's trap sends SUSPEND in the guest's context (V=1 and the guest's
+VMID), switches the core's context to the hypervisor's (V=0), and then runs the
+hypervisor's work: plain lookups of its own pages, plain loads and stores
+through the core's data cache (agent 8 + core) to lines that include the
+transaction's own, and shootdowns of its own context. It switches back to the
+guest's context and sends RESUME. Each context switch is held for three cycles
+before the next operation, so the operation sees the same context whether the
+block reads ``ctx_i`` or its register.
+
+The transaction model keeps a suspended state and the suspended-abort flag F
+of each core, with the V and VMID they hold, and predicts every operation's
+answer from the operation table of the interface specification. A
+transactional lookup or access accepted after the SUSPEND cycle, up to and
+including the RESUME cycle, must be answered aborted, and the first one
+predicts an abort with reason 12. An abort event of a suspended transaction
+sets F unless its reason is the explicit one, and SUSPEND or RESUME taken in
+the cycle of an abort event must be answered aborted at depth 0. A SUSPEND of
+the token holder makes its transaction a non-holder from then on, so its later
+conflict aborts count toward the token. With CTRL.GPF_SUSPEND set, a
+guest-page fault of a transactional lookup predicts no abort. When the
+hypervisor raises a G-stage permission whose old value could only fault, the
+reference model takes the new PTE as the only visible value at once, because
+faults are never cached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - test
+     - what it checks
+     - review case
+   * - ``sus_random``
+     - Lock elision as in ``tx_random``, with guest transactions that also
+       mark guest translations and read lines that only the hypervisor
+       writes. Half of the attempts trap at a random point. The hypervisor's
+       stores and loads, other cores' sections and, now and then, a shootdown
+       of a guest page abort suspended transactions, and RESUME must then be
+       answered aborted. The usual elision checks hold, and at least one
+       transaction must commit after a suspension. It runs on 8 and on 2 cores.
+     - SR-1, SR-4
+   * - ``sus_plain``
+     - Three transactions suspend after a marked store lookup, a store and a
+       load. TEST answers SUSPENDED, the hypervisor works on other lines, RESUME
+       answers OK at depth 1 with no abort event, and each transaction stores
+       again and commits both stores. RESUME and SUSPEND with no transaction
+       answer not in a transaction.
+     -
+   * - ``sus_pin``
+     - 48 marked DTLB entries stay while the hypervisor translates 60 other
+       pages twice. No lookup of the second pass may hit the L1, and no abort
+       event may come. After RESUME the 48 marked translations are looked up
+       again and each is answered within 2 cycles, and the transaction commits.
+     -
+   * - ``sus_shootdown``
+     - While suspended, ASID and ADDR shootdowns of the hypervisor's own
+       context abort nothing. An ADDR_ASID shootdown of a guest page that the
+       transaction marked aborts it with reason 2 by the cycle of its
+       acknowledge, and RESUME answers aborted at depth 0. In a second round
+       only the host's shootdowns come, and the transaction commits.
+     -
+   * - ``sus_conflict``
+     - The hypervisor's plain store to a line in the suspended read set, and
+       another core's plain store (a ReadUnique) to a line in the suspended
+       write set, each abort with reason 1. RESUME answers aborted and a second
+       RESUME not in a transaction. The requesters' data wins.
+     -
+   * - ``sus_token``
+     - Two cores reach the token threshold and the holder suspends. The other
+       core's BEGIN is taken within 40 cycles of the SUSPEND and holds the
+       token, and TOKEN_STATUS names it. The former holder resumes, no core
+       holds the token, and it commits. Its next transaction needs no grant.
+       ``fair_target`` still meets its target.
+     -
+   * - ``sus_context``
+     - RESUME in another VMID and in the hypervisor's context answers not in a
+       transaction at depth 0, with one abort event of reason 12, and leaves F
+       clear. ABORT of a suspended transaction answers OK with reason 11 and
+       its code, and the RESUME of another vCPU of the same VM then answers not
+       in a transaction. Without the ABORT that RESUME takes the transaction
+       on, answered OK at depth 1.
+     - SR-1
+   * - ``sus_store_edge``
+     - A store and SUSPEND presented together are taken in one cycle. The
+       store answers STORED and commits after RESUME. In a second round a load
+       presented after SUSPEND answers ABORTED, with reason 12, and RESUME
+       answers aborted.
+     - SR-2
+   * - ``sus_abort_edge``
+     - A conflicting plain store swept over 32 offsets around SUSPEND, after
+       a first store has measured when its abort comes. SUSPEND
+       answers not in a transaction when the abort comes first, aborted at
+       depth 0 when the abort falls in its cycle, and OK when the abort comes
+       later. RESUME then answers not in a transaction in the first case and
+       aborted in the other two. Each of the three outcomes must occur. Then the
+       hypervisor's own transaction begins and commits while F is set, and the
+       guest's RESUME still answers aborted.
+     - SR-3
+   * - ``sus_walk``
+     - A transactional store walk over a clean VS-stage leaf is in flight at
+       SUSPEND and is answered while suspended, with no fault and no PTE
+       change. After RESUME the guest's store lookup of the page is answered
+       within 2 cycles with no walk read, and END sets A and D once through the
+       write set, after END and with no CAS.
+     - SR-4
+   * - ``sus_gpf``
+     - With CTRL.GPF_SUSPEND set, a transactional store to a guest page
+       without G-stage W is answered with a guest-page fault and no abort. The
+       transaction suspends, the hypervisor sets W with no shootdown, and after
+       RESUME the retried store walks, gets its translation and commits. With
+       the bit clear the same fault aborts with reason 9.
+     - SR-5
+   * - ``sus_refuse``
+     - A transactional DTLB lookup, ITLB lookup, load or store while suspended
+       answers aborted with no translation or ABORTED. Exactly one abort event
+       of reason 12 follows, TEST answers OK at depth 0, RESUME answers aborted
+       and a second RESUME not in a transaction.
+     -
+   * - ``sus_nested``
+     - SUSPEND at depth 3. TEST, BEGIN, END, SUSPEND and code 6 answer
+       SUSPENDED at depth 3. RESUME answers OK at depth 3, and the three ENDs
+       after it answer depths 2, 1 and 0 and commit every store.
+     -
+   * - ``sus_reset``
+     - A reset while suspended, with and without F set, and RESUME presented
+       from the first cycle after it, answered not in a transaction at depth 0
+       with no abort event.
+     -
+   * - ``sus_reserved``
+     - Codes 6 and 7 answer as TEST outside, inside and while suspended, and
+       change nothing. CTRL reads 0 after reset and keeps only bit 0.
+       COUNT_SUSPEND of each core counts its aborts with reason 12 (two on
+       core 1, one on core 0, none elsewhere), and a write clears it.
+     -
+
 Coverage
 --------
 

@@ -118,6 +118,13 @@ class skh_ref_model;
     void'(change_pte(pa, value, now));
   endfunction
 
+  // A permission raised on a PTE whose old value could only fault. Faults are
+  // never cached, so the new value is the only one from the next lookup on,
+  // with no shootdown.
+  function void raise_pte(bit [47:0] pa, bit [63:0] value, longint unsigned now);
+    ack_change(change_pte(pa, value, now), now);
+  endfunction
+
   function int pending_changes();
     return change_word.size() - int'(changes_acked);
   endfunction

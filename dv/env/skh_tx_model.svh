@@ -46,6 +46,12 @@ class skh_tx_rec;
   bit holder;
   bit holder_maybe;
 
+  // Suspensions of this attempt, whether it aborted while suspended, and
+  // whether a refused request predicted its abort
+  int suspensions;
+  bit aborted_suspended;
+  bit refused_abort;
+
   // PTEs whose A/D update a transactional lookup may have logged, by word
   // with the cycle of the first such lookup, those that may get D, and their lines
   longint unsigned ad_words[bit [44:0]];
@@ -89,6 +95,27 @@ class skh_tx_model;
   int serial[MAX_CORES];
 
   int unsigned commits[MAX_CORES];
+
+  // Suspended transactions. Transactional requests are refused from the
+  // cycle after SUSPEND up to and including the RESUME cycle. The context
+  // key is {V, VMID}.
+  bit suspended[MAX_CORES];
+  longint unsigned suspend_cycle[MAX_CORES];
+  bit [14:0] suspend_key[MAX_CORES];
+  bit resume_seen[MAX_CORES];
+  longint unsigned resume_cycle[MAX_CORES];
+
+  // Suspended-abort flag and the key it holds
+  bit abort_flag[MAX_CORES];
+  bit [14:0] flag_key[MAX_CORES];
+  bit abort_seen[MAX_CORES];
+  longint unsigned abort_seen_cycle[MAX_CORES];
+
+  // A guest-page fault of a transactional lookup aborts only with CTRL.GPF_SUSPEND clear
+  bit gpf_suspend;
+  int unsigned suspends[MAX_CORES];
+  int unsigned resumes_aborted[MAX_CORES];
+  int unsigned refusals[MAX_CORES];
 
   // Committed transactions by core, oldest first. Their lines can drain long
   // after the core has begun others.
@@ -215,18 +242,68 @@ class skh_tx_model;
     return 1'b0;
   endfunction
 
+  static function bit [14:0] context_key(bit [200:0] ctx);
+    return {ctx[CTX_VIRT], ctx[CTX_HGATP_LSB+44+:14]};
+  endfunction
+
+  // A transactional lookup or access of a suspended transaction is refused
+  function bit refuses(int core, longint unsigned now);
+    if (suspended[core] && now > suspend_cycle[core]) return 1'b1;
+    return resume_seen[core] && now == resume_cycle[core];
+  endfunction
+
+  // A refused request aborts the transaction with the suspend-rule reason,
+  // the first one only
+  function void refused(int core, longint unsigned now);
+    refusals[core]++;
+    if (alive(core)) begin
+      predict_abort(core, ABR_SUSPEND, 8'h00, now);
+      current[core].refused_abort = 1'b1;
+    end
+  endfunction
+
   // Operation accepted at the port. Returns the answer, and a second one
-  // when a racing conflict may land first.
-  function void operation(int core, bit [1:0] op, bit [7:0] code, longint unsigned now,
+  // when a racing conflict may land first. key is the {V, VMID} of the
+  // core's context in the cycle the operation was taken.
+  function void operation(int core, bit [TXOP_W-1:0] op, bit [7:0] code, longint unsigned now,
                           output bit [1:0] status, output bit [2:0] new_depth,
                           output bit alternative, output bit [1:0] alt_status,
-                          output bit [2:0] alt_depth);
+                          output bit [2:0] alt_depth, input bit [14:0] key = '0);
     skh_tx_rec rec;
+    bit abort_now;
     rec = current[core];
     operations++;
     alternative = racing(core);
     alt_status  = TXST_NOT_IN_TX;
     alt_depth   = '0;
+    abort_now   = abort_seen[core] && abort_seen_cycle[core] == now;
+
+    // SUSPEND and RESUME in the cycle of an abort
+    if ((op == TXOP_SUSPEND || op == TXOP_RESUME) && abort_now) begin
+      status = TXST_ABORTED;
+      new_depth = 0;
+      alternative = 1'b0;
+      suspended[core] = 1'b0;
+
+      // A SUSPEND of a transaction already suspended records nothing, so
+      // the flag keeps the key of the first SUSPEND
+      if (op == TXOP_RESUME) abort_flag[core] = 1'b0;
+      else if (rec == null || !rec.aborted_suspended) begin
+        abort_flag[core] = 1'b1;
+        flag_key[core] = key;
+      end
+      return;
+    end
+
+    // Every operation but ABORT and RESUME leaves a suspended transaction as it is
+    if (suspended[core] && op != TXOP_ABORT && op != TXOP_RESUME) begin
+      status = TXST_SUSPENDED;
+      new_depth = 3'(depth[core]);
+      alt_status = TXST_ABORTED;
+      alt_depth = 0;
+      return;
+    end
+
     case (op)
       TXOP_BEGIN: begin
         if (depth[core] == 0) begin
@@ -275,6 +352,7 @@ class skh_tx_model;
         if (depth[core] == 0) begin
           status = TXST_NOT_IN_TX;
           new_depth = 0;
+          abort_flag[core] = 1'b0;
         end else if (alternative) begin
           rec.possible[ABR_EXPLICIT] = 1'b1;
           rec.explicit_code = code;
@@ -286,6 +364,57 @@ class skh_tx_model;
           status = TXST_OK;
           new_depth = 0;
         end
+        if (suspended[core]) begin
+          suspended[core] = 1'b0;
+          abort_flag[core] = 1'b0;
+        end
+      end
+      TXOP_SUSPEND: begin
+        if (depth[core] == 0) begin
+          status = TXST_NOT_IN_TX;
+          new_depth = 0;
+        end else begin
+          suspended[core] = 1'b1;
+          suspend_cycle[core] = now;
+          suspend_key[core] = key;
+          suspends[core]++;
+          rec.suspensions++;
+
+          // The token goes back at once, and the transaction runs on as a
+          // non-holder after RESUME
+          rec.holder = 1'b0;
+          rec.holder_maybe = 1'b0;
+          status = TXST_OK;
+          new_depth = 3'(depth[core]);
+          alt_status = TXST_ABORTED;
+          alt_depth = 0;
+        end
+      end
+      TXOP_RESUME: begin
+        if (suspended[core]) begin
+          suspended[core] = 1'b0;
+          resume_seen[core] = 1'b1;
+          resume_cycle[core] = now;
+          if (key == suspend_key[core]) begin
+            status = TXST_OK;
+            new_depth = 3'(depth[core]);
+            alt_status = TXST_ABORTED;
+            alt_depth = 0;
+          end else begin
+            predict_abort(core, ABR_SUSPEND, 8'h00, now);
+            status = TXST_NOT_IN_TX;
+            new_depth = 0;
+            alternative = 1'b0;
+          end
+        end else if (depth[core] == 0) begin
+          status = abort_flag[core] && flag_key[core] == key ? TXST_ABORTED : TXST_NOT_IN_TX;
+          new_depth = 0;
+          if (status == TXST_ABORTED) resumes_aborted[core]++;
+        end else begin
+          status = TXST_NOT_IN_TX;
+          new_depth = 3'(depth[core]);
+        end
+        abort_flag[core] = 1'b0;
       end
       default: begin
         status = TXST_OK;
@@ -430,6 +559,23 @@ class skh_tx_model;
            "core %0d: abort reason %0d code %h with retry hint %0d", core, reason, code, retry));
     end
     token_event(core, rec, reason, token, now);
+
+    // A suspended transaction that aborts for any reason but ABORT sets the flag
+    abort_seen[core] = 1'b1;
+    abort_seen_cycle[core] = now;
+    if (suspended[core]) begin
+      suspended[core] = 1'b0;
+      rec.aborted_suspended = 1'b1;
+      if (reason != ABR_EXPLICIT) begin
+        abort_flag[core] = 1'b1;
+        flag_key[core] = suspend_key[core];
+      end
+    end else if (reason == ABR_SUSPEND && rec.refused_abort) begin
+      // A request refused in the RESUME cycle aborts the transaction that
+      // RESUME ran again, and still sets the flag
+      abort_flag[core] = 1'b1;
+      flag_key[core] = suspend_key[core];
+    end
     rec.observed = 1'b1;
     rec.abort_cycle = now;
     rec.ending = 1'b0;
@@ -668,7 +814,8 @@ class skh_tx_model;
     return 1'b1;
   endfunction
 
-  function void lookup_fault(int core, longint unsigned now);
+  function void lookup_fault(int core, longint unsigned now, bit [1:0] fault = FLT_PAGE);
+    if (gpf_suspend && fault == FLT_GUEST_PAGE) return;
     if (alive(core)) predict_abort(core, ABR_FAULT, 8'h00, now);
   endfunction
 
@@ -730,7 +877,12 @@ class skh_tx_model;
       conflict_count[c] = 0;
       conflict_run[c] = 0;
       conflict_maybe[c] = 0;
+      suspended[c] = 1'b0;
+      resume_seen[c] = 1'b0;
+      abort_flag[c] = 1'b0;
+      abort_seen[c] = 1'b0;
     end
+    gpf_suspend = 1'b0;
   endfunction
 
   // Memory after every writer has drained
@@ -762,6 +914,10 @@ class skh_tx_model;
       end
       $display("tx model: core %0d %0d commits, aborts%s", c, commits[c],
                text == "" ? " none" : text);
+      if (suspends[c] != 0) begin
+        $display("tx model: core %0d %0d suspensions, %0d requests refused, %0d RESUMEs aborted",
+                 c, suspends[c], refusals[c], resumes_aborted[c]);
+      end
     end
     $display("tx model: %0d transactional reads and %0d plain loads checked, %0d lines touched",
              checked_reads, plain_checked, touched.num());

@@ -258,7 +258,7 @@ class skh_core_model;
       tx_refused++;
       return 1'b0;
     end
-    if (item.fault != FLT_NONE) tx_model.lookup_fault(core, cycle);
+    if (item.fault != FLT_NONE) tx_model.lookup_fault(core, cycle, item.fault);
     return 1'b1;
   endfunction
 
@@ -271,7 +271,10 @@ class skh_core_model;
       ready = lane == LANE_ITLB ? vif.itlb_req_ready === 1'b1 : vif.dtlb_req_ready[lane-1] === 1'b1;
       if (!ready) continue;
       item.accept_cycle = cycle;
-      if (item.tx) begin
+      if (item.tx && tx_model.refuses(core, cycle)) begin
+        tx_model.refused(core, cycle);
+        item.tx_alive = 1'b0;
+      end else if (item.tx) begin
         item.tx_alive = tx_model.lookup(core, lane == LANE_ITLB, item.va, cycle) ||
             tx_model.abort_pending(core);
         if (marks != null) marks.lookup_accepted(item);
@@ -387,6 +390,24 @@ class skh_core_model;
 
     drive();
   endfunction
+
+  // A trap or a return switches the context while no lookup is queued. It
+  // holds for two cycles before the caller goes on, so an operation taken
+  // next sees it whether the block reads ctx_i or its register.
+  task switch_ctx(skh_ctx_t next);
+    forever begin
+      bit busy;
+      busy = 1'b0;
+      for (int lane = 0; lane < 3; lane++) begin
+        if (presenting[lane] != null || lane_queue[lane].size() != 0) busy = 1'b1;
+      end
+      if (!busy) break;
+      @(posedge vif.clk);
+    end
+    ctx = next;
+    ctx_valid = 1'b1;
+    repeat (3) @(posedge vif.clk);
+  endtask
 
   function void drive_ctx(bit [200:0] value);
     vif.ctx <= value;

@@ -138,6 +138,19 @@ int skh_regs_err_core(unsigned info) { (void)info; return -1; }
 int skh_regs_snoop_limit_max(void) { return -1; }
 #endif
 
+/* Suspended transactions: CTRL, COUNT_SUSPEND and the suspend-rule reason */
+#ifdef SKH_CTRL
+int skh_regs_ctrl(void) { return (int)SKH_CTRL; }
+int skh_regs_count_suspend(int core) { return (int)SKH_COUNT_SUSPEND(core); }
+unsigned skh_regs_ctrl_gpf_suspend(void) { return SKH_CTRL_GPF_SUSPEND; }
+int skh_regs_abort_suspend(void) { return (int)SKH_ABORT_SUSPEND; }
+#else
+int skh_regs_ctrl(void) { return -1; }
+int skh_regs_count_suspend(int core) { (void)core; return -1; }
+unsigned skh_regs_ctrl_gpf_suspend(void) { return 0u; }
+int skh_regs_abort_suspend(void) { return -1; }
+#endif
+
 /* Abort reason codes in the order of the abort reason table */
 int skh_regs_abort_reason(int row) {
   static const unsigned reasons[] = {

@@ -19,6 +19,7 @@ class skh_tx_access;
   longint unsigned accept_cycle;
   longint unsigned answer_cycle;
   bit accepted;
+  bit refused;
   bit answered;
   bit done;
   bit lost;
@@ -77,6 +78,7 @@ class skh_tx_core;
   bit [2:0] got_depth;
   bit [2:0] depth_before;
   bit pending_abort;
+  bit was_suspended;
   longint unsigned op_present_cycle;
 
   // Token requests and the wait of the BEGIN after one
@@ -235,8 +237,9 @@ class skh_tx_core;
         aborted_answers = 0;
       end
       pending_abort = model.abort_pending(core);
+      was_suspended = model.suspended[core];
       model.operation(core, op_op, op_code, cycle, want_status, want_depth, want_alt, alt_status,
-                      alt_depth);
+                      alt_depth, skh_tx_model::context_key(vif.ctx));
       if (op_op == TXOP_BEGIN && depth_before == 0) begin
         model.begin_taken(core, op_present_cycle, cycle);
         holder = model.holds_token(core);
@@ -255,6 +258,27 @@ class skh_tx_core;
         want_alt   = 1'b1;
         alt_status = op_op == TXOP_END ? TXST_ABORTED : TXST_OK;
         alt_depth  = op_op == TXOP_TEST ? 3'(model.current[core].abort_depth) : 3'd0;
+
+        // The abort may land before, in or after the cycle of SUSPEND or
+        // RESUME. A SUSPEND taken ahead of it suspends, so the abort sets the flag.
+        if (op_op == TXOP_SUSPEND || op_op == TXOP_RESUME && was_suspended) begin
+          want_status = TXST_OK;
+          want_depth  = 3'(model.current[core].abort_depth);
+          alt_status  = TXST_ABORTED;
+          alt_depth   = 3'd0;
+        end
+        if (op_op == TXOP_SUSPEND && want_depth != 0) begin
+          model.suspended[core] = 1'b1;
+          model.suspend_cycle[core] = cycle;
+          model.suspend_key[core] = skh_tx_model::context_key(vif.ctx);
+        end
+        if (was_suspended && op_op != TXOP_ABORT && op_op != TXOP_RESUME) begin
+          want_status = TXST_SUSPENDED;
+          want_depth  = 3'(model.current[core].abort_depth);
+          alt_status  = op_op == TXOP_BEGIN ? TXST_OK : op_op == TXOP_END ? TXST_NOT_IN_TX :
+              op_op == TXOP_SUSPEND ? TXST_NOT_IN_TX : TXST_OK;
+          alt_depth   = 3'd0;
+        end
       end
     end
     if (vif.txop_rsp_valid !== 1'b1) return;
@@ -287,7 +311,7 @@ class skh_tx_core;
 
     // An abort while END waited turns it into aborted. One that the core
     // had not yet seen when END was taken may have come first.
-    if (op_op == TXOP_END && depth_before == 1 && model.current[core] != null &&
+    if (op_op == TXOP_END && depth_before == 1 && !was_suspended && model.current[core] != null &&
         model.current[core].reason != ABR_NONE) begin
       want_status = TXST_ABORTED;
       want_depth  = 0;
@@ -332,12 +356,15 @@ class skh_tx_core;
     op_done = 1'b1;
   endfunction
 
-  static function string op_name(bit [1:0] op);
+  static function string op_name(bit [TXOP_W-1:0] op);
     case (op)
       TXOP_BEGIN: return "BEGIN";
       TXOP_END: return "END";
       TXOP_ABORT: return "ABORT";
-      default: return "TEST";
+      TXOP_TEST: return "TEST";
+      TXOP_SUSPEND: return "SUSPEND";
+      TXOP_RESUME: return "RESUME";
+      default: return $sformatf("op %0d", op);
     endcase
   endfunction
 
@@ -467,6 +494,14 @@ class skh_tx_core;
       access.accepted = 1'b1;
       access.accept_cycle = cycle;
       access.serial = tx_serial;
+      if (model.refuses(core, cycle)) begin
+        model.refused(core, cycle);
+        access.in_tx = 1'b0;
+        access.outside = 1'b1;
+        access.refused = 1'b1;
+        outstanding[int'(access.tag)] = access;
+        continue;
+      end
       access.in_tx = model.alive(core);
       access.outside = !access.in_tx && !model.abort_pending(core);
       if (access.in_tx && !access.store && model.current[core].written(access.pa[47:6])) begin
@@ -660,9 +695,12 @@ class skh_tx_core;
     end
   endtask
 
-  task txop(bit [1:0] op, bit [7:0] code, output bit [1:0] status, output bit [2:0] depth);
-    settle();
-    if (op == TXOP_END || op == TXOP_BEGIN) begin
+  // With wait_abort clear the operation goes out at once, even while an
+  // abort that the model predicts has not come yet
+  task txop(bit [TXOP_W-1:0] op, bit [7:0] code, output bit [1:0] status, output bit [2:0] depth,
+            input bit wait_abort = 1'b1);
+    if (wait_abort) settle();
+    if (wait_abort && (op == TXOP_END || op == TXOP_BEGIN)) begin
       wait_accesses();
       settle();
     end
@@ -680,8 +718,11 @@ class skh_tx_core;
     depth  = op_lost ? 3'd0 : got_depth;
     if (op_lost) return;
 
-    // Every aborted transaction gives exactly one event
-    if (status == TXST_ABORTED || op == TXOP_ABORT && status == TXST_OK) settle_event();
+    // Every aborted transaction gives exactly one event. RESUME answered
+    // aborted reports an abort whose event came while the transaction was
+    // suspended, maybe before a transaction of the hypervisor.
+    if (status == TXST_ABORTED && op != TXOP_RESUME || op == TXOP_ABORT && status == TXST_OK)
+      settle_event();
     settle();
   endtask
 

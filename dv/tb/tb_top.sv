@@ -464,7 +464,8 @@ module tb_top;
     TESTS_FIX,
     TESTS_AD,
     TESTS_ADTX,
-    TESTS_QUOTA
+    TESTS_QUOTA,
+    TESTS_SUS
   } test_family_e;
 
   string test_name;
@@ -554,6 +555,7 @@ module tb_top;
     else if (is_fix_test(test)) hand_test_to(TESTS_FIX);
     else if (is_ad_test(test)) hand_test_to(TESTS_AD);
     else if (is_adtx_test(test)) hand_test_to(TESTS_ADTX);
+    else if (test.substr(0, 3) == "sus_") hand_test_to(TESTS_SUS);
     else hand_test_to(TESTS_BASIC);
 
     wait_all_idle();
@@ -592,6 +594,7 @@ module tb_top;
   `include "skh_follow_tests.svh"
   `include "skh_alloc_tests.svh"
   `include "skh_quota_tests.svh"
+  `include "skh_sus_tests.svh"
 
   // One process a test family
 
@@ -682,6 +685,12 @@ module tb_top;
   initial begin
     take_test(TESTS_QUOTA);
     run_quota_test(test_name);
+    give_test_back();
+  end
+
+  initial begin
+    take_test(TESTS_SUS);
+    run_sus_test(test_name);
     give_test_back();
   end
 endmodule
