@@ -176,7 +176,7 @@ class skh_tx_model;
 
   static function bit retry_hint(bit [3:0] reason, bit [7:0] code);
     case (reason)
-      ABR_CONFLICT, ABR_SHOOTDOWN, ABR_AD_CONFLICT: return 1'b1;
+      ABR_CONFLICT, ABR_SHOOTDOWN, ABR_AD_CONFLICT, ABR_SUSPEND: return 1'b1;
       ABR_EXPLICIT: return code[7];
       default: return 1'b0;
     endcase

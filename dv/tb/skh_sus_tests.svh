@@ -32,6 +32,7 @@ int unsigned sus_guest_shootdowns;
 
 task automatic run_sus_test(string name);
   tx_setup();
+  build_reg_table();
   sus_spaces();
   case (name)
     "sus_random": test_sus_random();
