@@ -811,6 +811,10 @@ task automatic test_sus_abort_edge();
   cores[0].switch_ctx(sus_guest_ctx());
   foreach (outcome[i]) outcome[i] = 0;
 
+  // The token is off, because a holder's RETRY would hold the store back
+  // until SUSPEND releases the token
+  set_token_threshold(0);
+
   // The store's abort comes a fixed delay after the store starts, measured
   // first, so the sweep can put it on either side of SUSPEND
   x = tx_area(1);
