@@ -1491,8 +1491,8 @@ faults are never cached.
        the bit clear the same fault aborts with reason 9.
      - SR-5
    * - ``sus_refuse``
-     - A transactional DTLB lookup, ITLB lookup, load or store while suspended
-       answers aborted with no translation or ABORTED. Exactly one abort event
+     - A transactional DTLB lookup (a miss and a hit), ITLB lookup, load or
+       store while suspended answers aborted with no translation or ABORTED. Exactly one abort event
        of reason 12 follows, TEST answers OK at depth 0, RESUME answers aborted
        and a second RESUME not in a transaction.
      -

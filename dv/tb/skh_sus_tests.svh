@@ -1057,7 +1057,9 @@ task automatic test_sus_refuse();
   bit [63:0] old;
   int core;
   core = 2;
-  for (int round = 0; round < 3; round++) begin
+
+  // DTLB miss, store then DTLB lookup, ITLB miss, DTLB hit
+  for (int round = 0; round < 4; round++) begin
     skh_lookup item;
     skh_tx_access access;
     int events;
@@ -1075,7 +1077,8 @@ task automatic test_sus_refuse();
       tx_cores[core].access_wait(access);
     end
     item = cores[core].lookup(round == 2 ? LANE_ITLB : LANE_DTLB1, sus_guest_ctx(),
-                              sus_guest_page(21) + 64'h10, round == 2 ? SKH_ACC_FETCH : SKH_ACC_LOAD);
+                              sus_guest_page(round == 3 ? 20 : 21) + 64'h10,
+                              round == 2 ? SKH_ACC_FETCH : SKH_ACC_LOAD);
     item.tx = 1'b1;
     sd_wait_lookup(item);
     if (round != 1) begin
