@@ -334,7 +334,7 @@ it and the test that covers it.
      - The block never sees the trap. A RESUME sent after the hypervisor has switched the core to another guest would run the first guest's transaction on in the other guest's address space, and two vCPUs of one VM cannot be told apart at all.
      - high
      - SUSPEND records V and VMID, and a RESUME in any other context aborts the transaction with reason 12 and is answered not in a transaction. A hypervisor that runs another vCPU of the same VM must ABORT the suspended transaction first.
-     - ``top_sus_context`` (RESUME in another VMID and in the host's context, ABORT before a vCPU switch, and the takeover without it); ``top_sus_random``
+     - ``top_sus_context`` (RESUME in another VMID and in the host's context, ABORT before a vCPU switch, and the takeover without it)
    * - SR-2
      - A store taken in the cycle of SUSPEND could be refused by one unit and enter the write set in another, and the transaction would go on with a store that it was told had failed.
      - high

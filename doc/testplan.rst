@@ -1418,7 +1418,7 @@ faults are never cached.
        of a guest page abort suspended transactions, and RESUME must then be
        answered aborted. The usual elision checks hold, and at least one
        transaction must commit after a suspension. It runs on 8 and on 2 cores.
-     - SR-1, SR-4
+     -
    * - ``sus_plain``
      - Three transactions suspend after a marked store lookup, a store and a
        load. TEST answers SUSPENDED, the hypervisor works on other lines, RESUME
