@@ -21,7 +21,7 @@ bit sus_spaces_made;
 // lines of the hypervisor alone
 bit [47:0] sus_hyp_lines;
 bit [47:0] sus_own_lines;
-int sus_hyp_line_count = 8;
+int sus_hyp_line_count = 32;
 
 int unsigned sus_traps;
 int unsigned sus_resumed;
@@ -262,8 +262,14 @@ task automatic sus_section(int core, int max_attempts);
         lines.push_back(sus_lines(sus_hyp_lines, sus_hyp_line_count));
         lines.push_back(sus_lines(sus_own_lines, 8));
         tx_cores[core].wait_accesses();
-        sus_trap(core, guest, lines, status, depth, $urandom_range(1, 6), $urandom_range(3),
-                 $urandom_range(2), chance(10), vm);
+
+        // Short traps as well, so that suspended transactions also commit
+        // when every core contends for the elided lines
+        if (chance(40)) sus_trap(core, guest, lines, status, depth, 1, 0, 0, 1'b0, vm);
+        else begin
+          sus_trap(core, guest, lines, status, depth, $urandom_range(1, 6), $urandom_range(2),
+                   $urandom_range(2), chance(10), vm);
+        end
         if (status != TXST_OK) begin
           gone = 1'b1;
           break;
