@@ -337,6 +337,7 @@ task automatic test_sus_random();
     tx_cores[c].gap_percent = $urandom_range(0, 30);
     cores[c].gap_percent = $urandom_range(0, 30);
   end
+  elide_line_count = 32;
   elide_lines = tx_area(elide_line_count);
   elide_lock  = tx_area(1);
   for (int i = 0; i < elide_line_count * 8; i++) tx_model.preset(elide_lines + 48'(i * 8), 64'd0);
