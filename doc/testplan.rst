@@ -1411,13 +1411,15 @@ faults are never cached.
      - what it checks
      - review case
    * - ``sus_random``
-     - Lock elision as in ``tx_random``, with guest transactions that also
-       mark guest translations and read lines that only the hypervisor
-       writes. Half of the attempts trap at a random point. The hypervisor's
-       stores and loads, other cores' sections and, now and then, a shootdown
-       of a guest page abort suspended transactions, and RESUME must then be
-       answered aborted. The usual elision checks hold, and at least one
-       transaction must commit after a suspension. It runs on 8 and on 2 cores.
+     - Lock elision as in ``tx_random`` over 32 lines, with guest
+       transactions that also mark guest translations and read lines that
+       only the hypervisor writes. Half of the attempts trap at a random
+       point, and 40% of the traps are short (one host lookup). The
+       hypervisor's stores and loads, other cores' sections and, now and then,
+       a shootdown of a guest page abort suspended transactions, and RESUME
+       must then be answered aborted. The usual elision checks hold, and at
+       least one transaction must commit after a suspension. It runs on 8 and
+       on 2 cores.
      -
    * - ``sus_plain``
      - Three transactions suspend after a marked store lookup, a store and a
