@@ -1158,7 +1158,6 @@ task automatic test_sus_reset();
   core = 1;
   cores[core].switch_ctx(sus_guest_ctx());
   for (int round = 0; round < 2; round++) begin
-    longint unsigned released;
     x = tx_area(1);
     old = tx_model.gold_word(x);
     events = tx_cores[core].abort_events;
@@ -1182,7 +1181,6 @@ task automatic test_sus_reset();
     join_none
     while (!tx_cores[core].in_reset) @(posedge clk);
     tx_cores[core].txop(TXOP_RESUME, 8'h00, status, depth);
-    released = tx_cores[core].op_accept_cycle;
     if (status != TXST_NOT_IN_TX || depth != 0) begin
       fail($sformatf("RESUME right after reset answered %0d depth %0d, the test wants %0d depth 0",
                      status, depth, TXST_NOT_IN_TX));
@@ -1201,7 +1199,6 @@ endtask
 
 task automatic test_sus_reserved();
   bit [47:0] x;
-  bit [47:0] none[$];
   bit [31:0] value;
   bit [1:0] status;
   int ctrl;
