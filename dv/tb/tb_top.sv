@@ -55,7 +55,7 @@ module tb_top;
 
   logic [CORES-1:0] txop_valid;
   logic [CORES-1:0] txop_ready;
-  logic [CORES*2-1:0] txop_op;
+  logic [CORES*TXOP_W-1:0] txop_op;
   logic [CORES*8-1:0] txop_code;
   logic [CORES-1:0] txop_rsp_valid;
   logic [CORES*2-1:0] txop_rsp_status;
@@ -282,7 +282,7 @@ module tb_top;
 
     assign txop_valid[c] = port.txop_valid;
     assign port.txop_ready = txop_ready[c];
-    assign txop_op[c*2+:2] = port.txop_op;
+    assign txop_op[c*TXOP_W+:TXOP_W] = port.txop_op;
     assign txop_code[c*8+:8] = port.txop_code;
     assign port.txop_rsp_valid = txop_rsp_valid[c];
     assign port.txop_rsp_status = txop_rsp_status[c*2+:2];
@@ -465,7 +465,8 @@ module tb_top;
     TESTS_AD,
     TESTS_ADTX,
     TESTS_QUOTA,
-    TESTS_AR
+    TESTS_AR,
+    TESTS_SUS
   } test_family_e;
 
   string test_name;
@@ -556,6 +557,7 @@ module tb_top;
     else if (is_fix_test(test)) hand_test_to(TESTS_FIX);
     else if (is_ad_test(test)) hand_test_to(TESTS_AD);
     else if (is_adtx_test(test)) hand_test_to(TESTS_ADTX);
+    else if (test.substr(0, 3) == "sus_") hand_test_to(TESTS_SUS);
     else hand_test_to(TESTS_BASIC);
 
     wait_all_idle();
@@ -595,6 +597,7 @@ module tb_top;
   `include "skh_alloc_tests.svh"
   `include "skh_quota_tests.svh"
   `include "skh_ar_tests.svh"
+  `include "skh_sus_tests.svh"
 
   // One process a test family
 
@@ -691,6 +694,12 @@ module tb_top;
   initial begin
     take_test(TESTS_AR);
     run_ar_test(test_name);
+    give_test_back();
+  end
+
+  initial begin
+    take_test(TESTS_SUS);
+    run_sus_test(test_name);
     give_test_back();
   end
 endmodule
