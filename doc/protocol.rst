@@ -23,7 +23,7 @@ seen again.
 Running the models
 ------------------
 
-``make model`` runs the seven checks below. By hand, from a scratch folder:
+``make model`` runs the eight checks below. By hand, from a scratch folder:
 
 .. code-block:: sh
 
