@@ -484,15 +484,21 @@ own update. Each leaf is updated at its check, before the walk goes on, so a
 stage-1 leaf keeps its update when the final address then faults. A leaf whose
 PPN is beyond 48 bits is updated in the same way before its access fault.
 
-The walker does not use a G-stage leaf hit whose A is clear, or whose W is set
-and D clear where D may be wanted. D may be wanted for the final guest
-physical address when the entry has a store, and for a VS-stage table address
-when henvcfg.ADUE is set, because the VS-stage PTE read there may turn out to
-be a leaf that needs an update. That G-stage walk then reads its PTEs from the
-root. This holds with menvcfg.ADUE clear as well, because another walk may
-have set the bit in memory since the entry was filled, and a Svade fault must
-be decided on the PTE in memory. A G-stage leaf is filled into its cache only
-with the value after the update, and only by a walk that has logged nothing.
+The walker uses a G-stage leaf hit only when the PTE it stands for would pass
+the walk's check. For the final guest physical address, every access kind of
+the entry that passes the stage-1 leaf must pass the hit's R, W and X (with
+sstatus.MXR). A VS-stage table address needs R. The hit also needs A, and a
+hit with W set needs D where D may be wanted. D may be wanted for the final
+guest physical address when the entry has a store. Under henvcfg.ADUE a VS-stage table
+address needs W as well as D, because the VS-stage PTE read there may turn out
+to be a leaf that needs an update. When a hit fails, that G-stage walk reads
+its PTEs from the root and any fault comes from memory. This holds with
+menvcfg.ADUE clear as well, because the hypervisor or another walk may have
+raised a permission or set a bit in memory since the entry was filled, without
+a fence. For example, a guest store that faults on a G-stage leaf with W clear
+(during dirty logging) is retried after the hypervisor sets W, and the retry
+walks to the leaf again. A G-stage leaf is filled into its cache only with the
+value after the update, and only by a walk that has logged nothing.
 
 For a VS-stage PTE the G-stage PTE of the page holding it is updated first,
 then the VS-stage PTE. For a final G-stage leaf the order is stage-1 leaf,
@@ -586,13 +592,14 @@ deepest hit, or from the root when nothing hits. Under V=1 every guest
 physical address that the walk needs (each stage-1 table address and the final
 address) is looked up in the G-stage cache first. A leaf hit takes the place of
 that G-stage walk, and a table hit starts it at the next table. A leaf hit wins
-over any table hit, and among table hits the lowest level wins. A hit is
-checked like the PTE it stands for, so an implicit access still needs R and A
-in the G-stage leaf. Each cache takes one lookup a cycle, round-robin over the
-walkers, and answers three cycles after taking it. The walker sees its grant
-one cycle after the take, so a lookup taken in cycle 0 is granted in cycle 1
-and answered in cycle 3. Lookups search every entry. A nested walk that
-misses everywhere still makes at most 24 reads.
+over any table hit, and among table hits the lowest level wins. A leaf hit
+that would fail the walk's check of the PTE it stands for is not used (see
+Accessed and dirty bits), and that G-stage walk starts from the root. Each
+cache takes one lookup a cycle, round-robin over the walkers, and answers
+three cycles after taking it. The walker sees its grant one cycle after the
+take, so a lookup taken in cycle 0 is granted in cycle 1 and answered in
+cycle 3. Lookups search every entry. A nested walk that misses everywhere
+still makes at most 24 reads.
 
 For example, a walk for a new 4 KiB page next to pages already walked makes
 one read in Sv39 or Sv48, its leaf. Over Sv48x4 it makes two. The level-1

@@ -19,6 +19,7 @@ module skh_walk_ad (
     s1_leaf_i,
     s1_want_a_o,
     s1_want_d_o,
+    s1_pass_o,
     g_want_a_o,
     g_want_d_o
 );
@@ -43,6 +44,7 @@ module skh_walk_ad (
   input wire [S1_LEAF_W-1:0] s1_leaf_i;
   output wire s1_want_a_o;
   output wire s1_want_d_o;
+  output wire [ACCMASK_W-1:0] s1_pass_o;
   output wire g_want_a_o;
   output wire g_want_d_o;
 
@@ -81,6 +83,10 @@ module skh_walk_ad (
   wire s1_pass_load = !s1_on_i || ((leaf_r || (s1_mxr && leaf_x)) && leaf_data_user_ok && leaf_a);
   wire s1_pass_store = !s1_on_i || (leaf_w && leaf_data_user_ok && leaf_a && leaf_d);
   wire s1_pass_fetch = !s1_on_i || (leaf_x && leaf_fetch_user_ok && leaf_a);
+
+  assign s1_pass_o[ACC_LOAD]  = s1_pass_load;
+  assign s1_pass_o[ACC_STORE] = s1_pass_store;
+  assign s1_pass_o[ACC_FETCH] = s1_pass_fetch;
 
   // The PTE as the final G-stage leaf, where only sstatus.MXR applies
   wire g_load_ok = load && s1_pass_load && (pte_r || (mxr_i && pte_x));

@@ -114,6 +114,7 @@ module skh_walk_engine (
   // Bits of a G-stage leaf's permission field
   localparam PERM_READ = 0;
   localparam PERM_WRITE = 1;
+  localparam PERM_EXEC = 2;
   localparam PERM_ACC = 3;
   localparam PERM_DIRTY = 4;
 
@@ -493,21 +494,31 @@ module skh_walk_engine (
   wire [PPN_W-1:0] g_hit_hpa = {
     g_rsp_ppn_i[PPN_W-1:27], splice(g_rsp_ppn_i[26:0], gpa_q[38:12], g_rsp_level_i)
   };
-  wire g_hit_denied = !g_rsp_perm_i[PERM_READ] || !g_rsp_perm_i[PERM_ACC];
   wire [LVL_W-1:0] g_hit_next = g_rsp_level_i - 2'd1;
   wire [PA_W-1:0] g_hit_table = {g_rsp_ppn_i, table_index(gpa_vpn, g_hit_next), 3'b000};
 
-  // A G-stage leaf hit that lacks A, or D where the walk may want it, is not
-  // used, and that G-stage walk reads its PTEs from the root instead. This
-  // holds with menvcfg.ADUE clear too, because another walk may have set the
-  // bit in memory since the fill, and the fault must come from memory. A
-  // VS-stage PTE may be updated later, which is a store to its page, so under
-  // henvcfg.ADUE an implicit translation wants D as well.
+  // A G-stage leaf hit is used only when the PTE it stands for would pass the
+  // walk's check, else that G-stage walk reads its PTEs from the root. The
+  // hypervisor may raise a permission or set A or D in memory with no fence,
+  // and the fault must then come from memory, whatever menvcfg.ADUE says.
+  // Under henvcfg.ADUE a VS-stage table address wants W and D as a store
+  // does, because the PTE read there may be a leaf whose update is a store to
+  // its page.
+  wire [ACCMASK_W-1:0] s1_pass;
+  wire g_hit_r = g_rsp_perm_i[PERM_READ];
   wire g_hit_w = g_rsp_perm_i[PERM_WRITE];
+  wire g_hit_x = g_rsp_perm_i[PERM_EXEC];
   wire g_hit_a = g_rsp_perm_i[PERM_ACC];
   wire g_hit_d = g_rsp_perm_i[PERM_DIRTY];
+  wire g_hit_load_ok = g_hit_r || (mxr_q && g_hit_x);
+  wire g_hit_load_bad = accmask_q[ACC_LOAD] && s1_pass[ACC_LOAD] && !g_hit_load_ok;
+  wire g_hit_store_bad = accmask_q[ACC_STORE] && s1_pass[ACC_STORE] && !g_hit_w;
+  wire g_hit_fetch_bad = accmask_q[ACC_FETCH] && s1_pass[ACC_FETCH] && !g_hit_x;
+  wire g_hit_final_ok = !(g_hit_load_bad || g_hit_store_bad || g_hit_fetch_bad);
+  wire g_hit_implicit_ok = g_hit_r && (g_hit_w || !hadue_q);
+  wire g_hit_allowed = final_q ? g_hit_final_ok : g_hit_implicit_ok;
   wire g_hit_store = final_q ? accmask_q[ACC_STORE] : hadue_q;
-  wire g_hit_usable = g_hit_a && (g_hit_d || !g_hit_w || !g_hit_store);
+  wire g_hit_usable = g_hit_allowed && g_hit_a && (g_hit_d || !g_hit_w || !g_hit_store);
 
   // A and D wanted by the leaf under check
   wire s1_want_a;
@@ -531,6 +542,7 @@ module skh_walk_engine (
       .s1_leaf_i(s1_leaf_q),
       .s1_want_a_o(s1_want_a),
       .s1_want_d_o(s1_want_d),
+      .s1_pass_o(s1_pass),
       .g_want_a_o(g_want_a),
       .g_want_d_o(g_want_d)
   );
@@ -899,10 +911,6 @@ module skh_walk_engine (
               if (final_q) begin
                 g_leaf_q <= g_rsp_perm_i;
                 state_q <= ST_DONE;
-              end else if (g_hit_denied) begin
-                fault_q   <= FLT_GUEST_PAGE;
-                gpa_imp_q <= 1'b1;
-                state_q   <= ST_DONE;
               end else begin
                 phase_q <= PHASE_S1;
                 state_q <= ST_ISSUE;
@@ -1159,7 +1167,7 @@ module skh_walk_engine (
       ST_GLOOK: begin
         hpa_write  = g_rsp_take && !redo_q && g_leaf_usable && final_q;
         hpa_next   = g_hit_hpa;
-        addr_write = g_rsp_take && !redo_q && !(g_leaf_usable && (final_q || g_hit_denied));
+        addr_write = g_rsp_take && !redo_q && !(g_leaf_usable && final_q);
         if (g_rsp_hit_i && !g_rsp_leaf_i) begin
           addr_next = g_hit_table;
         end else if (g_leaf_usable) begin
