@@ -464,7 +464,8 @@ module tb_top;
     TESTS_FIX,
     TESTS_AD,
     TESTS_ADTX,
-    TESTS_QUOTA
+    TESTS_QUOTA,
+    TESTS_RAISE
   } test_family_e;
 
   string test_name;
@@ -548,6 +549,7 @@ module tb_top;
     else if (is_err_test(test)) hand_test_to(TESTS_ERR);
     else if (is_alloc_test(test)) hand_test_to(TESTS_ALLOC);
     else if (is_quota_test(test)) hand_test_to(TESTS_QUOTA);
+    else if (is_raise_test(test)) hand_test_to(TESTS_RAISE);
     else if (test.substr(0, 2) == "sd_") hand_test_to(TESTS_SD);
     else if (is_mix_test(test)) hand_test_to(TESTS_MIX);
     else if (is_pc_test(test)) hand_test_to(TESTS_PC);
@@ -592,6 +594,7 @@ module tb_top;
   `include "skh_follow_tests.svh"
   `include "skh_alloc_tests.svh"
   `include "skh_quota_tests.svh"
+  `include "skh_raise_tests.svh"
 
   // One process a test family
 
@@ -682,6 +685,12 @@ module tb_top;
   initial begin
     take_test(TESTS_QUOTA);
     run_quota_test(test_name);
+    give_test_back();
+  end
+
+  initial begin
+    take_test(TESTS_RAISE);
+    run_raise_test(test_name);
     give_test_back();
   end
 endmodule
