@@ -466,7 +466,8 @@ module tb_top;
     TESTS_ADTX,
     TESTS_QUOTA,
     TESTS_AR,
-    TESTS_SUS
+    TESTS_SUS,
+    TESTS_RAISE
   } test_family_e;
 
   string test_name;
@@ -551,6 +552,7 @@ module tb_top;
     else if (is_alloc_test(test)) hand_test_to(TESTS_ALLOC);
     else if (is_quota_test(test)) hand_test_to(TESTS_QUOTA);
     else if (is_ar_test(test)) hand_test_to(TESTS_AR);
+    else if (is_raise_test(test)) hand_test_to(TESTS_RAISE);
     else if (test.substr(0, 2) == "sd_") hand_test_to(TESTS_SD);
     else if (is_mix_test(test)) hand_test_to(TESTS_MIX);
     else if (is_pc_test(test)) hand_test_to(TESTS_PC);
@@ -598,6 +600,7 @@ module tb_top;
   `include "skh_quota_tests.svh"
   `include "skh_ar_tests.svh"
   `include "skh_sus_tests.svh"
+  `include "skh_raise_tests.svh"
 
   // One process a test family
 
@@ -700,6 +703,12 @@ module tb_top;
   initial begin
     take_test(TESTS_SUS);
     run_sus_test(test_name);
+    give_test_back();
+  end
+
+  initial begin
+    take_test(TESTS_RAISE);
+    run_raise_test(test_name);
     give_test_back();
   end
 endmodule
