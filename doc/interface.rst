@@ -441,6 +441,16 @@ from the virtual address), or the guest physical address of the PTE whose
 implicit G-stage translation faulted, in its low 50 bits. Faults are never
 cached.
 
+A TLB entry is kept whatever access walked it, and every lookup checks its own
+access against it. An L2 hit whose entry fails the permission check of the
+access in either stage is treated as a miss, as an L1 hit that fails its check
+is. The check is the one the L1 makes: stage-1 R, W, X and U with the
+request's privilege, SUM and MXR, and G-stage R, W and X with sstatus.MXR for
+loads. The access then walks, so a permission that software raises in memory
+is seen without a fence. For example,
+a guest store that took a guest-page fault for a missing G-stage W, and is
+retried after the hypervisor sets W, misses both TLBs and walks again.
+
 Accessed and dirty bits
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1168,9 +1178,9 @@ a transactional lookup whose answer is a guest-page fault is answered with
 its fault, marks nothing and raises no abort, so the core can suspend the
 transaction and take the trap. Once the hypervisor has raised the G-stage
 permission, the guest's retried access walks again, because faults are never
-cached and an L1 hit that fails its check is treated as a miss, so no fence is
-needed. With the bit clear, a guest-page fault aborts with the fault reason.
-Page faults and access faults abort in either case.
+cached and a hit in either TLB that fails its permission check is treated as a
+miss, so no fence is needed. With the bit clear, a guest-page fault aborts
+with the fault reason. Page faults and access faults abort in either case.
 
 A token holder that suspends releases the token in the cycle after SUSPEND, as
 at a commit or abort, because a suspension can last as long as the hypervisor
@@ -1976,7 +1986,8 @@ follows:
 * A hit answers every requester of the entry with the translation, as a walk
   result would, and frees the entry.
 * A miss, a stale result (a matching shootdown applied while the lookup is in
-  the lanes or before its answer), or a hit that lacks A, or D for a store, in
+  the lanes or before its answer), a hit whose entry fails the permission
+  check of the lookup's access, or a hit that lacks A, or D for a store, in
   either stage under the relevant ADUE, sends the entry back to waiting for a
   walker.
 * A dead entry (its transaction aborted) is answered with ``aborted`` set.

@@ -458,6 +458,21 @@ module skh_l2tlb_bank #(
   wire s3_g_update = !s3_entry[L1E_GA] || (s3_store && !s3_entry[L1E_GD]);
   wire s3_ad_walk = (s3_s1_adue && s3_s1_update) || (s3_ctx_q[CTX_ADUE] && s3_g_update);
 
+  // An entry that denies the access in either stage is walked as well, so a
+  // permission raised in memory is seen without a fence. An inactive stage
+  // has all its bits set, U included, so stage 1 is checked only when active.
+  wire s3_fetch = (s3_acc_q == ACC_FETCH);
+  wire s3_load = !s3_fetch && !s3_store;
+  wire s3_s1_mxr = s3_ctx_q[CTX_MXR] || (s3_ctx_q[CTX_VIRT] && s3_ctx_q[CTX_VMXR]);
+  wire s3_s1_sum = s3_ctx_q[CTX_VIRT] ? s3_ctx_q[CTX_VSUM] : s3_ctx_q[CTX_SUM];
+  wire s3_s1_rwx = (s3_fetch && s3_entry[L1E_S1X]) || (s3_store && s3_entry[L1E_S1W]) ||
+      (s3_load && (s3_entry[L1E_S1R] || (s3_s1_mxr && s3_entry[L1E_S1X])));
+  wire s3_s1_user = (s3_ctx_q[CTX_PRIV_LSB+:PRIV_W] == PRIV_U) ? s3_entry[L1E_S1U] :
+      (!s3_entry[L1E_S1U] || (!s3_fetch && s3_s1_sum));
+  wire s3_g_rwx = (s3_fetch && s3_entry[L1E_GX]) || (s3_store && s3_entry[L1E_GW]) ||
+      (s3_load && (s3_entry[L1E_GR] || (s3_ctx_q[CTX_MXR] && s3_entry[L1E_GX])));
+  wire s3_denied = (s3_entry[L1E_S1EN] && !(s3_s1_rwx && s3_s1_user)) || !s3_g_rwx;
+
   // Control of the stages
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -545,7 +560,7 @@ module skh_l2tlb_bank #(
     s4_stale_q <= s3_stale;
     s4_dead_q <= s3_dead;
     s4_replay_o <= s3_replay_q;
-    s4_hit_q <= (s3_bank_hit_q || s3_sp_hit_q) && !s3_ad_walk;
+    s4_hit_q <= (s3_bank_hit_q || s3_sp_hit_q) && !s3_ad_walk && !s3_denied;
     s4_entry_o <= s3_entry;
     s4_gpa_o <= s3_gpa;
   end

@@ -329,6 +329,9 @@ module tb_l2tlb;
   function automatic bit [7:0] leaf_flags(int p);
     if (p < HOT) return HOT_FLAGS[p];
     if (is_global_page(p)) return 8'hE7;
+
+    // The replay tests park fetches that must be able to hit
+    if (p >= COLD_FIRST + 700 && p < COLD_FIRST + 900) return 8'hCF;
     return 8'hC7;
   endfunction
 
@@ -396,7 +399,8 @@ module tb_l2tlb;
 
   // G-stage leaves: 2 MiB over stage-1 superpages of Sv39x4 guests and over
   // every 2 MiB region of the Bare guest, 4 KiB elsewhere. The hot page 11 of
-  // every guest lacks U, and page 10 lacks A.
+  // every guest lacks U, page 10 lacks A
+  // and page 9 lacks W.
   function automatic void map_gstage(int k, int p, bit [63:0] gpa);
     int vm;
     int size_log2;
@@ -409,6 +413,7 @@ module tb_l2tlb;
     flags = 8'hDF;
     if (p == 11) flags = 8'hCF;
     if (p == 10) flags = 8'h9F;
+    if (p == 9) flags = 8'hDB;
     base = size_log2 == 21 ? (gpa & ~64'h1f_ffff) : (gpa & ~64'hfff);
     host.map(vm_root[vm], vm_levels[vm], 1'b1, base, g_target(vm, 44'(base >> 12), size_log2),
              size_log2, flags);
@@ -903,6 +908,12 @@ module tb_l2tlb;
       1: request.acc = ACC_STORE;
       default: request.acc = ACC_FETCH;
     endcase
+
+    // Directed tests count walks, and the L2 walks an access that its entry
+    // denies, so they take a setting that permits the access where one
+    // exists. Random traffic keeps its own draw.
+    if (!random_traffic) void'(permit(request));
+
     return request;
   endfunction
 
@@ -1572,6 +1583,18 @@ module tb_l2tlb;
     end
   endtask
 
+  // Whether an entry fails the request's permission check in either stage,
+  // so that the L2 walks instead of hitting
+  function automatic bit denied(tb_request request, skh_entry_t entry);
+    skh_acc_e acc;
+    acc = skh_acc_e'(request.acc);
+    if (entry.s1en && !skh_ref_model::s1_allows(request.ctx, acc, entry.s1r, entry.s1w, entry.s1x,
+                                                entry.s1u)) begin
+      return 1'b1;
+    end
+    return !skh_ref_model::g_allows(request.ctx, acc, 1'b0, entry.gr, entry.gw, entry.gx);
+  endfunction
+
   function automatic int walks_of(int k, int p);
     string key;
     bit [37:0] vpn;
@@ -1599,6 +1622,14 @@ module tb_l2tlb;
     walk = walk_results[key][index];
     if (walk.result.fault != FLT_NONE || walk.deferred || walk.dead) return 1'b0;
     entry = walk.result.entry;
+    if (entry.s1en && !skh_ref_model::s1_allows(ctx, store ? SKH_ACC_STORE : SKH_ACC_LOAD, entry.s1r,
+                                                entry.s1w, entry.s1x, entry.s1u)) begin
+      return 1'b0;
+    end
+    if (!skh_ref_model::g_allows(ctx, store ? SKH_ACC_STORE : SKH_ACC_LOAD, 1'b0, entry.gr, entry.gw,
+                                 entry.gx)) begin
+      return 1'b0;
+    end
     s1_adue = ctx.virt ? ctx.hadue : ctx.adue;
     if (s1_adue && (!entry.s1a || (store && !entry.s1d))) return 1'b0;
     if (ctx.adue && (!entry.ga || (store && !entry.gd))) return 1'b0;
@@ -1653,7 +1684,12 @@ module tb_l2tlb;
         again = issue(CORES - 1, k, pages[i], 1'b0, 1);
         again.vpn = first.vpn;
         wait_answer(again, "hit latency");
-        if (total_walks != walks) begin
+        if (denied(again, expected_walk(again.ctx, again.vpn).entry)) begin
+          if (total_walks == walks) begin
+            fail($sformatf("hit latency: ctx %0d page %0d hit an entry that denies the access",
+                           k, pages[i]));
+          end
+        end else if (total_walks != walks) begin
           fail($sformatf("hit latency: ctx %0d page %0d missed after its fill", k, pages[i]));
         end else if (again.answered - again.accepted > HIT_LATENCY) begin
           fail($sformatf(
@@ -2008,6 +2044,54 @@ module tb_l2tlb;
     wait_idle("hadue set");
     if (total_walks == walks_before) fail("HADUE set: a guest load hit an entry with VS-stage A clear");
     contexts[3].hadue = 1'b0;
+  endtask
+
+  // An L2 lookup whose entry denies the access in either stage walks
+  task automatic lookup_denied(int k, int p, int kind, bit user, bit sum, bit mxr, bit walk,
+                               string what);
+    tb_request request;
+    int walks;
+
+    // Fill with a load or fetch that the entry permits
+    request = issue(0, k, p, 1'b0, kind == 2 ? 2 : 0);
+    wait_answer(request, {what, " fill"});
+    wait_idle({what, " fill"});
+
+    walks = total_walks;
+    request = issue(1, k, p, 1'b0, kind);
+    request.ctx.priv = user ? PRIV_U : PRIV_S;
+    request.ctx.sum  = sum;
+    request.ctx.vsum = sum;
+    request.ctx.mxr  = mxr;
+    wait_answer(request, what);
+    wait_idle(what);
+    if (walk && total_walks == walks) fail($sformatf("%s: hit an entry that denies it", what));
+    if (!walk && total_walks != walks) fail($sformatf("%s: walked on a permitted entry", what));
+  endtask
+
+  task automatic test_denied_hits();
+    int ctxs[2] = '{0, 3};
+    quiet_knobs();
+
+    // Page 1 is RW without U, page 4 RW with U, page 3 X alone
+    foreach (ctxs[i]) begin
+      int k = ctxs[i];
+      string name = $sformatf("denied hit, ctx %0d", k);
+      lookup_denied(k, 1, 2, 0, 0, 0, 1'b1, {name, " fetch without X"});
+      lookup_denied(k, 1, 0, 1, 0, 0, 1'b1, {name, " U load of an S page"});
+      lookup_denied(k, 1, 1, 0, 0, 0, 1'b0, {name, " S store"});
+      lookup_denied(k, 4, 0, 0, 0, 0, 1'b1, {name, " S load of a U page without SUM"});
+      lookup_denied(k, 4, 0, 0, 1, 0, 1'b0, {name, " S load of a U page with SUM"});
+      lookup_denied(k, 4, 2, 1, 0, 0, 1'b1, {name, " U fetch without X"});
+    end
+
+    // Context 0 keeps page 3 out of the L2 for the stale walk test
+    lookup_denied(3, 3, 0, 0, 0, 0, 1'b1, "denied hit, ctx 3 load of X without MXR");
+    lookup_denied(3, 3, 0, 0, 0, 1, 1'b0, "denied hit, ctx 3 load of X with MXR");
+
+    // The guest's page 9 lacks W in the G-stage
+    lookup_denied(3, 9, 1, 0, 0, 0, 1'b1, "denied hit, G-stage store without W");
+    lookup_denied(3, 9, 0, 0, 0, 0, 1'b0, "denied hit, G-stage load");
   endtask
 
   // One core fills its share of the miss queue; the others still get entries
@@ -3046,18 +3130,39 @@ module tb_l2tlb;
     end
   endfunction
 
+  // Give a request a privilege, SUM and MXR under which its page's entry
+  // permits it, if any setting does
+  function automatic bit permit(tb_request request);
+    skh_walk_t result;
+    int first;
+    result = expected_walk(request.ctx, request.vpn);
+    if (result.fault != FLT_NONE) return 1'b0;
+    first = $urandom_range(0, 15);
+    for (int i = 0; i < 16; i++) begin
+      bit [3:0] pick;
+      pick = 4'((first + i) % 16);
+      request.ctx.priv = pick[0] ? PRIV_U : PRIV_S;
+      request.ctx.sum  = pick[1];
+      request.ctx.mxr  = pick[2];
+      request.ctx.vsum = pick[3];
+      if (!denied(request, result.entry)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Every miss buffer of one core misses the L1 and hits the L2. Each request
   // must be taken in the cycle it is shown and answered HIT_LATENCY cycles
   // later, first with the core alone and then with the miss queue full of
   // waiting entries, the core's own up to its cap among them.
   task automatic test_six_hits();
     int pages[$];
-    tb_request hits[$];
+    bit used[int];
+    tb_request hits[];
     tb_request waiting[$];
     int held;
     int walks;
     quiet_knobs();
-    good_pages(0, MISS_IDS, pages);
+    good_pages(0, HOT, pages);
     if (pages.size() < MISS_IDS) begin
       fail("six hits: not enough pages without a fault");
       return;
@@ -3071,7 +3176,6 @@ module tb_l2tlb;
 
     for (int round = 0; round < 2; round++) begin
       waiting.delete();
-      hits.delete();
       held = 0;
       if (round == 1) begin
         // Every core parks its cap's worth of misses in the queue, unwalked
@@ -3091,9 +3195,31 @@ module tb_l2tlb;
       end
       settle(2);
       walks = total_walks;
-      for (int i = 0; i < MISS_IDS - held; i++) begin
-        hits.push_back(issue(0, 0, pages[i], 1'b0, kind_of(held + i), held + i));
+      // An entry that denies an access is walked, so every hit gets a page
+      // and a setting that permit its kind, fetches first because few pages
+      // have X
+      used.delete();
+      hits = new[MISS_IDS - held];
+      for (int pass = 0; pass < 2; pass++) begin
+        for (int i = 0; i < MISS_IDS - held; i++) begin
+          if ((kind_of(held + i) == 2) != (pass == 0)) continue;
+          foreach (pages[j]) begin
+            if (used.exists(j)) continue;
+            hits[i] = new_request(0, 0, pages[j], 1'b0, kind_of(held + i));
+            if (permit(hits[i])) begin
+              used[j] = 1'b1;
+              break;
+            end
+            hits[i] = null;
+          end
+          if (hits[i] == null) begin
+            fail($sformatf("six hits: no filled page permits the kind of miss id %0d", held + i));
+            return;
+          end
+          hits[i].id = held + i;
+        end
       end
+      foreach (hits[i]) directed[0].push_back(hits[i]);
       foreach (hits[i]) wait_answer(hits[i], "six hits");
       foreach (hits[i]) begin
         if (hits[i].accepted != hits[0].accepted + i) begin
@@ -3372,6 +3498,7 @@ module tb_l2tlb;
       test_merging();
       test_store_merge();
       test_adue_hits();
+      test_denied_hits();
       test_cap();
       test_requeue();
       test_stale_walk();
