@@ -182,7 +182,10 @@ endfunction
 // Plain misses of several cores to one page. Under ADUE a miss of another
 // privilege, SUM, MXR or access kind follows the leader and is answered by
 // the L2 after it. Without ADUE they merge. Either way one walk is made,
-// because the leader is a store whenever the group holds one.
+// because the leader is a store whenever the group holds one, except for the
+// U-mode load behind a load leader under ADUE. Its L2 lookup hits an entry
+// that denies it, which counts as a miss, so it walks again and reads the
+// leaf once more below the stage-1 walk cache's entries.
 task automatic test_follow_plain();
   int round;
   round = 0;
@@ -240,7 +243,7 @@ task automatic test_follow_plain();
       first_cas = home.cas_log.size();
       follow_group(va, requests, label, 2, items);
       wait_all_idle();
-      follow_expect_reads(label, first, int'(walk.reads));
+      follow_expect_reads(label, first, int'(walk.reads) + ((adue != 0 && kind == 0) ? 1 : 0));
       ad_match(label, want, first_cas, 1'b1);
       want_flags(leaf, adue == 0 ? flags : kind == 0 ? flags | PF_A : flags | PF_A | PF_D, label);
       $display("%s: %0d misses, %0d reads, %0d CASes", label, items.size(), follow_reads(first),
