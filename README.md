@@ -35,17 +35,22 @@ software uses the register header [include/skh_regs.h](include/skh_regs.h).
      cluster home (coherent L2 and memory)
 ```
 
-## Release 1.0
+## Status
 
-This build is release 1.0. Every feature of the requirements below is built
-and runs at the top level, `make ci` passes (lint, test, elab, formal,
-mutants and coverage), and no data corruption or hang is known. Its sign-off
-results are in the tables under Measured results: `make ci`, `make synth`,
-`make pnr` by unit, `make gates`, `make model` and `make isa`. The release
-misses some of its targets, and the known issues at the end list each one
-with its best figure: the full-size timing at 533 MHz before placement, the
-layout of the top's own logic, which no unit covers, and the
-whole-regression coverage run outside CI.
+Release 1.0 built every feature of the requirements' first list, and this
+build keeps them. It adds the first of the requirements' later features,
+suspended transactions across hypervisor traps, changes the walker
+allocation rules so that no walker stays idle behind a quota, and registers
+the paths into the miss queue, the L2 context search and the L1 compare for
+timing. The other later features (constrained short transactions,
+invalidation by address range, shootdowns forwarded to an IOMMU and
+translation prefetch) are not built. `make ci` passes (lint, test, elab,
+formal, mutants and coverage), and no data corruption or hang is known. The
+sign-off results are in the tables under Measured results. The build misses
+some of its targets, and the known issues at the end list each one with its
+best figure: the full-size timing at 533 MHz before placement, the layout of
+the top's own logic, which no unit covers, and the whole-regression coverage
+run outside CI.
 
 ## Features in this build
 
@@ -62,16 +67,22 @@ These parts are built and run at the top level for every core, with
   from registers that already count the misses of the lookups in their second
   cycle, so the DTLB takes two lookups every cycle while two miss buffers are
   free. A transaction's abort reaches the L1 only through registers, so a
-  lookup in the abort cycle is answered aborted one cycle later.
+  lookup in the abort cycle is answered aborted one cycle later. Misses go to
+  the L2 from a request register loaded a cycle ahead, and the compare key
+  of a parked lookup and its replay pick are registered the cycle before.
 * The shared L2 TLB: four banks of 8-way RAM with read-modify-write fills, a
   32-entry superpage array, the 64-entry context table with one-cycle
   retirement and a background scrubber, the 16-entry miss queue with merging
-  and a two-cycle intake of each lane's miss,
-  per-core caps that bound only misses needing an entry, a replay queue for
+  and a two-cycle intake of each lane's miss whose second cycle starts from
+  registers only, each core's context resolved in the context table a cycle
+  ahead of the bank arbitration, per-core caps that bound only misses needing an entry, a replay queue for
   misses that find no room, and partition way and group masks. A miss that
   cannot merge with the oldest entry of its page and context follows it
   instead: it waits until that entry has answered and then makes one L2
-  lookup, so a group of cores missing on one page uses one walker.
+  lookup, so a group of cores missing on one page uses one walker. An L2 hit
+  that fails the requester's permission check is a miss, so a fault is never
+  answered from a cached entry and a raised permission is seen without a
+  fence.
 * A/D updating as in Svadu, with Svade behaviour while the relevant ADUE bit
   is clear. Plain walks set A and D by a compare-and-set of the PTE through
   the memory port and walk again when it lost. A VS-stage update first sets
@@ -82,27 +93,33 @@ These parts are built and run at the top level for every core, with
   applied through the write set before the commit point, so an aborted
   transaction leaves no A or D bit in memory. A compare-and-set held for one
   core waits in a place of its walker and never delays another core's.
-* The walker pool: allocation in two cycles (eligibility and each miss's
-  walker registered in the first, a round-robin pick over partitions and cores
-  in the second), core and partition quotas with cancellation and swaps inside
-  a partition that cannot grow, turns on free walkers for cores at a quota of
-  0 that wait on their own, a walker maximum per partition, per-walker
-  charges that keep the walker counts right across partition-table rewrites,
-  no cancellation of a walk that a transactional follower of another core
-  waits on, single-stage Sv39 and Sv48 walks and
+* The walker pool: allocation in three cycles (a registered copy of the miss
+  queue's fields, then eligibility and each miss's walker registered, then a
+  round-robin pick over partitions and cores), core and partition quotas
+  with cancellation and swaps inside a partition that cannot grow, a walker
+  maximum per partition, per-walker charges that keep the walker counts
+  right across partition-table rewrites, and single-stage Sv39 and Sv48 walks and
   nested walks over Sv39x4 and Sv48x4, every fault in the privileged
   architecture's order, every PTE read a coherent ReadOnce, and stale walks
   that re-read their PTEs instead of restarting and that still fill the
   G-stage walk cache under stage-1 commands. A stale walk's miss is
   answered within the specified 2,000 cycles with four misses of one region
-  in flight under commands into it every 100 cycles.
+  in flight under commands into it every 100 cycles. The allocation rules
+  leave no walker idle behind a quota: a core at CORE_QUOTA 0 takes a free
+  walker while no other waiting core is below its quota, a partition quota
+  of 0 is stored as 1, a partition waits below its quota only through cores
+  below their own, a walk beyond a core quota is cancelled only for a core
+  below its own, and no walk is exempt as a leader, because a transactional
+  follower of another core keeps following a cancelled, given-up or
+  requeued leader.
 * The walk caches: a 64-entry stage-1 non-leaf cache and a 64-entry G-stage
   cache shared by the walkers, tagged by V, VMID, ASID and the Sv39 or Sv48
   mode of the stage filled, with partition group masks. The walker pool
   registers the shootdown broadcast at its edge, so the walkers and walk
   caches apply a command one cycle after the L2 and answer before the L1s
   and the L2, and a command holds off only the lookups and fills of contexts
-  it reaches.
+  it reaches. A G-stage leaf hit that would fail the walk's permission
+  check, or lacks A or a wanted D, is walked again from memory.
 * Shootdowns: ADDR_ASID, ADDR, ASID, VMID, GPA and GLOBAL commands, host or
   guest, one outstanding a core, round-robin service of one new command a
   cycle onto the invalidation broadcast, aborts of exactly the transactions
@@ -113,6 +130,16 @@ These parts are built and run at the top level for every core, with
   decision, the 128-line read set, the 32-line write set in two RAMs per core,
   ReadUnique at store time, forwarding, orphaned entries after an abort, snoop
   checks with the merged verdict, and drains by WriteBack.
+* Suspended transactions across hypervisor traps: SUSPEND and RESUME with
+  the SUSPENDED status, the suspended-abort flag with the V and VMID
+  recorded at SUSPEND, RESUME in another context aborting with the
+  suspend-rule reason (12), transactional lookups and accesses refused while
+  suspended with that reason, the guest-page fault rule under
+  CTRL.GPF_SUSPEND, a plain refill into a fully marked TLB answered and not
+  written, and the token released at a holder's SUSPEND. Requests accepted
+  up to the SUSPEND cycle finish as the running transaction's, and snoops
+  and shootdowns are checked against a suspended transaction as against a
+  running one.
 * The serialization token: requests after consecutive conflict aborts,
   round-robin grants, the grant timeout, and the holder's RETRY answers
   bounded by the snoop-delay limit and a retry table.
@@ -122,8 +149,9 @@ These parts are built and run at the top level for every core, with
   error reports with the address of the failed request.
 * The register block: APB4 with one wait state, byte strobes and PSLVERR,
   the token, partition, quota and weight registers that drive the
-  configuration, sixteen saturating counters a core, and the error log with
-  its interrupt.
+  configuration, CTRL, sixteen saturating counters a core and the
+  COUNT_SUSPEND counter of suspend-rule aborts, and the error log with its
+  interrupt.
 
 ## Building and testing
 
@@ -377,19 +405,22 @@ Known weaknesses of what is built:
   result at the head of the done path, a following entry whose lookup
   misses, or a store follower released with its load leader) can still wait
   beside such an entry made meanwhile, and both are walked.
-* A host whose partition quota is 0 beside tenants flooding at their quotas
-  waits for the flood (about 11,000 cycles in `top_walk_max_host`). A
-  PART_QUOTA write that gives only the quota sets the maximum to 1.
-* Core quotas hold while another core waits, so two cores at their quotas
-  that both wait leave free walkers idle. Cores at quota 0 that wait with no
-  other core waiting take free walkers in turns, one walk at a time among
-  them. Partitions at their quotas share free walkers.
-* A walk that leads a transactional following entry of another core is never
-  cancelled, so its core can hold it beyond its core quota until it ends. The
-  allocator flags leaders from the miss queue's registers, so a follower that
-  attaches in the pick cycle is not seen until the next judge cycle.
-* A G-stage walk-cache leaf hit whose A, or D for a store, is clear is walked
-  again from the G-stage root, without the G-stage table hits.
+* A PART_QUOTA write that gives only the quota sets the maximum to 1.
+* Core quotas hold while another core below its quota waits, so a core at
+  CORE_QUOTA 0 is served last. At two walkers such a core waits for as long
+  as a core below its quota keeps misses queued (in `top_ar_quota_zero_c2_w2`
+  core 0 starts at the fifth walk end, and not during core 1's flood). A core
+  at quota 0 that holds a walker and still waits, beside a core at its quota
+  that also waits, holds both off, and free walkers stay idle until one of
+  their walks ends. Cores at quota 0 take free walkers in turns, one walk at
+  a time among them. Partitions at their quotas share free walkers.
+* A G-stage walk-cache leaf hit that lacks A, D for a store or the walk's
+  permission is walked again from the G-stage root, without the G-stage table
+  hits.
+* A following entry's L2 lookup is checked with the entry's own privilege,
+  SUM, MXR and access kind. Without ADUE a requester merged into it with
+  another privilege or access kind can still be answered a fault from the L2
+  entry instead of a walk.
 * A transactional walk that logged and restarted answers as deferred even if
   its restart logged nothing.
 * The interface specification does not say where a core's conflict count
