@@ -227,7 +227,7 @@ bench ``walk_alloc_c8``).
      - A swap cancelled core A's plain walk of page X that core B's transactional miss was following. B walked on its own and logged A, A's CAS then set A in memory, and B's END aborted with the A/D-conflict reason.
      - medium
      - A walk is never taken as a victim while it waits on its CAS or leads a transactional following entry of another core. A plain follower waits for a walker when its leader is cancelled, so core quotas still cancel such a leader. AR-3 replaces this rule.
-     - ``top_alloc_swap_keeps_leader`` (the followed walk is the youngest of a core at the partition's maximum when another core's miss forces a swap, and B commits with X's leaf read once and A set by one CAS)
+     - ``top_alloc_swap_keeps_leader`` (the followed walk is the youngest of a core at the partition's maximum when another core's miss forces a swap, and B commits with no abort and A set by one CAS, whether the swap takes the followed walk or another)
    * - TR-7
      - Two cores at CORE_QUOTA 0 both had misses waiting. Each counted as another waiting core for the other, so neither was eligible, even with every walker free, and their lookups hung.
      - high

@@ -781,7 +781,8 @@ quota was then never put to work.
    * - ``reg_walk_max``
      - The walker maximum in PART_QUOTA bits 11:8 of every partition: reset
        value WALKERS beside quota 8, every value from 0 to 15 written with a
-       quota beside it (0 reads back 1, above WALKERS reads back WALKERS), and
+       quota beside it (0 reads back 1, above WALKERS reads back WALKERS, and
+       a quota of 0 reads back 1), and
        byte strobes that write the maximum or the quota alone. The header's
        PART_QUOTA field macros are checked in ``reg_map``. At 6, 8 and 2
        walkers.
@@ -849,9 +850,9 @@ quota was then never put to work.
        when the tenants' walk caches are warm, every host miss must be
        answered within twice its latency alone plus 100 cycles, and neither
        VM may hold more walkers than its maximum. Then the host's quota and
-       maximum are written as 0, which stores maximum 1, and two more host
-       misses must be answered. With quota 0 the host starts no walk while a
-       tenant below its quota waits, so their latency is printed, not judged.
+       maximum are written as 0, which stores quota 1 and maximum 1, and two
+       more host misses must be answered. Their latency is printed, and
+       ``ar_host_quota`` judges the host's turn under a flood.
      - IR-3
    * - ``walk_max_lowered``
      - Partition 1 floods alone and takes the walkers, then its maximum is
