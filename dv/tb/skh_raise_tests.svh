@@ -1,11 +1,12 @@
 // A G-stage permission raised in memory with no fence, included in tb_top
 
 function automatic bit is_raise_test(string name);
-  return name == "gstage_raise" || name == "gstage_raise_alias";
+  return name == "gstage_raise" || name == "gstage_raise_alias" || name == "gstage_raise_read";
 endfunction
 
 task automatic run_raise_test(string name);
-  test_gstage_raise(name == "gstage_raise_alias");
+  if (name == "gstage_raise_read") test_gstage_raise_read();
+  else test_gstage_raise(name == "gstage_raise_alias");
 endtask
 
 // Counts the block's ReadOnces of one line while armed
@@ -112,4 +113,59 @@ task automatic test_gstage_raise(bit second_page);
     end
     watch.armed = 1'b0;
   end
+endtask
+
+// The same for a load. A fetch caches the G-stage leaf of an execute-only
+// guest page, and a load of the page through a second virtual page must read
+// that leaf from memory and fault. The hypervisor then sets R with no
+// shootdown, and a load through a third virtual page must read the leaf again
+// and succeed.
+task automatic test_gstage_raise_read();
+  skh_line_reads watch;
+  skh_guest guest;
+  skh_space vs;
+  skh_ctx_t c;
+  bit [63:0] gpa;
+  bit [63:0] fetch_va;
+  bit [43:0] ppn;
+  bit [47:0] pa;
+  bit [47:0] leaf;
+  bit [63:0] raised;
+  int change;
+
+  watch = new();
+  home.watchers.push_back(watch);
+  min_checks = 0;
+  guest = new_guest(ATP_SV39, 14'h071);
+  vs = new_space(ATP_SV39);
+  c = guest.ctx(vs);
+  gpa = 64'h12_0000_0000 + 64'h5_3000;
+  ppn = data_ppn(12);
+  pa = page_pa(ppn, 12, gpa);
+  guest.map(gpa, ppn, 12, PF_V | PF_X | PF_A | PF_D | PF_U);
+  fetch_va = 64'h0000_0000_4a00_0000;
+  for (int i = 0; i < 3; i++) vs.map(fetch_va + 64'(i) * 64'h1000, 44'(gpa >> 12), 12, PF_RWXAD);
+  leaf = guest.leaf_addr(gpa);
+
+  raise_items.push_back(expect_pa(0, LANE_ITLB, c, fetch_va + 64'h40, SKH_ACC_FETCH, pa + 64'h40,
+                                  "fetch of an execute-only guest page"));
+  raise_settle();
+
+  watch.arm(leaf);
+  raise_items.push_back(expect_fault(0, data_lane(), c, fetch_va + 64'h1048, SKH_ACC_LOAD,
+                                     FLT_GUEST_PAGE, "load with R clear"));
+  raise_settle();
+  if (watch.reads == 0) fail($sformatf("the faulting load did not read its G-stage leaf %h", leaf));
+
+  raised = mem.read64(leaf) | 64'(PF_R);
+  change = ref_model.change_pte(leaf, raised, cycle);
+  ref_model.ack_change(change, cycle);
+  wait_cycles(4);
+
+  watch.arm(leaf);
+  raise_items.push_back(expect_pa(0, data_lane(), c, fetch_va + 64'h2048, SKH_ACC_LOAD, pa + 64'h48,
+                                  "load retried after R raised"));
+  raise_settle();
+  if (watch.reads == 0) fail($sformatf("the retried load did not read its G-stage leaf %h", leaf));
+  watch.armed = 1'b0;
 endtask
