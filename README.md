@@ -243,7 +243,7 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 23 min 56 s for `.ci/run` on eight cores (commit 3b146c6, packages already installed); 76 min 4 s on two cores (`taskset -c 0,1`, commit 052014d, before the last walker, token unit and L1 fixes and the nine `mix_random` and `err_random` lines), while other jobs ran on the other six | `make ci` |
 | Setup slack of units alone, unit constraints, before placement | no negative slack | on earlier builds of each unit, not rerun on this one: skh_walk +49.7 ps (walkers +69.4, walk caches +136.9, allocator +49.7), walker allocator alone +94.4, skh_l1tlb -12.9, skh_l2tlb -269.6 (miss queue); on the earlier build skh_txset +3.9, skh_adupd +149.3, skh_mport -2.6 | `make synth SYN_TOP=unit SYN_PARAMS=... SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc"` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -184.7 ps, 17,641 failing endpoints, no path from an input to an output; 1,901,701 cells, 346,055 registers, 317,276.2 um2 (see the known issues for the attempts) | `make synth` |
-| Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for 28 units and parts (table below), among them the whole transaction set and the whole L1 TLB at full size (13.9 ps of setup slack at WC, where a run on the RTL before the last L1 change failed by 8.8 ps), the whole L2 TLB at two cores and the whole walker pool at two cores and two walkers; the top's own logic is in no unit laid out (known issues) | `make pnr`, the full-size L1 with `PNR_PARAMS.skh_l1tlb=CORE_ID=0` |
+| Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for 27 of 28 units and parts (table below), among them the whole transaction set at full size; the whole L1 TLB at full size fails setup at WC by 6.3 ps (known issues); the whole L2 TLB at two cores and the whole walker pool at two cores and two walkers; the top's own logic is in no unit laid out (known issues) | `make pnr`, the full-size L1 with `PNR_PARAMS.skh_l1tlb=CORE_ID=0` |
 | Reduced top netlist (2 cores, 512 entries, 2 walkers) | passes a top-level test, every control output known after reset from X | `top_random` passes (14,776 cycles), 208 of 208 reset checks | `make gates` |
 | Protocol models, with the registered snoop path, the late RETRY report, the retry table, the A/D step at END, SUSPEND and RESUME, and the walker pool with its allocation rules | no error, under 5 minutes each | cut-down three-core message model 4,494,160 states in 80 s, its walker run 2,028,756 in 47 s, its suspend run 1,672,436 in 70 s, pipeline model 747,196 in 16 s, walker pool model 326,451 in 19 s, its leader run 145,770 in 6 s, partition run 186,382 in 11 s and allocation run 577,512 in 35 s, no error; the model checker on two threads at a load of 13 to 30 | `make model MODEL_THREADS=2`, each run on its own |
 
@@ -274,34 +274,38 @@ Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed i
 | skh_mport | CORES=8 | 35,656 | 4,551.7 | 0 | 119.8 / 444.0 | 72.6 / 29.7 | equal |
 | skh_fair | CORES=8 | 3,563 | 496.2 | 0 | 82.7 / 434.3 | 85.0 / 39.9 | equal |
 | skh_shoot | CORES=8 | 4,722 | 621.1 | 0 | 464.2 / 604.8 | 81.7 / 38.3 | equal |
-| skh_csr | CORES=8 L2TLB_ENTRIES=2048 WALKERS=6 | 42,301 | 5,318.7 | 0 | 319.3 / 519.3 | 83.0 / 39.5 | equal |
-| skh_txctl | CORE_ID=0 | 338 | 41.9 | 0 | 355.1 / 558.4 | 82.9 / 39.0 | equal |
+| skh_csr | CORES=8 L2TLB_ENTRIES=2048 WALKERS=6 | 33,307 | 4,565.0 | 0 | 306.8 / 527.7 | 81.5 / 38.3 | equal |
+| skh_txctl | CORE_ID=0 | 525 | 63.2 | 0 | 280.3 / 523.0 | 94.9 / 41.6 | equal |
 | skh_l1tlb, 16 entries a TLB | CORE_ID=0 D_ENTRIES=16 I_ENTRIES=16 | 54,059 | 7,313.1 | 0 | 69.0 / 398.4 | 71.3 / 26.1 | equal |
-| skh_l1tlb, full size | CORE_ID=0 | 106,508 | 13,948.9 | 0 | 13.9 / 360.1 | 69.4 / 30.0 | equal |
+| skh_l1tlb, full size | CORE_ID=0 | 107,690 | 14,186.6 | 0 | -6.3 / 349.9 | 71.5 / 30.9 | equal |
 | skh_l1tlb_tlb (DTLB lanes and buffers) | ENTRIES=16 LANES=2 BUFS=4 ID_BASE=0 | 32,256 | 4,337.2 | 0 | 121.6 / 443.5 | 70.8 / 28.7 | equal |
 | skh_l1tlb_tlb (ITLB) | ENTRIES=32 LANES=1 BUFS=2 ID_BASE=4 | 34,992 | 4,620.6 | 0 | 90.9 / 430.1 | 76.5 / 32.4 | equal |
-| skh_txset (two RAM macros) | CORE_ID=0 | 63,009 | 11,931.3 | 0 | 311.0 / 520.2 | 76.6 / 16.2 | equal |
+| skh_txset (two RAM macros) | CORE_ID=0 | 63,319 | 11,947.2 | 0 | 274.3 / 497.2 | 75.9 / 23.5 | equal |
 | skh_txset_rset |  | 27,982 | 4,141.6 | 0 | 41.7 / 382.0 | 103.0 / 46.9 | equal |
 | skh_txset_wset |  | 23,463 | 3,166.1 | 0 | 124.1 / 451.6 | 97.4 / 44.9 | equal |
 | skh_txset_data (two RAM macros) |  | 4,701 | 3,702.5 | 0 | 351.0 / 556.1 | 90.0 / 21.3 | equal |
 | skh_txset_snp | CORE_ID=0 | 698 | 98.5 | 0 | 597.8 / 675.1 | 85.7 / 39.4 | equal |
 | skh_l2tlb (sixteen RAM macros) | CORES=2 L2TLB_ENTRIES=1024 | 260,481 | 59,307.8 | 0 | 224.8 / 478.4 | 39.3 / 14.0 | equal |
 | skh_l2tlb (banks of flops) | CORES=2 L2TLB_ENTRIES=512 | 445,619 | 66,181.7 | 0 | 244.7 / 481.8 | 45.6 / 17.0 | equal |
-| skh_l2tlb_bank (four RAM macros) | CORES=8 SETS=64 | 36,472 | 11,089.7 | 0 | 261.8 / 506.8 | 53.2 / 22.0 | equal |
+| skh_l2tlb_bank (four RAM macros) | CORES=8 SETS=64 | 36,475 | 11,086.3 | 0 | 226.6 / 485.9 | 43.6 / 16.5 | equal |
 | skh_l2tlb_ctxtab | PORTS=2 | 41,553 | 5,208.2 | 0 | 76.5 / 416.6 | 95.8 / 43.2 | equal |
 | skh_l2tlb_sparray |  | 50,191 | 6,558.2 | 0 | 316.5 / 810.5 | 92.9 / 43.4 | equal |
 | skh_l2tlb_fill | SETS=64 | 1,579 | 177.4 | 0 | 248.0 / 518.1 | 88.7 / 41.2 | equal |
-| skh_l2tlb_mq | CORES=8 | 58,433 | 7,889.8 | 0 | 60.9 / 412.4 | 78.1 / 35.5 | equal |
+| skh_l2tlb_mq | CORES=8 | 58,576 | 7,925.3 | 0 | 79.6 / 413.0 | 70.0 / 31.4 | equal |
 | skh_l2tlb_replay | CORES=6 | 41,659 | 6,040.9 | 0 | 673.9 / 976.8 | 98.8 / 39.7 | equal |
 | skh_wcache_array (G-stage) | G_STAGE=1 DATA_W=41 WALKER_W=3 | 47,063 | 6,255.5 | 0 | 413.0 / 900.8 | 63.7 / 29.4 | equal |
 | skh_wcache_array (stage 1) | G_STAGE=0 DATA_W=39 WALKER_W=3 | 48,826 | 6,419.3 | 0 | 427.1 / 900.8 | 67.3 / 31.1 | equal |
-| skh_walk_engine | CORES=8 | 18,747 | 2,718.8 | 0 | 233.1 / 498.7 | 84.5 / 38.9 | equal |
-| skh_walk_alloc | CORES=8 WALKERS=6 | 7,502 | 968.2 | 0 | 128.2 / 449.5 | 84.4 / 38.8 | equal |
+| skh_walk_engine | CORES=8 | 18,792 | 2,721.0 | 0 | 221.3 / 501.4 | 82.3 / 38.0 | equal |
+| skh_walk_alloc | CORES=8 WALKERS=6 | 7,628 | 1,013.7 | 0 | 217.1 / 497.2 | 81.9 / 38.5 | equal |
 | skh_walk (walkers, allocator, A/D port, walk caches) | CORES=2 WALKERS=2 | 134,916 | 18,411.7 | 0 | 222.4 / 542.0 | 65.9 / 29.5 | equal |
 
-Each was laid out on the RTL of this build, except the context table,
-superpage array and whole L2 TLB, laid out before a change that a proof
-showed to keep their logic (see [syn/pnr/README.rst](syn/pnr/README.rst)).
+The units whose RTL this build changed were laid out again on it: the whole
+L1 TLB at full size, the miss queue, the allocator, the walker, the L2 TLB
+bank, the transaction controller, the transaction set and the register
+block. The other rows are from release 1.0. The parts of the L1 TLB, the
+context table, the whole L2 TLB and the whole walker pool were not laid out
+again after this build's changes to them, so their rows are of earlier RTL
+(see [syn/pnr/README.rst](syn/pnr/README.rst)).
 The L1 TLB, the transaction set, the L2 TLB and the walker pool are past
 40,000 cells at full size. The transaction set and the L1 TLB are laid out
 whole at full size (the L1 also at 16 entries a TLB), the L2 TLB whole at
@@ -339,10 +343,7 @@ Features and checks not complete:
   walker pool model has no walk caches, G-stage or address commands, so the
   G-stage fills of stale walks and the walker's trail reads are checked only
   by the walker's proof and in simulation.
-* Layout. The whole L1 TLB at full size passes with 13.9 ps of setup slack
-  at WC, and a run on the RTL before the miss buffers' last change failed by
-  8.8 ps on `dtlb_req_ready_o`, whose port keeps the top's 60% output
-  budget, so its margin is small. The layouts of `skh_adupd` (2 cores), the
+* Layout. The layouts of `skh_adupd` (2 cores), the
   context table (2 ports), the replay queue (6 cores), the whole L2 TLB and
   the whole walker pool (2 cores, the pool with 2 walkers) and the L1 at 16
   entries are samples of the full units. Several units are past 40,000
