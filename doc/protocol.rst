@@ -63,7 +63,7 @@ gives.
    * - message model, suspend run
      - two cores, one line, no walker, SUSPEND and RESUME of one core
      - 1,672,436
-     - 70 s
+     - 54 s
      - no error
    * - pipeline model
      - one core, one line, progress checks on, retry table

@@ -821,14 +821,7 @@ ruleset c: Core do
     core[c].tx := TxRun;
   end;
 
-  rule "resume in another context"
-    core[c].tx = TxSusp
-  ==>
-  begin
-    abort_tx(c, false);
-    core[c].susp_abort := false;
-  end;
-
+  -- ABORT, or RESUME in another context, leaves the flag clear
   rule "abort while suspended"
     core[c].tx = TxSusp
   ==>

@@ -245,7 +245,7 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -184.7 ps, 17,641 failing endpoints, no path from an input to an output; 1,901,701 cells, 346,055 registers, 317,276.2 um2 (see the known issues for the attempts) | `make synth` |
 | Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for 27 of 28 units and parts (table below), among them the whole transaction set at full size; the whole L1 TLB at full size fails setup at WC by 6.3 ps (known issues); the whole L2 TLB at two cores and the whole walker pool at two cores and two walkers; the top's own logic is in no unit laid out (known issues) | `make pnr`, the full-size L1 with `PNR_PARAMS.skh_l1tlb=CORE_ID=0` |
 | Reduced top netlist (2 cores, 512 entries, 2 walkers) | passes a top-level test, every control output known after reset from X | `top_random` passes (14,776 cycles), 208 of 208 reset checks | `make gates` |
-| Protocol models, with the registered snoop path, the late RETRY report, the retry table, the A/D step at END, SUSPEND and RESUME, and the walker pool with its allocation rules | no error, under 5 minutes each | cut-down three-core message model 4,494,160 states in 80 s, its walker run 2,028,756 in 47 s, its suspend run 1,672,436 in 70 s, pipeline model 747,196 in 16 s, walker pool model 326,451 in 19 s, its leader run 145,770 in 6 s, partition run 186,382 in 11 s and allocation run 577,512 in 35 s, no error; the model checker on two threads at a load of 13 to 30 | `make model MODEL_THREADS=2`, each run on its own |
+| Protocol models, with the registered snoop path, the late RETRY report, the retry table, the A/D step at END, SUSPEND and RESUME, and the walker pool with its allocation rules | no error, under 5 minutes each | cut-down three-core message model 4,494,160 states in 80 s, its walker run 2,028,756 in 47 s, its suspend run 1,672,436 in 54 s, pipeline model 747,196 in 16 s, walker pool model 326,451 in 19 s, its leader run 145,770 in 6 s, partition run 186,382 in 11 s and allocation run 577,512 in 35 s, no error; the model checker on two threads at a load of 13 to 30 | `make model MODEL_THREADS=2`, each run on its own |
 
 Coverage by unit (`make coverage`, inside `make ci`; checkers under
 `rtl/sva` are excluded as `dv/coverage/exclusions.tsv` says):
