@@ -445,6 +445,14 @@ Known weaknesses of what is built:
   miss keeps and the masks a fill latches only through the answers and the
   counters. `top_err_random` clears the error log only at quiet moments, so
   a clear that races a new error is not tested.
+* A draw of three more mutant rows over the transaction controller, the
+  transaction set and the L1 TLB gave a survivor that none of the eight
+  top-level tests tried against it kills: the second slot of a lane's replay
+  queue in `skh_l1tlb_tlb.v` set on `||` in place of `&&`, which would leave
+  a phantom second entry behind a lookup parked into an empty queue. No test
+  parks lookups in a way that shows it. The table's two waivers are used,
+  so the three rows of that draw are not in the table, and the replay
+  queue's second slot is a gap of the testbench.
 * `top_pc_own_walker_cas` covers one plain load at one timing, with no store
   and no guest. `top_pc_retry_with_committed_data` covers a committed line
   that waits for WDAT credits, not one whose WriteBack the home has accepted.
