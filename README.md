@@ -285,7 +285,7 @@ Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed i
 | skh_txset_wset |  | 23,463 | 3,166.1 | 0 | 124.1 / 451.6 | 97.4 / 44.9 | equal |
 | skh_txset_data (two RAM macros) |  | 4,701 | 3,702.5 | 0 | 351.0 / 556.1 | 90.0 / 21.3 | equal |
 | skh_txset_snp | CORE_ID=0 | 698 | 98.5 | 0 | 597.8 / 675.1 | 85.7 / 39.4 | equal |
-| skh_l2tlb (sixteen RAM macros) | CORES=2 L2TLB_ENTRIES=1024 | 260,481 | 59,307.8 | 0 | 224.8 / 478.4 | 39.3 / 14.0 | equal |
+| skh_l2tlb (sixteen RAM macros) | CORES=2 L2TLB_ENTRIES=1024 | 263,010 | 59,600.6 | 0 | 88.9 / 426.8 | 45.1 / 18.7 | equal |
 | skh_l2tlb (banks of flops) | CORES=2 L2TLB_ENTRIES=512 | 445,619 | 66,181.7 | 0 | 244.7 / 481.8 | 45.6 / 17.0 | equal |
 | skh_l2tlb_bank (four RAM macros) | CORES=8 SETS=64 | 36,475 | 11,086.3 | 0 | 226.6 / 485.9 | 43.6 / 16.5 | equal |
 | skh_l2tlb_ctxtab | PORTS=2 | 41,553 | 5,208.2 | 0 | 76.5 / 416.6 | 95.8 / 43.2 | equal |
@@ -300,10 +300,11 @@ Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed i
 | skh_walk (walkers, allocator, A/D port, walk caches) | CORES=2 WALKERS=2 | 134,916 | 18,411.7 | 0 | 222.4 / 542.0 | 65.9 / 29.5 | equal |
 
 The units whose RTL this build changed were laid out again on it: the whole
-L1 TLB at full size, the miss queue, the allocator, the walker, the L2 TLB
-bank, the transaction controller, the transaction set and the register
-block. The other rows are from release 1.0. The parts of the L1 TLB, the
-context table, the whole L2 TLB and the whole walker pool were not laid out
+L1 TLB at full size, the whole L2 TLB at two cores with its sixteen macros,
+the miss queue, the allocator, the walker, the L2 TLB bank, the
+transaction controller, the transaction set and the register block. The
+other rows are from release 1.0. The parts of the L1 TLB, the context
+table, the L2 TLB built of flops and the whole walker pool were not laid out
 again after this build's changes to them, so their rows are of earlier RTL
 (see [syn/pnr/README.rst](syn/pnr/README.rst)).
 The L1 TLB, the transaction set, the L2 TLB and the walker pool are past
