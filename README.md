@@ -236,9 +236,9 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Cross-check with Spike | every access agrees | 96 of 96 accesses in 3 cases, 3 of 3 planted disagreements caught | `make isa` |
 | Lint, default build and six corners | clean | clean, Verilator and slang | `make lint` |
 | Latches, loops, drivers | none | none | `make elab` |
-| Regression | every test passes | 249 passed, 0 failed, no known failure | `make test` |
-| Proofs | every listed proof passes | 15 passed, none open: token unit, shootdown unit, L1 entry array at 4 entries, L1 answer, superpage array and context table at 8 entries, walk caches at 8 entries, walker stale-walk property (no first offer of a covered result in an apply cycle included) by k-induction of depth 1 with invariants of the walker's state, each with its covers; 569 s of proofs in all, two at a time, inside `make ci` | `make formal` |
-| Mutants | every one killed, proved equivalent or waived (two at most) | 56 rows: 53 killed, 2 proved equivalent (M007, M017), 1 waived (M038), none survive | `make mutants` |
+| Regression | every test passes | 277 passed, 0 failed, no known failure | `make test` |
+| Proofs | every listed proof passes | 15 passed, none open: token unit with two controllers (SUSPEND and RESUME included, no suspended core holds or is granted the token), shootdown unit, L1 entry array at 4 entries, L1 answer, superpage array and context table at 8 entries, walk caches at 8 entries, walker stale-walk property (no first offer of a covered result in an apply cycle included) by k-induction of depth 1 with invariants of the walker's state, each with its covers; 443 s of proofs in all, two at a time, inside `make ci` | `make formal` |
+| Mutants | every one killed, proved equivalent or waived (two at most) | 66 rows: 62 killed, 2 proved equivalent (M007, M017), 2 waived (M038, M066), none survive | `make mutants` |
 | Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | 97.2% of lines (2,321 of 2,387) and 97.4% of branches (1,321 of 1,356), 11 of 11 cover points, over the leaf and unit tests and the 39 top-level tests of `dv/coverage/ci.list` (not the whole regression, see the known issues); by unit in the table below | `make coverage` (inside `make ci`) |
 | make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 23 min 56 s for `.ci/run` on eight cores (commit 3b146c6, packages already installed); 76 min 4 s on two cores (`taskset -c 0,1`, commit 052014d, before the last walker, token unit and L1 fixes and the nine `mix_random` and `err_random` lines), while other jobs ran on the other six | `make ci` |
 | Setup slack of units alone, unit constraints, before placement | no negative slack | on earlier builds of each unit, not rerun on this one: skh_walk +49.7 ps (walkers +69.4, walk caches +136.9, allocator +49.7), walker allocator alone +94.4, skh_l1tlb -12.9, skh_l2tlb -269.6 (miss queue); on the earlier build skh_txset +3.9, skh_adupd +149.3, skh_mport -2.6 | `make synth SYN_TOP=unit SYN_PARAMS=... SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc"` |
