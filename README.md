@@ -240,7 +240,7 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Proofs | every listed proof passes | 15 passed, none open: token unit with two controllers (SUSPEND and RESUME included, no suspended core holds or is granted the token), shootdown unit, L1 entry array at 4 entries, L1 answer, superpage array and context table at 8 entries, walk caches at 8 entries, walker stale-walk property (no first offer of a covered result in an apply cycle included) by k-induction of depth 1 with invariants of the walker's state, each with its covers; 443 s of proofs in all, two at a time, inside `make ci` | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (two at most) | 66 rows: 62 killed, 2 proved equivalent (M007, M017), 2 waived (M038, M066), none survive | `make mutants` |
 | Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | 97.8% of lines (2,456 of 2,512) and 97.7% of branches (1,362 of 1,394), 11 of 11 cover points, over the leaf and unit tests and the 44 top-level tests of `dv/coverage/ci.list` (not the whole regression, see the known issues), `l2tlb_s2` not counted (known issues); by unit in the table below | `make coverage` (inside `make ci`) |
-| make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 21 min 58 s for `.ci/run` on eight cores with the packages already installed, on the commit before the last coverage listing and README rows (that run failed only on `l2tlb_s2` in the coverage build, since listed); not measured on two cores for this build | `make ci` |
+| make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 20 min 53 s for `.ci/run` on eight cores with the packages already installed, passing; not measured on two cores for this build | `make ci` |
 | Setup slack of units alone, unit constraints, before placement | no negative slack | on earlier builds of each unit, not rerun on this one: skh_walk +49.7 ps (walkers +69.4, walk caches +136.9, allocator +49.7), walker allocator alone +94.4, skh_l1tlb -12.9, skh_l2tlb -269.6 (miss queue); on the earlier build skh_txset +3.9, skh_adupd +149.3, skh_mport -2.6 | `make synth SYN_TOP=unit SYN_PARAMS=... SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc"` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -184.7 ps, 17,641 failing endpoints, no path from an input to an output; 1,901,701 cells, 346,055 registers, 317,276.2 um2 (see the known issues for the attempts) | `make synth` |
 | Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for 27 of 28 units and parts (table below), among them the whole transaction set at full size; the whole L1 TLB at full size fails setup at WC by 6.3 ps (known issues); the whole L2 TLB at two cores and the whole walker pool at two cores and two walkers; the top's own logic is in no unit laid out (known issues) | `make pnr`, the full-size L1 with `PNR_PARAMS.skh_l1tlb=CORE_ID=0` |
