@@ -467,7 +467,9 @@ module tb_top;
     TESTS_QUOTA,
     TESTS_AR,
     TESTS_SUS,
-    TESTS_RAISE
+    TESTS_RAISE,
+    TESTS_SVADE,
+    TESTS_LIMIT
   } test_family_e;
 
   string test_name;
@@ -553,6 +555,8 @@ module tb_top;
     else if (is_quota_test(test)) hand_test_to(TESTS_QUOTA);
     else if (is_ar_test(test)) hand_test_to(TESTS_AR);
     else if (is_raise_test(test)) hand_test_to(TESTS_RAISE);
+    else if (is_svade_test(test)) hand_test_to(TESTS_SVADE);
+    else if (is_limit_test(test)) hand_test_to(TESTS_LIMIT);
     else if (test.substr(0, 2) == "sd_") hand_test_to(TESTS_SD);
     else if (is_mix_test(test)) hand_test_to(TESTS_MIX);
     else if (is_pc_test(test)) hand_test_to(TESTS_PC);
@@ -601,6 +605,8 @@ module tb_top;
   `include "skh_ar_tests.svh"
   `include "skh_sus_tests.svh"
   `include "skh_raise_tests.svh"
+  `include "skh_svade_tests.svh"
+  `include "skh_limit_tests.svh"
 
   // One process a test family
 
@@ -709,6 +715,18 @@ module tb_top;
   initial begin
     take_test(TESTS_RAISE);
     run_raise_test(test_name);
+    give_test_back();
+  end
+
+  initial begin
+    take_test(TESTS_SVADE);
+    run_svade_test(test_name);
+    give_test_back();
+  end
+
+  initial begin
+    take_test(TESTS_LIMIT);
+    run_limit_test(test_name);
     give_test_back();
   end
 endmodule
