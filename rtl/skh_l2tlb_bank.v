@@ -449,14 +449,14 @@ module skh_l2tlb_bank #(
     end
   end
 
-  // With the matching ADUE set, an entry that still needs A, or D for a store,
-  // must go through a walk that sets it, so the hit is turned into a miss.
-  // VS-stage bits follow HADUE, single-stage and G-stage bits ADUE.
+  // An entry that lacks A, or D for a store, in either stage is turned into a
+  // miss whatever ADUE says. With ADUE set the walk sets the bit, and with it
+  // clear the walk reads the PTE again, so a bit that software set in memory
+  // is seen and a Svade fault comes from memory, never from this entry.
   wire s3_store = (s3_acc_q == ACC_STORE);
-  wire s3_s1_adue = s3_ctx_q[CTX_VIRT] ? s3_ctx_q[CTX_HADUE] : s3_ctx_q[CTX_ADUE];
   wire s3_s1_update = !s3_entry[L1E_S1A] || (s3_store && !s3_entry[L1E_S1D]);
   wire s3_g_update = !s3_entry[L1E_GA] || (s3_store && !s3_entry[L1E_GD]);
-  wire s3_ad_walk = (s3_s1_adue && s3_s1_update) || (s3_ctx_q[CTX_ADUE] && s3_g_update);
+  wire s3_ad_walk = s3_s1_update || s3_g_update;
 
   // An entry that denies the access in either stage is walked as well, so a
   // permission raised in memory is seen without a fence. An inactive stage
