@@ -1616,7 +1616,6 @@ module tb_l2tlb;
     string key;
     tb_walk walk;
     skh_entry_t entry;
-    bit s1_adue;
     key = walk_key(contexts[k], page_va(k, p) >> 12);
     if (!walk_results.exists(key) || index >= walk_results[key].size()) return 1'b0;
     walk = walk_results[key][index];
@@ -1630,9 +1629,8 @@ module tb_l2tlb;
                                  entry.gx)) begin
       return 1'b0;
     end
-    s1_adue = ctx.virt ? ctx.hadue : ctx.adue;
-    if (s1_adue && (!entry.s1a || (store && !entry.s1d))) return 1'b0;
-    if (ctx.adue && (!entry.ga || (store && !entry.gd))) return 1'b0;
+    if (!entry.s1a || (store && !entry.s1d)) return 1'b0;
+    if (!entry.ga || (store && !entry.gd)) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -1984,65 +1982,54 @@ module tb_l2tlb;
 
   // With ADUE set, an L2 entry that still needs A, or D for a store, is
   // walked again instead of hit
-  task automatic test_adue_hits();
+  // A hit that lacks A, or D for a store, walks whatever ADUE says
+  task automatic adue_expect(int core, int k, int page, int kind, bit walk, string what);
     tb_request request;
     int walks_before;
+    walks_before = total_walks;
+    request = issue(core, k, page, 1'b0, kind);
+    wait_answer(request, what);
+    wait_idle(what);
+    if (walk && total_walks == walks_before) fail($sformatf("%s: hit an entry it must walk past", what));
+    if (!walk && total_walks != walks_before) fail($sformatf("%s: walked on an entry that serves it", what));
+  endtask
+
+  task automatic test_adue_hits();
+    tb_request request;
     int a_clear;
     int d_clear;
     quiet_knobs();
     a_clear = 12;
     d_clear = 13;
 
-    // Fill both pages with ADUE clear, then hit them
+    // Fill both pages with ADUE clear
     for (int i = 0; i < 2; i++) begin
-      int page;
-      page = i == 0 ? a_clear : d_clear;
-      request = issue(0, 0, page, 1'b0, 0);
+      request = issue(0, 0, i == 0 ? a_clear : d_clear, 1'b0, 0);
       wait_answer(request, "adue fill");
       wait_idle("adue fill");
-      walks_before = total_walks;
-      request = issue(1, 0, page, 1'b0, 1);
-      wait_answer(request, "adue clear hit");
-      wait_idle("adue clear hit");
-      if (total_walks != walks_before) fail($sformatf("ADUE clear: page %0d walked instead of hit", page));
     end
 
-    // With ADUE set: A clear walks for any access, D clear only for a store
-    contexts[0].adue = 1'b1;
-    walks_before = total_walks;
-    request = issue(2 % CORES, 0, a_clear, 1'b0, 0);
-    wait_answer(request, "adue a clear");
-    wait_idle("adue a clear");
-    if (total_walks == walks_before) fail("ADUE set: a load hit an entry with A clear");
-    walks_before = total_walks;
-    request = issue(2 % CORES, 0, d_clear, 1'b0, 0);
-    wait_answer(request, "adue d clear load");
-    wait_idle("adue d clear load");
-    if (total_walks != walks_before) fail("ADUE set: a load walked on an entry with A set and D clear");
-    walks_before = total_walks;
-    request = issue(3 % CORES, 0, d_clear, 1'b0, 1);
-    wait_answer(request, "adue d clear store");
-    wait_idle("adue d clear store");
-    if (total_walks == walks_before) fail("ADUE set: a store hit an entry with D clear");
-
-    // A guest's VS-stage bits follow HADUE, not ADUE
+    // A clear walks for any access, D clear only for a store, with ADUE clear or set
+    for (int adue = 0; adue < 2; adue++) begin
+      string name = $sformatf("ADUE %0d", adue);
+      contexts[0].adue = adue[0];
+      adue_expect(1, 0, a_clear, 0, 1'b1, {name, " load, A clear"});
+      adue_expect(2 % CORES, 0, d_clear, 0, 1'b0, {name, " load, A set and D clear"});
+      adue_expect(3 % CORES, 0, d_clear, 1, 1'b1, {name, " store, D clear"});
+    end
     contexts[0].adue = 1'b0;
+
+    // A guest's VS-stage A clear walks under either ADUE, or neither
     request = issue(0, 3, a_clear, 1'b0, 0);
     wait_answer(request, "hadue fill");
     wait_idle("hadue fill");
-    contexts[3].adue = 1'b1;
-    walks_before = total_walks;
-    request = issue(1, 3, a_clear, 1'b0, 0);
-    wait_answer(request, "hadue adue only");
-    wait_idle("hadue adue only");
-    if (total_walks != walks_before) fail("ADUE set alone: a guest load walked on VS-stage A clear");
+    for (int bits = 0; bits < 4; bits++) begin
+      contexts[3].adue = bits[0];
+      contexts[3].hadue = bits[1];
+      adue_expect(1, 3, a_clear, 0, 1'b1, $sformatf("guest load, VS-stage A clear, ADUE %0d HADUE %0d",
+                                                      bits[0], bits[1]));
+    end
     contexts[3].adue = 1'b0;
-    contexts[3].hadue = 1'b1;
-    walks_before = total_walks;
-    request = issue(1, 3, a_clear, 1'b0, 0);
-    wait_answer(request, "hadue set");
-    wait_idle("hadue set");
-    if (total_walks == walks_before) fail("HADUE set: a guest load hit an entry with VS-stage A clear");
     contexts[3].hadue = 1'b0;
   endtask
 
