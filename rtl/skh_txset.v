@@ -458,7 +458,6 @@ module skh_txset #(
   wire [ENT_W-1:0] ehd_entry;
   wire ehd_beat;
   wire [BE_W-1:0] ehd_mask;
-  wire ehd_filled;
   wire ehd_owned;
   wire ehd_err;
   wire [ENT_W-1:0] lrd_entry;
@@ -619,7 +618,10 @@ module skh_txset #(
   wire ad_mismatch = ex_valid & ex_ad & ~ex_killed & ad_checked_q & ~ad_match_q;
 
   wire es_valid = ex_valid & ~ex_killed & (ex_store | ad_write);
-  wire ex_readable = ex_ad ? ehd_owned : (ex_covered | ehd_filled);
+  // A load that needs fill bytes waits for both beats, not only its own.
+  // An error on the other beat fails the whole response, and ehd_err knows
+  // of it only once that beat is in.
+  wire ex_readable = ehd_owned | (ex_covered & ~ex_ad);
   wire lr_valid = ex_valid & ~ex_store & ~ex_killed & ~ex_read_q & ~ehd_err & ex_readable;
   wire ex_load_err = ex_valid & ~ex_store & ~ex_killed & ~ex_read_q & ehd_err;
   wire ex_load_done = ex_valid & ~ex_store & ~ex_ad & ~ex_killed & ex_read_q;
@@ -734,7 +736,6 @@ module skh_txset #(
       .ehd_entry_i(ehd_entry),
       .ehd_beat_i(ehd_beat),
       .ehd_mask_o(ehd_mask),
-      .ehd_filled_o(ehd_filled),
       .ehd_owned_o(ehd_owned),
       .ehd_err_o(ehd_err),
       .lrd_entry_i(lrd_entry),

@@ -28,7 +28,6 @@ module skh_txset_wset (
     ehd_entry_i,
     ehd_beat_i,
     ehd_mask_o,
-    ehd_filled_o,
     ehd_owned_o,
     ehd_err_o,
     lrd_entry_i,
@@ -106,7 +105,6 @@ module skh_txset_wset (
   input wire [ENT_W-1:0] ehd_entry_i;
   input wire ehd_beat_i;
   output wire [BEAT_BYTES-1:0] ehd_mask_o;
-  output wire ehd_filled_o;
   output wire ehd_owned_o;
   output wire ehd_err_o;
 
@@ -268,7 +266,6 @@ module skh_txset_wset (
   wire [1:0] ehd_filled = filled_q[ehd_entry_i];
 
   assign ehd_mask_o = ehd_beat_i ? ehd_line_mask[BEAT_BYTES+:BEAT_BYTES] : ehd_line_mask[0+:BEAT_BYTES];
-  assign ehd_filled_o = ehd_beat_i ? ehd_filled[1] : ehd_filled[0];
   assign ehd_owned_o = &ehd_filled;
   assign ehd_err_o = err_q[ehd_entry_i];
   assign lrd_mask_o = lrd_beat_i ? lrd_line_mask[BEAT_BYTES+:BEAT_BYTES] : lrd_line_mask[0+:BEAT_BYTES];

@@ -1,5 +1,5 @@
 // Unit test of skh_txset: deferred A/D updates applied through the write set,
-// and accesses around a suspension
+// loads from a failed fill, and accesses around a suspension
 module tb_txset;
 
   `include "skh_defs.vh"
@@ -178,6 +178,10 @@ module tb_txset;
   logic hold_wdat = 1'b0;
   logic fail_line_on = 1'b0;
   logic [LINE_W-1:0] fail_line = '0;
+  logic fail_beat1_only = 1'b0;
+  int beat_gap = 0;
+  int beat1_due = 0;
+  int beat1_cycle = 0;
   logic beat1_owed = 1'b0;
   job_t ru_now;
   logic [LINE_BITS-1:0] ru_data;
@@ -229,9 +233,10 @@ module tb_txset;
         end
       end
 
-      // Responses, one beat a cycle
+      // Responses, one beat a cycle. Beat 1 follows beat 0 after beat_gap
+      // cycles, in which WriteBack-done beats may go between them.
       mp_rsp_valid <= 1'b0;
-      if (beat1_owed) begin
+      if (beat1_owed && beat1_due <= cycle) begin
         mp_rsp_valid <= 1'b1;
         mp_rsp_op <= RSP_DATA;
         mp_rsp_id <= ru_now.id;
@@ -239,7 +244,8 @@ module tb_txset;
         mp_rsp_data <= ru_data[BEAT_W+:BEAT_W];
         mp_rsp_err <= fail_line_on && ru_now.line == fail_line;
         beat1_owed = 1'b0;
-      end else if (!hold_ru && ru_jobs.size() > 0 && ru_jobs[0].due <= cycle) begin
+        beat1_cycle = cycle;
+      end else if (!beat1_owed && !hold_ru && ru_jobs.size() > 0 && ru_jobs[0].due <= cycle) begin
         ru_now  = ru_jobs.pop_front();
         ru_data = line_value(ru_now.line);
         mp_rsp_valid <= 1'b1;
@@ -247,8 +253,9 @@ module tb_txset;
         mp_rsp_id <= ru_now.id;
         mp_rsp_beat <= 1'b0;
         mp_rsp_data <= ru_data[0+:BEAT_W];
-        mp_rsp_err <= fail_line_on && ru_now.line == fail_line;
+        mp_rsp_err <= fail_line_on && !fail_beat1_only && ru_now.line == fail_line;
         beat1_owed = 1'b1;
+        beat1_due = cycle + 1 + beat_gap;
       end else if (done_jobs.size() > 0 && done_jobs[0].due <= cycle) begin
         job_t job;
         job = done_jobs.pop_front();
@@ -843,6 +850,47 @@ module tb_txset;
     cases++;
   endtask
 
+  // A load that needs fill bytes of a written line waits for the whole
+  // ReadUnique response. Beat 0 comes back clean and beat 1 some cycles later
+  // with the error, so the load must be answered ABORTED, never with beat 0's
+  // bytes, and not before beat 1 is in.
+  task automatic case_split_error();
+    logic [PA_W-1:0] addr;
+    logic [TXA_TAG_W-1:0] tag;
+    logic [TXR_W-1:0] status;
+    logic [TXA_DATA_W-1:0] rdata;
+    int gaps[3] = '{1, 3, 5};
+    foreach (gaps[g]) begin
+      addr = 48'h0000_3400_0000 + 48'(g) * 48'h40;
+      fail_line_on = 1'b1;
+      fail_beat1_only = 1'b1;
+      fail_line = line_of(addr);
+      beat_gap = gaps[g];
+      hold_ru = 1'b1;
+      tx_begin();
+      store(addr + 8, 64'h0123_4567_89ab_cdef, 8'hff);
+      access (1'b0, addr, 2'd3, '0, '0, tag);
+      wait_cycles(6);
+      if (rsp_got[tag]) fail("split error: load answered before the fill");
+      hold_ru = 1'b0;
+      answer(tag, status, rdata);
+      if (beat1_owed || cycle <= beat1_cycle) begin
+        fail($sformatf("split error, gap %0d: load answered before beat 1", gaps[g]));
+      end
+      if (status != TXR_ABORTED || rdata != '0) begin
+        fail($sformatf("split error, gap %0d: load answered %0d with %h, expected ABORTED",
+                       gaps[g], status, rdata));
+      end
+      wait_abort_req(ABR_MEM_ERROR);
+      tx_abort();
+      fail_line_on = 1'b0;
+      fail_beat1_only = 1'b0;
+      beat_gap = 0;
+      drain();
+    end
+    cases++;
+  endtask
+
   // Back-to-back transfers to two PTEs of one line and one of another
   task automatic case_several();
     logic [PA_W-1:0] first;
@@ -1125,6 +1173,7 @@ module tb_txset;
     case_same_cycle();
     case_snoop();
     case_mem_error();
+    case_split_error();
     case_susp_edge();
     case_susp_pair();
     case_susp_queued();
