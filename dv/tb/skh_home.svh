@@ -38,6 +38,7 @@ class skh_home_txn;
   bit err[2];
   int next_beat;
   int beats_left;
+  longint unsigned beat_due;
   bit [1:0] rsp_op;
 
   skh_agent agent;
@@ -192,6 +193,10 @@ class skh_home;
   // WriteBack-done beats of the held lines wait until the test lets them go.
   bit early_writeback_lines[bit [41:0]];
   bit hold_done_lines[bit [41:0]];
+
+  // Responses to these lines send beat 1 the given number of idle cycles
+  // after beat 0, and no sooner
+  int beat_gap_lines[bit [41:0]];
 
   // A/D hooks: observers, the CASes performed, CASes answered with the error
   // flag by 8-byte word, values another writer puts in a PTE just before the
@@ -823,8 +828,10 @@ class skh_home;
 
     // One response beat, picked at random so responses interleave
     foreach (rsp_ready[i]) begin
-      if (!(rsp_ready[i].rsp_op == RSP_WB_DONE && hold_done_lines.exists(rsp_ready[i].line())))
-        sendable.push_back(i);
+      if (rsp_ready[i].rsp_op == RSP_WB_DONE && hold_done_lines.exists(rsp_ready[i].line()))
+        continue;
+      if (cycle < rsp_ready[i].beat_due) continue;
+      sendable.push_back(i);
     end
     if (sendable.size() > 0 && !chance(rsp_gap_percent)) begin
       int pick;
@@ -849,6 +856,8 @@ class skh_home;
       if (txn.beats_left == 0) begin
         rsp_ready.delete(pick);
         complete(txn);
+      end else if (beat_gap_lines.exists(txn.line())) begin
+        txn.beat_due = cycle + 1 + longint'(beat_gap_lines[txn.line()]);
       end
     end
 
