@@ -1,7 +1,7 @@
 // Memory port toward the cluster home
 // Walker reads, A/D compare-and-set and transactional line requests meet here
 // and share REQ by weighted round-robin over cores, each request sent only
-// when the REQ credit and all of its WDAT credits are in hand. WDAT beats
+// with a REQ credit and, if it carries data, a free WDAT credit. WDAT beats
 // follow in request order from a small job queue, responses are routed back
 // by their id class, and the snoop path lives in skh_mport_snp.
 module skh_mport #(
@@ -246,14 +246,14 @@ module skh_mport #(
   // Credit counters
   reg [CREDIT_W-1:0] req_credits_q;
   reg [CREDIT_W-1:0] wdat_credits_q;
+  reg wdat_owed_q;
   wire req_have;
-  wire wdat_have_one;
-  wire wdat_have_two;
+  wire wdat_have;
   wire wj_in_ready;
 
   assign req_have = link_active_q & (req_credits_q != {CREDIT_W{1'b0}});
-  assign wdat_have_one = wj_in_ready & (wdat_credits_q >= CREDIT_ONE);
-  assign wdat_have_two = wj_in_ready & (wdat_credits_q >= CREDIT_TWO);
+  // Nothing with data is granted while a WriteBack still owes a WDAT credit
+  assign wdat_have = wj_in_ready & ~wdat_owed_q & (wdat_credits_q != {CREDIT_W{1'b0}});
 
   // Requests per core
   wire [CORES-1:0] wk_ok;
@@ -276,8 +276,8 @@ module skh_mport #(
 
       assign tx_is_wb[gc] = tx_req_op_i[gc*REQOP_W+:REQOP_W] == REQ_WRITE_BACK;
       assign wk_ok[gc] = wk_req_valid_i & (wk_req_core_i == CORE_ID);
-      assign ad_ok[gc] = ad_req_valid_i & (ad_req_core_i == CORE_ID) & wdat_have_one;
-      assign tx_ok[gc] = tx_req_valid_i[gc] & (~tx_is_wb[gc] | wdat_have_two);
+      assign ad_ok[gc] = ad_req_valid_i & (ad_req_core_i == CORE_ID) & wdat_have;
+      assign tx_ok[gc] = tx_req_valid_i[gc] & (~tx_is_wb[gc] | wdat_have);
       assign core_req[gc] = req_have & (wk_ok[gc] | ad_ok[gc] | tx_ok[gc]);
 
       // Weight zero is read as one to keep every core served
@@ -418,14 +418,21 @@ module skh_mport #(
   end
 
   // Credit accounting
-  // Credits are taken at the grant, one cycle ahead of the REQ beat, and
-  // the WDAT credits of every beat are reserved together with it.
+  // Credits are taken at the grant, one cycle ahead of the REQ beat, and the
+  // WDAT credits of its beats are reserved with it. A WriteBack granted with
+  // a single WDAT credit owes the credit of its second beat. The next WDAT
+  // credit returned pays it, and no CAS or WriteBack is granted until then,
+  // because a later grant must not take the credit that beat waits for.
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CREDIT_W-1:0] wdat_taken;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire wdat_have_two = wdat_credits_q >= CREDIT_TWO;
+  wire wdat_owe;
 
-  assign wdat_taken = take_wb ? CREDIT_TWO : (take_ad ? CREDIT_ONE : {CREDIT_W{1'b0}});
+  assign wdat_owe = take_wb & ~wdat_have_two;
+  assign wdat_taken = take_wb ? (wdat_have_two ? CREDIT_TWO : CREDIT_ONE) :
+                      (take_ad ? CREDIT_ONE : {CREDIT_W{1'b0}});
 
   // Every count the cycle can end with is formed from the registers, and the
   // returned credit and the grant only pick one. So a credit input reaches
@@ -440,14 +447,14 @@ module skh_mport #(
 
   always @(*) begin
     if (take_wb) begin
-      wdat_credits_kept = wdat_credits_down2;
+      wdat_credits_kept = wdat_have_two ? wdat_credits_down2 : wdat_credits_down;
       wdat_credits_back = wdat_credits_down;
     end else if (take_ad) begin
       wdat_credits_kept = wdat_credits_down;
       wdat_credits_back = wdat_credits_q;
     end else begin
       wdat_credits_kept = wdat_credits_q;
-      wdat_credits_back = wdat_credits_up;
+      wdat_credits_back = wdat_owed_q ? wdat_credits_q : wdat_credits_up;
     end
   end
 
@@ -455,6 +462,7 @@ module skh_mport #(
     if (!rst_n) begin
       req_credits_q  <= {CREDIT_W{1'b0}};
       wdat_credits_q <= {CREDIT_W{1'b0}};
+      wdat_owed_q    <= 1'b0;
     end else begin
       if (req_credit_i && !grant) begin
         req_credits_q <= req_credits_up;
@@ -462,6 +470,11 @@ module skh_mport #(
         req_credits_q <= req_credits_down;
       end
       wdat_credits_q <= wdat_credit_i ? wdat_credits_back : wdat_credits_kept;
+      if (wdat_credit_i) begin
+        wdat_owed_q <= 1'b0;
+      end else if (wdat_owe) begin
+        wdat_owed_q <= 1'b1;
+      end
     end
   end
 
@@ -561,7 +574,12 @@ module skh_mport #(
   reg wd_second_q;
   reg [BEAT_W-1:0] wb_beat;
   reg wb_beat_valid;
+  wire wd_hold;
   wire wd_send;
+
+  // While a credit is owed, the WriteBack that owes it is the newest job, so
+  // it is at the head only when it is the one job left
+  assign wd_hold = wdat_owed_q & wd_second_q & (wj_count_q == WJ_CNT_ONE);
 
   always @(*) begin
     wb_beat = {BEAT_W{1'b0}};
@@ -578,11 +596,11 @@ module skh_mport #(
   generate
     for (gw = 0; gw < CORES; gw = gw + 1) begin : g_wdat_ready
       localparam [CORE_W-1:0] CORE_ID = gw;
-      assign tx_wdat_ready_o[gw] = wj_out_valid & ~wj_is_cas & (wj_core == CORE_ID);
+      assign tx_wdat_ready_o[gw] = wj_out_valid & ~wj_is_cas & ~wd_hold & (wj_core == CORE_ID);
     end
   endgenerate
 
-  assign wd_send = wj_out_valid & (wj_is_cas | wb_beat_valid);
+  assign wd_send = wj_out_valid & ~wd_hold & (wj_is_cas | wb_beat_valid);
   assign wj_pop  = wd_send & (wj_is_cas | wd_second_q);
 
   reg wdat_valid_q;

@@ -59,7 +59,8 @@ module skh_mport_chk #(
     req_credits_q,
     wdat_credits_q,
     grant,
-    wdat_taken
+    wdat_taken,
+    wdat_owed_q
 );
 
   `include "skh_defs.vh"
@@ -126,6 +127,7 @@ module skh_mport_chk #(
   input logic [5:0] wdat_credits_q;
   input logic grant;
   input logic [5:0] wdat_taken;
+  input logic wdat_owed_q;
 
 
   localparam int CREDIT_MAX = (1 << CREDIT_W) - 1;
@@ -273,6 +275,18 @@ module skh_mport_chk #(
 
   assign wdat_pending = wq_head != wq_tail;
 
+  // Beats accepted but not yet on WDAT
+  int wq_beats;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_beats <= 0;
+    end else begin
+      wq_beats <= wq_beats + (ad_req_valid_i && ad_req_ready_o ? 1 : 0) + (tx_wb_take ? 2 : 0)
+          - int'(wdat_valid_o && wdat_pending);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wq_head <= 0;
@@ -323,6 +337,21 @@ module skh_mport_chk #(
       wdat_last_o == wq_second && wdat_be_o == '1 && wb_beat_seen
       && wb_beat_core == wq_core[wq_head%WQ_DEPTH] && wdat_data_o == wb_beat_q)
   else $error("WriteBack beat out of order or malformed");
+
+  // A WriteBack can be sent with one free WDAT credit and owe the second.
+  // The home's count must then cover the free credits and every queued beat
+  // but the owed one, and nothing else with data is granted until it is paid.
+  a_wdat_shadow_match :
+  assert property (wdat_shadow == int'(wdat_credits_q) + wq_beats - int'(wdat_owed_q))
+  else $error("WDAT credit count disagrees with the home");
+
+  a_wdat_owed_empty :
+  assert property (wdat_owed_q |-> wdat_credits_q == '0)
+  else $error("WDAT credit owed while credits are free");
+
+  a_wdat_owed_no_grant :
+  assert property (wdat_owed_q |-> !(ad_req_valid_i && ad_req_ready_o) && !tx_wb_take)
+  else $error("CAS or WriteBack granted while a WDAT credit is owed");
 
   a_tx_wdat_one :
   assert property ($onehot0(tx_wdat_ready_o))
@@ -613,5 +642,6 @@ bind skh_mport skh_mport_chk #(
     .req_credits_q(req_credits_q),
     .wdat_credits_q(wdat_credits_q),
     .grant(grant),
-    .wdat_taken(wdat_taken)
+    .wdat_taken(wdat_taken),
+    .wdat_owed_q(wdat_owed_q)
 );
