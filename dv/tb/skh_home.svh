@@ -141,6 +141,7 @@ class skh_home;
   int latency = 60;
   int req_credits = 16;
   int wdat_credits = 8;
+  bit wdat_per_beat;
   int rsp_gap_percent = 20;
   int snoop_gap_percent = 10;
   int resnoop_interval = 16;
@@ -159,6 +160,7 @@ class skh_home;
   int block_wdat_credits;
   int owed_req;
   int owed_wdat;
+  bit wdat_beat_return;
   longint unsigned next_credit_cycle;
   int snp_credits;
 
@@ -320,6 +322,9 @@ class skh_home;
       link_ups++;
       owed_req = req_credits;
       owed_wdat = wdat_credits;
+      // With one WDAT buffer a WriteBack could never finish unless its first
+      // beat frees the buffer, so such a home returns credits beat by beat.
+      wdat_beat_return = wdat_per_beat || wdat_credits == 1;
       block_req_credits = 0;
       block_wdat_credits = 0;
       snp_credits = 0;
@@ -445,8 +450,8 @@ class skh_home;
     txn.wdat_needed = txn.op == REQ_WRITE_BACK ? 2 : txn.op == REQ_CAS ? 1 : 0;
     reserved = 0;
     foreach (wdat_wait[i]) reserved += wdat_wait[i].wdat_needed - wdat_wait[i].wdat_data.size();
-    if (block_wdat_credits - reserved + wdat_data_q.size() < txn.wdat_needed) begin
-      fail($sformatf("REQ sent without WDAT credits for its beats (%s)", txn.describe()));
+    if (txn.wdat_needed > 0 && block_wdat_credits - reserved + wdat_data_q.size() < 1) begin
+      fail($sformatf("REQ sent without a free WDAT credit (%s)", txn.describe()));
     end
     if (txn.wdat_needed > 0) wdat_wait.push_back(txn);
     enqueue(txn);
@@ -473,6 +478,7 @@ class skh_home;
       last = wdat_last_q.pop_front();
       txn.wdat_data.push_back(wdat_data_q.pop_front());
       txn.wdat_be.push_back(be);
+      if (wdat_beat_return) owed_wdat++;
       if (last != (txn.wdat_data.size() == txn.wdat_needed)) begin
         fail($sformatf(
              "WDAT last flag wrong on beat %0d (%s)", txn.wdat_data.size() - 1, txn.describe()));
@@ -804,7 +810,7 @@ class skh_home;
     if (txn.from_block) begin
       if (block_txns.exists(txn.txid) && block_txns[txn.txid] == txn) block_txns.delete(txn.txid);
       owed_req++;
-      owed_wdat += txn.wdat_needed;
+      if (!wdat_beat_return) owed_wdat += txn.wdat_needed;
     end else begin
       internal_count--;
     end
