@@ -13,6 +13,7 @@ module skh_fair #(
     tok_release_i,
     tok_holder_i,
     tok_grant_o,
+    tok_withdraw_o,
     snp_line_i,
     snp_src_i,
     snp_retry_take_i,
@@ -41,6 +42,7 @@ module skh_fair #(
   input wire [CORES-1:0] tok_release_i;
   input wire [CORES-1:0] tok_holder_i;
   output wire [CORES-1:0] tok_grant_o;
+  output wire [CORES-1:0] tok_withdraw_o;
 
   // Snoop under check at each core
   input wire [CORES*LINE_W-1:0] snp_line_i;
@@ -104,11 +106,15 @@ module skh_fair #(
   // that cycle sees no grant and runs without the token. The holder's release
   // comes in the cycle its holder bit falls, so a GRANT_TIMEOUT written below
   // the age of a taken grant must not withdraw it there.
+  // We also pulse the withdrawal to the grantee, because at a timeout of 0,
+  // or one written low in the grant's first cycle, the grant is withdrawn
+  // before it was ever visible, and the grantee must still drop its request.
   wire withdraw = grant_q && !held && !released && (age_q >= cfg_grant_to_i);
 
-  assign tok_grant_o  = withdraw ? {CORES{1'b0}} : grantee_onehot_q;
-  assign tok_held_o   = held;
-  assign tok_holder_o = grantee_q;
+  assign tok_grant_o    = withdraw ? {CORES{1'b0}} : grantee_onehot_q;
+  assign tok_withdraw_o = withdraw ? grantee_onehot_q : {CORES{1'b0}};
+  assign tok_held_o     = held;
+  assign tok_holder_o   = grantee_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -415,6 +415,7 @@ module skh_top #(
   wire [CORES-1:0] tok_req;
   wire [CORES-1:0] tok_release;
   wire [CORES-1:0] tok_grant;
+  wire [CORES-1:0] tok_withdraw;
   wire [CORES-1:0] tok_retry_ok;
   wire [CORES-1:0] tok_retry_take;
   wire [CORES*LINE_W-1:0] tok_snp_line;
@@ -434,6 +435,7 @@ module skh_top #(
       .tok_release_i(tok_release),
       .tok_holder_i(ts_holder),
       .tok_grant_o(tok_grant),
+      .tok_withdraw_o(tok_withdraw),
       .snp_line_i(tok_snp_line),
       .snp_src_i(tok_snp_src),
       .snp_retry_take_i(tok_retry_take),
@@ -553,6 +555,7 @@ module skh_top #(
           .ad_abort_reason_i(ad_abort_reason[core*ABR_W+:ABR_W]),
           .tok_req_o(tok_req[core]),
           .tok_grant_i(tok_grant[core]),
+          .tok_withdraw_i(tok_withdraw[core]),
           .tok_release_o(tok_release[core]),
           .cfg_tok_thr_i(tok_threshold)
       );

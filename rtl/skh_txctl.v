@@ -7,7 +7,7 @@
 // parks a running transaction with its V and VMID until RESUME, and the
 // suspended-abort flag remembers one that died meanwhile. Conflict aborts are
 // counted toward the serialization token, and a BEGIN that needs the token is
-// answered once it is granted.
+// answered once it is granted or withdrawn.
 module skh_txctl #(
     // verilator lint_off UNUSEDPARAM
     // Every core builds the same logic, so CORE_ID only names the instance
@@ -54,6 +54,7 @@ module skh_txctl #(
     ad_abort_reason_i,
     tok_req_o,
     tok_grant_i,
+    tok_withdraw_i,
     tok_release_o,
     cfg_tok_thr_i
 );
@@ -114,6 +115,7 @@ module skh_txctl #(
   // Serialization token
   output wire tok_req_o;
   input wire tok_grant_i;
+  input wire tok_withdraw_i;
   output wire tok_release_o;
   input wire [CFG_TOK_THR_W-1:0] cfg_tok_thr_i;
 
@@ -157,7 +159,6 @@ module skh_txctl #(
   reg  [  CNT_W-1:0] conflicts_q;
   reg                tok_req_q;
   reg                holder_q;
-  reg                grant_q;
   reg                release_q;
 
   reg                flag_q;
@@ -196,13 +197,11 @@ module skh_txctl #(
   assign clear_done = clear_seen_q || ts_clear_done_i;
 
   // Token
-  wire grant_fell;
   wire token_wait;
   wire begin_holder;
   wire [CNT_W-1:0] conflicts_next;
 
-  assign grant_fell = grant_q && !tok_grant_i && !holder_q;
-  assign token_wait = tok_req_q && !grant_fell;
+  assign token_wait = tok_req_q && !tok_withdraw_i;
   assign begin_holder = tok_req_q && tok_grant_i;
   assign conflicts_next = (conflicts_q == CNT_MAX) ? CNT_MAX : conflicts_q + 1'b1;
 
@@ -274,9 +273,9 @@ module skh_txctl #(
       end
 
       // The holder returns its token when it aborts or suspends, so its
-      // conflicts are not counted. A grant that falls before a BEGIN took it
-      // drops the request too, so the next BEGIN does not wait for a grant
-      // that will never come.
+      // conflicts are not counted. A grant withdrawn before a BEGIN took it
+      // drops the request too, whether or not we ever saw it, so the next
+      // BEGIN does not wait for a grant that will never come.
       wire holder_start = (state_q == ST_TOKEN) || ((state_q == ST_IDLE) && kind_begin);
       wire conflict_abort = abort_go && !holder_q && (abort_reason == ABR_CONFLICT);
       wire token_ask = conflict_abort && (cfg_tok_thr_i != {CNT_W{1'b0}})
@@ -323,8 +322,9 @@ module skh_txctl #(
             end
           end
 
+          // A withdrawal lets the waiting BEGIN run without the token
           ST_TOKEN: begin
-            if (tok_grant_i) begin
+            if (tok_grant_i || tok_withdraw_i) begin
               state      = ST_RUN;
               depth      = DEPTH_ONE;
               rsp_valid  = 1'b1;
@@ -466,7 +466,7 @@ module skh_txctl #(
           tok_req = 1'b0;
         end else if (token_ask) begin
           tok_req = 1'b1;
-        end else if (grant_fell) begin
+        end else if (tok_withdraw_i) begin
           tok_req = 1'b0;
         end else begin
           tok_req = tok_req_q;
@@ -640,21 +640,16 @@ module skh_txctl #(
     end
   end
 
-  // Ready after reset, commit clears and the grant seen. A grant that we
-  // held and released is left out, because a suspended transaction can
-  // raise a new request while its old grant is still falling, and that
-  // fall must not drop the new request.
+  // Ready after reset and commit clears
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alive_q        <= 1'b0;
       commit_clear_q <= 1'b0;
       clear_seen_q   <= 1'b0;
-      grant_q        <= 1'b0;
     end else begin
       alive_q        <= 1'b1;
       commit_clear_q <= (state_q == ST_COMMIT);
       clear_seen_q   <= (state_q == ST_COMMIT) && ts_clear_done_i;
-      grant_q        <= tok_grant_i && !holder_q && !release_q;
     end
   end
 

@@ -64,6 +64,9 @@ module fair_prop (
 
   logic [CORES-1:0] tok_req;
   logic [CORES-1:0] tok_grant;
+  logic [CORES-1:0] tok_withdraw;
+  logic [CORES-1:0] abort;
+  logic [CORES-1:0] token_asked;
   logic [CORES-1:0] tok_release;
   logic [CORES-1:0] holder;
   logic [CORES-1:0] retry_ok;
@@ -80,6 +83,7 @@ module fair_prop (
       .tok_release_i(tok_release),
       .tok_holder_i(holder),
       .tok_grant_o(tok_grant),
+      .tok_withdraw_o(tok_withdraw),
       .snp_line_i(snp_line),
       .snp_src_i(snp_src),
       .snp_retry_take_i(snp_retry_take & retry_ok & holder),
@@ -109,11 +113,11 @@ module fair_prop (
         .txop_rsp_valid_o(),
         .txop_rsp_status_o(),
         .txop_rsp_depth_o(),
-        .txab_valid_o(),
+        .txab_valid_o(abort[core]),
         .txab_reason_o(),
         .txab_code_o(),
         .txab_retry_o(),
-        .txab_token_o(),
+        .txab_token_o(token_asked[core]),
         .l1_active_o(),
         .l1_hold_o(),
         .l1_commit_o(),
@@ -138,6 +142,7 @@ module fair_prop (
         .ad_abort_reason_i(ad_abort_reason[core*ABR_W+:ABR_W]),
         .tok_req_o(tok_req[core]),
         .tok_grant_i(tok_grant[core]),
+        .tok_withdraw_i(tok_withdraw[core]),
         .tok_release_o(tok_release[core]),
         .cfg_tok_thr_i(cfg_tok_thr)
     );
@@ -146,6 +151,7 @@ module fair_prop (
   // Reset in the first cycle
   logic started = 1'b0;
   logic [CORES-1:0] holder_prev = '0;
+  logic [CORES-1:0] withdraw_prev = '0;
 
   // Core 0 released the token at its SUSPEND and is still suspended
   logic handed_over = 1'b0;
@@ -153,6 +159,7 @@ module fair_prop (
   always_ff @(posedge clk) begin
     started <= 1'b1;
     holder_prev <= rst_n ? holder : '0;
+    withdraw_prev <= rst_n ? tok_withdraw : '0;
     handed_over <= rst_n && susp[0] && (handed_over || (holder_prev[0] && tok_release[0]));
   end
 
@@ -169,6 +176,8 @@ module fair_prop (
       p_kept_until_release : assert ((holder_prev & ~holder & ~tok_release) == '0);
       p_suspended_not_holder : assert ((susp & holder) == '0);
       p_suspended_not_granted : assert ((susp & tok_grant & ~tok_release) == '0);
+      p_withdraw_not_granted : assert ((tok_withdraw & (tok_grant | holder)) == '0);
+      p_withdraw_clears : assert ((withdraw_prev & tok_req & ~(abort & token_asked)) == '0);
     end
   end
 
@@ -179,6 +188,7 @@ module fair_prop (
       c_released : cover (holder_prev[0] && tok_release[0]);
       c_released_at_suspend : cover (holder_prev[0] && tok_release[0] && susp[0]);
       c_handed_over : cover (handed_over && holder[1]);
+      c_withdrawn : cover (withdraw_prev[0] && !tok_req[0]);
     end
   end
 

@@ -37,7 +37,9 @@ module skh_txctl_chk (
     ad_abort_req_i,
     tok_req_o,
     tok_grant_i,
+    tok_withdraw_i,
     tok_release_o,
+    token_wait,
     apply_wait,
     own_wait,
     depth,
@@ -94,9 +96,11 @@ module skh_txctl_chk (
 
   input logic tok_req_o;
   input logic tok_grant_i;
+  input logic tok_withdraw_i;
   input logic tok_release_o;
 
   // Controller internals
+  input logic token_wait;
   input logic apply_wait;
   input logic own_wait;
   input logic [DEPTH_W-1:0] depth;
@@ -460,6 +464,18 @@ module skh_txctl_chk (
   ) |=> !tok_req_o || (txab_valid_o && txab_token_o))
   else $error("request kept after the grant fell without a BEGIN");
 
+  // Withdrawn grants, seen or not
+  a_withdraw_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_withdraw_i |=> !tok_req_o || (txab_valid_o && txab_token_o))
+  else $error("request kept after its grant was withdrawn");
+
+  a_withdraw_runs_begin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_withdraw_i && token_wait |=> running && !ts_holder_o && txop_rsp_valid_o
+      && txop_rsp_status_o == TXST_OK && txop_rsp_depth_o == 1)
+  else $error("BEGIN still waiting after the grant was withdrawn");
+
 endmodule
 
 bind skh_txctl skh_txctl_chk u_txctl_chk (
@@ -500,7 +516,9 @@ bind skh_txctl skh_txctl_chk u_txctl_chk (
     .ad_abort_req_i(ad_abort_req_i),
     .tok_req_o(tok_req_o),
     .tok_grant_i(tok_grant_i),
+    .tok_withdraw_i(tok_withdraw_i),
     .tok_release_o(tok_release_o),
+    .token_wait(state_q == ST_TOKEN),
     .apply_wait(state_q == ST_APPLY),
     .own_wait(state_q == ST_OWN),
     .depth(depth_q),

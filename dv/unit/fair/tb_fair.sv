@@ -34,6 +34,7 @@ module tb_fair;
   logic [CORES-1:0] tok_req;
   logic [CORES-1:0] tok_release;
   logic [CORES-1:0] tok_grant;
+  logic [CORES-1:0] tok_withdraw;
   logic tok_held;
   logic [CORE_W-1:0] tok_holder;
 
@@ -69,6 +70,7 @@ module tb_fair;
       .tok_release_i(tok_release),
       .tok_holder_i(holder),
       .tok_grant_o(tok_grant),
+      .tok_withdraw_o(tok_withdraw),
       .snp_line_i(snp_line),
       .snp_src_i(snp_src),
       .snp_retry_take_i(retry_take),
@@ -130,6 +132,7 @@ module tb_fair;
           .ad_abort_reason_i(ABR_NONE),
           .tok_req_o(tok_req[core]),
           .tok_grant_i(tok_grant[core]),
+          .tok_withdraw_i(tok_withdraw[core]),
           .tok_release_o(tok_release[core]),
           .cfg_tok_thr_i(threshold)
       );

@@ -35,6 +35,7 @@ module tb_txctl;
   logic [ABR_W-1:0] ad_abort_reason;
   logic tok_req;
   logic tok_grant;
+  logic tok_withdraw;
   logic tok_release;
   logic [CFG_TOK_THR_W-1:0] threshold = '0;
 
@@ -81,6 +82,7 @@ module tb_txctl;
       .ad_abort_reason_i(ad_abort_reason),
       .tok_req_o(tok_req),
       .tok_grant_i(tok_grant),
+      .tok_withdraw_i(tok_withdraw),
       .tok_release_o(tok_release),
       .cfg_tok_thr_i(threshold)
   );
@@ -705,6 +707,7 @@ module tb_txctl;
     ad_abort_req = 1'b0;
     ad_abort_reason = ABR_NONE;
     tok_grant = 1'b0;
+    tok_withdraw = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
     tick();
