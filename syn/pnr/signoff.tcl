@@ -9,6 +9,28 @@ foreach corner $::env(CORNERS) {
   puts $report [format "hold_slack %s %.1f" $corner [worst_slack -min -corner $corner]]
 }
 
+# Recovery and removal at each corner, in ps. A unit without them has lost
+# its reset timing, so the line is left out and the report script fails.
+set async_pins [all_registers -async_pins]
+puts $report "async_pins [llength $async_pins]"
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {recovery max removal min} {
+    if {[llength $async_pins] == 0} {
+      break
+    }
+    set ends [find_timing_paths -to $async_pins -path_delay $delay -corner $corner \
+      -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+    if {[llength $ends] == 0} {
+      continue
+    }
+    set end [lindex $ends 0]
+    if {[$end check_role] ne $check} {
+      continue
+    }
+    puts $report [format "%s_slack %s %.1f" $check $corner [sta::time_sta_ui [$end slack]]]
+  }
+}
+
 # Cells, counted without fillers, taps and other cells that carry no logic
 set physical_only [find_physical_only_masters]
 set cells 0
