@@ -315,7 +315,10 @@ is laid out in parts as well, as the
 layout README describes with the second attempts of the L1 TLB, the L2 TLB
 bank and the replay queue. Ports between
 units carry 30% of the cycle on each side in the unit constraints, which is
-the layout's own budget, and ports of the top carry the top's 20% and 60%.
+the layout's own budget, and ports of the top, or reached from them through
+at most a gate, carry the top's 60%. Every port has a minimum input delay of
+30 ps and a minimum output delay of -15 ps, and the reset's recovery and
+removal are timed in every unit.
 
 ## Known issues
 
