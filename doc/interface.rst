@@ -479,12 +479,15 @@ the privilege mode and the SUM and MXR bits of the miss that took the entry, so
 with either ADUE set only misses that agree on all of them share a walk. A
 store miss never merges into an entry whose walk has already started for loads
 or fetches only, because that walk may have passed its leaf. It takes its own
-entry, which follows the started walk and is walked only if that walk's result
-does not serve it (see Following entries). With either ADUE set, the same holds
+entry, which follows the started walk and waits for a walker of its own once
+that walk answers (see Following entries). With either ADUE set, the same holds
 for a load or fetch miss and a started walk without its access kind, since a
 walk for a store that the page does not permit leaves A clear.
-With ADUE set, an L2 hit whose entry has A clear, or has D clear for a store,
-is treated as a miss, in the same way as in the L1.
+An L2 hit whose entry has A clear, or has D clear for a store, in either stage
+is treated as a miss whatever ADUE says, in the same way as in the L1. With
+ADUE set the walk then sets the bit, and with ADUE clear it reads the PTE
+again, so a bit that a Svade fault handler sets in memory is seen by the retry
+without a fence.
 
 The walker checks the leaf against the access kinds of its miss-queue entry
 (load, store, fetch) with the privilege, SUM and MXR of the entry's context,
@@ -839,6 +842,10 @@ seven.
      - status OK, depth 0
      - status OK, depth d
 
+A transactional lookup or access taken in the same cycle as a BEGIN at depth
+0 is outside the new transaction and is answered aborted (ABORTED for an
+access). One taken in the cycle of BEGIN's answer or later is inside it.
+
 BEGIN at depth 0 waits for the serialization token when the core has
 requested it, and no BEGIN is accepted until the clears of the previous
 commit have landed. A lookup accepted in the first cycle of the commit is
@@ -899,7 +906,10 @@ capacity), then the core's own ABORT or nesting. A BEGIN or END taken
 in the cycle of an abort is answered aborted at depth 0, and an ABORT or TEST
 taken then is answered OK at depth 0.
 Outstanding transactional lookups and accesses are answered with the aborted
-flag or status.
+flag or status. Such an answer can lead the abort event by at most one cycle:
+a transactional access, or a lookup refused while the transaction is
+suspended, can be answered ABORTED or aborted one cycle before its
+transaction's abort event.
 
 Transactional loads and stores
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -917,8 +927,9 @@ store on lane 0 in the same cycle. A deferred A/D transfer at END that is
 offered in the same cycle as an access is taken after it. A taken transfer
 waits in a register of its own until it enters the access stage, and
 ``txa_req_ready_o`` stays low meanwhile, so no later access can pass it. A load to a line
-that the running transaction has written is always answered DATA, waiting for
-the fill when it needs bytes that were not stored. A load to a line that a previous transaction
+that the running transaction has written is answered DATA. When it needs
+bytes that were not stored, it waits until both beats of the line's ReadUnique
+response have arrived, and it is answered ABORTED if either beat failed. A load to a line that a previous transaction
 committed and that is still draining is answered CACHE.
 
 A store allocates a write-set line (32 a core) on its first store to the line,
@@ -1025,7 +1036,8 @@ Serialization token
 
 A core counts its consecutive conflict aborts, and a commit clears the count.
 Only the conflict reason counts, other reasons leave the count as it is, and
-the holder's own aborts are not counted. The count saturates, so a core that
+the holder's own aborts are not counted. A holder's own aborts never request
+the token, so their events have ``txab_token_o`` clear. The count saturates, so a core that
 has reached TOKEN_THRESHOLD once asks again at its next conflict abort. A
 threshold of 0 turns the token off.
 
@@ -1042,8 +1054,10 @@ release, so at no time do two cores hold the token or see a grant.
 A grant that no BEGIN takes stays visible for GRANT_TIMEOUT cycles and is then
 withdrawn, and the core's request is cleared with it. A BEGIN in the cycle of
 the withdrawal runs without the token. The next conflict abort of that core
-requests the token again. With GRANT_TIMEOUT at 0 every grant is withdrawn
-before it can be used.
+requests the token again. This holds for a grant withdrawn before it was
+ever visible as well. With GRANT_TIMEOUT at 0 every grant is withdrawn before
+it can be used, the request is cleared with it, and a waiting BEGIN runs
+without the token (status OK, depth 1).
 
 The holder answers a snoop that conflicts with its transaction with RETRY only
 while all of these hold:
@@ -1075,8 +1089,12 @@ cycles. A request that the block answers RETRY gets a response other than
 RETRY no later than L + S + P cycles after its first RETRY, where L is
 SNOOP_LIMIT, S is the home's re-snoop interval (the most cycles from a RETRY on
 SRSP to the home's next snoop for the same request on SNP) and P is the
-block's snoop latency for that snoop (from SNP to SRSP, 6 cycles when no other
-snoop is in the snoop path and no core holds its snoop check).
+block's snoop latency for that snoop, from SNP to the first beat on SRSP. P
+is 6 cycles for ACK or RETRY and 12 cycles for ACK_DATA, when no other snoop
+is in the snoop path and no core holds its snoop check. ACK_DATA is the case
+that matters here, because a holder that retried a request and then committed
+answers the next snoop for that line from its committed or draining write-set
+line.
 
 Suspended transactions
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1196,7 +1214,10 @@ RESUME the transaction runs on without the token, its conflicts abort it as
 they abort any core, and its conflict count is as it was.
 
 Each abort raises exactly one abort event, in the cycle of the abort, with its
-own reason. While a transaction is suspended, ``txop_rsp_depth_o`` of TEST
+own reason. Seen at the ports, the cycle of the abort is the cycle before
+``txab_valid_o``. An operation, lookup or access whose valid and ready are
+both high in that cycle meets the abort. One taken in the ``txab_valid_o``
+cycle does not, so a BEGIN taken then starts a new transaction. While a transaction is suspended, ``txop_rsp_depth_o`` of TEST
 gives the suspended depth. After reset no transaction is suspended and F is
 clear, so a RESUME in the first cycle after reset is answered not in a
 transaction.
@@ -1317,8 +1338,12 @@ Miss queue and walker pool, section Stale walks and walkers).
 
 A walk must re-read whatever a matching command could have changed, so a
 flood of commands that match a walk delays that walk, without bound if the
-commands never stop. Such a flood delays only the walks that the commands
-match. A command never makes a walk of another context stale, and never
+commands never stop. With each context's cores in a partition of their own,
+with its walker quota and maximum set, such a flood delays only the walks that
+the commands match. With the walkers shared, the flooded walks can hold every
+walker within their core quotas for as long as the flood lasts, and the walks
+of other contexts then start only when it stops (see Stale walks and walkers).
+A command never makes a walk of another context stale, and never
 clears or blocks another context's TLB or walk-cache entries. Walks of other
 contexts share with the flooded walks only the walkers and the walkers' path
 to the memory port, and a stale walk of a core or partition beyond its
@@ -1514,8 +1539,10 @@ Cluster channels
 
 REQ and WDAT are credited by the home. ``req_credit_i`` and ``wdat_credit_i``
 each return one credit a pulse, and the block counts credits from zero after
-reset. The home's full count of each must be between 1 and 63. The block sends a request only while it holds a REQ credit, and a
-WriteBack or CAS only while it also holds the WDAT credits for all its beats.
+reset. The home's full count of each must be between 1 and 63. The block sends a request only while it holds a REQ credit. A CAS or
+WriteBack also needs a WDAT credit that no earlier request has reserved. A
+WriteBack sent with only one such credit sends its second beat when the next
+WDAT credit returns, and the block sends no other CAS or WriteBack until then.
 WDAT beats are sent in the order of their requests: two beats for a WriteBack
 (byte enables all set) and one for a CAS, with the compare value in bits 63:0,
 the new value in bits 127:64 and those sixteen byte enables set.
@@ -1527,8 +1554,10 @@ answered by one WriteBack-done beat and a CAS by one CAS-result beat whose data
 bits 63:0 hold the old value. The CAS succeeded when the old value equals the
 compare value. ``rsp_err_i`` on any beat marks the response as failed.
 
-SNP is credited by the block, which returns one credit for each snoop it has
-finished. Every snoop gets exactly one response on SRSP: ACK, ACK_DATA with two
+SNP is credited by the block, which returns one credit for each snoop once
+the snoop has left its four-entry snoop buffer for the snoop path, about two
+cycles after SNP and before the snoop's SRSP. A credit returned in cycle t may
+be used from cycle t+1, on SNP as on REQ and WDAT. Every snoop gets exactly one response on SRSP: ACK, ACK_DATA with two
 beats in consecutive cycles, or RETRY. SRSP never waits for REQ or WDAT
 credits.
 
@@ -1545,6 +1574,8 @@ The home must:
   the retried request keeping its REQ credit and its place, so a retry never
   waits for room;
 * send no new snoop for a line until the block has answered the previous one;
+* return the credit of a WDAT beat without waiting for a later beat of the
+  same request;
 * ignore a WriteBack from an agent that no longer owns the line, and answer it
   with WriteBack done;
 * follow the link reset rule.
@@ -1570,9 +1601,11 @@ cycle. ``pslverr_o`` is set for an access to an unmapped address and for a
 write to a read-only register, and such a write changes nothing. Byte lanes
 whose ``pstrb_i`` bit is low keep their old value. ``pprot_i`` is ignored, and
 so are ``paddr_i`` bits 1:0. While the block is in reset ``pready_o`` is low
-and no transfer is accepted, and a transfer cut by a reset is never
-completed. An access that starts in the first cycle after reset is handled
-normally. Bits that a register does not define read 0 and ignore writes.
+and no transfer is accepted. A transfer that the master still holds in its
+access phase when the block leaves reset completes in the first cycle after
+reset and takes effect in the freshly reset register, and one that the master
+drops during the reset is lost. An access that starts in the first cycle after
+reset is handled normally. Bits that a register does not define read 0 and ignore writes.
 
 .. list-table::
    :header-rows: 1
@@ -1604,7 +1637,7 @@ normally. Bits that a register does not define read 0 and ignore writes.
    * - 0x014
      - TOKEN_STATUS
      - RO
-     - bit 0 a core holds the token (its BEGIN has taken the grant), 6:4 the core granted last
+     - bit 0 a core holds the token (its BEGIN has taken the grant), 6:4 the core granted last, reset 0
    * - 0x018
      - ERR_STATUS
      - W1C
@@ -1636,7 +1669,7 @@ normally. Bits that a register does not define read 0 and ignore writes.
    * - 0x060 + 4c
      - CORE_WEIGHT[c]
      - RW
-     - weight of core c on REQ, 3:0, reset 1 (0 counts as 1)
+     - weight of core c on REQ, 3:0, reset 1 (0 counts as 1). The arbiter gives a core up to CORE_WEIGHT grants in a row before it moves on, so the weights set the shares of REQ only while every core has a request waiting.
    * - 0x080 + 4e
      - PART_MAP[e]
      - RW
@@ -1995,8 +2028,7 @@ follows:
 * A miss, a stale result (a matching shootdown applied while the lookup is in
   the lanes or before its answer), a hit whose entry fails the permission
   check of the lookup's access, or a hit that lacks A, or D for a store, in
-  either stage under the relevant ADUE, sends the entry back to waiting for a
-  walker.
+  either stage, sends the entry back to waiting for a walker.
 * A dead entry (its transaction aborted) is answered with ``aborted`` set.
 
 So an entry leaves the queue only when its requesters have been answered. For
@@ -2161,6 +2193,17 @@ partition with no walker would never be answered, and a quota cannot be 0,
 because a partition at quota 0 would never wait below its quota and would
 lose every freed walker to a tenant that floods. With maxima above the quotas,
 walkers are shared and an idle partition's quota is lent out.
+
+This setting, each VM in a partition of its own with its walker quota and
+maximum set, is what isolates the VMs' walks. With the registers at reset
+every core is in partition 0 with six walkers, and a VM whose walks a flood
+of commands keeps stale holds its walkers within its core quotas for as long
+as the flood lasts. For example, VM A on four of eight cores walks at full
+rate and sends an ASID command for its own ASID every 14 cycles, while VM B
+walks fresh pages on a fifth core. VM A's stale walks can hold all six
+walkers, and VM B's walks then wait for VM A's walks to end. With the
+partitions above, VM B keeps its three walkers whatever VM A does. Splitting the
+L2 ways alone does not help, because the walkers are still shared.
 
 Cases with bounds
 """""""""""""""""
@@ -2462,7 +2505,11 @@ Token and the snoop check
 
 Each transaction controller raises ``tok_req`` at its threshold, sees its
 ``tok_grant`` and pulses ``tok_release`` in the cycle after the holder's
-commit, abort or SUSPEND, so the token unit needs no change for suspension. Its ``ts_holder`` output tells the token unit that the grant has
+commit, abort or SUSPEND, so the token unit needs no change for suspension.
+The token unit pulses ``tok_withdraw`` to the grantee for one cycle when it
+withdraws an untaken grant, whether or not the grant was ever visible. The
+controller then clears ``tok_req``, and a BEGIN waiting for the token runs
+without it. Its ``ts_holder`` output tells the token unit that the grant has
 been taken. Each transaction set shows the line and requesting agent of the
 snoop in its check register, and the token unit answers in the same cycle with
 ``tok_retry_ok``, which is set only for the holder and only when the holder may
@@ -2490,3 +2537,9 @@ masks, quotas and walker maxima, the core quotas and weights, the token
 controls and CTRL.GPF_SUSPEND (``CFG_GPF_SUSP``), in the ``CFG_*`` layout of
 ``skh_defs.vh``. Quotas and weights of cores at or above
 ``CORES`` are 0.
+
+``skh_cfg_default`` is a cell of constants that drives a whole bundle in the
+``CFG_*`` layout at the registers' reset values, except that every
+partition's walker maximum is 15 where the register resets to ``WALKERS``.
+The walker pool treats a maximum of 15 as ``WALKERS``. The top does not use
+it. It stands in for the register block where a unit is tested without one.
