@@ -399,3 +399,55 @@ it and the test that covers it.
      - medium
      - With CTRL.GPF_SUSPEND set, a transactional lookup that gets a guest-page fault is answered with the fault and raises no abort. The core suspends, the hypervisor raises the permission, and the retried access walks again with no fence, because faults are never cached. With the bit clear the fault aborts as before.
      - ``top_sus_gpf`` (with the bit set and clear); ``top_sus_reserved`` (CTRL read back)
+
+Review of the laid-out design
+-----------------------------
+
+After the units were laid out, the design and its constraints were reviewed
+against the interface specification and the sign-off rules. Each row is a
+case the reviewers showed, with the fix and what covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - LR-1
+     - With ADUE clear, a load faults on a page whose A is clear, software sets A in memory with no fence, and the retry is answered the same fault from the L2 entry. The same holds for D and a store, for a VS-stage leaf and for a final G-stage leaf.
+     - high
+     - An L2 hit that lacks A, or D for a store, in either stage is a miss whatever ADUE says, so the retry reads the PTE again.
+     - ``top_svade_load``, ``top_svade_store``, ``top_svade_vs``, ``top_svade_gstage``; ``l2tlb`` unit tests
+   * - LR-2
+     - With GRANT_TIMEOUT at 0, a core's request is granted and withdrawn in the same cycle, the request is never cleared, and its next BEGIN waits for the token for ever.
+     - high (hang)
+     - The token unit pulses ``tok_withdraw`` for every grant it withdraws, seen or not, and the controller clears the request and lets a waiting BEGIN run without the token.
+     - ``top_limit_grant_timeout0``; token proof (a withdrawn core neither sees the grant nor holds the token)
+   * - LR-3
+     - With a home WDAT count of 1, a WriteBack waits for two WDAT credits that never come, so committed lines never drain.
+     - high (hang)
+     - A WriteBack is sent with one free WDAT credit and its second beat goes out when the next credit returns. No other CAS or WriteBack is sent meanwhile. The home returns the credit of each beat without waiting for the request's later beats.
+     - ``top_limit_wdat_one`` (directed drains); the random runs of ``top_limit_wdat_one``, ``_two`` and ``_three`` are known failures
+   * - LR-4
+     - A load that needs fill bytes of a written line is answered DATA with beat 0 of a ReadUnique response whose beat 1 then fails.
+     - medium
+     - The load waits for both beats and is answered ABORTED if either failed.
+     - ``top_limit_fill_err``; ``txset_ad_unit`` (a failed second beat at gaps of 1, 3 and 5 cycles)
+   * - LR-5
+     - The release of the reset is timed in no layout, so a skew between flops that must leave reset together is never seen.
+     - medium
+     - The unit constraints give ``rst_n`` the input delays of a port between units, and the layout reports recovery and removal at both corners and fails a unit without them.
+     - ``make pnr``
+   * - LR-6
+     - The minimum port delays of 20% of the period make hold at the outputs impossible to fail and give every input a fifth of a cycle of hold margin.
+     - medium
+     - Minimum input delay 30 ps (a flop's clock-to-q at the fast corner) and minimum output delay -15 ps (a flop's hold time), with hold repaired against them.
+     - ``make pnr``
+   * - LR-7
+     - ``ctx_i`` reaches each transaction controller and the shootdown handshake reaches the register block through at most a gate, but those ports had the 30% budget between units instead of the top's 60%. The DTLB and ITLB ports of ``skh_l1tlb_tlb`` had no list at all.
+     - low
+     - The ports are listed with the top's budget.
+     - ``make pnr`` of ``skh_txctl``, ``skh_csr`` and ``skh_l1tlb_tlb``

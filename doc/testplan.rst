@@ -1628,6 +1628,52 @@ faults are never cached.
        core 1, one on core 0, none elsewhere), and a write clears it.
      -
 
+Svade retries, token withdrawal, credits and failed fills
+--------------------------------------------------------
+
+These tests cover the rows LR-1 to LR-4 of the design review. Each failed on
+the design before its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 60 16
+
+   * - test
+     - stimulus and check
+     - review row
+   * - ``svade_load``
+     - Sv39 loads of 4 KiB, 2 MiB and 1 GiB pages with A clear and ADUE clear
+       fault. Software sets A in memory with no shootdown, and the load is
+       retried 0 to 40 cycles after the fault's answer, on the same core or
+       another. Every retry must translate and read its leaf again.
+     - LR-1
+   * - ``svade_store``
+     - The same for stores to pages with A set and D clear, alone, after a
+       load that cached the page, and after a load under ADUE whose walk set A.
+     - LR-1
+   * - ``svade_vs``, ``svade_gstage``
+     - The same for a VS-stage leaf under henvcfg.ADUE clear and for a final
+       G-stage leaf under menvcfg.ADUE clear, with the other ADUE clear or set.
+     - LR-1
+   * - ``limit_grant_timeout0``
+     - TOKEN_THRESHOLD 1 and GRANT_TIMEOUT 0. A conflict abort requests the
+       token, and BEGIN follows 0 to 12 cycles after the abort event. Every
+       BEGIN must be answered OK at depth 1 without the token, and its
+       transaction must commit.
+     - LR-2
+   * - ``limit_wdat_one``
+     - The home's full counts are REQ 4 and WDAT 1 (2 and 3 in the lines
+       ``_two`` and ``_three``). Commits of one to four lines must each drain
+       by a WriteBack within a bound, later transactions must store to the
+       same lines, and a random run of elided sections follows.
+     - LR-3
+   * - ``limit_fill_err``
+     - A transactional store of bytes 8 to 15 of a line, then a load of bytes
+       0 to 7 that waits for the fill. The home fails one beat of the
+       ReadUnique response, 0 to 5 cycles after the other. The load must be
+       answered ABORTED, never DATA, and the memory-error abort must follow.
+     - LR-4
+
 Coverage
 --------
 
