@@ -246,11 +246,11 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Cross-check with Spike | every access agrees | 96 of 96 accesses in 3 cases, 3 of 3 planted disagreements caught | `make isa` |
 | Lint, default build and six corners | clean | clean, Verilator and slang | `make lint` |
 | Latches, loops, drivers | none | none | `make elab` |
-| Regression | every test passes | 277 passed, 0 failed, no known failure | `make test` |
-| Proofs | every listed proof passes | 15 passed, none open: token unit with two controllers (SUSPEND and RESUME included, no suspended core holds or is granted the token), shootdown unit, L1 entry array at 4 entries, L1 answer, superpage array and context table at 8 entries, walk caches at 8 entries, walker stale-walk property (no first offer of a covered result in an apply cycle included) by k-induction of depth 1 with invariants of the walker's state, each with its covers; 443 s of proofs in all, two at a time, inside `make ci` | `make formal` |
+| Regression | every test passes | 284 passed, 0 failed; of the three listed known failures `top_limit_wdat_two` and `top_limit_wdat_three` failed and `top_limit_wdat_one` passed (known issues) | `make test` |
+| Proofs | every listed proof passes | 15 passed, none open: token unit with two controllers (SUSPEND and RESUME included, no suspended core holds or is granted the token, a withdrawn grant clears the request and is never seen or held), shootdown unit, L1 entry array at 4 entries, L1 answer, superpage array and context table at 8 entries, walk caches at 8 entries, walker stale-walk property (no first offer of a covered result in an apply cycle included) by k-induction of depth 1 with invariants of the walker's state, each with its covers; 450 s of proofs in all, two at a time, inside `make ci` | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (two at most) | 66 rows: 62 killed, 2 proved equivalent (M007, M017), 2 waived (M038, M066), none survive | `make mutants` |
-| Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | 97.8% of lines (2,456 of 2,512) and 97.7% of branches (1,362 of 1,394), 11 of 11 cover points, over the leaf and unit tests and the 44 top-level tests of `dv/coverage/ci.list` (not the whole regression, see the known issues), `l2tlb_s2` not counted (known issues); by unit in the table below | `make coverage` (inside `make ci`) |
-| make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 20 min 53 s for `.ci/run` on eight cores with the packages already installed, passing; not measured on two cores for this build | `make ci` |
+| Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | 97.6% of lines (2,454 of 2,514) and 97.6% of branches (1,365 of 1,398), 11 of 11 cover points, over the leaf and unit tests and the 44 top-level tests of `dv/coverage/ci.list` (not the whole regression, see the known issues); by unit in the table below | `make coverage` (inside `make ci`) |
+| make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 22 min for `.ci/run` on eight cores with the packages already installed and a layout running beside it, passing; not measured on two cores for this build | `make ci` |
 | Setup slack of units alone, unit constraints, before placement | no negative slack | on earlier builds of each unit, not rerun on this one: skh_walk +49.7 ps (walkers +69.4, walk caches +136.9, allocator +49.7), walker allocator alone +94.4, skh_l1tlb -12.9, skh_l2tlb -269.6 (miss queue); on the earlier build skh_txset +3.9, skh_adupd +149.3, skh_mport -2.6 | `make synth SYN_TOP=unit SYN_PARAMS=... SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc"` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -184.7 ps, 17,641 failing endpoints, no path from an input to an output; 1,901,701 cells, 346,055 registers, 317,276.2 um2 (see the known issues for the attempts) | `make synth` |
 | Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for 27 of 28 units and parts (table below), among them the whole transaction set at full size; the whole L1 TLB at full size fails setup at WC by 6.3 ps (known issues); the whole L2 TLB at two cores and the whole walker pool at two cores and two walkers; the top's own logic is in no unit laid out (known issues) | `make pnr`, the full-size L1 with `PNR_PARAMS.skh_l1tlb=CORE_ID=0` |
@@ -264,17 +264,17 @@ Coverage by unit (`make coverage`, inside `make ci`; checkers under
 |---|---|---|
 | skh_l1tlb | 229 of 236, 97.0% | 177 of 182, 97.3% |
 | skh_txctl | 118 of 121, 97.5% | 43 of 44, 97.7% |
-| skh_txset | 318 of 320, 99.4% | 212 of 214, 99.1% |
-| skh_l2tlb | 635 of 635, 100% | 248 of 248, 100% |
-| skh_walk | 587 of 625, 93.9% | 257 of 278, 92.4% |
+| skh_txset | 314 of 320, 98.1% | 208 of 210, 99.0% |
+| skh_l2tlb | 635 of 635, 100% | 246 of 246, 100% |
+| skh_walk | 587 of 625, 93.9% | 256 of 278, 92.1% |
 | skh_wcache | 121 of 127, 95.3% | 56 of 56, 100% |
 | skh_adupd | 130 of 130, 100% | 95 of 96, 99.0% |
 | skh_shoot | 14 of 14, 100% | 20 of 20, 100% |
-| skh_fair | 37 of 37, 100% | 36 of 36, 100% |
-| skh_mport | 140 of 140, 100% | 140 of 142, 98.6% |
+| skh_fair | 37 of 37, 100% | 38 of 38, 100% |
+| skh_mport | 142 of 142, 100% | 148 of 150, 98.7% |
 | skh_csr | 114 of 114, 100% | 52 of 52, 100% |
 | leaf modules (synchronizer, RAM, arbiter, FIFO) | 13 of 13, 100% | 26 of 26, 100% |
-| total | 2,456 of 2,512, 97.8% | 1,362 of 1,394, 97.7% |
+| total | 2,454 of 2,514, 97.6% | 1,365 of 1,398, 97.6% |
 
 Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed in each):
 
