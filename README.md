@@ -48,12 +48,16 @@ at a home WDAT count of 1 and load data from a failed ReadUnique) and times
 the reset release and the minimum port delays in every layout. The other later features (constrained short transactions,
 invalidation by address range, shootdowns forwarded to an IOMMU and
 translation prefetch) are not built. `make ci` passes (lint, test, elab,
-formal, mutants and coverage), and no data corruption or hang is known. The
+formal, mutants and coverage), and no data corruption is known. The random
+runs of the new WDAT-count tests stop making progress, and whether that is a
+hang of the block is not known (see the known issues). The
 sign-off results are in the tables under Measured results. The build misses
 some of its targets, and the known issues at the end list each one with its
 best figure: the full-size timing at 533 MHz before placement, the layout of
-the top's own logic, which no unit covers, and the whole-regression coverage
-run outside CI.
+the whole L2 TLB at 512 entries, the layout of the top's own logic, which no
+unit covers, and the whole-regression coverage run outside CI. Three new
+tests of WDAT counts fail in their random part and are listed as known
+failures.
 
 ## Features in this build
 
@@ -253,7 +257,7 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 22 min for `.ci/run` on eight cores with the packages already installed and a layout running beside it, passing; not measured on two cores for this build | `make ci` |
 | Setup slack of units alone, unit constraints, before placement | no negative slack | on earlier builds of each unit, not rerun on this one: skh_walk +49.7 ps (walkers +69.4, walk caches +136.9, allocator +49.7), walker allocator alone +94.4, skh_l1tlb -12.9, skh_l2tlb -269.6 (miss queue); on the earlier build skh_txset +3.9, skh_adupd +149.3, skh_mport -2.6 | `make synth SYN_TOP=unit SYN_PARAMS=... SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc"` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -184.7 ps, 17,641 failing endpoints, no path from an input to an output; 1,901,701 cells, 346,055 registers, 317,276.2 um2 (see the known issues for the attempts) | `make synth` |
-| Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to RTL | met for 27 of 28 units and parts (table below), among them the whole transaction set at full size; the whole L1 TLB at full size fails setup at WC by 6.3 ps (known issues); the whole L2 TLB at two cores and the whole walker pool at two cores and two walkers; the top's own logic is in no unit laid out (known issues) | `make pnr`, the full-size L1 with `PNR_PARAMS.skh_l1tlb=CORE_ID=0` |
+| Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | met for 27 of 28 units and parts (table below), among them the whole transaction set and the whole L1 TLB at full size (+0.3 ps at WC), the whole L2 TLB at two cores with its sixteen macros and the whole walker pool at two cores and two walkers; the whole L2 TLB at 512 entries fails setup at WC by 17.5 ps (known issues); the top's own logic is in no unit laid out (known issues) | `make pnr`, the full-size L1 with `PNR_PARAMS.skh_l1tlb=CORE_ID=0` |
 | Reduced top netlist (2 cores, 512 entries, 2 walkers) | passes a top-level test, every control output known after reset from X | `top_random` passes (14,776 cycles), 208 of 208 reset checks | `make gates` |
 | Protocol models, with the registered snoop path, the late RETRY report, the retry table, the A/D step at END, SUSPEND and RESUME, and the walker pool with its allocation rules | no error, under 5 minutes each | cut-down three-core message model 4,494,160 states in 80 s, its walker run 2,028,756 in 47 s, its suspend run 1,672,436 in 54 s, pipeline model 747,196 in 16 s, walker pool model 326,451 in 19 s, its leader run 145,770 in 6 s, partition run 186,382 in 11 s and allocation run 577,512 in 35 s, no error; the model checker on two threads at a load of 13 to 30 | `make model MODEL_THREADS=2`, each run on its own |
 
@@ -278,45 +282,44 @@ Coverage by unit (`make coverage`, inside `make ci`; checkers under
 
 Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed in each):
 
-| unit | parameters | cells | area um2 | DRC | setup WC / BC | hold WC / BC | equivalence |
-|---|---|---|---|---|---|---|---|
-| skh_adupd | CORES=2 WALKERS=6 | 25,396 | 3,576.8 | 0 | 204.4 / 572.0 | 70.6 / 31.6 | equal |
-| skh_mport | CORES=8 | 35,656 | 4,551.7 | 0 | 119.8 / 444.0 | 72.6 / 29.7 | equal |
-| skh_fair | CORES=8 | 3,563 | 496.2 | 0 | 82.7 / 434.3 | 85.0 / 39.9 | equal |
-| skh_shoot | CORES=8 | 4,722 | 621.1 | 0 | 464.2 / 604.8 | 81.7 / 38.3 | equal |
-| skh_csr | CORES=8 L2TLB_ENTRIES=2048 WALKERS=6 | 33,307 | 4,565.0 | 0 | 306.8 / 527.7 | 81.5 / 38.3 | equal |
-| skh_txctl | CORE_ID=0 | 525 | 63.2 | 0 | 280.3 / 523.0 | 94.9 / 41.6 | equal |
-| skh_l1tlb, 16 entries a TLB | CORE_ID=0 D_ENTRIES=16 I_ENTRIES=16 | 54,059 | 7,313.1 | 0 | 69.0 / 398.4 | 71.3 / 26.1 | equal |
-| skh_l1tlb, full size | CORE_ID=0 | 107,690 | 14,186.6 | 0 | -6.3 / 349.9 | 71.5 / 30.9 | equal |
-| skh_l1tlb_tlb (DTLB lanes and buffers) | ENTRIES=16 LANES=2 BUFS=4 ID_BASE=0 | 32,256 | 4,337.2 | 0 | 121.6 / 443.5 | 70.8 / 28.7 | equal |
-| skh_l1tlb_tlb (ITLB) | ENTRIES=32 LANES=1 BUFS=2 ID_BASE=4 | 34,992 | 4,620.6 | 0 | 90.9 / 430.1 | 76.5 / 32.4 | equal |
-| skh_txset (two RAM macros) | CORE_ID=0 | 63,319 | 11,947.2 | 0 | 274.3 / 497.2 | 75.9 / 23.5 | equal |
-| skh_txset_rset |  | 27,982 | 4,141.6 | 0 | 41.7 / 382.0 | 103.0 / 46.9 | equal |
-| skh_txset_wset |  | 23,463 | 3,166.1 | 0 | 124.1 / 451.6 | 97.4 / 44.9 | equal |
-| skh_txset_data (two RAM macros) |  | 4,701 | 3,702.5 | 0 | 351.0 / 556.1 | 90.0 / 21.3 | equal |
-| skh_txset_snp | CORE_ID=0 | 698 | 98.5 | 0 | 597.8 / 675.1 | 85.7 / 39.4 | equal |
-| skh_l2tlb (sixteen RAM macros) | CORES=2 L2TLB_ENTRIES=1024 | 263,010 | 59,600.6 | 0 | 88.9 / 426.8 | 45.1 / 18.7 | equal |
-| skh_l2tlb (banks of flops) | CORES=2 L2TLB_ENTRIES=512 | 445,619 | 66,181.7 | 0 | 244.7 / 481.8 | 45.6 / 17.0 | equal |
-| skh_l2tlb_bank (four RAM macros) | CORES=8 SETS=64 | 36,475 | 11,086.3 | 0 | 226.6 / 485.9 | 43.6 / 16.5 | equal |
-| skh_l2tlb_ctxtab | PORTS=2 | 41,553 | 5,208.2 | 0 | 76.5 / 416.6 | 95.8 / 43.2 | equal |
-| skh_l2tlb_sparray |  | 50,191 | 6,558.2 | 0 | 316.5 / 810.5 | 92.9 / 43.4 | equal |
-| skh_l2tlb_fill | SETS=64 | 1,579 | 177.4 | 0 | 248.0 / 518.1 | 88.7 / 41.2 | equal |
-| skh_l2tlb_mq | CORES=8 | 58,576 | 7,925.3 | 0 | 79.6 / 413.0 | 70.0 / 31.4 | equal |
-| skh_l2tlb_replay | CORES=6 | 41,659 | 6,040.9 | 0 | 673.9 / 976.8 | 98.8 / 39.7 | equal |
-| skh_wcache_array (G-stage) | G_STAGE=1 DATA_W=41 WALKER_W=3 | 47,063 | 6,255.5 | 0 | 413.0 / 900.8 | 63.7 / 29.4 | equal |
-| skh_wcache_array (stage 1) | G_STAGE=0 DATA_W=39 WALKER_W=3 | 48,826 | 6,419.3 | 0 | 427.1 / 900.8 | 67.3 / 31.1 | equal |
-| skh_walk_engine | CORES=8 | 18,792 | 2,721.0 | 0 | 221.3 / 501.4 | 82.3 / 38.0 | equal |
-| skh_walk_alloc | CORES=8 WALKERS=6 | 7,628 | 1,013.7 | 0 | 217.1 / 497.2 | 81.9 / 38.5 | equal |
-| skh_walk (walkers, allocator, A/D port, walk caches) | CORES=2 WALKERS=2 | 134,916 | 18,411.7 | 0 | 222.4 / 542.0 | 65.9 / 29.5 | equal |
+| unit | parameters | cells | area um2 | DRC | setup WC / BC | hold WC / BC | recovery WC / BC | removal WC / BC | equivalence |
+|---|---|---|---|---|---|---|---|---|---|
+| skh_adupd | CORES=2 WALKERS=6 | 27,522 | 3,761.8 | 0 | 171.8 / 517.9 | 62.7 / 27.9 | 1084.2 / 1216.3 | 110.8 / 50.8 | equal |
+| skh_mport | CORES=8 | 43,206 | 5,180.4 | 0 | 134.7 / 456.3 | 37.9 / 13.1 | 953.9 / 1158.8 | 86.8 / 40.7 | equal |
+| skh_fair | CORES=8 | 3,598 | 497.5 | 0 | 77.8 / 431.6 | 38.5 / 28.9 | 1057.4 / 1195.9 | 41.4 / 32.7 | equal |
+| skh_shoot | CORES=8 | 6,937 | 811.9 | 0 | 468.7 / 606.3 | 28.1 / 14.1 | 1077.7 / 1202.0 | 43.3 / 25.2 | equal |
+| skh_csr | CORES=8 L2TLB_ENTRIES=2048 WALKERS=6 | 34,954 | 4,705.3 | 0 | 287.6 / 529.1 | 90.2 / 42.3 | 785.8 / 1070.7 | 154.0 / 76.2 | equal |
+| skh_txctl | CORE_ID=0 | 525 | 63.5 | 0 | 211.4 / 494.1 | 17.1 / 17.8 | 1255.5 / 1286.9 | 36.1 / 29.3 | equal |
+| skh_l1tlb | CORE_ID=0 D_ENTRIES=16 I_ENTRIES=16 | 63,062 | 8,190.9 | 0 | 68.3 / 398.9 | 58.1 / 20.3 | 833.8 / 1098.6 | 111.1 / 57.0 | equal |
+| skh_l1tlb (full size) | CORE_ID=0 | 118,028 | 15,068.5 | 0 | 0.3 / 345.2 | 68.6 / 27.9 | 626.9 / 1005.8 | 157.7 / 71.8 | equal |
+| skh_l1tlb_tlb | ENTRIES=16 LANES=2 BUFS=4 ID_BASE=0 | 36,637 | 4,756.9 | 0 | 59.1 / 401.0 | 54.0 / 20.0 | 962.6 / 1161.1 | 115.3 / 53.8 | equal |
+| skh_l1tlb_tlb (ITLB) | ENTRIES=32 LANES=1 BUFS=2 ID_BASE=4 | 38,677 | 4,963.9 | 0 | 79.5 / 418.4 | 70.8 / 34.1 | 727.8 / 1044.8 | 90.1 / 46.6 | equal |
+| skh_txset | CORE_ID=0 | 70,219 | 12,583.4 | 0 | 193.4 / 512.2 | 75.4 / 18.8 | 624.3 / 997.9 | 185.8 / 82.4 | equal |
+| skh_txset_rset |  | 28,844 | 4,216.4 | 0 | 26.3 / 383.2 | 54.3 / 19.8 | 1142.0 / 1244.3 | 101.3 / 44.1 | equal |
+| skh_txset_wset |  | 24,573 | 3,243.3 | 0 | 107.2 / 440.2 | 51.1 / 24.0 | 1012.7 / 1188.5 | 125.9 / 54.4 | equal |
+| skh_txset_data |  | 6,871 | 3,890.7 | 0 | 183.2 / 476.8 | 89.9 / 21.1 | 976.2 / 1169.3 | 125.1 / 51.1 | equal |
+| skh_txset_snp | CORE_ID=0 | 711 | 99.4 | 0 | 597.4 / 675.0 | 13.7 / 13.7 | 1222.7 / 1278.8 | 32.9 / 28.3 | equal |
+| skh_l2tlb | CORES=2 L2TLB_ENTRIES=1024 | 272,189 | 60,499.4 | 0 | 41.5 / 394.8 | 38.0 / 15.4 | 372.4 / 888.4 | 179.4 / 67.3 | equal |
+| skh_l2tlb (512 entries) | CORES=2 L2TLB_ENTRIES=512 | 469,090 | 67,422.5 | 0 | -17.5 / 392.2 | 44.4 / 15.5 | 318.5 / 872.2 | 254.9 / 103.3 | equal |
+| skh_l2tlb_bank | CORES=8 SETS=64 | 43,751 | 11,795.2 | 0 | 58.5 / 409.9 | 47.1 / 10.6 | 739.8 / 1050.0 | 153.3 / 68.4 | equal |
+| skh_l2tlb_ctxtab | PORTS=2 | 43,063 | 5,357.5 | 0 | 36.0 / 394.0 | 59.1 / 32.7 | 598.5 / 979.8 | 163.3 / 78.9 | equal |
+| skh_l2tlb_sparray |  | 52,100 | 6,739.6 | 0 | 249.9 / 785.3 | 85.7 / 29.3 | 866.0 / 1106.7 | 89.1 / 43.3 | equal |
+| skh_l2tlb_fill | SETS=64 | 1,773 | 197.0 | 0 | 248.6 / 518.4 | 23.2 / 19.0 | 1290.9 / 1305.0 | 27.3 / 24.0 | equal |
+| skh_l2tlb_mq | CORES=8 | 66,603 | 8,666.0 | 0 | 54.5 / 406.9 | 52.7 / 25.4 | 937.5 / 1140.9 | 112.6 / 56.0 | equal |
+| skh_l2tlb_replay | CORES=6 | 50,745 | 6,760.7 | 0 | 665.6 / 981.5 | 51.8 / 15.2 | 978.3 / 1166.2 | 102.0 / 52.0 | equal |
+| skh_wcache_array | G_STAGE=1 DATA_W=41 WALKER_W=3 | 47,562 | 6,313.9 | 0 | 248.7 / 816.2 | 66.6 / 30.9 | 913.2 / 1139.7 | 120.9 / 53.5 | equal |
+| skh_wcache_array_s1 | G_STAGE=0 DATA_W=39 WALKER_W=3 | 49,476 | 6,472.4 | 0 | 225.5 / 809.6 | 67.1 / 31.0 | 545.3 / 962.1 | 188.0 / 88.6 | equal |
+| skh_walk_engine | CORES=8 | 20,991 | 2,902.3 | 0 | 208.4 / 494.5 | 54.1 / 18.3 | 949.1 / 1153.7 | 115.6 / 52.6 | equal |
+| skh_walk_alloc | CORES=8 WALKERS=6 | 8,340 | 1,070.7 | 0 | 158.0 / 494.0 | 58.9 / 26.3 | 1066.1 / 1211.6 | 66.8 / 38.1 | equal |
+| skh_walk | CORES=2 WALKERS=2 | 142,219 | 19,103.9 | 0 | 185.2 / 483.6 | 60.2 / 27.3 | 417.2 / 904.2 | 192.8 / 85.2 | equal |
 
-The units whose RTL this build changed were laid out again on it: the whole
-L1 TLB at full size, the whole L2 TLB at two cores with its sixteen macros,
-the miss queue, the allocator, the walker, the L2 TLB bank, the
-transaction controller, the transaction set and the register block. The
-other rows are from release 1.0. The parts of the L1 TLB, the context
-table, the L2 TLB built of flops and the whole walker pool were not laid out
-again after this build's changes to them, so their rows are of earlier RTL
-(see [syn/pnr/README.rst](syn/pnr/README.rst)).
+Every row was laid out under this build's constraints, with the reset's
+recovery and removal timed and minimum port delays of a real neighbour. The
+units whose RTL this build changed (the token unit, the transaction
+controller, the memory port, the transaction set and its write set, the L2
+TLB bank, the whole L2 TLB and the whole L1 TLB at full size) were laid out
+on this build's RTL, the others on the RTL just before its changes, which is
+the same for them (see [syn/pnr/README.rst](syn/pnr/README.rst)).
 The L1 TLB, the transaction set, the L2 TLB and the walker pool are past
 40,000 cells at full size. The transaction set and the L1 TLB are laid out
 whole at full size (the L1 also at 16 entries a TLB), the L2 TLB whole at
@@ -404,6 +407,13 @@ Targets missed:
   endpoints). Synthesis figures move by 100 ps and more between runs after
   small changes elsewhere in a unit, so the per-path figures are a guide.
   `make synth` was not run again on this build's RTL.
+* Layout of the whole L2 TLB at two cores and 512 entries (banks of flops)
+  fails setup at WC by 17.5 ps, on a path from `l1_req_ctx_i` into a bank,
+  after the hold repair against the new minimum input delay buffered that
+  input (`make pnr.skh_l2tlb PNR_PARAMS.skh_l2tlb="CORES=2 L2TLB_ENTRIES=512"`).
+  A second attempt with no hold margin ended at -24.4 ps. Every net is routed
+  with no DRC violation, hold, recovery and removal are met and the routed
+  netlist is proved equal to the RTL. At 1,024 entries the unit passes.
 * Lookups under the shootdown latency test's command rate: with ASID and
   VMID commands every few cycles each walk is made stale many times, and the
   slowest lookup took 7,575 cycles. The commands themselves meet their
