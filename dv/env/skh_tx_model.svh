@@ -132,11 +132,6 @@ class skh_tx_model;
   // for runs with short timeouts. The abort event and the request, and the
   // BEGIN and its look at the grant, are a cycle or two apart.
   int grant_slack;
-
-  // Last GRANT_TIMEOUT write that lowered the timeout. A BEGIN that waits for
-  // its grant across such a write may see the grant withdrawn as it comes
-  // and run without the token.
-  longint unsigned grant_timeout_lowered;
   int conflict_count[MAX_CORES];
 
   // TOKEN_THRESHOLD rewrites under traffic. An abort judged around the write
@@ -674,8 +669,7 @@ class skh_tx_model;
     rec = current[core];
     if (rec == null || !token_requested[core]) return;
     token_requested[core] = 1'b0;
-    if (presented + longint'(grant_slack) < token_request_cycle[core] + longint'(grant_timeout) &&
-        !(grant_timeout_lowered != 0 && grant_timeout_lowered + longint'(grant_slack) >= token_request_cycle[core])) begin
+    if (presented + longint'(grant_slack) < token_request_cycle[core] + longint'(grant_timeout)) begin
       rec.holder = 1'b1;
       holder_attempts[core]++;
     end else begin
@@ -687,8 +681,7 @@ class skh_tx_model;
   // a BEGIN taken earlier still waits for, and that BEGIN then runs without
   // the token. We cannot tell from the ports whether it still waits, so every
   // sure holder becomes a possible one.
-  function void grant_timeout_lowered_now(longint unsigned now);
-    grant_timeout_lowered = now;
+  function void grant_timeout_lowered_now();
     for (int c = 0; c < cores; c++) begin
       if (current[c] != null && current[c].holder) begin
         current[c].holder = 1'b0;

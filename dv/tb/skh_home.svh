@@ -142,7 +142,6 @@ class skh_home;
   int latency = 60;
   int req_credits = 16;
   int wdat_credits = 8;
-  bit wdat_per_beat;
   int rsp_gap_percent = 20;
   int snoop_gap_percent = 10;
   int resnoop_interval = 16;
@@ -329,7 +328,7 @@ class skh_home;
       owed_wdat = wdat_credits;
       // With one WDAT buffer a WriteBack could never finish unless its first
       // beat frees the buffer, so such a home returns credits beat by beat.
-      wdat_beat_return = wdat_per_beat || wdat_credits == 1;
+      wdat_beat_return = wdat_credits == 1;
       block_req_credits = 0;
       block_wdat_credits = 0;
       snp_credits = 0;

@@ -290,7 +290,7 @@ task automatic mix_written(string name, int index, bit [31:0] value);
       mix_grant_serial++;
       if (int'(value[15:0]) < old) begin
         tx_model.grant_timeout = int'(value[15:0]);
-        tx_model.grant_timeout_lowered_now(cycle);
+        tx_model.grant_timeout_lowered_now();
       end
       fork
         mix_grant_settle(mix_grant_serial, int'(value[15:0]), old);
