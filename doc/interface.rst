@@ -1090,11 +1090,11 @@ RETRY no later than L + S + P cycles after its first RETRY, where L is
 SNOOP_LIMIT, S is the home's re-snoop interval (the most cycles from a RETRY on
 SRSP to the home's next snoop for the same request on SNP) and P is the
 block's snoop latency for that snoop, from SNP to the first beat on SRSP. P
-is 6 cycles for ACK or RETRY and 12 cycles for ACK_DATA, when no other snoop
-is in the snoop path and no core holds its snoop check. ACK_DATA is the case
-that matters here, because a holder that retried a request and then committed
-answers the next snoop for that line from its committed or draining write-set
-line.
+is 6 cycles for ACK or RETRY and 11 cycles to the first beat of ACK_DATA,
+when no other snoop is in the snoop path and no core holds its snoop check.
+ACK_DATA is the case that matters here, because a holder that retried a
+request and then committed answers the next snoop for that line from its
+committed or draining write-set line.
 
 Suspended transactions
 ~~~~~~~~~~~~~~~~~~~~~~
