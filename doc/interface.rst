@@ -467,14 +467,29 @@ reason, and a ninth update aborts it with the A/D-log capacity reason. An
 aborted transaction leaves no A or D bit set in memory.
 
 Setting A or D in a VS-stage PTE is a store to the guest page that holds the
-PTE. The G-stage translation of that page must permit writes, or the walk
-ends with a guest-page fault for the PTE's address, and the G-stage PTE of that
-page gets its own D set (plain walk) or logged (transactional walk) in the
-same way as a data store.
+PTE. The G-stage translation of that page must permit writes, or each access
+that needs the update gets a guest-page fault for the PTE's address. When it
+permits them, the G-stage PTE of that page gets its own D set (plain walk) or
+logged (transactional walk) in the same way as a data store.
 
 A walk serves every requester merged into its miss-queue entry. It sets A
 when the leaf permits the access of at least one requester, and D when it
-permits a store of at least one requester. The walk judges these accesses with
+permits a store of at least one requester. An update that cannot be made,
+because its store to the guest page is denied or its compare-and-set is
+answered with the error flag, faults only the requesters whose own access
+needs it: those whose access passes the leaf's permission check and whose A,
+or D for a store, is clear in the leaf. The walk then goes on for the other
+requesters as if they alone had missed, and leaves that leaf's A and D as
+memory holds them. If none of the others passes the stage-1 leaf's permission
+check, the walk ends there with a page fault for them. For example, take a
+store and a load of one page under V=1 with henvcfg.ADUE set, merged into one
+walk, whose VS-stage leaf has R, W and A set and D clear and lies in a guest
+page whose G-stage leaf has W clear. The store gets a guest-page fault for the
+leaf's address, and the load gets its translation, with D clear in the entry.
+If the leaf instead has R alone, the load gets the guest-page fault for its A
+and the store gets a page fault.
+
+The walk judges these accesses with
 the privilege mode and the SUM and MXR bits of the miss that took the entry, so
 with either ADUE set only misses that agree on all of them share a walk. A
 store miss never merges into an entry whose walk has already started for loads
@@ -519,9 +534,12 @@ then G-stage leaf. A compare-and-set that fails (another agent changed the
 PTE) sends the walk back to its start, where it looks up the stage-1 cache
 again, and its earlier successful updates stay in memory, which the
 architecture allows because they were made for a real access. A
-compare-and-set answered with the error flag ends the walk with an access
-fault, and the error log records it with kind CAS. The fault carries
-``gpa_imp`` as a read error of the same PTE would.
+compare-and-set answered with the error flag is recorded by the error log
+with kind CAS and gives an access fault to the requesters that needed the
+update. A of the G-stage leaf of a page that holds a VS-stage PTE is needed by
+every requester, because the PTE is read through it, so an error there ends
+the walk with an access fault that carries ``gpa_imp`` as a read error of the
+same PTE would.
 
 For example, take a plain store miss under V=1 with both ADUE bits set, whose
 VS-stage leaf has A and D clear, whose VS-stage leaf table lies in a guest
@@ -1852,21 +1870,38 @@ L2 answers
 ``l1_rsp_*`` answers a core with one pulse, always accepted, and ``ids`` names
 every miss buffer of that core that the answer serves. The answer carries the
 combined entry, the walk fault, the guest physical address with ``gpa_imp``,
-and the ``deferred`` and ``aborted`` flags. ``gpa_imp`` set means the address
-is the exact address of a faulting implicit PTE access, and clear means it is
+the ``deferred`` and ``aborted`` flags, and the faults of A/D updates
+(``ad_fault`` and ``ad_gpa``). ``gpa_imp`` set means the address
+is the exact address of a faulting implicit PTE read, and clear means it is
 the guest physical base of the combined page, to which the L1 adds the page
 offset. On a guest-page or access fault, ``gpa_imp`` is set when an implicit
-PTE access faulted (a read error, a table or root PPN beyond 48 bits, or a
-G-stage fault, while reading a stage-1 PTE or translating its address). When
+read of a stage-1 PTE faulted: a read error, a table or root PPN beyond 48
+bits, a G-stage fault while translating the PTE's address, or an error on the
+compare-and-set of A in the G-stage leaf of its page. A fault of any other A/D
+update is in ``ad_fault`` instead. When
 it is clear, the fault is on the final address and the entry still holds the
 stage-1 leaf (page number, sizes, stage-1 bits and context), and the L1
 answers a page fault to each requester that fails its stage-1 permission or
 A/D check and the walk's fault to the others. For a final G-stage leaf beyond
 48 bits the walk's fault is an access fault and the entry also holds the
 leaf's G-stage bits, so that the L1 can answer a guest-page fault to each
-requester that passes its stage-1 check and fails its G-stage check. The L1 checks every requester against the entry itself. An L1 hit
-whose permission or A/D check fails is treated as a miss, so every fault is
-reported from an answer of the L2.
+requester that passes its stage-1 check and fails its G-stage check. The L1
+checks every requester against the entry itself. An L1 hit whose permission
+or A/D check fails is treated as a miss, so every fault is reported from an
+answer of the L2.
+
+``ad_fault`` holds one fault code for each access kind, load at bits 1:0,
+store at bits 3:2 and fetch at bits 5:4. A code other than none means that
+the walk could not make an A/D update that requesters of that kind needed,
+and each such requester gets that fault instead of the rest of the answer.
+The code is a guest-page fault when the G-stage translation of the page
+holding a VS-stage leaf denied the store that sets its A or D, with ``ad_gpa``
+the exact guest physical address of the leaf PTE, and an access fault when a
+compare-and-set of the update was answered with the error flag (the D of the
+G-stage leaf of that page, the stage-1 leaf, or the final G-stage leaf). The
+other requesters are answered from the entry and the walk fault as above. An
+aborted answer aborts every requester, and an answer from an L2 hit has no
+code set.
 
 The combined entry (``L1E_*`` fields) holds the page number of the combined
 page, its PPN, V, VMID, ASID, global bit, combined page size, stage-1 page
@@ -1938,7 +1973,8 @@ treats the walk of a leader like any other walk. The walker pool takes at most o
 ``walk_start_valid``; the L2 drives that entry's fields on ``mq_rd_*`` in the
 same cycle, and the entry stops waiting in the next. ``walk_requeue`` returns
 entries to waiting after a cancel or a stale walk. ``walk_done_*`` (valid and
-ready) ends a walk with its result and whether it may be filled into the L2.
+ready) ends a walk with its result, the faults of its A/D updates and whether
+it may be filled into the L2.
 While a result waits for ready, fill may fall and aborted may rise, and every
 other field holds.
 ``tok_holder`` flags the core whose transaction holds the serialization

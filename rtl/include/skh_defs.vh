@@ -75,6 +75,9 @@ localparam [FLT_W-1:0] FLT_PAGE = 2'd1;
 localparam [FLT_W-1:0] FLT_GUEST_PAGE = 2'd2;
 localparam [FLT_W-1:0] FLT_ACCESS = 2'd3;
 
+// A/D update faults of a walk, one fault code per access kind
+localparam ADF_W = 3 * FLT_W;
+
 // Page sizes
 localparam PGSZ_W = 2;
 localparam [PGSZ_W-1:0] PGSZ_4K = 2'd0;
