@@ -467,10 +467,11 @@ reason, and a ninth update aborts it with the A/D-log capacity reason. An
 aborted transaction leaves no A or D bit set in memory.
 
 Setting A or D in a VS-stage PTE is a store to the guest page that holds the
-PTE. The G-stage translation of that page must permit writes, or each access
-that needs the update gets a guest-page fault for the PTE's address. When it
-permits them, the G-stage PTE of that page gets its own D set (plain walk) or
-logged (transactional walk) in the same way as a data store.
+PTE. The G-stage translation of that page must permit it as it would a data
+store (W, and D unless menvcfg.ADUE is set), or each access that needs the
+update gets a guest-page fault for the PTE's address. When it permits it, the
+G-stage PTE of that page gets its own D set (plain walk) or logged
+(transactional walk) in the same way as a data store.
 
 A walk serves every requester merged into its miss-queue entry. It sets A
 when the leaf permits the access of at least one requester, and D when it
@@ -479,9 +480,14 @@ because its store to the guest page is denied or its compare-and-set is
 answered with the error flag, faults only the requesters whose own access
 needs it: those whose access passes the leaf's permission check and whose A,
 or D for a store, is clear in the leaf. The walk then goes on for the other
-requesters as if they alone had missed, and leaves that leaf's A and D as
-memory holds them. If none of the others passes the stage-1 leaf's permission
-check, the walk ends there with a page fault for them. For example, take a
+requesters as if they alone had missed, with that leaf's A and D as read,
+which is then the only value of the leaf that a walk cache may be filled with.
+At a stage-1 leaf, if no other
+requester passes its permission check, the walk ends there with a page fault,
+which only requesters that fail the check take. At the final G-stage leaf the
+walk ends with the translation as read, and the L1 checks the other
+requesters against it. A walk that goes back to its start judges every
+requester of its entry again. For example, take a
 store and a load of one page under V=1 with henvcfg.ADUE set, merged into one
 walk, whose VS-stage leaf has R, W and A set and D clear and lies in a guest
 page whose G-stage leaf has W clear. The store gets a guest-page fault for the
@@ -489,8 +495,8 @@ leaf's address, and the load gets its translation, with D clear in the entry.
 If the leaf instead has R alone, the load gets the guest-page fault for its A
 and the store gets a page fault.
 
-The walk judges these accesses with
-the privilege mode and the SUM and MXR bits of the miss that took the entry, so
+The walker judges these accesses with the privilege mode and the SUM and MXR
+bits of the miss that took the entry, so
 with either ADUE set only misses that agree on all of them share a walk. A
 store miss never merges into an entry whose walk has already started for loads
 or fetches only, because that walk may have passed its leaf. It takes its own
@@ -1878,8 +1884,8 @@ offset. On a guest-page or access fault, ``gpa_imp`` is set when an implicit
 read of a stage-1 PTE faulted: a read error, a table or root PPN beyond 48
 bits, a G-stage fault while translating the PTE's address, or an error on the
 compare-and-set of A in the G-stage leaf of its page. A fault of any other A/D
-update is in ``ad_fault`` instead. When
-it is clear, the fault is on the final address and the entry still holds the
+update is in ``ad_fault`` instead. When ``gpa_imp`` is clear, the fault is on
+the final address and the entry still holds the
 stage-1 leaf (page number, sizes, stage-1 bits and context), and the L1
 answers a page fault to each requester that fails its stage-1 permission or
 A/D check and the walk's fault to the others. For a final G-stage leaf beyond
@@ -1894,7 +1900,7 @@ answer of the L2.
 store at bits 3:2 and fetch at bits 5:4. A code other than none means that
 the walk could not make an A/D update that requesters of that kind needed,
 and each such requester gets that fault instead of the rest of the answer.
-The code is a guest-page fault when the G-stage translation of the page
+A code is a guest-page fault when the G-stage translation of the page
 holding a VS-stage leaf denied the store that sets its A or D, with ``ad_gpa``
 the exact guest physical address of the leaf PTE, and an access fault when a
 compare-and-set of the update was answered with the error flag (the D of the
@@ -2361,7 +2367,7 @@ pulse with the walker index and an ``ADS_*`` status).
      - the PTE differed, nothing written, the walk starts again
      - not used
    * - ``ADS_ERROR``
-     - the response had the error flag, the walk ends with an access fault
+     - the response had the error flag, the requesters that needed the update get an access fault (see Accessed and dirty bits)
      - not used
    * - ``ADS_ABORTED``
      - not used
