@@ -792,7 +792,9 @@ A lookup with the transactional flag, made while the core's transaction is
 active, marks the L1 entry it used. Marked entries are never replaced. A
 refill for a transactional lookup that finds every entry of that TLB marked
 aborts the transaction with the TLB-capacity reason, so a transaction that
-needs a 49th DTLB (or 33rd ITLB) translation aborts. A transactional lookup
+needs a 49th DTLB (or 33rd ITLB) translation aborts. A lookup answered with
+the fault of an A/D update (``ad_fault`` in L2 answers) used no entry, so it
+marks nothing and never meets a full TLB. A transactional lookup
 that faults aborts the transaction with the fault reason, and the lookup is
 still answered with its fault, one cycle ahead of the abort event. A faulting
 refill whose lane is busy raises the abort only when its answer goes out,
