@@ -30,6 +30,8 @@ module skh_l2tlb #(
     l1_rsp_gpa_imp_o,
     l1_rsp_deferred_o,
     l1_rsp_aborted_o,
+    l1_rsp_ad_fault_o,
+    l1_rsp_ad_gpa_o,
     mq_wait_o,
     mq_core_o,
     mq_part_o,
@@ -52,6 +54,8 @@ module skh_l2tlb #(
     walk_done_fill_i,
     walk_done_deferred_i,
     walk_done_aborted_i,
+    walk_done_ad_fault_i,
+    walk_done_ad_gpa_i,
     inv_valid_i,
     inv_cmd_i,
     inv_tag_i,
@@ -74,6 +78,7 @@ module skh_l2tlb #(
   localparam PAGE_OFS_W = 12;
   localparam REGION_LSB = 18;
   localparam ACC_KINDS = 3;
+  localparam [ADF_W-1:0] ADF_NONE = {ACC_KINDS{FLT_NONE}};
 
   input wire clk;
   input wire rst_n;
@@ -96,6 +101,8 @@ module skh_l2tlb #(
   output reg [CORES-1:0] l1_rsp_gpa_imp_o;
   output reg [CORES-1:0] l1_rsp_deferred_o;
   output reg [CORES-1:0] l1_rsp_aborted_o;
+  output reg [CORES*ADF_W-1:0] l1_rsp_ad_fault_o;
+  output reg [CORES*GPA_W-1:0] l1_rsp_ad_gpa_o;
 
   // Miss queue toward the walker pool
   output wire [MQ_ENTRIES-1:0] mq_wait_o;
@@ -120,6 +127,8 @@ module skh_l2tlb #(
   input wire walk_done_fill_i;
   input wire walk_done_deferred_i;
   input wire walk_done_aborted_i;
+  input wire [ADF_W-1:0] walk_done_ad_fault_i;
+  input wire [GPA_W-1:0] walk_done_ad_gpa_i;
 
   // Shootdown
   input wire inv_valid_i;
@@ -550,7 +559,7 @@ module skh_l2tlb #(
 
   // Walk results wait in a two-entry queue, so the walker's choice of result
   // and the miss-queue updates that it causes fall in different cycles
-  localparam DONE_W = MQ_W + L1E_W + FLT_W + GPA_W + 4;
+  localparam DONE_W = MQ_W + L1E_W + FLT_W + GPA_W + 4 + ADF_W + GPA_W;
 
   wire dq_ready;
   wire dq_valid;
@@ -564,6 +573,8 @@ module skh_l2tlb #(
   wire dq_fill;
   wire dq_deferred;
   wire dq_aborted;
+  wire [ADF_W-1:0] dq_ad_fault;
+  wire [GPA_W-1:0] dq_ad_gpa;
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -586,7 +597,9 @@ module skh_l2tlb #(
         walk_done_gpa_imp_i,
         walk_done_fill_i,
         walk_done_deferred_i,
-        walk_done_aborted_i
+        walk_done_aborted_i,
+        walk_done_ad_fault_i,
+        walk_done_ad_gpa_i
       }),
       .out_valid_o(dq_valid),
       .out_ready_i(dq_take),
@@ -594,7 +607,18 @@ module skh_l2tlb #(
       .count_o(dq_count)
   );
 
-  assign {dq_mq, dq_entry, dq_fault, dq_gpa, dq_gpa_imp, dq_fill, dq_deferred, dq_aborted} = dq_data;
+  assign {
+    dq_mq,
+    dq_entry,
+    dq_fault,
+    dq_gpa,
+    dq_gpa_imp,
+    dq_fill,
+    dq_deferred,
+    dq_aborted,
+    dq_ad_fault,
+    dq_ad_gpa
+  } = dq_data;
   assign walk_done_ready_o = l2_run_q && dq_ready;
 
   // Fill engine
@@ -891,6 +915,7 @@ module skh_l2tlb #(
   wire [FLT_W-1:0] dn_fault = fr_valid_q ? FLT_NONE : dq_fault;
   wire [GPA_W-1:0] dn_gpa = fr_valid_q ? fr_gpa_q : dq_gpa;
   wire dn_gpa_imp = !fr_valid_q && dq_gpa_imp;
+  wire [ADF_W-1:0] dn_ad_fault = fr_valid_q ? ADF_NONE : dq_ad_fault;
 
   skh_l2tlb_mq #(
       .CORES(CORES)
@@ -1030,6 +1055,8 @@ module skh_l2tlb #(
   reg [CORES-1:0] rsp_gpa_imp;
   reg [CORES-1:0] rsp_deferred;
   reg [CORES-1:0] rsp_aborted;
+  reg [CORES*ADF_W-1:0] rsp_ad_fault;
+  reg [CORES*GPA_W-1:0] rsp_ad_gpa;
 
   always @(*) begin
     for (c = 0; c < CORES; c = c + 1) begin
@@ -1041,6 +1068,8 @@ module skh_l2tlb #(
       rsp_gpa_imp[c] = dn_gpa_imp;
       rsp_deferred[c] = dn_deferred;
       rsp_aborted[c] = dn_aborted || dn_dead;
+      rsp_ad_fault[c*ADF_W+:ADF_W] = (dn_answer && dn_cores[c]) ? dn_ad_fault : ADF_NONE;
+      rsp_ad_gpa[c*GPA_W+:GPA_W] = dq_ad_gpa;
       for (l = 0; l < LANES; l = l + 1) begin
         if (s4_answer[l] && (s4_core[l*CORE_W+:CORE_W] == c[CORE_W-1:0])) begin
           rsp_valid[c] = 1'b1;
@@ -1051,6 +1080,7 @@ module skh_l2tlb #(
           rsp_gpa_imp[c] = 1'b0;
           rsp_deferred[c] = 1'b0;
           rsp_aborted[c] = s4_dead[l];
+          rsp_ad_fault[c*ADF_W+:ADF_W] = ADF_NONE;
         end
       end
     end
@@ -1072,6 +1102,8 @@ module skh_l2tlb #(
     l1_rsp_gpa_imp_o <= rsp_gpa_imp;
     l1_rsp_deferred_o <= rsp_deferred;
     l1_rsp_aborted_o <= rsp_aborted;
+    l1_rsp_ad_fault_o <= rsp_ad_fault;
+    l1_rsp_ad_gpa_o <= rsp_ad_gpa;
   end
 
 endmodule

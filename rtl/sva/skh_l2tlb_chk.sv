@@ -20,6 +20,8 @@ module skh_l2tlb_chk #(
     walk_done_fault_i,
     walk_done_fill_i,
     walk_done_aborted_i,
+    walk_done_ad_fault_i,
+    walk_done_ad_gpa_i,
     walk_start_valid_i,
     walk_start_mq_i,
     walk_requeue_i,
@@ -90,7 +92,7 @@ module skh_l2tlb_chk #(
   localparam NUMS = 1 << CTXN_W;
   localparam CAP = MQ_ENTRIES / CORES;
   localparam REQ_W = VPN_W + MISS_ID_W + ACC_W + 1 + CTX_W;
-  localparam DONE_W = MQ_W + L1E_W + FLT_W;
+  localparam DONE_W = MQ_W + L1E_W + FLT_W + ADF_W + GPA_W;
 
   input logic clk;
   input logic rst_n;
@@ -112,6 +114,8 @@ module skh_l2tlb_chk #(
   input logic [FLT_W-1:0] walk_done_fault_i;
   input logic walk_done_fill_i;
   input logic walk_done_aborted_i;
+  input logic [ADF_W-1:0] walk_done_ad_fault_i;
+  input logic [GPA_W-1:0] walk_done_ad_gpa_i;
   input logic walk_start_valid_i;
   input logic [MQ_W-1:0] walk_start_mq_i;
   input logic [MQ_ENTRIES-1:0] walk_requeue_i;
@@ -611,7 +615,9 @@ module skh_l2tlb_chk #(
         l1_req_ctx_i[c*CTX_W+:CTX_W]
       };
     end
-    done_payload = {walk_done_mq_i, walk_done_entry_i, walk_done_fault_i};
+    done_payload = {
+      walk_done_mq_i, walk_done_entry_i, walk_done_fault_i, walk_done_ad_fault_i, walk_done_ad_gpa_i
+    };
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -721,6 +727,8 @@ bind skh_l2tlb skh_l2tlb_chk #(
     .walk_done_fault_i(walk_done_fault_i),
     .walk_done_fill_i(walk_done_fill_i),
     .walk_done_aborted_i(walk_done_aborted_i),
+    .walk_done_ad_fault_i(walk_done_ad_fault_i),
+    .walk_done_ad_gpa_i(walk_done_ad_gpa_i),
     .walk_start_valid_i(walk_start_valid_i),
     .walk_start_mq_i(walk_start_mq_i),
     .walk_requeue_i(walk_requeue_i),

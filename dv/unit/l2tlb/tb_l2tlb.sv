@@ -70,6 +70,8 @@ module tb_l2tlb;
   wire [CORES-1:0] l1_rsp_gpa_imp;
   wire [CORES-1:0] l1_rsp_deferred;
   wire [CORES-1:0] l1_rsp_aborted;
+  wire [CORES*ADF_W-1:0] l1_rsp_ad_fault;
+  wire [CORES*GPA_W-1:0] l1_rsp_ad_gpa;
   wire [MQ_ENTRIES-1:0] mq_wait;
   wire [MQ_ENTRIES*CORE_W-1:0] mq_core;
   wire [MQ_ENTRIES*PART_W-1:0] mq_part;
@@ -122,6 +124,8 @@ module tb_l2tlb;
       .l1_rsp_gpa_imp_o(l1_rsp_gpa_imp),
       .l1_rsp_deferred_o(l1_rsp_deferred),
       .l1_rsp_aborted_o(l1_rsp_aborted),
+      .l1_rsp_ad_fault_o(l1_rsp_ad_fault),
+      .l1_rsp_ad_gpa_o(l1_rsp_ad_gpa),
       .mq_wait_o(mq_wait),
       .mq_core_o(mq_core),
       .mq_part_o(mq_part),
@@ -144,6 +148,8 @@ module tb_l2tlb;
       .walk_done_fill_i(walk_done_fill),
       .walk_done_deferred_i(walk_done_deferred),
       .walk_done_aborted_i(walk_done_aborted),
+      .walk_done_ad_fault_i('0),
+      .walk_done_ad_gpa_i('0),
       .inv_valid_i(inv_valid),
       .inv_cmd_i(inv_cmd),
       .inv_tag_i(inv_tag),
