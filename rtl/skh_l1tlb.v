@@ -55,6 +55,8 @@ module skh_l1tlb #(
     l2_rsp_gpa_imp_i,
     l2_rsp_deferred_i,
     l2_rsp_aborted_i,
+    l2_rsp_ad_fault_i,
+    l2_rsp_ad_gpa_i,
     inv_valid_i,
     inv_cmd_i,
     inv_tag_i,
@@ -124,6 +126,8 @@ module skh_l1tlb #(
   input wire l2_rsp_gpa_imp_i;
   input wire l2_rsp_deferred_i;
   input wire l2_rsp_aborted_i;
+  input wire [ADF_W-1:0] l2_rsp_ad_fault_i;
+  input wire [GPA_W-1:0] l2_rsp_ad_gpa_i;
 
   // Shootdown broadcast
   input wire inv_valid_i;
@@ -279,6 +283,8 @@ module skh_l1tlb #(
       .refill_gpa_imp_i(l2_rsp_gpa_imp_i),
       .refill_deferred_i(l2_rsp_deferred_i),
       .refill_aborted_i(l2_rsp_aborted_i),
+      .refill_ad_fault_i(l2_rsp_ad_fault_i),
+      .refill_ad_gpa_i(l2_rsp_ad_gpa_i),
       .abort_shoot_o(abort_shoot[DTLB]),
       .abort_cap_o(abort_cap[DTLB]),
       .abort_fault_o(abort_fault[DTLB]),
@@ -336,6 +342,8 @@ module skh_l1tlb #(
       .refill_gpa_imp_i(l2_rsp_gpa_imp_i),
       .refill_deferred_i(l2_rsp_deferred_i),
       .refill_aborted_i(l2_rsp_aborted_i),
+      .refill_ad_fault_i(l2_rsp_ad_fault_i),
+      .refill_ad_gpa_i(l2_rsp_ad_gpa_i),
       .abort_shoot_o(abort_shoot[ITLB]),
       .abort_cap_o(abort_cap[ITLB]),
       .abort_fault_o(abort_fault[ITLB]),

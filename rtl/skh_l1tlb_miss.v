@@ -50,6 +50,8 @@ module skh_l1tlb_miss #(
     refill_gpa_imp_i,
     refill_deferred_i,
     refill_aborted_i,
+    refill_ad_fault_i,
+    refill_ad_gpa_i,
     fill_valid_o,
     fill_entry_o,
     fill_mark_o,
@@ -114,6 +116,8 @@ module skh_l1tlb_miss #(
   input wire refill_gpa_imp_i;
   input wire refill_deferred_i;
   input wire refill_aborted_i;
+  input wire [ADF_W-1:0] refill_ad_fault_i;
+  input wire [GPA_W-1:0] refill_ad_gpa_i;
 
   // Entry array fill
   output wire fill_valid_o;
@@ -196,6 +200,7 @@ module skh_l1tlb_miss #(
   wire [       BUFS-1:0] refill_fault;
   wire [       BUFS-1:0] spare;
   wire [       BUFS-1:0] entry_user;
+  wire [       BUFS-1:0] ad_hit;
   wire                   refill_final;
   wire [       PA_W-1:0] new_paddr        [ 0:BUFS-1];
   wire [      FLT_W-1:0] new_fault        [ 0:BUFS-1];
@@ -331,7 +336,8 @@ module skh_l1tlb_miss #(
   // check, as the privileged architecture orders them. The walker leaves the
   // stage-1 leaf in the refill entry for this. For a G-stage leaf beyond 48
   // bits it also leaves the leaf's G-stage bits, and these rank ahead of the
-  // access fault.
+  // access fault. The fault of an A/D update that a requester's own access
+  // kind needed ranks ahead of everything else for that requester.
   assign refill_final = !refill_gpa_imp_i
       && ((refill_fault_i == FLT_GUEST_PAGE) || (refill_fault_i == FLT_ACCESS));
 
@@ -364,6 +370,8 @@ module skh_l1tlb_miss #(
       wire              s1_ok;
       wire              g_ok;
       wire              walk_first;
+      reg  [ FLT_W-1:0] ad_code;
+      wire [ FLT_W-1:0] first_code;
       wire [  PA_W-1:0] paddr;
       wire [PGSZ_W-1:0] size = refill_entry_i[L1E_SIZE_LSB+:PGSZ_W];
       reg  [ GPA_W-1:0] g_gpa;
@@ -419,9 +427,25 @@ module skh_l1tlb_miss #(
           .paddr_o(paddr)
       );
 
-      // Guest physical address of a fault
+      // A/D fault of this access kind
       always @(*) begin
-        if (refill_fault_i == FLT_GUEST_PAGE) begin
+        case (acc_q[b])
+          ACC_LOAD:  ad_code = refill_ad_fault_i[ACC_LOAD*FLT_W+:FLT_W];
+          ACC_STORE: ad_code = refill_ad_fault_i[ACC_STORE*FLT_W+:FLT_W];
+          ACC_FETCH: ad_code = refill_ad_fault_i[ACC_FETCH*FLT_W+:FLT_W];
+          default:   ad_code = FLT_NONE;
+        endcase
+      end
+
+      assign ad_hit[b] = ad_code != FLT_NONE;
+      assign first_code = ad_hit[b] ? ad_code : refill_fault_i;
+
+      // Guest physical address of a fault. That of an A/D fault is the exact
+      // address of the leaf PTE, with no page offset.
+      always @(*) begin
+        if (ad_hit[b]) begin
+          g_gpa = refill_ad_gpa_i;
+        end else if (refill_fault_i == FLT_GUEST_PAGE) begin
           g_gpa = refill_gpa_imp_i ? refill_gpa_i : {refill_gpa_i[GPA_W-1:12], vaddr_q[b][11:0]};
         end else if (size == PGSZ_1G) begin
           g_gpa = {refill_gpa_i[GPA_W-1:30], vaddr_q[b][29:0]};
@@ -441,12 +465,14 @@ module skh_l1tlb_miss #(
 
       assign new_aborted[b] = refill_aborted_i || cap_full[b];
 
-      assign walk_first = (refill_fault_i != FLT_NONE)
-          && (!refill_final || (s1_ok && ((refill_fault_i != FLT_ACCESS) || g_ok)));
+      // The A/D fault is folded in beside the walk fault, so that it adds no
+      // level behind the entry's permission check
+      assign walk_first = ad_hit[b] || ((refill_fault_i != FLT_NONE)
+          && (!refill_final || (s1_ok && ((refill_fault_i != FLT_ACCESS) || g_ok))));
 
       // An aborted answer keeps its fault and address here, and the lane's
       // output clears them, so the capacity check stays out of this path
-      assign new_fault[b] = walk_first ? refill_fault_i
+      assign new_fault[b] = walk_first ? first_code
           : !s1_ok ? FLT_PAGE
           : !g_ok ? FLT_GUEST_PAGE : FLT_NONE;
 
@@ -457,11 +483,12 @@ module skh_l1tlb_miss #(
 
       // Guest-page fault rule. With it on, a transactional requester answered
       // with a guest-page fault raises no abort, and it neither marks the
-      // refill nor counts against a full array. A deferred refill is still
+      // refill nor counts against a full array. A requester answered with an
+      // A/D fault did not use the entry either. A deferred refill is still
       // marked, because its logged update must keep its translation until the
       // transaction ends.
       assign spare[b] = cfg_gpf_susp_i && (new_fault[b] == FLT_GUEST_PAGE);
-      assign entry_user[b] = !spare[b] || refill_deferred_i;
+      assign entry_user[b] = !(spare[b] || ad_hit[b]) || refill_deferred_i;
 
       // A fault raises its abort in the cycle its answer goes to the lane. An
       // answer left waiting would otherwise be killed by its own abort.

@@ -58,6 +58,8 @@ module skh_l1tlb_tlb #(
     refill_gpa_imp_i,
     refill_deferred_i,
     refill_aborted_i,
+    refill_ad_fault_i,
+    refill_ad_gpa_i,
     abort_shoot_o,
     abort_cap_o,
     abort_fault_o,
@@ -125,6 +127,8 @@ module skh_l1tlb_tlb #(
   input wire refill_gpa_imp_i;
   input wire refill_deferred_i;
   input wire refill_aborted_i;
+  input wire [ADF_W-1:0] refill_ad_fault_i;
+  input wire [GPA_W-1:0] refill_ad_gpa_i;
 
   // Abort causes
   output wire abort_shoot_o;
@@ -635,6 +639,8 @@ module skh_l1tlb_tlb #(
       .refill_gpa_imp_i(refill_gpa_imp_i),
       .refill_deferred_i(refill_deferred_i),
       .refill_aborted_i(refill_aborted_i),
+      .refill_ad_fault_i(refill_ad_fault_i),
+      .refill_ad_gpa_i(refill_ad_gpa_i),
       .fill_valid_o(fill_valid),
       .fill_entry_o(fill_entry),
       .fill_mark_o(fill_mark),
