@@ -273,6 +273,8 @@ module skh_top #(
   wire [CORES-1:0] l1_rsp_gpa_imp;
   wire [CORES-1:0] l1_rsp_deferred;
   wire [CORES-1:0] l1_rsp_aborted;
+  wire [CORES*ADF_W-1:0] l1_rsp_ad_fault;
+  wire [CORES*GPA_W-1:0] l1_rsp_ad_gpa;
 
   // Miss queue and walker pool
   wire [MQ_ENTRIES-1:0] mq_wait;
@@ -297,6 +299,8 @@ module skh_top #(
   wire walk_done_fill;
   wire walk_done_deferred;
   wire walk_done_aborted;
+  wire [ADF_W-1:0] walk_done_ad_fault;
+  wire [GPA_W-1:0] walk_done_ad_gpa;
   wire [WALKERS-1:0] walk_busy;
   wire [WALKERS*CORE_W-1:0] walk_core;
 
@@ -497,6 +501,8 @@ module skh_top #(
           .l2_rsp_gpa_imp_i(l1_rsp_gpa_imp[core]),
           .l2_rsp_deferred_i(l1_rsp_deferred[core]),
           .l2_rsp_aborted_i(l1_rsp_aborted[core]),
+          .l2_rsp_ad_fault_i(l1_rsp_ad_fault[core*ADF_W+:ADF_W]),
+          .l2_rsp_ad_gpa_i(l1_rsp_ad_gpa[core*GPA_W+:GPA_W]),
           .inv_valid_i(inv_valid),
           .inv_cmd_i(inv_cmd),
           .inv_tag_i(inv_tag),
@@ -647,6 +653,8 @@ module skh_top #(
       .l1_rsp_gpa_imp_o(l1_rsp_gpa_imp),
       .l1_rsp_deferred_o(l1_rsp_deferred),
       .l1_rsp_aborted_o(l1_rsp_aborted),
+      .l1_rsp_ad_fault_o(l1_rsp_ad_fault),
+      .l1_rsp_ad_gpa_o(l1_rsp_ad_gpa),
       .mq_wait_o(mq_wait),
       .mq_core_o(mq_core),
       .mq_part_o(mq_part),
@@ -669,6 +677,8 @@ module skh_top #(
       .walk_done_fill_i(walk_done_fill),
       .walk_done_deferred_i(walk_done_deferred),
       .walk_done_aborted_i(walk_done_aborted),
+      .walk_done_ad_fault_i(walk_done_ad_fault),
+      .walk_done_ad_gpa_i(walk_done_ad_gpa),
       .inv_valid_i(inv_valid),
       .inv_cmd_i(inv_cmd),
       .inv_tag_i(inv_tag),
@@ -708,6 +718,8 @@ module skh_top #(
       .walk_done_fill_o(walk_done_fill),
       .walk_done_deferred_o(walk_done_deferred),
       .walk_done_aborted_o(walk_done_aborted),
+      .walk_done_ad_fault_o(walk_done_ad_fault),
+      .walk_done_ad_gpa_o(walk_done_ad_gpa),
       .walk_busy_o(walk_busy),
       .walk_core_o(walk_core),
       .mem_req_valid_o(wk_req_valid),
