@@ -1216,6 +1216,9 @@ before its access fault.
 In the directed tests each lookup runs alone, and its CASes must match the
 model's writes in order, with every PTE ending at the value wanted. Page
 flags after each step are also compared with the test's own figures.
+The ``admerge`` tests instead send a store and a load or fetch of one page
+close together, so that both are served by one walk where the block merges
+them. Each prints how many lookups of each kind got each answer.
 
 .. list-table::
    :header-rows: 1
@@ -1259,6 +1262,27 @@ flags after each step are also compared with the test's own figures.
        the other lane or another core, sometimes with a second load. The
        store always gets D set, never a Svade fault, and a read-only page
        gets A alone with a page fault for the store.
+   * - ``admerge_gw``, ``admerge_gd``
+     - Sv39 over Sv39x4 with henvcfg.ADUE set. The 4 KiB G-stage leaf of the
+       guest page that holds the VS-stage leaf table has W clear
+       (``admerge_gw``), or W set and D clear with menvcfg.ADUE clear
+       (``admerge_gd``). Each round takes a fresh VS-stage leaf in that table
+       with R, W and A set and D clear, and sends a store and a load of its
+       page. In case a they go on the two lanes of core 0 in one cycle (13
+       rounds). In case b core 1's load is accepted k cycles after core 0's
+       store, and in case c the store comes k cycles after the load, for k
+       from 0 to 12. Every store must get a guest-page fault at the leaf's
+       address and every load its translation. No CAS may be sent, and the
+       VS-stage leaf and the table page's G-stage leaf keep their values.
+   * - ``admerge_ra``
+     - As ``admerge_gw``, with the table page's G-stage leaf readable and
+       not writable and a VS-stage leaf with R alone. Every load must get the
+       guest-page fault of its A update at the leaf's address, and every
+       store a page fault.
+   * - ``admerge_rx``
+     - As ``admerge_ra``, with a fetch on the ITLB in place of the load and a
+       VS-stage leaf with X alone. The fetch must get the guest-page fault and
+       the store a page fault.
    * - ``ad_reset``
      - CASes held at the home are dropped by a reset and leave the PTEs
        clean, and the stores made again after it set A and D. Resets at
