@@ -231,11 +231,10 @@ class skh_ref_model;
     return failed;
   endfunction
 
-  // A walk serves every requester merged into its entry, so it may update a
-  // leaf for another requester whatever this lookup needs, and a failed CAS
-  // of that leaf ends the walk for all of them. The fault is the one a read
-  // error of the leaf gives.
-  function bit shared_cas_error(bit [47:0] pa);
+  // Whether a CAS of this PTE that the lookup itself needs may have met an
+  // error the home gave. A CAS made only for another requester of the walk
+  // never faults this lookup, so callers ask only for updates of their own.
+  function bit windowed_cas_error(bit [47:0] pa);
     return cas_error_cycles.exists(pa[47:3]) && error_in_window(cas_error_cycles[pa[47:3]]) &&
         error_choice(1);
   endfunction
@@ -357,8 +356,9 @@ class skh_ref_model;
     result.gpa     = '0;
   endfunction
 
-  // A/D write of a walk, seen by its later reads. A compare-and-set answered
-  // with the error flag ends the walk with an access fault.
+  // A/D write that this lookup needs, seen by its later reads. A
+  // compare-and-set answered with the error flag ends the walk for it with an
+  // access fault.
   function bit ad_write(ref skh_walk_t result, input bit [47:0] pa, input bit [63:0] old,
                         input bit [63:0] value);
     skh_ad_write_t write;
@@ -366,7 +366,7 @@ class skh_ref_model;
     write.old = old;
     write.value = value;
     walk_writes.push_back(write);
-    if (cas_error_words.exists(pa[47:3])) begin
+    if (cas_error_words.exists(pa[47:3]) || windowed_cas_error(pa)) begin
       access_fault(result, 1'b1);
       return 1'b0;
     end
@@ -458,10 +458,6 @@ class skh_ref_model;
     end
     if (level > 0 && (pte[PTE_PPN_LSB+:PTE_PPN_W] & ((44'd1 << (9 * level)) - 1)) != '0) begin
       guest_fault(result, gpa, implicit, arch);
-      return 1'b0;
-    end
-    if (ctx.adue && shared_cas_error(leaf_addr)) begin
-      access_fault(result, implicit);
       return 1'b0;
     end
     leaf_acc = implicit ? (pte_store ? SKH_ACC_STORE : SKH_ACC_LOAD) : acc;
@@ -597,37 +593,9 @@ class skh_ref_model;
         result.fault = FLT_PAGE;
         return result;
       end
-      if ((ctx.virt ? ctx.hadue : ctx.adue) && shared_cas_error(leaf_pa)) begin
-        access_fault(result, 1'b1);
-        return result;
-      end
 
-      // Another requester merged into the walk may want A or D of a VS-stage
-      // leaf that this lookup does not need. The store to the guest page that
-      // holds the leaf ends the walk for everyone when its G-stage
-      // translation fails.
-      if (enumerating && ctx.virt && ctx.hadue && ((!pte[PTE_A] && (pte[PTE_R] || pte[PTE_X])) ||
-                                                   (!pte[PTE_D] && pte[PTE_W])) && binary_choice()) begin
-        int unused_size;
-        bit [7:0] unused_flags;
-        bit [47:0] unused_pa;
-        int unsigned reads;
-        reads = result.reads;
-        if (!gstage(
-                ctx,
-                64'(leaf_gpa),
-                1'b1,
-                SKH_ACC_STORE,
-                arch,
-                result,
-                unused_pa,
-                unused_size,
-                unused_flags,
-                1'b1
-            ))
-          return result;
-        result.reads = reads;
-      end
+      // Permission before A/D. An update that only another requester of the
+      // walk needs is made or fails without touching this answer.
       if (arch && !s1_allows(ctx, acc, pte[PTE_R], pte[PTE_W], pte[PTE_X], pte[PTE_U])) begin
         result.fault = FLT_PAGE;
         return result;

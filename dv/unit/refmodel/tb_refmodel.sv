@@ -1118,6 +1118,126 @@ module tb_refmodel;
     mem.write64(g_table, t_old);
   endtask
 
+  // Faults a lookup may get while the home answers CASes of some PTEs with
+  // the error flag, as a set of fault codes. gpa is checked on every
+  // guest-page fault among them.
+  function automatic void expect_window(string name, skh_ctx_t ctx, bit [63:0] va, skh_acc_e acc,
+                                        bit [3:0] faults, bit [49:0] gpa = 0);
+    skh_xlate_t choices[$];
+    bit [3:0] seen;
+    model.translate_window(ctx, va, acc, 64'd1000, 64'd1100, choices);
+    checks++;
+    seen = '0;
+    foreach (choices[i]) begin
+      seen[choices[i].fault] = 1'b1;
+      if (choices[i].fault == FLT_GUEST_PAGE && choices[i].gpa != gpa) begin
+        fail($sformatf("%s: %s guest-page fault at %h, expected %h", name, acc.name(),
+                       choices[i].gpa, gpa));
+      end
+    end
+    if (seen != faults) begin
+      fail($sformatf("%s: %s may get faults %b (bit per code), expected %b", name, acc.name(),
+                     seen, faults));
+    end
+  endfunction
+
+  function automatic void cas_errors_at(bit [47:0] words[$]);
+    model.cas_error_cycles.delete();
+    foreach (words[i]) model.cas_error_cycles[words[i][47:3]] = '{64'd1050};
+  endfunction
+
+  // A store and a load merged into one walk. The fault of an update reaches
+  // only the lookup that needs the update, except A of the G-stage leaf of a
+  // table page, which every walk through that page needs.
+  task automatic test_ad_merged();
+    skh_pt_builder guest;
+    bit [43:0] root;
+    bit [43:0] groot;
+    bit [43:0] vroot;
+    bit [47:0] leaf;
+    bit [47:0] vs_leaf;
+    bit [47:0] g_table;
+    bit [47:0] g_final;
+    bit [63:0] t_old;
+    bit [3:0] none;
+    bit [3:0] page;
+    bit [3:0] guest_page;
+    bit [3:0] access;
+    skh_ctx_t s;
+    skh_ctx_t vs;
+
+    none = 4'b0001 << FLT_NONE;
+    page = 4'b0001 << FLT_PAGE;
+    guest_page = 4'b0001 << FLT_GUEST_PAGE;
+    access = 4'b0001 << FLT_ACCESS;
+    model.error_lookback = 0;
+
+    // Single stage
+    root = host.new_root(1'b0);
+    s = make_ctx(PRIV_S, 1'b0, skh_atp(ATP_SV39, 16'h78, root), 0, 0);
+    s.adue = 1'b1;
+    host.map(root, 3, 1'b0, 64'h3100_1000, 44'h33311, 12, 8'h47);
+    host.map(root, 3, 1'b0, 64'h3100_2000, 44'h33312, 12, 8'h07);
+    leaf = host.pte_addr(root, 3, 1'b0, 64'h3100_1000, 0);
+    cas_errors_at('{leaf});
+    expect_window("D CAS error", s, 64'h3100_1008, SKH_ACC_STORE, none | access);
+    expect_window("D CAS error", s, 64'h3100_1010, SKH_ACC_LOAD, none);
+    leaf = host.pte_addr(root, 3, 1'b0, 64'h3100_2000, 0);
+    cas_errors_at('{leaf});
+    expect_window("A and D CAS error", s, 64'h3100_2008, SKH_ACC_STORE, none | access);
+    expect_window("A and D CAS error", s, 64'h3100_2010, SKH_ACC_LOAD, none | access);
+
+    // Sv39 over Sv39x4, every VS-stage table in one read-only 2 MiB guest
+    // page with A and D set, as while the hypervisor logs dirty pages
+    groot = host.new_root(1'b1);
+    guest = new(mem, 48'h0340_0000, 48'h0010_0000);
+    host.map(groot, 3, 1'b1, 64'h0340_0000, 44'h3400, 21, 8'hd3);
+    vroot = guest.new_root(1'b0);
+    vs = make_ctx(PRIV_S, 1'b1, 0, skh_atp(ATP_SV39, 16'h9, vroot),
+                  skh_atp(ATP_SV39, 16'h2b, groot));
+    vs.adue  = 1'b1;
+    vs.hadue = 1'b1;
+    g_table  = host.pte_addr(groot, 3, 1'b1, 64'h0340_0000, 1);
+    t_old    = mem.read64(g_table);
+    guest.map(vroot, 3, 1'b0, 64'h2100_1000, 44'h51001, 12, 8'h47);
+    host.map(groot, 3, 1'b1, 64'h5100_1000, 44'h71001, 12, 8'hd7);
+    guest.map(vroot, 3, 1'b0, 64'h2100_2000, 44'h51002, 12, 8'h03);
+    host.map(groot, 3, 1'b1, 64'h5100_2000, 44'h71002, 12, 8'hd7);
+    vs_leaf = guest.pte_addr(vroot, 3, 1'b0, 64'h2100_1000, 0);
+
+    // An error on the table page's leaf comes from a D CAS, which the load
+    // does not need
+    cas_errors_at('{g_table});
+    expect_window("VS D denied", vs, 64'h2100_1008, SKH_ACC_STORE, guest_page, 50'(vs_leaf));
+    expect_window("VS D denied", vs, 64'h2100_1010, SKH_ACC_LOAD, none);
+    vs_leaf = guest.pte_addr(vroot, 3, 1'b0, 64'h2100_2000, 0);
+    expect_window("VS A denied, R only", vs, 64'h2100_2008, SKH_ACC_STORE, page);
+    expect_window("VS A denied, R only", vs, 64'h2100_2010, SKH_ACC_LOAD, guest_page,
+                  50'(vs_leaf));
+
+    // A of the table page's leaf is needed by every lookup through it
+    mem.write64(g_table, t_old & ~64'h40);
+    expect_window("table page A CAS error", vs, 64'h2100_1010, SKH_ACC_LOAD, none | access);
+    mem.write64(g_table, t_old | 64'h04);
+
+    // VS leaf and final G-stage leaf with D clear, writable table page
+    vs_leaf = guest.pte_addr(vroot, 3, 1'b0, 64'h2100_1000, 0);
+    cas_errors_at('{vs_leaf});
+    expect_window("VS D CAS error", vs, 64'h2100_1008, SKH_ACC_STORE, none | access);
+    expect_window("VS D CAS error", vs, 64'h2100_1010, SKH_ACC_LOAD, none);
+    guest.map(vroot, 3, 1'b0, 64'h2100_3000, 44'h51003, 12, 8'hc7);
+    host.map(groot, 3, 1'b1, 64'h5100_3000, 44'h71003, 12, 8'h57);
+    g_final = host.pte_addr(groot, 3, 1'b1, 64'h5100_3000, 0);
+    cas_errors_at('{g_final});
+    expect_window("G D CAS error", vs, 64'h2100_3008, SKH_ACC_STORE, none | access);
+    expect_window("G D CAS error", vs, 64'h2100_3010, SKH_ACC_LOAD, none);
+    mem.write64(g_final, mem.read64(g_final) & ~64'h40);
+    expect_window("G A and D CAS error", vs, 64'h2100_3018, SKH_ACC_LOAD, none | access);
+
+    model.cas_error_cycles.delete();
+    mem.write64(g_table, t_old);
+  endtask
+
   initial begin
     #1000000;
     $fatal(1, "watchdog expired");
@@ -1152,6 +1272,7 @@ module tb_refmodel;
     test_matching();
     test_ad();
     test_random();
+    test_ad_merged();
     test_config();
     if (errors == 0) $display("PASS tb_refmodel: %0d checks", checks);
     else $fatal(1, "FAIL tb_refmodel: %0d of %0d checks failed", errors, checks);
