@@ -469,7 +469,8 @@ module tb_top;
     TESTS_SUS,
     TESTS_RAISE,
     TESTS_SVADE,
-    TESTS_LIMIT
+    TESTS_LIMIT,
+    TESTS_ADCAS
   } test_family_e;
 
   string test_name;
@@ -557,6 +558,7 @@ module tb_top;
     else if (is_raise_test(test)) hand_test_to(TESTS_RAISE);
     else if (is_svade_test(test)) hand_test_to(TESTS_SVADE);
     else if (is_limit_test(test)) hand_test_to(TESTS_LIMIT);
+    else if (is_adcas_test(test)) hand_test_to(TESTS_ADCAS);
     else if (test.substr(0, 2) == "sd_") hand_test_to(TESTS_SD);
     else if (is_mix_test(test)) hand_test_to(TESTS_MIX);
     else if (is_pc_test(test)) hand_test_to(TESTS_PC);
@@ -607,6 +609,7 @@ module tb_top;
   `include "skh_raise_tests.svh"
   `include "skh_svade_tests.svh"
   `include "skh_limit_tests.svh"
+  `include "skh_adcas_tests.svh"
 
   // One process a test family
 
@@ -727,6 +730,12 @@ module tb_top;
   initial begin
     take_test(TESTS_LIMIT);
     run_limit_test(test_name);
+    give_test_back();
+  end
+
+  initial begin
+    take_test(TESTS_ADCAS);
+    run_adcas_test(test_name);
     give_test_back();
   end
 endmodule
