@@ -322,15 +322,14 @@ The test checks the following.
 
 * The translation model knows which PTE reads and CASes failed and when. A
   lookup whose walk reads a line with a failed read in the lookup's window may
-  get the access fault of that read, and one whose walk checks a leaf with a
-  failed CAS may get the fault of that CAS, whatever the lookup itself needs,
-  because the walk updates the leaf for every requester merged into it. The
-  window is widened back by the age of the oldest lookup out, which bounds a
-  walk that the lookup merged into. Some answer must need a failed read and
-  some a failed CAS. For the same reason a guest lookup with henvcfg.ADUE set
-  may get the guest-page fault of the store to the page that holds its
-  VS-stage leaf, when the leaf lacks an A or D bit that another requester may
-  want.
+  get the access fault of that read. A lookup whose own access needs an update
+  of a PTE with a failed CAS in the window may get the fault of that CAS. One
+  that needs no update of the PTE never gets it, even when its walk updates
+  the PTE for another requester merged into it. A of the G-stage leaf of a
+  VS-stage table page is needed by every lookup that reads through the page.
+  The window is widened back by the age of the oldest lookup out, which bounds
+  a walk that the lookup merged into. Some answer must need a failed read and
+  some a failed CAS.
 * A failed ReadUnique lets the transaction abort with reason 10, code 0 and no
   retry hint. Every committed transaction must own each line it wrote through
   a ReadUnique of its own, sent after its BEGIN, that did not fail, and some
@@ -1188,12 +1187,14 @@ henvcfg.ADUE for VS-stage PTEs), the translation model no longer faults on a
 leaf whose A, or D for a store, is clear. It records a write of the whole PTE
 with the bits set, for an access that the leaf permits, and walks on with the
 new value. Under V=1 the write of a VS-stage leaf is a store to the guest page
-that holds it, so that page's G-stage leaf needs W and gets D, or the walk
-ends with a guest-page fault at the PTE's address. The writes come out in the
+that holds it, so that page's G-stage leaf needs W and gets D, or the lookup
+gets a guest-page fault at the PTE's address. The writes come out in the
 order of the specification: the G-stage leaf of each table page as its PTE is
 read, the G-stage leaf of the page that holds the VS-stage leaf, the VS-stage
 leaf, then the G-stage leaf of the final address. A compare-and-set that the
-home answers with the error flag ends the walk with an access fault.
+home answers with the error flag gives the lookup an access fault. The model
+makes only the writes that the lookup itself needs, so a write that fails for
+another requester of a shared walk never changes its answer.
 
 The home reports every PTE word that the block changes, by CAS, WriteBack or
 snoop data, before memory takes it. A CAS write must be one that the model
@@ -1216,6 +1217,19 @@ before its access fault.
 In the directed tests each lookup runs alone, and its CASes must match the
 model's writes in order, with every PTE ending at the value wanted. Page
 flags after each step are also compared with the test's own figures.
+
+The ``adcas_`` tests are the exception. They send a store and a load of one
+fresh page in each of 14 rounds, so that the two can share a walk, and the
+home answers every CAS of one PTE of the page with the error flag. In round 0
+one core sends them on lanes 0 and 1 in the same cycle. Rounds 1 to 7 send the
+store first and the load 0 to 6 cycles later from the next core, and rounds 8
+to 13 the load first and the store 1 to 6 cycles later. Both ADUE bits are
+set. Every core first loads another page of the same context, because a core
+spends a cycle on a new context and the rounds would start late. The test
+prints the answers of each kind and checks that the PTE is unchanged in
+memory. On the current RTL the load of the first four tests gets the store's
+access fault in 10 of 14 rounds (the lookups at most 4 cycles apart), so they
+are listed as known failures.
 
 .. list-table::
    :header-rows: 1
@@ -1254,6 +1268,23 @@ flags after each step are also compared with the test's own figures.
        it as kind CAS with the 8-byte address and the core, the interrupt
        rises when enabled, and a second error sets the overflow bit. The same
        PTE is updated normally once the error is gone.
+   * - ``adcas_s1``
+     - Single stage, leaf with R, W and A set and D clear. The CAS that sets
+       D fails. The store gets an access fault and the load translates.
+   * - ``adcas_vs``
+     - V=1, VS-stage leaf with A set and D clear in a writable guest page.
+       Its CAS fails, with the same answers.
+   * - ``adcas_gimp``
+     - V=1, the same VS-stage leaf in a guest page whose G-stage leaf has W
+       and A set and D clear. The CAS that sets D in that G-stage leaf fails,
+       with the same answers, and neither leaf changes.
+   * - ``adcas_gfinal``
+     - V=1, final G-stage leaf with W and A set and D clear. Its CAS fails,
+       with the same answers.
+   * - ``adcas_both``
+     - Leaves with A and D clear, single stage in 14 rounds and VS-stage in
+       14 more. The load needs the failing CAS as well, so both get the
+       access fault.
    * - ``ad_store_merge``
      - A store to a clean page 0 to 33 cycles behind a load miss of it, on
        the other lane or another core, sometimes with a second load. The
