@@ -470,7 +470,8 @@ module tb_top;
     TESTS_RAISE,
     TESTS_SVADE,
     TESTS_LIMIT,
-    TESTS_ADMERGE
+    TESTS_ADMERGE,
+    TESTS_ADCAS
   } test_family_e;
 
   string test_name;
@@ -559,6 +560,7 @@ module tb_top;
     else if (is_svade_test(test)) hand_test_to(TESTS_SVADE);
     else if (is_limit_test(test)) hand_test_to(TESTS_LIMIT);
     else if (is_admerge_test(test)) hand_test_to(TESTS_ADMERGE);
+    else if (is_adcas_test(test)) hand_test_to(TESTS_ADCAS);
     else if (test.substr(0, 2) == "sd_") hand_test_to(TESTS_SD);
     else if (is_mix_test(test)) hand_test_to(TESTS_MIX);
     else if (is_pc_test(test)) hand_test_to(TESTS_PC);
@@ -610,6 +612,7 @@ module tb_top;
   `include "skh_svade_tests.svh"
   `include "skh_limit_tests.svh"
   `include "skh_admerge_tests.svh"
+  `include "skh_adcas_tests.svh"
 
   // One process a test family
 
@@ -736,6 +739,12 @@ module tb_top;
   initial begin
     take_test(TESTS_ADMERGE);
     run_admerge_test(test_name);
+    give_test_back();
+  end
+
+  initial begin
+    take_test(TESTS_ADCAS);
+    run_adcas_test(test_name);
     give_test_back();
   end
 endmodule
