@@ -29,6 +29,8 @@ module skh_walk (
     walk_done_fault_o,
     walk_done_gpa_o,
     walk_done_gpa_imp_o,
+    walk_done_ad_fault_o,
+    walk_done_ad_gpa_o,
     walk_done_fill_o,
     walk_done_deferred_o,
     walk_done_aborted_o,
@@ -102,6 +104,8 @@ module skh_walk (
   output wire [FLT_W-1:0] walk_done_fault_o;
   output wire [GPA_W-1:0] walk_done_gpa_o;
   output wire walk_done_gpa_imp_o;
+  output wire [ADF_W-1:0] walk_done_ad_fault_o;
+  output wire [GPA_W-1:0] walk_done_ad_gpa_o;
   output wire walk_done_fill_o;
   output wire walk_done_deferred_o;
   output wire walk_done_aborted_o;
@@ -188,6 +192,8 @@ module skh_walk (
   wire [WALKERS*FLT_W-1:0] wk_done_fault;
   wire [WALKERS*GPA_W-1:0] wk_done_gpa;
   wire [WALKERS-1:0] wk_done_gpa_imp;
+  wire [WALKERS*ADF_W-1:0] wk_done_ad_fault;
+  wire [WALKERS*GPA_W-1:0] wk_done_ad_gpa;
   wire [WALKERS-1:0] wk_done_fill;
   wire [WALKERS-1:0] wk_done_deferred;
   wire [WALKERS-1:0] wk_done_aborted;
@@ -448,6 +454,8 @@ module skh_walk (
           .done_fault_o(wk_done_fault[walker*FLT_W+:FLT_W]),
           .done_gpa_o(wk_done_gpa[walker*GPA_W+:GPA_W]),
           .done_gpa_imp_o(wk_done_gpa_imp[walker]),
+          .done_ad_fault_o(wk_done_ad_fault[walker*ADF_W+:ADF_W]),
+          .done_ad_gpa_o(wk_done_ad_gpa[walker*GPA_W+:GPA_W]),
           .done_fill_o(wk_done_fill[walker]),
           .done_deferred_o(wk_done_deferred[walker]),
           .done_aborted_o(wk_done_aborted[walker]),
@@ -777,6 +785,8 @@ module skh_walk (
   reg [FLT_W-1:0] done_fault;
   reg [GPA_W-1:0] done_gpa;
   reg done_gpa_imp;
+  reg [ADF_W-1:0] done_ad_fault;
+  reg [GPA_W-1:0] done_ad_gpa;
   reg done_fill;
   reg done_deferred;
   reg done_aborted;
@@ -787,6 +797,8 @@ module skh_walk (
     done_fault = {FLT_W{1'b0}};
     done_gpa = {GPA_W{1'b0}};
     done_gpa_imp = 1'b0;
+    done_ad_fault = {ADF_W{1'b0}};
+    done_ad_gpa = {GPA_W{1'b0}};
     done_fill = 1'b0;
     done_deferred = 1'b0;
     done_aborted = 1'b0;
@@ -797,6 +809,8 @@ module skh_walk (
         done_fault = wk_done_fault[w*FLT_W+:FLT_W];
         done_gpa = wk_done_gpa[w*GPA_W+:GPA_W];
         done_gpa_imp = wk_done_gpa_imp[w];
+        done_ad_fault = wk_done_ad_fault[w*ADF_W+:ADF_W];
+        done_ad_gpa = wk_done_ad_gpa[w*GPA_W+:GPA_W];
         done_fill = wk_done_fill[w];
         done_deferred = wk_done_deferred[w];
         done_aborted = wk_done_aborted[w];
@@ -810,6 +824,8 @@ module skh_walk (
   assign walk_done_fault_o = done_fault;
   assign walk_done_gpa_o = done_gpa;
   assign walk_done_gpa_imp_o = done_gpa_imp;
+  assign walk_done_ad_fault_o = done_ad_fault;
+  assign walk_done_ad_gpa_o = done_ad_gpa;
   assign walk_done_fill_o = done_fill;
   assign walk_done_deferred_o = done_deferred;
   assign walk_done_aborted_o = done_aborted;

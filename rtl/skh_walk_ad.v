@@ -1,8 +1,8 @@
 // Walker A and D wants of the leaf under check
-// We check the leaf against the access kinds of the miss-queue entry, with
-// the privilege, SUM and MXR of its context, and report which bits the
-// permitted requesters need: A for any of them, D for a store. A final
-// G-stage leaf counts only the kinds that also pass the stage-1 leaf.
+// We check the leaf against the access kinds still in the walk, with the
+// privilege, SUM and MXR of the entry's context, and report which kinds it
+// permits and which bits they need: A for any of them, D for a store. A
+// final G-stage leaf counts only the kinds that also pass the stage-1 leaf.
 module skh_walk_ad (
     pte_r_i,
     pte_w_i,
@@ -19,9 +19,11 @@ module skh_walk_ad (
     s1_leaf_i,
     s1_want_a_o,
     s1_want_d_o,
+    s1_permit_o,
     s1_pass_o,
     g_want_a_o,
-    g_want_d_o
+    g_want_d_o,
+    g_permit_o
 );
 
   `include "skh_defs.vh"
@@ -44,9 +46,11 @@ module skh_walk_ad (
   input wire [S1_LEAF_W-1:0] s1_leaf_i;
   output wire s1_want_a_o;
   output wire s1_want_d_o;
+  output wire [ACCMASK_W-1:0] s1_permit_o;
   output wire [ACCMASK_W-1:0] s1_pass_o;
   output wire g_want_a_o;
   output wire g_want_d_o;
+  output wire [ACCMASK_W-1:0] g_permit_o;
 
   wire load = accmask_i[ACC_LOAD];
   wire store = accmask_i[ACC_STORE];
@@ -69,6 +73,10 @@ module skh_walk_ad (
 
   assign s1_want_a_o = s1_load_ok || s1_store_ok || s1_fetch_ok;
   assign s1_want_d_o = s1_store_ok;
+
+  assign s1_permit_o[ACC_LOAD]  = s1_load_ok;
+  assign s1_permit_o[ACC_STORE] = s1_store_ok;
+  assign s1_permit_o[ACC_FETCH] = s1_fetch_ok;
 
   // Stage-1 leaf already taken, for the final G-stage leaf
   wire leaf_r = s1_leaf_i[0];
@@ -95,5 +103,9 @@ module skh_walk_ad (
 
   assign g_want_a_o = g_load_ok || g_store_ok || g_fetch_ok;
   assign g_want_d_o = g_store_ok;
+
+  assign g_permit_o[ACC_LOAD]  = g_load_ok;
+  assign g_permit_o[ACC_STORE] = g_store_ok;
+  assign g_permit_o[ACC_FETCH] = g_fetch_ok;
 
 endmodule

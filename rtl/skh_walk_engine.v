@@ -7,8 +7,10 @@
 // its reads in flight are back, and restarts only when one changed or when it
 // used a walk-cache entry of a kind that the command covers. A leaf whose A,
 // or D for a store, must be set goes out on the A/D port first, and the walk
-// holds its walker until the answer. A read response takes two cycles here:
-// the first finds its slot and word, the second compares and updates the walk.
+// holds its walker until the answer. An update that cannot be made faults
+// only the access kinds that need it, which then leave the walk, and the walk
+// goes on for the others. A read response takes two cycles here: the first
+// finds its slot and word, the second compares and updates the walk.
 module skh_walk_engine (
     clk,
     rst_n,
@@ -86,6 +88,8 @@ module skh_walk_engine (
     done_fault_o,
     done_gpa_o,
     done_gpa_imp_o,
+    done_ad_fault_o,
+    done_ad_gpa_o,
     done_fill_o,
     done_deferred_o,
     done_aborted_o,
@@ -208,6 +212,8 @@ module skh_walk_engine (
   output wire [FLT_W-1:0] done_fault_o;
   output wire [GPA_W-1:0] done_gpa_o;
   output wire done_gpa_imp_o;
+  output wire [ADF_W-1:0] done_ad_fault_o;
+  output wire [GPA_W-1:0] done_ad_gpa_o;
   output wire done_fill_o;
   output wire done_deferred_o;
   output wire done_aborted_o;
@@ -327,9 +333,17 @@ module skh_walk_engine (
   reg     [      PPN_W-1:0] hpa_q;
   reg     [      FLT_W-1:0] fault_q;
 
-  // Set for a fault of an implicit PTE access. The L1 checks the stage-1 leaf
-  // before it reports any other guest-page or access fault.
+  // Set for a fault of an implicit read of a stage-1 PTE, which ends the walk
+  // for every requester. Any other guest-page or access fault comes after the
+  // stage-1 leaf check, which the L1 makes.
   reg                       gpa_imp_q;
+
+  // Kinds that left the walk with a fault of their A/D update, and that
+  // fault in each kind's slot
+  reg     [  ACCMASK_W-1:0] drop_q;
+  reg     [      ADF_W-1:0] ad_fault_q;
+  reg     [      GPA_W-1:0] ad_gpa_q;
+  reg                       leaf_failed_q;
 
   // Pending walk-cache fill
   reg                       fl_valid_q;
@@ -504,6 +518,7 @@ module skh_walk_engine (
   // Under henvcfg.ADUE a VS-stage table address wants W and D as a store
   // does, because the PTE read there may be a leaf whose update is a store to
   // its page.
+  wire [ACCMASK_W-1:0] live = accmask_q & ~drop_q;
   wire [ACCMASK_W-1:0] s1_pass;
   wire g_hit_r = g_rsp_perm_i[PERM_READ];
   wire g_hit_w = g_rsp_perm_i[PERM_WRITE];
@@ -511,27 +526,29 @@ module skh_walk_engine (
   wire g_hit_a = g_rsp_perm_i[PERM_ACC];
   wire g_hit_d = g_rsp_perm_i[PERM_DIRTY];
   wire g_hit_load_ok = g_hit_r || (mxr_q && g_hit_x);
-  wire g_hit_load_bad = accmask_q[ACC_LOAD] && s1_pass[ACC_LOAD] && !g_hit_load_ok;
-  wire g_hit_store_bad = accmask_q[ACC_STORE] && s1_pass[ACC_STORE] && !g_hit_w;
-  wire g_hit_fetch_bad = accmask_q[ACC_FETCH] && s1_pass[ACC_FETCH] && !g_hit_x;
+  wire g_hit_load_bad = live[ACC_LOAD] && s1_pass[ACC_LOAD] && !g_hit_load_ok;
+  wire g_hit_store_bad = live[ACC_STORE] && s1_pass[ACC_STORE] && !g_hit_w;
+  wire g_hit_fetch_bad = live[ACC_FETCH] && s1_pass[ACC_FETCH] && !g_hit_x;
   wire g_hit_final_ok = !(g_hit_load_bad || g_hit_store_bad || g_hit_fetch_bad);
   wire g_hit_implicit_ok = g_hit_r && (g_hit_w || !hadue_q);
   wire g_hit_allowed = final_q ? g_hit_final_ok : g_hit_implicit_ok;
-  wire g_hit_store = final_q ? accmask_q[ACC_STORE] : hadue_q;
+  wire g_hit_store = final_q ? live[ACC_STORE] : hadue_q;
   wire g_hit_usable = g_hit_allowed && g_hit_a && (g_hit_d || !g_hit_w || !g_hit_store);
 
   // A and D wanted by the leaf under check
   wire s1_want_a;
   wire s1_want_d;
+  wire [ACCMASK_W-1:0] s1_permit;
   wire g_want_a;
   wire g_want_d;
+  wire [ACCMASK_W-1:0] g_permit;
 
   skh_walk_ad u_ad (
       .pte_r_i(pte_r),
       .pte_w_i(pte_w),
       .pte_x_i(pte_x),
       .pte_u_i(pte_u),
-      .accmask_i(accmask_q),
+      .accmask_i(live),
       .priv_i(priv_q),
       .virt_i(virt_q),
       .sum_i(sum_q),
@@ -542,9 +559,11 @@ module skh_walk_engine (
       .s1_leaf_i(s1_leaf_q),
       .s1_want_a_o(s1_want_a),
       .s1_want_d_o(s1_want_d),
+      .s1_permit_o(s1_permit),
       .s1_pass_o(s1_pass),
       .g_want_a_o(g_want_a),
-      .g_want_d_o(g_want_d)
+      .g_want_d_o(g_want_d),
+      .g_permit_o(g_permit)
   );
 
   function [PTE_VALUE_W-1:0] ad_bits;
@@ -554,6 +573,21 @@ module skh_walk_engine (
       ad_bits = {PTE_VALUE_W{1'b0}};
       ad_bits[PTE_A] = set_a;
       ad_bits[PTE_D] = set_d;
+    end
+  endfunction
+
+  // One fault code in the slot of each kind given
+  function [ADF_W-1:0] kind_faults;
+    input [ACCMASK_W-1:0] kinds;
+    input [FLT_W-1:0] code;
+    integer k;
+    begin
+      kind_faults = {ADF_W{1'b0}};
+      for (k = 0; k < ACCMASK_W; k = k + 1) begin
+        if (kinds[k]) begin
+          kind_faults[k*FLT_W+:FLT_W] = code;
+        end
+      end
     end
   endfunction
 
@@ -572,6 +606,14 @@ module skh_walk_engine (
   wire g_implicit_denied = !pte_r || (!pte_a && !adue_q);
   wire g_implicit_update = pte_r && !pte_a && adue_q;
   wire g_final_update = ((g_want_a && !pte_a) || (g_want_d && !pte_d)) && adue_q;
+
+  // Kinds whose own access needs the leaf's update, and those that pass it
+  // without one
+  wire [ACCMASK_W-1:0] store_kind = {{(ACCMASK_W - 1) {1'b0}}, 1'b1} << ACC_STORE;
+  wire [ACCMASK_W-1:0] ad_clear = {ACCMASK_W{!pte_a}} | (pte_d ? {ACCMASK_W{1'b0}} : store_kind);
+  wire [ACCMASK_W-1:0] s1_need = s1_permit & ad_clear;
+  wire [ACCMASK_W-1:0] g_need = g_permit & ad_clear;
+  wire s1_others = |(s1_permit & ~s1_need);
 
   // Update to start at this check, in the order of the check's branches
   wire check_s1_leaf = !err_q && (phase_q == PHASE_S1) && !s1_fault && pte_leaf;
@@ -702,15 +744,15 @@ module skh_walk_engine (
       !ad_g;
 
   // Fill candidates at the check of a read
-  // A leaf is filled only once its A/D update is in memory, and a walk that
-  // logged an update fills nothing.
+  // A leaf is filled only once its A/D update is in memory, never after the
+  // update failed, and a walk that logged an update fills nothing.
   // A command's hit or an abort in the check cycle clears the fill, so the
   // fill's fields are loaded without those two terms.
   wire check_kept = (state_q == ST_CHECK) && !err_q && !dead_q && !logged_q;
   wire s1_fill_shape = check_kept && !stale_q && (phase_q == PHASE_S1) && !s1_fault &&
       !pte_leaf && pte_ppn_cacheable;
   wire g_fill_shape = check_kept && !g_stale_q && (phase_q == PHASE_G) && !g_fault &&
-      !pte_ppn_wide && !ad_start && (!pte_leaf || final_q || !g_implicit_denied);
+      !pte_ppn_wide && !ad_start && !leaf_failed_q && (!pte_leaf || final_q || !g_implicit_denied);
   wire s1_fill = s1_fill_shape && !inv_hit && !abort_hit;
   wire g_fill = g_fill_shape && !inv_hit && !abort_hit;
 
@@ -735,6 +777,10 @@ module skh_walk_engine (
       g_leaf_q <= {PERM_W{1'b0}};
       fault_q <= FLT_NONE;
       gpa_imp_q <= 1'b0;
+      drop_q <= {ACCMASK_W{1'b0}};
+      ad_fault_q <= {ADF_W{1'b0}};
+      ad_gpa_q <= {GPA_W{1'b0}};
+      leaf_failed_q <= 1'b0;
       lk_sent_q <= 1'b0;
       redo_q <= 1'b0;
       used_s1_q <= 1'b0;
@@ -805,6 +851,10 @@ module skh_walk_engine (
           dead_q <= ld_abort;
           fault_q <= FLT_NONE;
           gpa_imp_q <= 1'b0;
+          drop_q <= {ACCMASK_W{1'b0}};
+          ad_fault_q <= {ADF_W{1'b0}};
+          ad_gpa_q <= {GPA_W{1'b0}};
+          leaf_failed_q <= 1'b0;
           state_q <= ld_abort ? ST_DONE : ST_START;
         end
 
@@ -812,6 +862,10 @@ module skh_walk_engine (
         ST_START: begin
           fault_q <= FLT_NONE;
           gpa_imp_q <= 1'b0;
+          drop_q <= {ACCMASK_W{1'b0}};
+          ad_fault_q <= {ADF_W{1'b0}};
+          ad_gpa_q <= {GPA_W{1'b0}};
+          leaf_failed_q <= 1'b0;
           s1_global_q <= 1'b0;
           s1_leaf_q <= 6'b111111;
           g_leaf_q <= {PERM_W{1'b1}};
@@ -974,15 +1028,25 @@ module skh_walk_engine (
               s1_issued_q <= 1'b0;
               s1_level_q <= s1_next_level;
               state_q <= ST_XLATE;
-            end else if (imp_denied) begin
-              fault_q   <= FLT_GUEST_PAGE;
-              gpa_imp_q <= 1'b1;
-              state_q   <= ST_DONE;
             end else begin
-              s1_global_q <= s1_global_q || pte_g;
-              s1_leaf_q <= {pte_d, pte_a, pte_u, pte_x, pte_w, pte_r};
-              final_q <= 1'b1;
-              state_q <= ST_XLATE;
+              // Store to the leaf's page denied
+              if (imp_denied) begin
+                drop_q <= drop_q | s1_need;
+                ad_fault_q <= ad_fault_q | kind_faults(s1_need, FLT_GUEST_PAGE);
+                ad_gpa_q <= gpa_q[GPA_W-1:0];
+              end
+
+              // The passing kinds left need no update, so we take the leaf
+              // as read. With none left the rest get a page fault.
+              if (imp_denied && !s1_others) begin
+                fault_q <= FLT_PAGE;
+                state_q <= ST_DONE;
+              end else begin
+                s1_global_q <= s1_global_q || pte_g;
+                s1_leaf_q <= {pte_d, pte_a, pte_u, pte_x, pte_w, pte_r};
+                final_q <= 1'b1;
+                state_q <= ST_XLATE;
+              end
             end
           end else begin
             if (g_fault) begin
@@ -1037,10 +1101,29 @@ module skh_walk_engine (
                 ADS_CHANGED: begin
                   state_q <= ST_START;
                 end
+                // The kinds that needed the update leave the walk, and the
+                // leaf is checked again for the others
                 ADS_ERROR: begin
-                  fault_q   <= FLT_ACCESS;
-                  gpa_imp_q <= !((phase_q == PHASE_G) && final_q);
-                  state_q   <= ST_DONE;
+                  if (phase_q == PHASE_S1) begin
+                    drop_q <= drop_q | s1_need;
+                    ad_fault_q <= ad_fault_q | kind_faults(s1_need, FLT_ACCESS);
+                    if (!s1_others) begin
+                      fault_q <= FLT_PAGE;
+                      state_q <= ST_DONE;
+                    end else begin
+                      state_q <= redo_q ? ST_START : ST_CHECK;
+                    end
+                  end else if (final_q) begin
+                    drop_q <= drop_q | g_need;
+                    ad_fault_q <= ad_fault_q | kind_faults(g_need, FLT_ACCESS);
+                    leaf_failed_q <= 1'b1;
+                    state_q <= redo_q ? ST_START : ST_CHECK;
+                  end else begin
+                    // A of the table page's G-stage leaf, needed by every kind
+                    fault_q   <= FLT_ACCESS;
+                    gpa_imp_q <= 1'b1;
+                    state_q   <= ST_DONE;
+                  end
                 end
                 default: begin
                   dead_q  <= 1'b1;
@@ -1178,7 +1261,7 @@ module skh_walk_engine (
       end
       ST_CHECK: begin
         if (phase_q == PHASE_S1) begin
-          gpa_write = check_on && !s1_fault && (!pte_leaf || !imp_denied);
+          gpa_write = check_on && !s1_fault && (!pte_leaf || !imp_denied || s1_others);
           gpa_next  = !pte_leaf ? s1_next_table : {s1_final_gppn, 12'h000};
         end else begin
           addr_write = check_on && !g_fault && !(pte_leaf && !final_q && g_implicit_denied) &&
@@ -1555,6 +1638,8 @@ module skh_walk_engine (
   assign done_fault_o = fault_q;
   assign done_gpa_o = (fault_q == FLT_NONE) ? {entry_gppn, 12'h000} : gpa_q[GPA_W-1:0];
   assign done_gpa_imp_o = gpa_imp_q;
+  assign done_ad_fault_o = ad_fault_q;
+  assign done_ad_gpa_o = ad_gpa_q;
   assign done_fill_o = (fault_q == FLT_NONE) && !aborted && !stale_q && !inv_hit && !logged_q;
   assign done_deferred_o = logged_q;
 

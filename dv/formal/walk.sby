@@ -1,6 +1,7 @@
 # Walker: covered walks neither fill nor answer fillable before a re-read,
-# one walker with the abort inputs of two cores, by k-induction of depth 1
-# with the invariants of walk_prop.sv
+# and A/D update faults sit only on kinds that left the walk. One walker with
+# the abort inputs of two cores, by k-induction of depth 1 with the
+# invariants of walk_prop.sv
 
 [tasks]
 prove

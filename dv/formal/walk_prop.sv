@@ -1,5 +1,6 @@
 // Walker: a walk that a command covers neither fills nor answers fillable
-// until it has issued a read after the apply cycle or started again
+// until it has issued a read after the apply cycle or started again, and its
+// A/D update faults sit only on kinds that left it
 module walk_prop (
     clk,
     rst_n,
@@ -47,7 +48,10 @@ module walk_prop (
     chk_valid_q,
     chk_last_q,
     ad_cur_q,
-    ad_new_q
+    ad_new_q,
+    accmask_q,
+    drop_q,
+    ad_fault_q
 );
 
   `include "skh_defs.vh"
@@ -112,6 +116,9 @@ module walk_prop (
   input logic chk_last_q;
   input logic ad_cur_q;
   input logic [PTE_VALUE_W-1:0] ad_new_q;
+  input logic [ACC_FETCH:0] accmask_q;
+  input logic [ACC_FETCH:0] drop_q;
+  input logic [ADF_W-1:0] ad_fault_q;
 
   logic started = 1'b0;
 
@@ -289,6 +296,26 @@ module walk_prop (
     end
   end
 
+  // A/D update faults, only on kinds of the walk that left it and never a
+  // page fault code
+  logic [ACC_FETCH:0] ad_faulted;
+  logic [ACC_FETCH:0] ad_page_code;
+
+  always_comb begin
+    for (int k = 0; k <= ACC_FETCH; k++) begin
+      ad_faulted[k] = ad_fault_q[k*FLT_W+:FLT_W] != FLT_NONE;
+      ad_page_code[k] = ad_fault_q[k*FLT_W+:FLT_W] == FLT_PAGE;
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n) begin
+      p_drop_kinds : assert ((drop_q & ~accmask_q) == '0);
+      p_ad_fault_dropped : assert ((ad_faulted & ~drop_q) == '0);
+      p_ad_fault_code : assert (ad_page_code == '0);
+    end
+  end
+
   always_comb begin
     if (started && rst_n) begin
       c_answer_exposed : cover ((exposed_q || exposed_addr_q) && done_valid_o);
@@ -346,5 +373,8 @@ bind skh_walk_engine walk_prop u_walk_prop (
     .chk_valid_q(chk_valid_q),
     .chk_last_q(chk_last_q),
     .ad_cur_q(ad_cur_q),
-    .ad_new_q(ad_new_q)
+    .ad_new_q(ad_new_q),
+    .accmask_q(accmask_q),
+    .drop_q(drop_q),
+    .ad_fault_q(ad_fault_q)
 );

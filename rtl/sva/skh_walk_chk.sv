@@ -7,6 +7,7 @@ module skh_walk_chk (
     mq_part_i,
     walk_start_valid_o,
     walk_start_mq_o,
+    mq_rd_accmask_i,
     walk_requeue_o,
     walk_done_valid_o,
     walk_done_ready_i,
@@ -15,6 +16,8 @@ module skh_walk_chk (
     walk_done_fault_o,
     walk_done_gpa_o,
     walk_done_gpa_imp_o,
+    walk_done_ad_fault_o,
+    walk_done_ad_gpa_o,
     walk_done_fill_o,
     walk_done_deferred_o,
     walk_done_aborted_o,
@@ -81,6 +84,7 @@ module skh_walk_chk (
   localparam int SLOT_W = PORT_ID_W - ID_WALKER_W;
   localparam int READ_W = PA_W + CORE_W + SLOT_W;
   localparam int COUNT_W = 4;
+  localparam int ACCMASK_W = ACC_FETCH + 1;
   localparam logic [PTE_VALUE_W-1:0] AD_MASK = (PTE_VALUE_W'(1) << PTE_A) |
       (PTE_VALUE_W'(1) << PTE_D);
 
@@ -92,6 +96,7 @@ module skh_walk_chk (
   input logic [MQ_ENTRIES*PART_W-1:0] mq_part_i;
   input logic walk_start_valid_o;
   input logic [MQ_W-1:0] walk_start_mq_o;
+  input logic [ACCMASK_W-1:0] mq_rd_accmask_i;
   input logic [MQ_ENTRIES-1:0] walk_requeue_o;
   input logic walk_done_valid_o;
   input logic walk_done_ready_i;
@@ -100,6 +105,8 @@ module skh_walk_chk (
   input logic [FLT_W-1:0] walk_done_fault_o;
   input logic [GPA_W-1:0] walk_done_gpa_o;
   input logic walk_done_gpa_imp_o;
+  input logic [ADF_W-1:0] walk_done_ad_fault_o;
+  input logic [GPA_W-1:0] walk_done_ad_gpa_o;
   input logic walk_done_fill_o;
   input logic walk_done_deferred_o;
   input logic walk_done_aborted_o;
@@ -678,6 +685,10 @@ module skh_walk_chk (
   ) && $stable(
       walk_done_gpa_imp_o
   ) && $stable(
+      walk_done_ad_fault_o
+  ) && $stable(
+      walk_done_ad_gpa_o
+  ) && $stable(
       walk_done_deferred_o
   ) && !(walk_done_fill_o && !$past(
       walk_done_fill_o
@@ -707,6 +718,39 @@ module skh_walk_chk (
       (walk_done_entry_o[L1E_S1R] || walk_done_entry_o[L1E_S1X]) &&
       walk_done_entry_o[L1E_SIZE_LSB+:PGSZ_W] == walk_done_entry_o[L1E_S1SIZE_LSB+:PGSZ_W])
   else $error("final-address fault without the stage-1 leaf in its entry");
+
+  // A/D update faults. The walk's kinds are those of its entry when it
+  // started, which the walker takes in that cycle.
+  logic [ACCMASK_W-1:0] walk_kinds[MQ_ENTRIES];
+  logic [ACCMASK_W-1:0] ad_faulted;
+  logic ad_code_bad;
+  logic ad_guest;
+
+  always_ff @(posedge clk) begin
+    if (walk_start_valid_o) walk_kinds[walk_start_mq_o] <= mq_rd_accmask_i;
+  end
+
+  always_comb begin
+    ad_code_bad = 1'b0;
+    ad_guest = 1'b0;
+    for (int k = 0; k < ACCMASK_W; k++) begin
+      ad_faulted[k] = walk_done_ad_fault_o[k*FLT_W+:FLT_W] != FLT_NONE;
+      if (walk_done_ad_fault_o[k*FLT_W+:FLT_W] == FLT_PAGE) ad_code_bad = 1'b1;
+      if (walk_done_ad_fault_o[k*FLT_W+:FLT_W] == FLT_GUEST_PAGE) ad_guest = 1'b1;
+    end
+  end
+
+  a_ad_fault_kind :
+  assert property (walk_done_valid_o |-> (ad_faulted & ~walk_kinds[walk_done_mq_o]) == '0)
+  else $error("A/D update fault for an access kind that the walk did not serve");
+
+  a_ad_fault_code :
+  assert property (walk_done_valid_o |-> !ad_code_bad)
+  else $error("A/D update fault that is a page fault");
+
+  a_ad_gpa_guest :
+  assert property (walk_done_valid_o && walk_done_ad_gpa_o != '0 |-> ad_guest)
+  else $error("A/D fault address without a guest-page code");
 
   // Walker occupancy
   a_busy_matches :
@@ -743,6 +787,7 @@ bind skh_walk skh_walk_chk #(
     .mq_part_i(mq_part_i),
     .walk_start_valid_o(walk_start_valid_o),
     .walk_start_mq_o(walk_start_mq_o),
+    .mq_rd_accmask_i(mq_rd_accmask_i),
     .walk_requeue_o(walk_requeue_o),
     .walk_done_valid_o(walk_done_valid_o),
     .walk_done_ready_i(walk_done_ready_i),
@@ -751,6 +796,8 @@ bind skh_walk skh_walk_chk #(
     .walk_done_fault_o(walk_done_fault_o),
     .walk_done_gpa_o(walk_done_gpa_o),
     .walk_done_gpa_imp_o(walk_done_gpa_imp_o),
+    .walk_done_ad_fault_o(walk_done_ad_fault_o),
+    .walk_done_ad_gpa_o(walk_done_ad_gpa_o),
     .walk_done_fill_o(walk_done_fill_o),
     .walk_done_deferred_o(walk_done_deferred_o),
     .walk_done_aborted_o(walk_done_aborted_o),
