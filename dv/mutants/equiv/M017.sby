@@ -2,11 +2,11 @@
 # register is loaded in ST_LOAD before any state that reads it, so the proof
 # holds it equal in every state but ST_IDLE and ST_LOAD. The result entry and
 # address are compared only under done_valid_o. The pool reads them only for
-# the walker it presents (rtl/skh_walk.v:799), which is one in ST_DONE, and
-# forwards them under walk_done_valid_o (rtl/skh_walk.v:810). The L2 takes them
-# only on an accepted result (rtl/skh_l2tlb.v:906), into the refills with
-# dn_answer (rtl/skh_l2tlb.v:929) and into the fill engine with fl_start
-# (rtl/skh_l2tlb.v:907). Every other output and register is compared unmasked.
+# the walker it presents in its done mux (rtl/skh_walk.v), which is one in
+# ST_DONE, and forwards them under walk_done_valid_o. The L2 takes them only
+# on an accepted result from its done queue (rtl/skh_l2tlb.v), into the
+# refills with dn_answer and into the fill engine with fl_start. Every other
+# output and register is compared unmasked.
 
 [options]
 mode bmc
