@@ -451,3 +451,59 @@ case the reviewers showed, with the fix and what covers it.
      - low
      - The ports are listed with the top's budget.
      - ``make pnr`` of ``skh_txctl``, ``skh_csr`` and ``skh_l1tlb_tlb``
+
+A/D update faults of merged walks
+---------------------------------
+
+A walk used to end with the fault of an A/D update for every requester merged
+into it, also for those whose own access needed no update. It now gives that
+fault only to the access kinds that need the update and goes on for the
+others (interface specification, Accessed and dirty bits). The change was
+reviewed against the interface specification and the requirements before its
+RTL was integrated. Each row is a case the reviewers showed, with the fix and
+what covers it. The first row is the fault that started the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - AF-1
+     - A store and a load of one page merged into one walk under V=1, whose VS-stage leaf has A set and D clear and lies in a guest page whose G-stage leaf has W clear. The load is answered the store's guest-page fault for the leaf's address instead of its translation. With a VS-stage leaf of R alone, a merged store is answered the load's guest-page fault instead of its page fault. A failed compare-and-set of an update that only the store needs faults the load in the same way.
+     - medium
+     - The walker keeps a fault code for each access kind (``ad_fault``) with the leaf's address (``ad_gpa``), drops the kinds that needed the update and goes on for the others. The L1 answers each requester from the code of its own kind first.
+     - ``top_admerge_gw``, ``_gd``, ``_ra``, ``_rx``; ``top_adcas_s1``, ``_vs``, ``_gimp``, ``_gfinal``, ``_both``
+   * - AF-2
+     - The compare-and-set setting D of a final G-stage leaf is answered with the error flag, and the walk goes on for a merged load. If the leaf were then filled into the G-stage walk cache with the value wanted, a later store would hit it with D set and never set D in memory, so a hypervisor's dirty scan would miss the page.
+     - high
+     - A leaf whose update failed keeps the value read, and the walker fills no walk cache from it.
+     - ``top_adcas_gfinal_retry``, ``top_adcas_gimp_retry``
+   * - AF-3
+     - A store is dropped with a guest-page fault, a GPA command then makes the walk restart, and the text did not say whether the store is judged again. Kept, it would be answered after the command from a G-stage leaf that the command replaced.
+     - medium
+     - Every restart clears the codes and judges every requester of the entry again.
+     - ``top_admerge_restart``; the walker's proof (dropped kinds are kinds of the entry)
+   * - AF-4
+     - The A/D status table still said that an error answer ends the walk with an access fault.
+     - low
+     - The row gives the access fault to the requesters that needed the update.
+     - ``top_adcas_*``
+   * - AF-5
+     - With henvcfg.ADUE set and menvcfg.ADUE clear, the text had the walk set D of the G-stage leaf of the page that holds a VS-stage leaf.
+     - low
+     - The implicit store needs W, and D unless menvcfg.ADUE is set, as a data store does, and is denied otherwise.
+     - ``top_admerge_gd``
+   * - AF-6
+     - The marks and the full-TLB check of a requester answered from ``ad_fault`` were not stated, so a transactional store with CTRL.GPF_SUSPEND set could have been aborted for TLB capacity instead of taking its guest-page fault.
+     - low
+     - Such a requester used no entry, so it marks nothing and never meets a full TLB.
+     - not yet covered by a test (see the README's known issues)
+   * - AF-7
+     - The text did not say what a walk answers when no requester is left that passes the leaf, nor what happens when kinds drop at the final G-stage leaf.
+     - low
+     - At a stage-1 leaf the walk ends with a page fault, which only requesters that fail the leaf's check take. At the final G-stage leaf it ends with the translation as read, and the L1 checks the others against it.
+     - ``top_admerge_ra``, ``top_adcas_gfinal``
