@@ -12,6 +12,9 @@ prove: mode prove
 prove: depth 1
 cover: mode cover
 cover: depth 20
+# Traces of the reached covers are not written, because each took minutes
+# on a busy machine. Run the task with vcd on to see them.
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla
