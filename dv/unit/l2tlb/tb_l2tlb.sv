@@ -94,6 +94,8 @@ module tb_l2tlb;
   logic walk_done_fill;
   logic walk_done_deferred;
   logic walk_done_aborted;
+  logic [ADF_W-1:0] walk_done_ad_fault;
+  logic [GPA_W-1:0] walk_done_ad_gpa;
   logic inv_valid;
   logic [SDC_W-1:0] inv_cmd;
   logic [SD_TAG_W-1:0] inv_tag;
@@ -148,8 +150,8 @@ module tb_l2tlb;
       .walk_done_fill_i(walk_done_fill),
       .walk_done_deferred_i(walk_done_deferred),
       .walk_done_aborted_i(walk_done_aborted),
-      .walk_done_ad_fault_i('0),
-      .walk_done_ad_gpa_i('0),
+      .walk_done_ad_fault_i(walk_done_ad_fault),
+      .walk_done_ad_gpa_i(walk_done_ad_gpa),
       .inv_valid_i(inv_valid),
       .inv_cmd_i(inv_cmd),
       .inv_tag_i(inv_tag),
@@ -191,7 +193,25 @@ module tb_l2tlb;
     bit presented;
     skh_walk_t result;
     bit deferred;
+    bit [ADF_W-1:0] ad_fault;
+    bit [GPA_W-1:0] ad_gpa;
   endclass
+
+  // A/D update faults of the walk results the L2 took, by ad_gpa. Every
+  // result gets an ad_gpa of its own, so an answer with a code names the
+  // result it came from.
+  typedef struct {
+    bit [ADF_W-1:0] codes;
+    string key;
+    longint taken;
+    bit stale;
+    bit seen;
+  } tb_ad_sent_t;
+  tb_ad_sent_t ad_sent[bit [GPA_W-1:0]];
+  longint aborted_key_at[string];
+  int unsigned ad_tags_made;
+  int unsigned ad_coded_answers;
+  int unsigned ad_plain_answers;
 
   // Translation environment
   skh_mem mem;
@@ -593,6 +613,66 @@ module tb_l2tlb;
     return 1'b1;
   endfunction
 
+  // A/D update faults of one answer. ad_gpa is free on an L2 hit, so an
+  // answer without a code may be a hit or a result without one. A code must
+  // come from a result of the request's page with that ad_gpa, and every
+  // result with a code must reach some core with it.
+  function automatic void check_ad_fault(int core, int id, tb_request request, bit aborted);
+    bit [ADF_W-1:0] codes;
+    bit [GPA_W-1:0] ad_gpa;
+    string key;
+    codes = l1_rsp_ad_fault[core*ADF_W+:ADF_W];
+    ad_gpa = l1_rsp_ad_gpa[core*GPA_W+:GPA_W];
+    key = walk_key(request.ctx, request.vpn);
+    if (aborted) begin
+      aborted_key_at[key] = cycle;
+      return;
+    end
+    if (codes == '0) begin
+      ad_plain_answers++;
+      return;
+    end
+    if (!ad_sent.exists(ad_gpa) || ad_sent[ad_gpa].key != key) begin
+      fail($sformatf("core %0d id %0d vpn %h: A/D faults %b with ad_gpa %h, which no walk result of the page carried",
+                     core, id, request.vpn, codes, ad_gpa));
+    end else if (codes != ad_sent[ad_gpa].codes) begin
+      fail($sformatf("core %0d id %0d vpn %h: A/D faults %b, the walk gave %b (ad_gpa %h)", core, id,
+                     request.vpn, codes, ad_sent[ad_gpa].codes, ad_gpa));
+    end else begin
+      ad_sent[ad_gpa].seen = 1'b1;
+      ad_coded_answers++;
+    end
+  endfunction
+
+  // Every result taken with a code must reach a core with it. The L2 drops a
+  // result that a shootdown made stale and walks the entry again, which the
+  // bench sees only as a later result of the page, and an aborted answer
+  // leaves no one to answer.
+  function automatic void check_ad_delivered();
+    longint last_taken[string];
+    int missing;
+    missing = 0;
+    foreach (ad_sent[ad_gpa]) begin
+      string key;
+      key = ad_sent[ad_gpa].key;
+      if (!last_taken.exists(key) || last_taken[key] < ad_sent[ad_gpa].taken)
+        last_taken[key] = ad_sent[ad_gpa].taken;
+    end
+    foreach (ad_sent[ad_gpa]) begin
+      tb_ad_sent_t sent;
+      sent = ad_sent[ad_gpa];
+      if (sent.codes == '0 || sent.seen || sent.stale) continue;
+      if (last_taken[sent.key] > sent.taken) continue;
+      if (aborted_key_at.exists(sent.key) && aborted_key_at[sent.key] >= sent.taken) continue;
+      missing++;
+      if (missing <= 5) begin
+        fail($sformatf("walk result of %s taken at %0d with A/D faults %b and ad_gpa %h reached no core",
+                       sent.key, sent.taken, sent.codes, ad_gpa));
+      end
+    end
+    if (missing > 5) fail($sformatf("%0d walk results in all reached no core", missing));
+  endfunction
+
   function automatic void check_response(int core);
     bit [MISS_IDS-1:0] ids;
     skh_entry_t entry;
@@ -620,6 +700,7 @@ module tb_l2tlb;
       end
       outstanding[core][id] = null;
       request.answered = cycle;
+      check_ad_fault(core, id, request, aborted);
       if (debug) begin
         $display("[%0d] answer core %0d id %0d fault %0d aborted %0d deferred %0d", cycle, core,
                  id, fault, aborted, deferred);
@@ -969,6 +1050,10 @@ module tb_l2tlb;
     fault_done_at.delete();
     deferred_sent.delete();
     pending_change = 1'b0;
+
+    // Results taken before a reset are never answered
+    ad_sent.delete();
+    aborted_key_at.delete();
   endfunction
 
   task automatic drive_idle();
@@ -990,6 +1075,8 @@ module tb_l2tlb;
     walk_done_fill <= 1'b0;
     walk_done_deferred <= 1'b0;
     walk_done_aborted <= 1'b0;
+    walk_done_ad_fault <= '0;
+    walk_done_ad_gpa <= '0;
     inv_valid <= 1'b0;
     inv_cmd <= '0;
     inv_tag <= '0;
@@ -1130,6 +1217,9 @@ module tb_l2tlb;
       if (walk.result.fault != FLT_NONE && !walk.dead) begin
         fault_done_at[walk_key(walk.ctx, walk.vpn)] = cycle;
       end
+      if (!walk.dead) begin
+        ad_sent[walk.ad_gpa] = '{walk.ad_fault, walk_key(walk.ctx, walk.vpn), cycle, 1'b0, 1'b0};
+      end
       if (walk.deferred && !walk.dead) begin
         deferred_sent[$sformatf("%0d/%s", walk.core, walk_key(walk.ctx, walk.vpn))] =
             deferred_entry(walk.result.entry, walk.accmask);
@@ -1222,7 +1312,10 @@ module tb_l2tlb;
     if (taken != null && !taken.dead) begin
       skh_walk_t now;
       now = expected_walk(taken.ctx, taken.vpn);
-      if (now.fault != taken.result.fault || now.entry != taken.result.entry) stale_taken++;
+      if (now.fault != taken.result.fault || now.entry != taken.result.entry) begin
+        stale_taken++;
+        if (ad_sent.exists(taken.ad_gpa)) ad_sent[taken.ad_gpa].stale = 1'b1;
+      end
     end
 
     // Transaction aborts
@@ -1327,6 +1420,17 @@ module tb_l2tlb;
     walk.result = expected_walk(walk.ctx, walk.vpn);
     walk.deferred = walk.tx && walk.result.fault == FLT_NONE &&
         needs_update(walk.result.entry, walk.accmask);
+
+    // A/D update faults: none in most results, else a random code per kind
+    walk.ad_fault = '0;
+    if ($urandom_range(0, 99) < 30) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        bit [1:0] codes[3] = '{FLT_NONE, FLT_GUEST_PAGE, FLT_ACCESS};
+        walk.ad_fault[kind*FLT_W+:FLT_W] = FLT_W'(codes[$urandom_range(0, 2)]);
+      end
+    end
+    ad_tags_made++;
+    walk.ad_gpa = {GPA_W'($urandom()) << 24} | GPA_W'(ad_tags_made);
   endfunction
 
   // Next cycle's stimulus
@@ -1431,6 +1535,8 @@ module tb_l2tlb;
       walk_done_gpa <= walk.result.gpa;
       walk_done_gpa_imp <= walk.result.gpa_imp;
       walk_done_aborted <= walk.dead;
+      walk_done_ad_fault <= walk.ad_fault;
+      walk_done_ad_gpa <= walk.ad_gpa;
       walk_done_deferred <= walk.deferred && !walk.dead;
       walk_done_fill <= walk.result.fault == FLT_NONE && !walk.deferred && !walk.dead;
       walk_done_entry <= walk.deferred ? skh_pack_entry(
@@ -3530,6 +3636,10 @@ module tb_l2tlb;
         stale_taken, total_aborted, total_deferred);
     $display("tb_l2tlb: %0d entries followed another, %0d lookups of following entries",
              follow_seen, lookups_sent);
+    check_ad_delivered();
+    $display("tb_l2tlb: %0d walk results with an ad_gpa of their own, %0d answers with A/D faults, %0d without",
+             ad_tags_made, ad_coded_answers, ad_plain_answers);
+    if (ad_coded_answers == 0) fail("no answer carried an A/D fault");
     if (total_responses == 0) fail("no answer was checked");
     if (lookups_sent == 0) fail("no following entry looked up the L2");
     if (errors == 0) $display("PASS tb_l2tlb CORES=%0d L2TLB_ENTRIES=%0d", CORES, ENTRIES);
