@@ -1227,9 +1227,7 @@ to 13 the load first and the store 1 to 6 cycles later. Both ADUE bits are
 set. Every core first loads another page of the same context, because a core
 spends a cycle on a new context and the rounds would start late. The test
 prints the answers of each kind and checks that the PTE is unchanged in
-memory. On the current RTL the load of the first four tests gets the store's
-access fault in 10 of 14 rounds (the lookups at most 4 cycles apart), so they
-are listed as known failures.
+memory. The first four failed on the design before its fix.
 
 .. list-table::
    :header-rows: 1
