@@ -1288,6 +1288,18 @@ are listed as known failures.
      - Leaves with A and D clear, single stage in 14 rounds and VS-stage in
        14 more. The load needs the failing CAS as well, so both get the
        access fault.
+   * - ``adcas_gfinal_retry``
+     - As ``adcas_gfinal``, then the home answers normally and the store is
+       sent again from its own core and from another one (the load's core
+       where there is one). The first of the two must walk and set D of the
+       final G-stage leaf by a CAS of its own before it is answered, and
+       memory ends with D set. No store may be translated before the CAS that
+       set D in memory.
+   * - ``adcas_gimp_retry``
+     - The same for the G-stage leaf of the page that holds the VS-stage
+       leaf. Each round has a leaf table of its own with a 4 KiB G-stage
+       leaf. The store sent again sets D of that G-stage leaf, then D of the
+       VS-stage leaf, before it is answered.
    * - ``ad_store_merge``
      - A store to a clean page 0 to 33 cycles behind a load miss of it, on
        the other lane or another core, sometimes with a second load. The
@@ -1314,6 +1326,18 @@ are listed as known failures.
      - As ``admerge_ra``, with a fetch on the ITLB in place of the load and a
        VS-stage leaf with X alone. The fetch must get the guest-page fault and
        the store a page fault.
+   * - ``admerge_restart``
+     - As ``admerge_gw`` with both ADUE bits set, one fresh leaf table a
+       round. While the walk runs, the test sets W in the table page's
+       G-stage leaf and sends a GPA command for that page. Round 0 sends it
+       after the answers and measures the walk, and 48 more rounds sweep the
+       command from the misses to just past that length. A store answered
+       from the acknowledge on must be translated. A translated store needs
+       its own CAS of D in the VS-stage leaf before the answer, and the load
+       always translates. The test counts the rounds by outcome, using the
+       home's reads to tell which walks saw the old leaf and were judged
+       against it before the command was applied, and fails when no such
+       walk was restarted.
    * - ``ad_reset``
      - CASes held at the home are dropped by a reset and leave the PTEs
        clean, and the stores made again after it set A and D. Resets at

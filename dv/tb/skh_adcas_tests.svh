@@ -9,9 +9,19 @@ int unsigned adcas_same_cycle;
 int unsigned adcas_wrong;
 bit adcas_error_set[bit [44:0]];
 
+// The last pair of adcas_round and the cores it used
+skh_lookup adcas_last_store;
+int adcas_store_core;
+int adcas_load_core;
+
+// Stores sent again once the home answers normally
+int unsigned adcas_retries;
+int unsigned adcas_retry_cas;
+
 function automatic bit is_adcas_test(string name);
   return name == "adcas_s1" || name == "adcas_vs" || name == "adcas_gimp" ||
-      name == "adcas_gfinal" || name == "adcas_both";
+      name == "adcas_gfinal" || name == "adcas_both" || name == "adcas_gfinal_retry" ||
+      name == "adcas_gimp_retry";
 endfunction
 
 task automatic run_adcas_test(string name);
@@ -23,6 +33,8 @@ task automatic run_adcas_test(string name);
     "adcas_gimp": test_adcas_gimp();
     "adcas_gfinal": test_adcas_gfinal();
     "adcas_both": test_adcas_both();
+    "adcas_gfinal_retry": test_adcas_gfinal_retry();
+    "adcas_gimp_retry": test_adcas_gimp_retry();
     default: fail($sformatf("no A/D CAS error test named %s", name));
   endcase
   foreach (adcas_error_set[word]) begin
@@ -38,6 +50,10 @@ task automatic run_adcas_test(string name);
   $display("  loads:  %0d translated, %0d page, %0d guest-page, %0d access faults",
            adcas_answers[0][FLT_NONE], adcas_answers[0][FLT_PAGE], adcas_answers[0][FLT_GUEST_PAGE],
            adcas_answers[0][FLT_ACCESS]);
+  if (adcas_retries != 0) begin
+    $display("  retried stores: %0d, %0d of them set D by a CAS of their own", adcas_retries,
+             adcas_retry_cas);
+  end
 endtask
 
 // Every CAS of this PTE is answered with the error flag
@@ -123,6 +139,9 @@ task automatic adcas_round(int round, skh_ctx_t c, bit [63:0] va, bit [47:0] pa,
                        store_fault, tag);
   first  = store_first ? store : load;
   second = store_first ? load : store;
+  adcas_last_store = store;
+  adcas_store_core = store_first ? first_core : second_core;
+  adcas_load_core = store_first ? second_core : first_core;
 
   // Release the cores
   cores[first_core].hold = 1'b0;
@@ -340,5 +359,205 @@ task automatic test_adcas_both();
                 FLT_ACCESS, FLT_ACCESS, r < ADCAS_ROUNDS ? "A clear, single stage" :
                 "A clear, VS leaf");
     want_flags(leaf[r], flags, $sformatf("A clear, round %0d, leaf", r));
+  end
+endtask
+
+// Cycle of the first CAS from cycle from on that set D in the PTE at pa, or -1
+function automatic longint adcas_d_set(bit [47:0] pa, longint unsigned from);
+  foreach (home.cas_log[i]) begin
+    skh_cas_rec_t rec;
+    rec = home.cas_log[i];
+    if (rec.cycle < from || rec.pa[47:3] != pa[47:3] || !rec.swapped) continue;
+    if (!rec.compare[PTE_D] && rec.value[PTE_D]) return longint'(rec.cycle);
+  end
+  return -1;
+endfunction
+
+function automatic longint adcas_answer_cycle(skh_lookup item);
+  return longint'(item.accept_cycle) + longint'(item.latency);
+endfunction
+
+// Memory is the only place D of these leaves gets set, so a store translated
+// before the CAS that set it was served from a cached copy that memory never
+// held
+function automatic void adcas_backed(skh_lookup store, bit [47:0] pa, string label);
+  longint set_at;
+  if (!store.answered || store.fault != FLT_NONE) return;
+  set_at = adcas_d_set(pa, 0);
+  if (set_at < 0 || set_at >= adcas_answer_cycle(store)) begin
+    fail($sformatf("%s: store on core %0d translated at cycle %0d while D of %h was clear in memory (set at %0d)",
+                   label, store.core, adcas_answer_cycle(store), pa, set_at));
+  end
+endfunction
+
+// The pool is mapped with 2 MiB G-stage leaves. Every region that holds one of
+// the pages is remapped with 4 KiB leaves of full access, and each page then
+// gets a leaf of its own with flags.
+function automatic void adcas_own_leaves(skh_guest guest, bit [47:0] pages[$], bit [7:0] flags,
+                                         ref bit [47:0] leaves[$]);
+  bit remapped[bit [47:0]];
+  leaves.delete();
+  foreach (pages[i]) begin
+    bit [47:0] region;
+    region = pages[i] & ~48'h1f_ffff;
+    if (remapped.exists(region)) continue;
+    remapped[region] = 1'b1;
+    for (int p = 0; p < 512; p++) begin
+      bit [47:0] page;
+      page = region + 48'(p) * 48'h1000;
+      guest.map(64'(page), 44'(page >> 12), 12, PF_RWXAD | PF_U);
+    end
+  end
+  foreach (pages[i]) begin
+    bit [47:0] leaf;
+    int level;
+    guest.map(64'(pages[i]), 44'(pages[i] >> 12), 12, flags);
+    leaf = pt.leaf_addr(guest.root, guest.levels, 1'b1, 64'(pages[i]), level);
+    if (level != 0 || 8'(mem.read64(leaf)) != flags) begin
+      fail($sformatf("page %h: G-stage leaf %h at level %0d with flags %h, wanted a 4 KiB leaf with %h",
+                     pages[i], leaf, level, 8'(mem.read64(leaf)), flags));
+    end
+    leaves.push_back(leaf);
+  end
+endfunction
+
+// A pair whose D update fails, then the same store again from its own core
+// and from another one. Odd rounds go to the other core first, whose L1 can
+// hold the load's entry with D clear. The first store sent again must set D
+// of d_leaf itself, and of vs_leaf after it when vs_leaf is given.
+task automatic adcas_retry_round(int round, skh_ctx_t c, bit [63:0] va, bit [47:0] pa,
+                                 bit [47:0] d_leaf, bit [7:0] d_flags, bit [47:0] vs_leaf,
+                                 bit [7:0] vs_flags, string tag);
+  skh_lookup stores[$];
+  int order[2];
+  string label;
+
+  // Failed update
+  adcas_error_at(d_leaf);
+  adcas_round(round, c, va, pa, FLT_ACCESS, FLT_NONE, tag);
+  stores.push_back(adcas_last_store);
+  label = $sformatf("%s, round %0d", tag, round);
+  want_flags(d_leaf, d_flags, {label, ", after the error"});
+  if (vs_leaf != '0) want_flags(vs_leaf, vs_flags, {label, ", VS leaf after the error"});
+
+  // The home answers normally again
+  home.cas_error_words.delete(d_leaf[47:3]);
+  ref_model.cas_error_words.delete(d_leaf[47:3]);
+  adcas_error_set.delete(d_leaf[47:3]);
+
+  order[0] = adcas_store_core;
+  order[1] = adcas_load_core != adcas_store_core ? adcas_load_core : (adcas_store_core + 1) % CORES;
+  if (round % 2 == 1) order = '{order[1], order[0]};
+
+  foreach (order[i]) begin
+    skh_lookup store;
+    longint unsigned sent;
+    longint d_at;
+    longint vs_at;
+    string step;
+
+    step = $sformatf("%s, store again on core %0d", label, order[i]);
+    sent = cycle;
+    store = expect_pa(order[i], LANE_DTLB0, c, va + 64'h80, SKH_ACC_STORE, pa + 48'h80, step);
+    wait_all_idle();
+    adcas_check(store, FLT_NONE, pa + 48'h80, step);
+    stores.push_back(store);
+    adcas_retries++;
+    d_at = adcas_d_set(d_leaf, sent);
+    if (d_at >= 0) adcas_retry_cas++;
+    if (i > 0 || !store.answered) continue;
+
+    if (d_at < longint'(store.accept_cycle) || d_at >= adcas_answer_cycle(store)) begin
+      fail($sformatf("%s: CAS setting D of %h at cycle %0d, wanted between acceptance at %0d and the answer at %0d",
+                     step, d_leaf, d_at, store.accept_cycle, adcas_answer_cycle(store)));
+    end
+    if (vs_leaf != '0) begin
+      vs_at = adcas_d_set(vs_leaf, sent);
+      if (vs_at <= d_at || vs_at >= adcas_answer_cycle(store)) begin
+        fail($sformatf("%s: CAS setting D of the VS leaf %h at cycle %0d, wanted after the G-stage one at %0d and before the answer at %0d",
+                       step, vs_leaf, vs_at, d_at, adcas_answer_cycle(store)));
+      end
+    end
+  end
+
+  want_flags(d_leaf, d_flags | PF_D, {label, ", after the stores"});
+  if (vs_leaf != '0) want_flags(vs_leaf, vs_flags | PF_D, {label, ", VS leaf after the stores"});
+  foreach (stores[i]) adcas_backed(stores[i], d_leaf, label);
+endtask
+
+// V=1, final G-stage leaf with W and A set and D clear. Its CAS errors once,
+// and the store is then sent again.
+task automatic test_adcas_gfinal_retry();
+  skh_guest guest;
+  skh_space vs;
+  skh_ctx_t c;
+  bit [63:0] va[ADCAS_ROUNDS];
+  bit [43:0] ppn[ADCAS_ROUNDS];
+  bit [47:0] g_leaf[ADCAS_ROUNDS];
+  bit [43:0] warm_ppn;
+  bit [7:0] g_flags;
+
+  g_flags = PF_V | PF_R | PF_W | PF_A | PF_U;
+  guest = new_guest(ATP_SV39, 14'h0d5);
+  vs = new_space(ATP_SV39);
+  c = with_adue(guest.ctx(vs), 1'b1, 1'b1);
+  foreach (va[r]) begin
+    bit [63:0] gpa;
+    va[r] = 64'h0000_0000_4000_0000 + 64'(r) * 64'h8000;
+    gpa = guest_gpa(12);
+    ppn[r] = data_ppn(12);
+    guest.map(gpa, ppn[r], 12, g_flags);
+    vs.map(va[r], 44'(gpa >> 12), 12, PF_RWXAD);
+    g_leaf[r] = guest.leaf_addr(gpa);
+  end
+  warm_ppn = data_ppn(12);
+  adcas_guest_page(guest, vs, 64'h0000_0000_3f00_0000, warm_ppn);
+  adcas_warm(c, 64'h0000_0000_3f00_0000, page_pa(warm_ppn, 12, 0));
+
+  foreach (va[r]) begin
+    adcas_retry_round(r, c, va[r], page_pa(ppn[r], 12, va[r]), g_leaf[r], g_flags, '0, '0,
+                      "final G leaf, retried");
+  end
+endtask
+
+// V=1, VS leaf with A set and D clear in a guest page whose G-stage leaf has
+// W and A set and D clear. Every round has a leaf table of its own, so that
+// no round finds D already set by the one before.
+task automatic test_adcas_gimp_retry();
+  skh_guest guest;
+  skh_space vs;
+  skh_ctx_t c;
+  bit [63:0] va[ADCAS_ROUNDS];
+  bit [43:0] ppn[ADCAS_ROUNDS];
+  bit [47:0] leaf[ADCAS_ROUNDS];
+  bit [47:0] table_pages[$];
+  bit [47:0] table_leaves[$];
+  bit [43:0] warm_ppn;
+  bit [7:0] flags;
+  bit [7:0] table_flags;
+
+  flags = PF_V | PF_R | PF_W | PF_A;
+  table_flags = PF_V | PF_R | PF_W | PF_X | PF_A | PF_U;
+  guest = new_guest(ATP_SV39, 14'h0d6);
+  vs = new_space(ATP_SV39);
+  c = with_adue(guest.ctx(vs), 1'b1, 1'b1);
+  foreach (va[r]) begin
+    bit [63:0] gpa;
+    va[r] = 64'h0000_0000_4000_0000 + 64'(r) * 64'h20_0000;
+    gpa = guest_gpa(12);
+    ppn[r] = data_ppn(12);
+    guest.map(gpa, ppn[r], 12, PF_RWXAD | PF_U);
+    vs.map(va[r], 44'(gpa >> 12), 12, flags);
+    leaf[r] = vs.leaf_addr(va[r]);
+    table_pages.push_back({leaf[r][47:12], 12'h000});
+  end
+  adcas_own_leaves(guest, table_pages, table_flags, table_leaves);
+  warm_ppn = data_ppn(12);
+  adcas_guest_page(guest, vs, 64'h0000_0000_3f00_0000, warm_ppn);
+  adcas_warm(c, 64'h0000_0000_3f00_0000, page_pa(warm_ppn, 12, 0));
+
+  foreach (va[r]) begin
+    adcas_retry_round(r, c, va[r], page_pa(ppn[r], 12, va[r]), table_leaves[r], table_flags,
+                      leaf[r], flags, "G leaf of the table page, retried");
   end
 endtask

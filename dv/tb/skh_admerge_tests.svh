@@ -13,7 +13,7 @@ int unsigned admerge_tally[string][string];
 
 function automatic bit is_admerge_test(string name);
   return name == "admerge_gw" || name == "admerge_gd" || name == "admerge_ra" ||
-      name == "admerge_rx";
+      name == "admerge_rx" || name == "admerge_restart";
 endfunction
 
 task automatic run_admerge_test(string name);
@@ -32,6 +32,10 @@ task automatic run_admerge_test(string name);
     "admerge_rx":
     admerge_test(PF_V | PF_R | PF_U | PF_A, 1'b1, PF_V | PF_X, SKH_ACC_FETCH, FLT_PAGE,
                  FLT_GUEST_PAGE);
+    "admerge_restart": begin
+      test_admerge_restart();
+      return;
+    end
     default: fail($sformatf("no merged A/D test named %s", name));
   endcase
   admerge_report(name);
@@ -241,3 +245,248 @@ function automatic void admerge_report(string name);
              kind == "fetch" ? "fetches" : {kind, "s"}, answer);
   end
 endfunction
+
+// A GPA command that reaches a merged walk after it dropped the store
+
+localparam bit [63:0] RESTART_VA = 64'h0000_0000_5000_0000;
+localparam int RESTART_ROUNDS = 48;
+
+int unsigned restart_tally[string];
+bit restart_watching;
+longint unsigned restart_last_beats[bit [9:0]][$];
+
+// Last beats of the block's read responses, by transaction id
+task automatic restart_watch();
+  restart_watching = 1'b1;
+  fork
+    while (restart_watching) begin
+      @(posedge clk);
+      if (cluster.rsp_valid === 1'b1 && cluster.rsp_beat === 1'b1 && cluster.rsp_op == RSP_DATA) begin
+        restart_last_beats[cluster.rsp_txid].push_back(cycle);
+      end
+    end
+  join_none
+endtask
+
+// Cycles of the last beats of the block's reads of the line at pa sent from
+// cycle from on
+function automatic void restart_read_ends(bit [47:0] pa, longint unsigned from,
+                                          ref longint unsigned ends[$]);
+  ends.delete();
+  foreach (home.req_log[i]) begin
+    skh_req_rec_t request;
+    longint unsigned beats[$];
+    request = home.req_log[i];
+    if (request.cycle < from || request.op != REQ_READ_ONCE || request.addr[47:6] != pa[47:6]) begin
+      continue;
+    end
+    if (!restart_last_beats.exists(request.txid)) continue;
+    beats = restart_last_beats[request.txid];
+    foreach (beats[b]) begin
+      if (beats[b] > request.cycle) begin
+        ends.push_back(beats[b]);
+        break;
+      end
+    end
+  end
+endfunction
+
+function automatic void restart_count(string outcome);
+  if (!restart_tally.exists(outcome)) restart_tally[outcome] = 0;
+  restart_tally[outcome]++;
+endfunction
+
+// The store and the load go out in one cycle, from core 0 alone in even
+// rounds and from cores 0 and 1 in odd ones. The command that raises W in
+// the table page's G-stage leaf is posted delay cycles after the release, or
+// after both answers when delay is negative.
+task automatic admerge_restart_round(int round, int delay, bit [63:0] va, bit [43:0] ppn,
+                                     bit [47:0] leaf, bit [7:0] leaf_flags, bit [47:0] table_page,
+                                     bit [47:0] table_leaf, output int store_latency);
+  skh_lookup store;
+  skh_lookup load;
+  skh_sd_batch batch;
+  skh_sd_cmd command;
+  int load_core;
+  int waited;
+  longint unsigned base;
+  longint unsigned change_cycle;
+  longint unsigned store_answer;
+  longint unsigned apply_cycle;
+  longint unsigned g_ends[$];
+  longint unsigned leaf_ends[$];
+  longint vs_cas;
+  bit old_read;
+  bit checked_early;
+  string tag;
+  string outcome;
+
+  tag = delay < 0 ? $sformatf("restart round %0d, command after the answers", round) :
+      $sformatf("restart round %0d, command %0d cycles after the misses", round, delay);
+  load_core = round % 2;
+  store_latency = 0;
+
+  // Both misses in one cycle
+  cores[0].hold = 1'b1;
+  cores[load_core].hold = 1'b1;
+  store = cores[0].lookup(LANE_DTLB0, admerge_ctx, va + 64'h40, SKH_ACC_STORE);
+  store.label = tag;
+  load = admerge_lookup(load_core, SKH_ACC_LOAD, va + 64'h80, ppn, FLT_NONE, tag);
+  @(negedge clk);
+  cores[0].hold = 1'b0;
+  cores[load_core].hold = 1'b0;
+
+  // W and D in the G-stage leaf, then the command
+  waited = 0;
+  if (delay >= 0) begin
+    repeat (delay) @(negedge clk);
+  end else begin
+    while (!(store.answered && load.answered) && waited < ADMERGE_BOUND) begin
+      @(negedge clk);
+      waited++;
+    end
+  end
+  change_cycle = cycle;
+  batch = sd_change(table_leaf, mem.read64(table_leaf) | 64'(PF_W | PF_D));
+  command = sd_post(CORES - 1, SDT_GPA, 1'b1, admerge_ctx.hgatp[57:44], 16'h0, 64'(table_page),
+                    batch, tag);
+  sd_wait(command);
+
+  waited = 0;
+  while (!(store.answered && load.answered) && waited < ADMERGE_BOUND) begin
+    @(posedge clk);
+    waited++;
+  end
+  wait_all_idle();
+  admerge_lookups += 2;
+  if (!store.answered || !load.answered || !command.acked) begin
+    fail($sformatf("%s: store answered %0d, load answered %0d, command acknowledged %0d", tag,
+                   store.answered, load.answered, command.acked));
+    return;
+  end
+  store_latency = store.latency;
+  store_answer = store.accept_cycle + longint'(store.latency);
+  base = store.accept_cycle;
+
+  // The walk saw the old G-stage leaf when a read of it came back before the
+  // change. The store was judged against it when the VS leaf was also checked
+  // (4 cycles after its last beat) before the walker pool applied the command
+  // (3 cycles after it was taken). One cycle of margin each way covers the
+  // bench's sampling.
+  apply_cycle = command.accept_cycle + 3;
+  restart_read_ends(table_leaf, base, g_ends);
+  restart_read_ends(leaf, base, leaf_ends);
+  old_read = 1'b0;
+  checked_early = 1'b0;
+  foreach (g_ends[i]) if (g_ends[i] + 1 < change_cycle) old_read = 1'b1;
+  foreach (leaf_ends[i]) if (leaf_ends[i] + 4 + 1 < apply_cycle) checked_early = 1'b1;
+
+  if (load.fault != FLT_NONE || load.paddr != page_pa(ppn, 12, va + 64'h80)) begin
+    admerge_wrong++;
+    fail($sformatf("%s: load answered %s fault, pa %h", tag, skh_fault_name(load.fault),
+                   load.paddr));
+  end
+
+  if (store.fault == FLT_GUEST_PAGE && store.gpa == 50'(leaf)) begin
+    outcome = "guest-page fault from the old G-stage leaf";
+    if (store_answer >= command.ack_cycle) begin
+      admerge_wrong++;
+      fail($sformatf("%s: store got the old leaf's guest-page fault at cycle %0d, the command was acknowledged at %0d",
+                     tag, store_answer, command.ack_cycle));
+    end
+    want_flags(leaf, leaf_flags, {tag, ", VS leaf after a fault"});
+  end else if (store.fault == FLT_NONE && store.paddr == page_pa(ppn, 12, va + 64'h40)) begin
+    if (!old_read) outcome = "translated, the walk read the new G-stage leaf";
+    else if (checked_early) outcome = "translated after a restart that followed the drop";
+    else outcome = "translated, the walk was made stale before its leaf check";
+    vs_cas = adcas_d_set(leaf, base);
+    if (vs_cas < 0 || vs_cas >= longint'(store_answer)) begin
+      admerge_wrong++;
+      fail($sformatf("%s: store translated at cycle %0d, CAS setting D of the VS leaf %h at %0d",
+                     tag, store_answer, leaf, vs_cas));
+    end
+    want_flags(leaf, leaf_flags | PF_D, {tag, ", VS leaf after the store"});
+  end else begin
+    outcome = "wrong answer";
+    admerge_wrong++;
+    fail($sformatf("%s: store answered %s fault, pa %h, gpa %h", tag,
+                   skh_fault_name(store.fault), store.paddr, store.gpa));
+  end
+  restart_count(outcome);
+
+  $display("%s: change %0d, taken %0d, acked %0d, G leaf back %p, VS leaf back %p, store answered %0d: %s",
+           tag, longint'(change_cycle) - longint'(base), command.accept_cycle - base,
+           command.ack_cycle - base, restart_offsets(g_ends, base), restart_offsets(leaf_ends, base),
+           store.latency, outcome);
+  wait_cycles(20);
+endtask
+
+function automatic string restart_offsets(longint unsigned ends[$], longint unsigned base);
+  string text;
+  text = "";
+  foreach (ends[i]) text = {text, i == 0 ? "" : " ", $sformatf("%0d", longint'(ends[i]) - longint'(base))};
+  return text == "" ? "none" : text;
+endfunction
+
+// V=1 with both ADUE bits set. Every round has a fresh VS leaf with R, W and
+// A set and D clear, alone in its leaf table, whose G-stage leaf has W clear.
+// Round 0 sends the command after the answers and measures the walk. The
+// other rounds sweep the command from the misses to just past that length.
+task automatic test_admerge_restart();
+  skh_guest guest;
+  skh_space vs;
+  bit [63:0] va[RESTART_ROUNDS + 1];
+  bit [43:0] ppn[RESTART_ROUNDS + 1];
+  bit [47:0] leaf[RESTART_ROUNDS + 1];
+  bit [47:0] table_pages[$];
+  bit [47:0] table_leaves[$];
+  bit [7:0] table_flags;
+  bit [7:0] leaf_flags;
+  int latency;
+  int span;
+
+  for (int i = 0; i < CORES; i++) cores[i].gap_percent = 0;
+  table_flags = PF_V | PF_R | PF_U | PF_A | PF_D;
+  leaf_flags = PF_V | PF_R | PF_W | PF_A;
+  guest = new_guest(ATP_SV39, 14'h0d7);
+  vs = new_space(ATP_SV39);
+  admerge_ctx = with_adue(guest.ctx(vs), 1'b1, 1'b1);
+  foreach (va[r]) begin
+    bit [63:0] gpa;
+    va[r] = RESTART_VA + 64'(r) * 64'h20_0000;
+    gpa = guest_gpa(12);
+    ppn[r] = data_ppn(12);
+    guest.map(gpa, ppn[r], 12, PF_RWXAD | PF_U);
+    vs.map(va[r], 44'(gpa >> 12), 12, leaf_flags);
+    leaf[r] = vs.leaf_addr(va[r]);
+    table_pages.push_back({leaf[r][47:12], 12'h000});
+  end
+  adcas_own_leaves(guest, table_pages, table_flags, table_leaves);
+
+  home.start_log();
+  restart_watch();
+  cores[0].switch_ctx(admerge_ctx);
+  cores[1].switch_ctx(admerge_ctx);
+
+  admerge_restart_round(0, -1, va[0], ppn[0], leaf[0], leaf_flags, table_pages[0],
+                        table_leaves[0], latency);
+  span = latency + 8;
+  $display("admerge_restart: the store of round 0 took %0d cycles, so the command sweeps 0 to %0d cycles",
+           latency, span);
+  for (int k = 0; k < RESTART_ROUNDS; k++) begin
+    int r;
+    r = k + 1;
+    admerge_restart_round(r, k * span / (RESTART_ROUNDS - 1), va[r], ppn[r], leaf[r], leaf_flags,
+                          table_pages[r], table_leaves[r], latency);
+  end
+  restart_watching = 1'b0;
+  min_checks = int'(admerge_lookups);
+
+  $display("admerge_restart: %0d rounds, %0d wrong answers", RESTART_ROUNDS + 1, admerge_wrong);
+  foreach (restart_tally[outcome]) begin
+    $display("admerge_restart: %0d rounds %s", restart_tally[outcome], outcome);
+  end
+  if (!restart_tally.exists("translated after a restart that followed the drop")) begin
+    fail("no round restarted its walk after the store was dropped");
+  end
+endtask
