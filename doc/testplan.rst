@@ -1221,7 +1221,7 @@ The ``admerge`` tests instead send a store and a load or fetch of one page
 close together, so that both are served by one walk where the block merges
 them. Each prints how many lookups of each kind got each answer.
 
-The ``adcas_`` tests are the exception. They send a store and a load of one
+The ``adcas_`` tests also send a store and a load of one
 fresh page in each of 14 rounds, so that the two can share a walk, and the
 home answers every CAS of one PTE of the page with the error flag. In round 0
 one core sends them on lanes 0 and 1 in the same cycle. Rounds 1 to 7 send the
@@ -1230,7 +1230,7 @@ to 13 the load first and the store 1 to 6 cycles later. Both ADUE bits are
 set. Every core first loads another page of the same context, because a core
 spends a cycle on a new context and the rounds would start late. The test
 prints the answers of each kind and checks that the PTE is unchanged in
-memory. The first four failed on the design before its fix.
+memory.
 
 .. list-table::
    :header-rows: 1
