@@ -1706,10 +1706,9 @@ faults are never cached.
      -
 
 Svade retries, token withdrawal, credits and failed fills
---------------------------------------------------------
+---------------------------------------------------------
 
-These tests cover the rows LR-1 to LR-4 of the design review. Each failed on
-the design before its fix.
+These tests cover the rows LR-1 to LR-4 of the design review.
 
 .. list-table::
    :header-rows: 1
