@@ -171,7 +171,7 @@ PNR_PARAMS.skh_l2tlb_bank := CORES=8 SETS=64
 # size parameter, so it is also laid out whole at full size (about 56,000
 # cells), with the two RAM macros of its data path.
 # The whole L1 TLB is laid out with both TLBs at 16 entries. At full size its
-# DTLB ready outputs meet the top's 60% output budget with well under 1 ps to
+# DTLB ready outputs meet the top's 60% output budget with about 4 ps to
 # spare at WC.
 PNR_PARAMS.skh_l1tlb := CORE_ID=0 D_ENTRIES=16 I_ENTRIES=16
 PNR_PARAMS.skh_l1tlb_tlb := ENTRIES=16 LANES=2 BUFS=4 ID_BASE=0

@@ -44,8 +44,10 @@ allocation rules so that no walker stays idle behind a quota, and registers
 the paths into the miss queue, the L2 context search and the L1 compare for
 timing. It also mends four faults that a review of the laid-out design
 found (Svade faults answered from the L2, a hang at GRANT_TIMEOUT 0, a hang
-at a home WDAT count of 1 and load data from a failed ReadUnique) and times
-the reset release and the minimum port delays in every layout. The other later features (constrained short transactions,
+at a home WDAT count of 1 and load data from a failed ReadUnique), times
+the reset release and the minimum port delays in every layout, and gives the
+fault of an A/D update only to the lookups of a shared walk that need the
+update. The other later features (constrained short transactions,
 invalidation by address range, shootdowns forwarded to an IOMMU and
 translation prefetch) are not built. `make ci` passes (lint, test, elab,
 formal, mutants and coverage), and no data corruption is known. The random
@@ -101,6 +103,10 @@ These parts are built and run at the top level for every core, with
   applied through the write set before the commit point, so an aborted
   transaction leaves no A or D bit in memory. A compare-and-set held for one
   core waits in a place of its walker and never delays another core's.
+  When several lookups share a walk, an update that cannot be made (its
+  store to the guest page denied, or its compare-and-set answered with an
+  error) faults only the lookups whose own access needs it, and the others
+  get their own answers.
 * The walker pool: allocation in three cycles (a registered copy of the miss
   queue's fields, then eligibility and each miss's walker registered, then a
   round-robin pick over partitions and cores), core and partition quotas
