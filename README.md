@@ -263,8 +263,8 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 22 min for `.ci/run` on eight cores with the packages already installed and a layout running beside it, passing; not measured on two cores for this build | `make ci` |
 | Setup slack of units alone, unit constraints, before placement | no negative slack | on earlier builds of each unit, not rerun on this one: skh_walk +49.7 ps (walkers +69.4, walk caches +136.9, allocator +49.7), walker allocator alone +94.4, skh_l1tlb -12.9, skh_l2tlb -269.6 (miss queue); on the earlier build skh_txset +3.9, skh_adupd +149.3, skh_mport -2.6 | `make synth SYN_TOP=unit SYN_PARAMS=... SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc"` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -184.7 ps, 17,641 failing endpoints, no path from an input to an output; 1,901,701 cells, 346,055 registers, 317,276.2 um2 (see the known issues for the attempts) | `make synth` |
-| Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | met for 27 of 28 units and parts (table below), among them the whole transaction set and the whole L1 TLB at full size (+0.3 ps at WC), the whole L2 TLB at two cores with its sixteen macros and the whole walker pool at two cores and two walkers; the whole L2 TLB at 512 entries fails setup at WC by 17.5 ps (known issues); the top's own logic is in no unit laid out (known issues) | `make pnr`, the full-size L1 with `PNR_PARAMS.skh_l1tlb=CORE_ID=0` |
-| Reduced top netlist (2 cores, 512 entries, 2 walkers) | passes a top-level test, every control output known after reset from X | `top_random` passes (14,776 cycles), 208 of 208 reset checks | `make gates` |
+| Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | met for 27 of 28 units and parts (table below), among them the whole transaction set and the whole L1 TLB at full size (+4.0 ps at WC), the whole L2 TLB at two cores with its sixteen macros and the whole walker pool at two cores and two walkers; the whole L2 TLB at 512 entries fails setup at WC by 5.5 ps (known issues); the top's own logic is in no unit laid out (known issues) | `make pnr`, the full-size L1 with `PNR_PARAMS.skh_l1tlb=CORE_ID=0` |
+| Reduced top netlist (2 cores, 512 entries, 2 walkers) | passes a top-level test, every control output known after reset from X | `top_random` passes (21,217 cycles), 208 of 208 reset checks | `make gates` |
 | Protocol models, with the registered snoop path, the late RETRY report, the retry table, the A/D step at END, SUSPEND and RESUME, and the walker pool with its allocation rules | no error, under 5 minutes each | cut-down three-core message model 4,494,160 states in 80 s, its walker run 2,028,756 in 47 s, its suspend run 1,672,436 in 54 s, pipeline model 747,196 in 16 s, walker pool model 326,451 in 19 s, its leader run 145,770 in 6 s, partition run 186,382 in 11 s and allocation run 577,512 in 35 s, no error; the model checker on two threads at a load of 13 to 30 | `make model MODEL_THREADS=2`, each run on its own |
 
 Coverage by unit (`make coverage`, inside `make ci`; checkers under
@@ -272,11 +272,11 @@ Coverage by unit (`make coverage`, inside `make ci`; checkers under
 
 | unit | lines | branches |
 |---|---|---|
-| skh_l1tlb | 229 of 236, 97.0% | 177 of 182, 97.3% |
+| skh_l1tlb | CORE_ID=0 D_ENTRIES=16 I_ENTRIES=16 | 63,779 | 8,289.0 | 0 | 66.1 / 397.2 | 64.8 / 25.4 | 574.1 / 961.1 | 121.7 / 57.6 | equal |
 | skh_txctl | 118 of 121, 97.5% | 43 of 44, 97.7% |
 | skh_txset | 314 of 320, 98.1% | 208 of 210, 99.0% |
 | skh_l2tlb | 635 of 635, 100% | 246 of 246, 100% |
-| skh_walk | 587 of 625, 93.9% | 256 of 278, 92.1% |
+| skh_walk | CORES=2 WALKERS=2 | 143,270 | 19,207.3 | 0 | 139.2 / 499.5 | 62.5 / 29.1 | 424.4 / 911.2 | 261.5 / 114.7 | equal |
 | skh_wcache | 121 of 127, 95.3% | 56 of 56, 100% |
 | skh_adupd | 130 of 130, 100% | 95 of 96, 99.0% |
 | skh_shoot | 14 of 14, 100% | 20 of 20, 100% |
@@ -297,16 +297,16 @@ Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed i
 | skh_csr | CORES=8 L2TLB_ENTRIES=2048 WALKERS=6 | 34,954 | 4,705.3 | 0 | 287.6 / 529.1 | 90.2 / 42.3 | 785.8 / 1070.7 | 154.0 / 76.2 | equal |
 | skh_txctl | CORE_ID=0 | 525 | 63.5 | 0 | 211.4 / 494.1 | 17.1 / 17.8 | 1255.5 / 1286.9 | 36.1 / 29.3 | equal |
 | skh_l1tlb | CORE_ID=0 D_ENTRIES=16 I_ENTRIES=16 | 63,062 | 8,190.9 | 0 | 68.3 / 398.9 | 58.1 / 20.3 | 833.8 / 1098.6 | 111.1 / 57.0 | equal |
-| skh_l1tlb (full size) | CORE_ID=0 | 118,028 | 15,068.5 | 0 | 0.3 / 345.2 | 68.6 / 27.9 | 626.9 / 1005.8 | 157.7 / 71.8 | equal |
-| skh_l1tlb_tlb | ENTRIES=16 LANES=2 BUFS=4 ID_BASE=0 | 36,637 | 4,756.9 | 0 | 59.1 / 401.0 | 54.0 / 20.0 | 962.6 / 1161.1 | 115.3 / 53.8 | equal |
-| skh_l1tlb_tlb (ITLB) | ENTRIES=32 LANES=1 BUFS=2 ID_BASE=4 | 38,677 | 4,963.9 | 0 | 79.5 / 418.4 | 70.8 / 34.1 | 727.8 / 1044.8 | 90.1 / 46.6 | equal |
+| skh_l1tlb (full size) | CORE_ID=0 | 117,710 | 15,062.5 | 0 | 4.0 / 357.9 | 74.0 / 30.5 | 507.2 / 949.4 | 161.1 / 70.4 | equal |
+| skh_l1tlb_tlb | ENTRIES=16 LANES=2 BUFS=4 ID_BASE=0 | 38,165 | 4,880.4 | 0 | 58.3 / 406.1 | 62.0 / 24.9 | 771.9 / 1072.4 | 101.3 / 47.8 | equal |
+| skh_l1tlb_tlb (ITLB) | ENTRIES=32 LANES=1 BUFS=2 ID_BASE=4 | 38,768 | 4,995.2 | 0 | 54.3 / 418.3 | 54.0 / 24.8 | 949.6 / 1157.0 | 99.4 / 47.8 | equal |
 | skh_txset | CORE_ID=0 | 70,219 | 12,583.4 | 0 | 193.4 / 512.2 | 75.4 / 18.8 | 624.3 / 997.9 | 185.8 / 82.4 | equal |
 | skh_txset_rset |  | 28,844 | 4,216.4 | 0 | 26.3 / 383.2 | 54.3 / 19.8 | 1142.0 / 1244.3 | 101.3 / 44.1 | equal |
 | skh_txset_wset |  | 24,573 | 3,243.3 | 0 | 107.2 / 440.2 | 51.1 / 24.0 | 1012.7 / 1188.5 | 125.9 / 54.4 | equal |
 | skh_txset_data |  | 6,871 | 3,890.7 | 0 | 183.2 / 476.8 | 89.9 / 21.1 | 976.2 / 1169.3 | 125.1 / 51.1 | equal |
 | skh_txset_snp | CORE_ID=0 | 711 | 99.4 | 0 | 597.4 / 675.0 | 13.7 / 13.7 | 1222.7 / 1278.8 | 32.9 / 28.3 | equal |
 | skh_l2tlb | CORES=2 L2TLB_ENTRIES=1024 | 272,189 | 60,499.4 | 0 | 41.5 / 394.8 | 38.0 / 15.4 | 372.4 / 888.4 | 179.4 / 67.3 | equal |
-| skh_l2tlb (512 entries) | CORES=2 L2TLB_ENTRIES=512 | 469,090 | 67,422.5 | 0 | -17.5 / 392.2 | 44.4 / 15.5 | 318.5 / 872.2 | 254.9 / 103.3 | equal |
+| skh_l2tlb (512 entries) | CORES=2 L2TLB_ENTRIES=512 | 476,777 | 67,975.5 | 0 | -5.5 / 392.5 | 43.6 / 16.0 | 331.9 / 881.7 | 299.8 / 118.9 | equal |
 | skh_l2tlb_bank | CORES=8 SETS=64 | 43,751 | 11,795.2 | 0 | 58.5 / 409.9 | 47.1 / 10.6 | 739.8 / 1050.0 | 153.3 / 68.4 | equal |
 | skh_l2tlb_ctxtab | PORTS=2 | 43,063 | 5,357.5 | 0 | 36.0 / 394.0 | 59.1 / 32.7 | 598.5 / 979.8 | 163.3 / 78.9 | equal |
 | skh_l2tlb_sparray |  | 52,100 | 6,739.6 | 0 | 249.9 / 785.3 | 85.7 / 29.3 | 866.0 / 1106.7 | 89.1 / 43.3 | equal |
@@ -315,17 +315,18 @@ Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed i
 | skh_l2tlb_replay | CORES=6 | 50,745 | 6,760.7 | 0 | 665.6 / 981.5 | 51.8 / 15.2 | 978.3 / 1166.2 | 102.0 / 52.0 | equal |
 | skh_wcache_array | G_STAGE=1 DATA_W=41 WALKER_W=3 | 47,562 | 6,313.9 | 0 | 248.7 / 816.2 | 66.6 / 30.9 | 913.2 / 1139.7 | 120.9 / 53.5 | equal |
 | skh_wcache_array_s1 | G_STAGE=0 DATA_W=39 WALKER_W=3 | 49,476 | 6,472.4 | 0 | 225.5 / 809.6 | 67.1 / 31.0 | 545.3 / 962.1 | 188.0 / 88.6 | equal |
-| skh_walk_engine | CORES=8 | 20,991 | 2,902.3 | 0 | 208.4 / 494.5 | 54.1 / 18.3 | 949.1 / 1153.7 | 115.6 / 52.6 | equal |
+| skh_walk_engine | CORES=8 | 21,427 | 2,958.8 | 0 | 216.3 / 490.6 | 80.8 / 35.4 | 872.4 / 1124.2 | 122.2 / 56.5 | equal |
 | skh_walk_alloc | CORES=8 WALKERS=6 | 8,340 | 1,070.7 | 0 | 158.0 / 494.0 | 58.9 / 26.3 | 1066.1 / 1211.6 | 66.8 / 38.1 | equal |
 | skh_walk | CORES=2 WALKERS=2 | 142,219 | 19,103.9 | 0 | 185.2 / 483.6 | 60.2 / 27.3 | 417.2 / 904.2 | 192.8 / 85.2 | equal |
 
 Every row was laid out under this build's constraints, with the reset's
 recovery and removal timed and minimum port delays of a real neighbour. The
-units whose RTL this build changed (the token unit, the transaction
-controller, the memory port, the transaction set and its write set, the L2
-TLB bank, the whole L2 TLB and the whole L1 TLB at full size) were laid out
-on this build's RTL, the others on the RTL just before its changes, which is
-the same for them (see [syn/pnr/README.rst](syn/pnr/README.rst)).
+rows of the walker, the walker pool, the L1 TLB and its TLB part at both
+sizes and the whole L2 TLB at 512 entries were laid out on this build's RTL,
+which gives each failed A/D update only to the lookups that need it. The other
+rows are of the RTL just before that change, which is the same for them, except
+the whole L2 TLB at 1,024 entries, whose row is of that earlier RTL (see
+[syn/pnr/README.rst](syn/pnr/README.rst)).
 The L1 TLB, the transaction set, the L2 TLB and the walker pool are past
 40,000 cells at full size. The transaction set and the L1 TLB are laid out
 whole at full size (the L1 also at 16 entries a TLB), the L2 TLB whole at
@@ -414,10 +415,12 @@ Targets missed:
   small changes elsewhere in a unit, so the per-path figures are a guide.
   `make synth` was not run again on this build's RTL.
 * Layout of the whole L2 TLB at two cores and 512 entries (banks of flops)
-  fails setup at WC by 17.5 ps, on a path from `l1_req_ctx_i` into a bank,
-  after the hold repair against the new minimum input delay buffered that
-  input (`make pnr.skh_l2tlb PNR_PARAMS.skh_l2tlb="CORES=2 L2TLB_ENTRIES=512"`).
-  A second attempt with no hold margin ended at -24.4 ps. Every net is routed
+  fails setup at WC by 5.5 ps, on a path from `l1_req_ctx_i` into a bank's
+  `s1_stale_q`, after the hold repair against the minimum input delay put 33
+  buffers on that input (`make pnr.skh_l2tlb PNR_PARAMS.skh_l2tlb="CORES=2
+  L2TLB_ENTRIES=512"`). On the RTL before this build's change the same row
+  ended at -17.5 ps, and a second attempt there with no hold margin at
+  -24.4 ps. Every net is routed
   with no DRC violation, hold, recovery and removal are met and the routed
   netlist is proved equal to the RTL. At 1,024 entries the unit passes.
 * Lookups under the shootdown latency test's command rate: with ASID and
