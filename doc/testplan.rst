@@ -94,6 +94,16 @@ The model takes the read-set set of a line from the low four bits of its line
 address (address bits 9:6). ``tx_read_capacity`` does not depend on that
 choice, but ``tx_read_set_full`` does.
 
+The model counts the pages that a transaction's lookups have marked in each
+TLB. A lookup of a new page while all 48 DTLB (or 32 ITLB) pages are counted
+only allows the TLB-capacity abort when it is accepted. The abort is predicted
+once the lookup is answered with a translation or aborted, and a fault answer
+withdraws it, because a faulting lookup takes no entry. A fault answer also
+drops a page that no translation of it has counted. A store to a page that
+only loads have marked may fail the D check of that entry and refill into an
+entry of its own, so with a full TLB it allows the abort in the same way and
+predicts it only when it is answered aborted.
+
 Transaction tests
 -----------------
 
@@ -1660,6 +1670,20 @@ faults are never cached.
        RESUME the retried store walks, gets its translation and commits. With
        the bit clear the same fault aborts with reason 9.
      - SR-5
+   * - ``sus_gpf_full``
+     - The same fault with all 48 DTLB entries marked by loads, on a VS leaf
+       with D clear whose leaf table page has W and D clear in its G-stage
+       leaf. A store to a 49th page and a store to a marked page are each
+       answered with a guest-page fault at the exact address of their VS
+       leaf and raise no abort. The transaction suspends, W is raised with
+       no shootdown and it resumes. The retried store then needs an entry of
+       its own, so it aborts with reason 6 and leaves both PTEs as they were.
+       Run again with 47 pages marked first, the store walks, gets its
+       translation, all 48 marked translations hit the L1, and END commits
+       and sets D in the VS leaf and in the G-stage leaf of the table page.
+       With GPF_SUSPEND clear the store to the 49th page aborts with reason
+       9, never 6.
+     -
    * - ``sus_refuse``
      - A transactional DTLB lookup (a miss and a hit), ITLB lookup, load or
        store while suspended answers aborted with no translation or ABORTED. Exactly one abort event

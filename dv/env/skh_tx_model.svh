@@ -1,5 +1,11 @@
 // Transaction-level reference model of transactions and plain stores
 
+// What a transactional lookup holds of its TLB until its answer
+localparam bit [1:0] TLB_CLAIM_NONE = 2'd0;
+localparam bit [1:0] TLB_CLAIM_PAGE = 2'd1;
+localparam bit [1:0] TLB_CLAIM_FULL = 2'd2;
+localparam bit [1:0] TLB_CLAIM_MAYBE = 2'd3;
+
 // One load of a transaction: what the transaction itself had stored to those
 // bytes when the load was taken, and the value it got
 class skh_tx_read;
@@ -27,9 +33,16 @@ class skh_tx_rec;
   longint unsigned answered_cycle[bit [41:0]];
   skh_tx_read reads[$];
 
-  // Marked translations by TLB
+  // Marked translations by TLB. A page counts from the lookup's accept, and
+  // a fault answer drops it again unless a translation of the page came back.
   bit dtlb_pages[bit [51:0]];
   bit itlb_pages[bit [51:0]];
+  int page_lookups[bit [52:0]];
+  bit page_translated[bit [52:0]];
+  bit page_stored[bit [52:0]];
+
+  // Lookups that may need an entry while their TLB is full of marks
+  int full_waits;
 
   // Predicted abort: certain, or only possible because of a race
   bit [3:0] reason;
@@ -806,25 +819,83 @@ class skh_tx_model;
     else allow_abort(core, ABR_MEM_ERROR);
   endfunction
 
-  // Transactional lookups. Returns whether the transaction was alive.
-  function bit lookup(int core, bit itlb, bit [63:0] va, longint unsigned now);
+  // Transactional lookups. Returns whether the transaction was alive, and in
+  // claim what the lookup may take of its TLB until it is answered.
+  function bit lookup(int core, bit itlb, bit store, bit [63:0] va, longint unsigned now,
+                      output bit [1:0] claim);
     skh_tx_rec rec;
     bit [51:0] page;
+    bit [52:0] key;
+    bit known;
+    bit full;
+    claim = TLB_CLAIM_NONE;
     rec = current[core];
     if (!alive(core)) return 1'b0;
     page = va[63:12];
-    if (itlb) begin
-      if (!rec.itlb_pages.exists(page)) begin
-        if (rec.itlb_pages.num() == itlb_entries) predict_abort(core, ABR_TLB_CAP, 8'h00, now);
-        else rec.itlb_pages[page] = 1'b1;
-      end
-    end else begin
-      if (!rec.dtlb_pages.exists(page)) begin
-        if (rec.dtlb_pages.num() == dtlb_entries) predict_abort(core, ABR_TLB_CAP, 8'h00, now);
-        else rec.dtlb_pages[page] = 1'b1;
-      end
+    key = {itlb, page};
+    known = itlb ? rec.itlb_pages.exists(page) : rec.dtlb_pages.exists(page);
+    full = itlb ? rec.itlb_pages.num() == itlb_entries : rec.dtlb_pages.num() == dtlb_entries;
+
+    // A lookup answered with a fault takes no entry, so the capacity abort
+    // is predicted only when the answer comes back without one
+    if (!known && full) begin
+      rec.full_waits++;
+      allow_abort(core, ABR_TLB_CAP);
+      claim = TLB_CLAIM_FULL;
+      return 1'b1;
     end
+
+    // A store to a page marked by loads alone can fail the D check of that
+    // entry and refill, and the refill needs an entry of its own
+    if (known && full && store && !rec.page_stored.exists(key)) begin
+      rec.full_waits++;
+      allow_abort(core, ABR_TLB_CAP);
+      claim = TLB_CLAIM_MAYBE;
+      return 1'b1;
+    end
+
+    if (!known) begin
+      if (itlb) rec.itlb_pages[page] = 1'b1;
+      else rec.dtlb_pages[page] = 1'b1;
+    end
+    if (!rec.page_lookups.exists(key)) rec.page_lookups[key] = 0;
+    rec.page_lookups[key]++;
+    claim = TLB_CLAIM_PAGE;
     return 1'b1;
+  endfunction
+
+  // Answer of a transactional lookup that lookup() took in transaction rec_serial
+  function void lookup_answered(int core, int rec_serial, bit itlb, bit store, bit [63:0] va,
+                                bit [1:0] claim, bit [1:0] fault, bit aborted,
+                                longint unsigned now);
+    skh_tx_rec rec;
+    bit [52:0] key;
+    bit translated;
+    rec = current[core];
+    if (claim == TLB_CLAIM_NONE || rec == null || rec.serial != rec_serial) return;
+    key = {itlb, va[63:12]};
+    translated = !aborted && fault == FLT_NONE;
+    if (translated && store) rec.page_stored[key] = 1'b1;
+
+    // A page beyond a full TLB aborts once translated. A store that may
+    // have refilled explains an aborted answer, and a hit leaves no doubt.
+    if (claim == TLB_CLAIM_FULL || claim == TLB_CLAIM_MAYBE) begin
+      rec.full_waits--;
+      if (aborted && alive(core) || translated && claim == TLB_CLAIM_FULL) begin
+        predict_abort(core, ABR_TLB_CAP, 8'h00, now);
+      end else if (rec.full_waits == 0 && rec.reason != ABR_TLB_CAP) begin
+        rec.possible[ABR_TLB_CAP] = 1'b0;
+      end
+      return;
+    end
+
+    rec.page_lookups[key]--;
+    if (translated) rec.page_translated[key] = 1'b1;
+    else if (fault != FLT_NONE && rec.page_lookups[key] == 0 &&
+             !rec.page_translated.exists(key)) begin
+      if (itlb) rec.itlb_pages.delete(va[63:12]);
+      else rec.dtlb_pages.delete(va[63:12]);
+    end
   endfunction
 
   function void lookup_fault(int core, longint unsigned now, bit [1:0] fault = FLT_PAGE);

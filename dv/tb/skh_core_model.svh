@@ -250,6 +250,9 @@ class skh_core_model;
       tx_refused++;
       return 1'b0;
     end
+    tx_model.lookup_answered(core, item.tx_serial, item.lane == LANE_ITLB,
+                             item.acc == SKH_ACC_STORE, item.va, item.tlb_claim, item.fault,
+                             item.aborted, cycle);
     if (item.aborted) begin
       if (tx_model.alive(core) && !tx_model.racing(core)) begin
         fail($sformatf(
@@ -275,8 +278,10 @@ class skh_core_model;
         tx_model.refused(core, cycle);
         item.tx_alive = 1'b0;
       end else if (item.tx) begin
-        item.tx_alive = tx_model.lookup(core, lane == LANE_ITLB, item.va, cycle) ||
+        item.tx_alive = tx_model.lookup(core, lane == LANE_ITLB, item.acc == SKH_ACC_STORE,
+                                        item.va, cycle, item.tlb_claim) ||
             tx_model.abort_pending(core);
+        if (tx_model.current[core] != null) item.tx_serial = tx_model.current[core].serial;
         if (marks != null) marks.lookup_accepted(item);
       end
       if (lane == LANE_ITLB) itlb_out[int'(item.tag)] = item;

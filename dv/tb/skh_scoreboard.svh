@@ -31,6 +31,8 @@ class skh_lookup;
   longint unsigned accept_cycle;
   int latency;
   bit tx_alive;
+  bit [1:0] tlb_claim;
+  int tx_serial;
   bit answered;
   bit [47:0] paddr;
   bit [1:0] fault;

@@ -46,6 +46,7 @@ task automatic run_sus_test(string name);
     "sus_abort_edge": test_sus_abort_edge();
     "sus_walk": test_sus_walk();
     "sus_gpf": test_sus_gpf();
+    "sus_gpf_full": test_sus_gpf_full();
     "sus_refuse": test_sus_refuse();
     "sus_nested": test_sus_nested();
     "sus_reset": test_sus_reset();
@@ -1054,6 +1055,230 @@ task automatic test_sus_gpf();
   tx_model.gpf_suspend = 1'b0;
   adtx_finish();
   min_checks = 3;
+  drain_and_compare();
+endtask
+
+// CTRL.GPF_SUSPEND with every DTLB entry marked. The guest-page fault of a
+// VS-stage D update takes no entry, so it never meets the full DTLB.
+
+localparam bit [63:0] SUS_FULL_VA = 64'h0000_0000_6400_0000;
+
+task automatic sus_full_store(int core, skh_ctx_t guest, bit [63:0] va, bit [47:0] pte,
+                              string what, output skh_lookup item);
+  item = cores[core].lookup(LANE_DTLB0, guest, va, SKH_ACC_STORE);
+  item.tx = 1'b1;
+  item.label = what;
+  item.want_fault = int'(FLT_GUEST_PAGE);
+  sd_wait_lookup(item);
+  if (item.aborted || item.fault != FLT_GUEST_PAGE || item.gpa != 50'(pte)) begin
+    fail($sformatf("%s answered %s%s at gpa %h, the test wants a guest-page fault at the VS leaf %h",
+                   what, skh_fault_name(item.fault), item.aborted ? " and aborted" : "", item.gpa,
+                   pte));
+  end
+endtask
+
+task automatic test_sus_gpf_full();
+  int ctrl;
+  int core;
+  int other;
+  core = 1;
+  other = (core + 1) % CORES;
+  ctrl = skh_regs_ctrl();
+  if (ctrl < 0) begin
+    fail("the register header has no CTRL");
+    return;
+  end
+  adtx_setup();
+
+  // Round 0 with GPF_SUSPEND set, round 1 with it clear
+  for (int round = 0; round < 2; round++) begin
+    skh_guest guest;
+    skh_space space;
+    skh_ctx_t guest_ctx;
+    skh_lookup item;
+    bit [63:0] va[DTLB_ENTRIES + 1];
+    bit [43:0] ppn[DTLB_ENTRIES + 1];
+    bit [47:0] leaf[DTLB_ENTRIES + 1];
+    bit [47:0] table_leaf;
+    bit [63:0] table_start;
+    bit [63:0] marked_start;
+    bit [63:0] raised;
+    bit [47:0] none[$];
+    bit [47:0] x;
+    bit [47:0] store_pa;
+    bit [63:0] old;
+    bit [1:0] status;
+    int marked;
+    int beyond;
+    int events;
+    int reads;
+    longint unsigned end_cycle;
+
+    // The store pages are the last marked page and one page beyond the DTLB
+    marked = DTLB_ENTRIES - 1;
+    beyond = DTLB_ENTRIES;
+    guest = new_guest(ATP_SV39, 14'h163 + 14'(round));
+    space = new_space(ATP_SV39);
+    guest_ctx = with_adue(guest.ctx(space), 1'b1, 1'b1);
+    for (int i = 0; i <= DTLB_ENTRIES; i++) begin
+      bit [63:0] gpa;
+      va[i] = SUS_FULL_VA + 64'(i) * 64'h1000;
+      gpa = guest_gpa(12);
+      ppn[i] = data_ppn(12);
+      guest.map(gpa, ppn[i], 12, PF_RWXAD | PF_U);
+      space.map(va[i], 44'(gpa >> 12), 12, i >= marked ? PF_V | PF_R | PF_W | PF_A : PF_RWAD);
+      leaf[i] = space.leaf_addr(va[i]);
+      if (leaf[i][47:12] != leaf[0][47:12]) begin
+        fail($sformatf("VS leaf %h of page %0d is not in the table page of %h", leaf[i], i, leaf[0]));
+        return;
+      end
+    end
+
+    // The VS leaf table is readable by the G-stage but not writable, D clear
+    table_leaf = admerge_gstage_leaf(guest, {leaf[0][47:12], 12'h000}, PF_V | PF_R | PF_U | PF_A);
+    adtx_watch(table_leaf);
+    adtx_watch(leaf[marked]);
+    adtx_watch(leaf[beyond]);
+    table_start = mem.read64(table_leaf);
+    marked_start = mem.read64(leaf[marked]);
+    x = tx_area(1);
+    old = tx_model.gold_word(x);
+    reg_write(12'(ctrl), round == 0 ? skh_regs_ctrl_gpf_suspend() : 32'h0, "CTRL");
+    tx_model.gpf_suspend = round == 0;
+    cores[core].switch_ctx(guest_ctx);
+
+    // Every DTLB entry marked by a load
+    events = tx_cores[core].abort_events;
+    tx_cores[core].begin_tx();
+    tx_cores[core].store(x, 3, 64'h6766_0000 + 64'(round));
+    for (int i = 0; i < DTLB_ENTRIES; i++) begin
+      sus_tx_lookup(core, guest_ctx, va[i] + 64'(i * 8 % 4096), SKH_ACC_LOAD, item);
+      if (item.aborted || item.fault != FLT_NONE) begin
+        fail($sformatf("load of page %0d answered %s%s", i, skh_fault_name(item.fault),
+                       item.aborted ? " and aborted" : ""));
+      end
+    end
+    expect_no_abort(core, events, "a full DTLB of marked entries");
+
+    sus_full_store(core, guest_ctx, va[beyond] + 64'h40, leaf[beyond],
+                   "store to a page beyond the full DTLB", item);
+
+    // Reason 9, never the TLB-capacity reason 6
+    if (round == 1) begin
+      tx_cores[core].settle();
+      expect_abort(core, events, ABR_FAULT, "guest-page fault with GPF_SUSPEND clear and a full DTLB");
+      tx_cores[core].end_tx(status);
+      expect_status(core, status, TXST_NOT_IN_TX, "END after the fault abort");
+      wait_cycles(100);
+      adtx_expect_unchanged(leaf[beyond], "VS leaf of the aborted store");
+      adtx_expect_unchanged(table_leaf, "G-stage leaf of the table page after the abort");
+      expect_word(other, x, old, "store of the aborted transaction");
+      continue;
+    end
+
+    wait_cycles(20);
+    expect_no_abort(core, events, "guest-page fault beyond a full DTLB with GPF_SUSPEND set");
+    sus_full_store(core, guest_ctx, va[marked] + 64'h48, leaf[marked],
+                   "store to a marked page with D clear", item);
+    wait_cycles(20);
+    expect_no_abort(core, events, "guest-page fault of a marked page with GPF_SUSPEND set");
+
+    // The trap: W raised in the G-stage leaf with no shootdown
+    sus_op(core, TXOP_SUSPEND, TXST_OK, 1, "SUSPEND for the guest-page fault");
+    sus_hyp_work(core, none, 4, 0, 0);
+    adtx_expect_unchanged(leaf[marked], "VS leaf of the faulting store");
+    adtx_expect_unchanged(table_leaf, "G-stage leaf of the table page before W is raised");
+    raised = mem.read64(table_leaf) | 64'(PF_W);
+    ref_model.raise_pte(table_leaf, raised, cycle);
+    wait_cycles(4);
+    reads = adtx_reads[table_leaf[47:6]];
+    cores[core].switch_ctx(guest_ctx);
+    sus_op(core, TXOP_RESUME, TXST_OK, 1, "RESUME after W was raised");
+
+    // The retried store walks again, and its refill finds every entry marked
+    tx_model.ad_lookup(core, table_leaf, cycle, 1'b1);
+    tx_model.ad_lookup(core, leaf[marked], cycle, 1'b1);
+    item = cores[core].lookup(LANE_DTLB1, guest_ctx, va[marked] + 64'h48, SKH_ACC_STORE);
+    item.tx = 1'b1;
+    item.label = "retried store in the full DTLB";
+    sd_wait_lookup(item);
+    if (item.fault != FLT_NONE) begin
+      fail($sformatf("retried store in the full DTLB answered %s", skh_fault_name(item.fault)));
+    end
+    tx_cores[core].settle();
+    expect_abort(core, events, ABR_TLB_CAP, "retried store with every DTLB entry marked");
+    tx_cores[core].end_tx(status);
+    expect_status(core, status, TXST_NOT_IN_TX, "END after the TLB-capacity abort");
+    wait_cycles(100);
+    adtx_expect_unchanged(leaf[marked], "VS leaf after the TLB-capacity abort");
+    if (mem.read64(table_leaf) != raised) begin
+      fail($sformatf("G-stage leaf of the table page holds %h after the abort, the test wants %h",
+                     mem.read64(table_leaf), raised));
+    end
+    expect_word(other, x, old, "store of the transaction that met the full DTLB");
+
+    // The guest runs the transaction again with 47 pages marked before the
+    // store, so the store's deferred refill takes the 48th entry
+    events = tx_cores[core].abort_events;
+    tx_cores[core].begin_tx();
+    tx_cores[core].store(x, 3, 64'h6766_0001);
+    for (int i = 0; i < marked; i++) begin
+      sus_tx_lookup(core, guest_ctx, va[i] + 64'(i * 8 % 4096), SKH_ACC_LOAD, item);
+    end
+    tx_model.ad_lookup(core, table_leaf, cycle, 1'b1);
+    tx_model.ad_lookup(core, leaf[marked], cycle, 1'b1);
+    item = cores[core].lookup(LANE_DTLB0, guest_ctx, va[marked] + 64'h48, SKH_ACC_STORE);
+    item.tx = 1'b1;
+    item.label = "store of the transaction run again";
+    item.want_fault = int'(FLT_NONE);
+    sd_wait_lookup(item);
+    store_pa = page_pa(ppn[marked], 12, va[marked] + 64'h48);
+    if (item.aborted || item.fault != FLT_NONE || item.paddr != store_pa) begin
+      fail($sformatf("store of the transaction run again answered %s%s pa %h, the test wants pa %h",
+                     skh_fault_name(item.fault), item.aborted ? " and aborted" : "", item.paddr,
+                     store_pa));
+    end
+    if (adtx_reads[table_leaf[47:6]] == reads) fail("no store walked after W was raised");
+    tx_cores[core].store(store_pa, 3, 64'h6766_0002);
+
+    // Every marked translation hits the L1
+    for (int i = 0; i < DTLB_ENTRIES; i++) begin
+      item = cores[core].lookup(i % 2 == 0 ? LANE_DTLB1 : LANE_DTLB0, guest_ctx,
+                                va[i] + 64'(i * 8 % 4096), i == marked ? SKH_ACC_STORE : SKH_ACC_LOAD);
+      item.tx = 1'b1;
+      item.max_latency = 2;
+      sd_wait_lookup(item);
+      if (item.aborted || item.fault != FLT_NONE) begin
+        fail($sformatf("marked page %0d answered %s%s", i, skh_fault_name(item.fault),
+                       item.aborted ? " and aborted" : ""));
+      end
+    end
+
+    if (mem.read64(table_leaf) != raised) begin
+      fail($sformatf("G-stage leaf of the table page holds %h before END, the test wants %h",
+                     mem.read64(table_leaf), raised));
+    end
+    tx_cores[core].end_tx(status);
+    end_cycle = tx_cores[core].op_accept_cycle;
+    expect_status(core, status, TXST_OK, "END of the transaction run again");
+    expect_no_abort(core, events, "the transaction run again");
+    adtx_wait_pte(leaf[marked], marked_start | 64'(PF_D), "D of the VS leaf");
+    adtx_expect_deferred(core, leaf[marked], marked_start | 64'(PF_D), end_cycle,
+                         "VS leaf of the store");
+    adtx_wait_pte(table_leaf, raised | 64'(PF_D), "D of the table page's G-stage leaf");
+    if (adtx_changes[table_leaf[47:3]] != 2) begin
+      fail($sformatf("G-stage leaf of the table page changed %0d times, wanted the raise of W and then D",
+                     adtx_changes[table_leaf[47:3]]));
+    end
+    if (adtx_cas_seen[table_leaf[47:3]] != 0) fail("CAS of the table page's G-stage leaf");
+    adtx_expect_unchanged(leaf[beyond], "VS leaf of the store beyond the DTLB");
+    expect_word(other, x, 64'h6766_0001, "store of the transaction run again");
+    expect_word(other, store_pa, 64'h6766_0002, "store to the page that faulted");
+  end
+  reg_write(12'(ctrl), 32'h0, "CTRL");
+  tx_model.gpf_suspend = 1'b0;
+  adtx_finish();
+  min_checks = 4 * DTLB_ENTRIES + 4;
   drain_and_compare();
 endtask
 
