@@ -501,7 +501,7 @@ what covers it. The first row is the fault that started the change.
      - The marks and the full-TLB check of a requester answered from ``ad_fault`` were not stated, so a transactional store with CTRL.GPF_SUSPEND set could have been aborted for TLB capacity instead of taking its guest-page fault.
      - low
      - Such a requester used no entry, so it marks nothing and never meets a full TLB.
-     - not yet covered by a test (see the README's known issues)
+     - ``top_sus_gpf_full``
    * - AF-7
      - The text did not say what a walk answers when no requester is left that passes the leaf, nor what happens when kinds drop at the final G-stage leaf.
      - low
