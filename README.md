@@ -305,7 +305,7 @@ Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed i
 | skh_txset_wset |  | 24,573 | 3,243.3 | 0 | 107.2 / 440.2 | 51.1 / 24.0 | 1012.7 / 1188.5 | 125.9 / 54.4 | equal |
 | skh_txset_data |  | 6,871 | 3,890.7 | 0 | 183.2 / 476.8 | 89.9 / 21.1 | 976.2 / 1169.3 | 125.1 / 51.1 | equal |
 | skh_txset_snp | CORE_ID=0 | 711 | 99.4 | 0 | 597.4 / 675.0 | 13.7 / 13.7 | 1222.7 / 1278.8 | 32.9 / 28.3 | equal |
-| skh_l2tlb | CORES=2 L2TLB_ENTRIES=1024 | 272,189 | 60,499.4 | 0 | 41.5 / 394.8 | 38.0 / 15.4 | 372.4 / 888.4 | 179.4 / 67.3 | equal |
+| skh_l2tlb | CORES=2 L2TLB_ENTRIES=1024 | 278,856 | 61,079.9 | 0 | 30.4 / 400.9 | 48.5 / 20.7 | 206.3 / 809.0 | 296.7 / 133.4 | equal |
 | skh_l2tlb (512 entries) | CORES=2 L2TLB_ENTRIES=512 | 476,777 | 67,975.5 | 0 | -5.5 / 392.5 | 43.6 / 16.0 | 331.9 / 881.7 | 299.8 / 118.9 | equal |
 | skh_l2tlb_bank | CORES=8 SETS=64 | 43,751 | 11,795.2 | 0 | 58.5 / 409.9 | 47.1 / 10.6 | 739.8 / 1050.0 | 153.3 / 68.4 | equal |
 | skh_l2tlb_ctxtab | PORTS=2 | 43,063 | 5,357.5 | 0 | 36.0 / 394.0 | 59.1 / 32.7 | 598.5 / 979.8 | 163.3 / 78.9 | equal |
@@ -322,10 +322,9 @@ Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed i
 Every row was laid out under this build's constraints, with the reset's
 recovery and removal timed and minimum port delays of a real neighbour. The
 rows of the walker, the walker pool, the L1 TLB and its TLB part at both
-sizes and the whole L2 TLB at 512 entries were laid out on this build's RTL,
+sizes and the whole L2 TLB at both sizes were laid out on this build's RTL,
 which gives each failed A/D update only to the lookups that need it. The other
-rows are of the RTL just before that change, which is the same for them, except
-the whole L2 TLB at 1,024 entries, whose row is of that earlier RTL (see
+rows are of the RTL just before that change, which is the same for them (see
 [syn/pnr/README.rst](syn/pnr/README.rst)).
 The L1 TLB, the transaction set, the L2 TLB and the walker pool are past
 40,000 cells at full size. The transaction set and the L1 TLB are laid out
