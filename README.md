@@ -256,8 +256,8 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Cross-check with Spike | every access agrees | 96 of 96 accesses in 3 cases, 3 of 3 planted disagreements caught | `make isa` |
 | Lint, default build and six corners | clean | clean, Verilator and slang | `make lint` |
 | Latches, loops, drivers | none | none | `make elab` |
-| Regression | every test passes | 284 passed, 0 failed; of the three listed known failures `top_limit_wdat_two` and `top_limit_wdat_three` failed and `top_limit_wdat_one` passed (known issues) | `make test` |
-| Proofs | every listed proof passes | 15 passed, none open: token unit with two controllers (SUSPEND and RESUME included, no suspended core holds or is granted the token, a withdrawn grant clears the request and is never seen or held), shootdown unit, L1 entry array at 4 entries, L1 answer, superpage array and context table at 8 entries, walk caches at 8 entries, walker stale-walk property (no first offer of a covered result in an apply cycle included) by k-induction of depth 1 with invariants of the walker's state, each with its covers; 450 s of proofs in all, two at a time, inside `make ci` | `make formal` |
+| Regression | every test passes | 297 passed, 0 failed; of the three listed known failures `top_limit_wdat_two` and `top_limit_wdat_three` failed and `top_limit_wdat_one` passed (known issues) | `make test` |
+| Proofs | every listed proof passes | 15 passed, none open: token unit with two controllers (SUSPEND and RESUME included, no suspended core holds or is granted the token, a withdrawn grant clears the request and is never seen or held), shootdown unit, L1 entry array at 4 entries, L1 answer, superpage array and context table at 8 entries, walk caches at 8 entries, walker stale-walk property (no first offer of a covered result in an apply cycle included) by k-induction of depth 1 with invariants of the walker's state (among them that A/D update faults sit only on access kinds that left the walk), each with its covers; 390 s of proofs in all, two at a time, inside `make ci` | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (two at most) | 66 rows: 62 killed, 2 proved equivalent (M007, M017), 2 waived (M038, M066), none survive | `make mutants` |
 | Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | 97.6% of lines (2,454 of 2,514) and 97.6% of branches (1,365 of 1,398), 11 of 11 cover points, over the leaf and unit tests and the 44 top-level tests of `dv/coverage/ci.list` (not the whole regression, see the known issues); by unit in the table below | `make coverage` (inside `make ci`) |
 | make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 22 min for `.ci/run` on eight cores with the packages already installed and a layout running beside it, passing; not measured on two cores for this build | `make ci` |
