@@ -38,8 +38,9 @@ block, so the block leaves reset two to three cycles after ``rst_n`` rises.
 
 Per-core signals are packed into vectors with core ``c`` at slice ``c``. The
 DTLB and transactional-access ports have two lanes a core, and lane ``l`` of
-core ``c`` is at slice ``2*c+l``. Widths and codes are the localparams of
-``rtl/include/skh_defs.vh``.
+core ``c`` is at slice ``2*c+l``. The tables below give each port's width,
+and the localparams of ``rtl/include/skh_defs.vh`` hold the same widths and
+codes for the RTL.
 
 Reset
 ~~~~~
@@ -369,10 +370,43 @@ Cluster channels
 APB and interrupt
 ~~~~~~~~~~~~~~~~~
 
-``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i`` (12 bits), ``pwdata_i``,
-``pstrb_i``, ``pprot_i``, ``prdata_o``, ``pready_o`` and ``pslverr_o`` form a
-32-bit APB4 slave (see Registers). ``irq_o`` is a level interrupt, high while
-an enabled error bit is set.
+The APB signals form a 32-bit APB4 slave (see Registers).
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1, 1, 1
+     - APB select, enable and write
+   * - ``paddr_i``
+     - in
+     - 12
+     - byte address of the register
+   * - ``pwdata_i``, ``pstrb_i``
+     - in
+     - 32, 4
+     - write data and byte strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB4 protection type, ignored
+   * - ``prdata_o``
+     - out
+     - 32
+     - read data
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - 1, 1
+     - transfer done, with error
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, high while an enabled error bit is set
 
 Translation
 -----------
