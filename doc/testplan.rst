@@ -620,7 +620,16 @@ RETRY monitor of the token tests below runs with them.
 
 The translation tests of the regression list keep running with the
 transaction units in place. ``idle_ports`` now checks that the shootdown port
-group stays idle and that APB answers every access with an error.
+group stays idle and that APB answers a read of ID with its value.
+
+``port_widths`` compares the width of each of the 99 ports of ``skh_top``
+(``clk`` and ``rst_n`` included) with the tables of the interface
+specification, section Ports. A per-core or per-lane port must be its width a
+lane times the lanes of the build. The test fails on any difference, and when
+its list does not name 99 ports. A narrowed port need not change any answer
+(an ignored input such as ``pprot_i`` only loses its top bit at the port), so
+only this test can see it. It makes no lookups and runs at the default build
+and at two cores with two walkers.
 
 Token, register and isolation tests
 -----------------------------------
