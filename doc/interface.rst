@@ -19,6 +19,22 @@ block, so the block leaves reset two to three cycles after ``rst_n`` rises.
 .. list-table::
    :header-rows: 1
 
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+
+.. list-table::
+   :header-rows: 1
+
    * - parameter
      - range
      - default
@@ -38,7 +54,7 @@ block, so the block leaves reset two to three cycles after ``rst_n`` rises.
 
 Per-core signals are packed into vectors with core ``c`` at slice ``c``. The
 DTLB and transactional-access ports have two lanes a core, and lane ``l`` of
-core ``c`` is at slice ``2*c+l``. The tables below give each port's width,
+core ``c`` is at slice ``2*c+l``. The port tables give each port's width,
 and the localparams of ``rtl/include/skh_defs.vh`` hold the same widths and
 codes for the RTL.
 
@@ -402,7 +418,7 @@ The APB signals form a 32-bit APB4 slave (see Registers).
    * - ``pready_o``, ``pslverr_o``
      - out
      - 1, 1
-     - transfer done, with error
+     - transfer done, and transfer error
    * - ``irq_o``
      - out
      - 1
