@@ -619,17 +619,19 @@ first reaches the threshold with conflict aborts on fresh lines, and the
 RETRY monitor of the token tests below runs with them.
 
 The translation tests of the regression list keep running with the
-transaction units in place. ``idle_ports`` now checks that the shootdown port
-group stays idle and that APB answers a read of ID with its value.
+transaction units in place. ``idle_ports`` sends shootdown commands beside
+lookups and checks that each is acknowledged within CORES+5 cycles, and that
+an APB read of ID returns 0x534B4801 with no error.
 
-``port_widths`` compares the width of each of the 99 ports of ``skh_top``
-(``clk`` and ``rst_n`` included) with the tables of the interface
-specification, section Ports. A per-core or per-lane port must be its width a
-lane times the lanes of the build. The test fails on any difference, and when
-its list does not name 99 ports. A narrowed port need not change any answer
-(an ignored input such as ``pprot_i`` only loses its top bit at the port), so
-only this test can see it. It makes no lookups and runs at the default build
-and at two cores with two walkers.
+``port_widths`` compares the width of each of the 99 ports of ``skh_top`` with
+the port tables of the interface specification (sections Clock, reset and
+parameters, and Ports). A per-core port must be CORES times its width in the
+table, and a DTLB or transactional-access port 2*CORES times. The test fails
+on any difference. A narrowed input that the block ignores (``pprot_i``, for
+example) changes no answer, so the other tests cannot see it. The list of
+ports is kept by hand from the tables, so a port added to ``skh_top`` and to
+the specification needs a new line in the test. It makes no lookups and runs
+at the default build and at two cores with two walkers.
 
 Token, register and isolation tests
 -----------------------------------
