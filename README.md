@@ -49,9 +49,8 @@ the reset release and the minimum port delays in every layout, and gives the
 fault of an A/D update only to the lookups of a shared walk that need the
 update. The other later features (constrained short transactions,
 invalidation by address range, shootdowns forwarded to an IOMMU and
-translation prefetch) are not built. On its last run `make ci` passed lint, test, elab, formal and mutants, and
-coverage failed only on two L2 unit bench lines of the Verilator build, now
-listed as known failures, so it was not run again. No data corruption is known. The random
+translation prefetch) are not built. On its last run `make ci` passed lint,
+test, elab, formal, mutants and coverage. No data corruption is known. The random
 runs of the new WDAT-count tests stop making progress, and whether that is a
 hang of the block is not known (see the known issues). The
 sign-off results are in the tables under Measured results. The build misses
@@ -257,11 +256,11 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Cross-check with Spike | every access agrees | 96 of 96 accesses in 3 cases, 3 of 3 planted disagreements caught | `make isa` |
 | Lint, default build and six corners | clean | clean, Verilator and slang | `make lint` |
 | Latches, loops, drivers | none | none | `make elab` |
-| Regression | every test passes | 297 passed, 0 failed; of the three listed known failures `top_limit_wdat_two` and `top_limit_wdat_three` failed and `top_limit_wdat_one` passed (known issues) | `make test` |
-| Proofs | every listed proof passes | 15 passed, none open: token unit with two controllers (SUSPEND and RESUME included, no suspended core holds or is granted the token, a withdrawn grant clears the request and is never seen or held), shootdown unit, L1 entry array at 4 entries, L1 answer, superpage array and context table at 8 entries, walk caches at 8 entries, walker stale-walk property (no first offer of a covered result in an apply cycle included) by k-induction of depth 1 with invariants of the walker's state (among them that A/D update faults sit only on access kinds that left the walk), each with its covers; 390 s of proofs in all, two at a time, inside `make ci` | `make formal` |
-| Mutants | every one killed, proved equivalent or waived (two at most) | 66 rows: 62 killed, 2 proved equivalent (M007, M017), 2 waived (M038, M066), none survive | `make mutants` |
+| Regression | every test passes | 299 passed, 0 failed; of the three listed known failures `top_limit_wdat_two` and `top_limit_wdat_three` failed and `top_limit_wdat_one` passed (known issues) | `make test` |
+| Proofs | every listed proof passes | 15 passed, none open: token unit with two controllers (SUSPEND and RESUME included, no suspended core holds or is granted the token, a withdrawn grant clears the request and is never seen or held), shootdown unit, L1 entry array at 4 entries, L1 answer, superpage array and context table at 8 entries, walk caches at 8 entries, walker stale-walk property (no first offer of a covered result in an apply cycle included) by k-induction of depth 1 with invariants of the walker's state (among them that A/D update faults sit only on access kinds that left the walk), each with its covers; 125 s of proofs in all, two at a time, inside `make ci` | `make formal` |
+| Mutants | every one killed, proved equivalent or waived (two at most) | 67 rows: 63 killed, 2 proved equivalent (M007, M017), 2 waived (M038, M066), none survive | `make mutants` |
 | Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | 97.3% of lines (2,477 of 2,546) and 97.2% of branches (1,376 of 1,416), 11 of 11 cover points, over the leaf and unit tests (but `l2tlb_s2` and `l2tlb_e512`, known issues) and the 44 top-level tests of `dv/coverage/ci.list` (not the whole regression, see the known issues); by unit in the table below | `make coverage` (inside `make ci`) |
-| make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 45 min for `.ci/run` on eight cores with a layout running beside it for its first 30 min, of which coverage took 40 min. That run failed only in coverage, on the two L2 unit bench lines that are now listed as Verilator known failures, and was not repeated. Not measured on two cores for this build | `make ci` |
+| make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 21 min for `.ci/run` on eight cores, of which coverage took 18 min. Not measured on two cores for this build | `make ci` |
 | Setup slack of units alone, unit constraints, before placement | no negative slack | on earlier builds of each unit, not rerun on this one: skh_walk +49.7 ps (walkers +69.4, walk caches +136.9, allocator +49.7), walker allocator alone +94.4, skh_l1tlb -12.9, skh_l2tlb -269.6 (miss queue); on the earlier build skh_txset +3.9, skh_adupd +149.3, skh_mport -2.6 | `make synth SYN_TOP=unit SYN_PARAMS=... SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc"` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -184.7 ps, 17,641 failing endpoints, no path from an input to an output; 1,901,701 cells, 346,055 registers, 317,276.2 um2 (see the known issues for the attempts) | `make synth` |
 | Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | met for 27 of 28 units and parts (table below), among them the whole transaction set and the whole L1 TLB at full size (+4.0 ps at WC), the whole L2 TLB at two cores with its sixteen macros and the whole walker pool at two cores and two walkers; the whole L2 TLB at 512 entries fails setup at WC by 5.5 ps (known issues); the top's own logic is in no unit laid out (known issues) | `make pnr`, the full-size L1 with `PNR_PARAMS.skh_l1tlb=CORE_ID=0` |
