@@ -1697,130 +1697,134 @@ function automatic void port_width(string port, int width, int specified);
   end
 endfunction
 
+`define CHECK_PORT_WIDTH(port, specified) port_width(`"port`", $bits(dut.port), specified)
+
 task automatic test_port_widths();
   int lanes;
   lanes = 2 * CORES;
 
   // Clock and reset
-  port_width("clk", $bits(dut.clk), 1);
-  port_width("rst_n", $bits(dut.rst_n), 1);
+  `CHECK_PORT_WIDTH(clk, 1);
+  `CHECK_PORT_WIDTH(rst_n, 1);
 
   // ITLB, one lane a core
-  port_width("itlb_req_valid_i", $bits(dut.itlb_req_valid_i), 1 * CORES);
-  port_width("itlb_req_ready_o", $bits(dut.itlb_req_ready_o), 1 * CORES);
-  port_width("itlb_req_vaddr_i", $bits(dut.itlb_req_vaddr_i), 64 * CORES);
-  port_width("itlb_req_tx_i", $bits(dut.itlb_req_tx_i), 1 * CORES);
-  port_width("itlb_req_tag_i", $bits(dut.itlb_req_tag_i), 6 * CORES);
-  port_width("itlb_rsp_valid_o", $bits(dut.itlb_rsp_valid_o), 1 * CORES);
-  port_width("itlb_rsp_tag_o", $bits(dut.itlb_rsp_tag_o), 6 * CORES);
-  port_width("itlb_rsp_paddr_o", $bits(dut.itlb_rsp_paddr_o), 48 * CORES);
-  port_width("itlb_rsp_fault_o", $bits(dut.itlb_rsp_fault_o), 2 * CORES);
-  port_width("itlb_rsp_gpa_o", $bits(dut.itlb_rsp_gpa_o), 50 * CORES);
-  port_width("itlb_rsp_aborted_o", $bits(dut.itlb_rsp_aborted_o), 1 * CORES);
+  `CHECK_PORT_WIDTH(itlb_req_valid_i, 1 * CORES);
+  `CHECK_PORT_WIDTH(itlb_req_ready_o, 1 * CORES);
+  `CHECK_PORT_WIDTH(itlb_req_vaddr_i, 64 * CORES);
+  `CHECK_PORT_WIDTH(itlb_req_tx_i, 1 * CORES);
+  `CHECK_PORT_WIDTH(itlb_req_tag_i, 6 * CORES);
+  `CHECK_PORT_WIDTH(itlb_rsp_valid_o, 1 * CORES);
+  `CHECK_PORT_WIDTH(itlb_rsp_tag_o, 6 * CORES);
+  `CHECK_PORT_WIDTH(itlb_rsp_paddr_o, 48 * CORES);
+  `CHECK_PORT_WIDTH(itlb_rsp_fault_o, 2 * CORES);
+  `CHECK_PORT_WIDTH(itlb_rsp_gpa_o, 50 * CORES);
+  `CHECK_PORT_WIDTH(itlb_rsp_aborted_o, 1 * CORES);
 
   // DTLB, two lanes a core
-  port_width("dtlb_req_valid_i", $bits(dut.dtlb_req_valid_i), 1 * lanes);
-  port_width("dtlb_req_ready_o", $bits(dut.dtlb_req_ready_o), 1 * lanes);
-  port_width("dtlb_req_vaddr_i", $bits(dut.dtlb_req_vaddr_i), 64 * lanes);
-  port_width("dtlb_req_store_i", $bits(dut.dtlb_req_store_i), 1 * lanes);
-  port_width("dtlb_req_tx_i", $bits(dut.dtlb_req_tx_i), 1 * lanes);
-  port_width("dtlb_req_tag_i", $bits(dut.dtlb_req_tag_i), 6 * lanes);
-  port_width("dtlb_rsp_valid_o", $bits(dut.dtlb_rsp_valid_o), 1 * lanes);
-  port_width("dtlb_rsp_tag_o", $bits(dut.dtlb_rsp_tag_o), 6 * lanes);
-  port_width("dtlb_rsp_paddr_o", $bits(dut.dtlb_rsp_paddr_o), 48 * lanes);
-  port_width("dtlb_rsp_fault_o", $bits(dut.dtlb_rsp_fault_o), 2 * lanes);
-  port_width("dtlb_rsp_gpa_o", $bits(dut.dtlb_rsp_gpa_o), 50 * lanes);
-  port_width("dtlb_rsp_aborted_o", $bits(dut.dtlb_rsp_aborted_o), 1 * lanes);
+  `CHECK_PORT_WIDTH(dtlb_req_valid_i, 1 * lanes);
+  `CHECK_PORT_WIDTH(dtlb_req_ready_o, 1 * lanes);
+  `CHECK_PORT_WIDTH(dtlb_req_vaddr_i, 64 * lanes);
+  `CHECK_PORT_WIDTH(dtlb_req_store_i, 1 * lanes);
+  `CHECK_PORT_WIDTH(dtlb_req_tx_i, 1 * lanes);
+  `CHECK_PORT_WIDTH(dtlb_req_tag_i, 6 * lanes);
+  `CHECK_PORT_WIDTH(dtlb_rsp_valid_o, 1 * lanes);
+  `CHECK_PORT_WIDTH(dtlb_rsp_tag_o, 6 * lanes);
+  `CHECK_PORT_WIDTH(dtlb_rsp_paddr_o, 48 * lanes);
+  `CHECK_PORT_WIDTH(dtlb_rsp_fault_o, 2 * lanes);
+  `CHECK_PORT_WIDTH(dtlb_rsp_gpa_o, 50 * lanes);
+  `CHECK_PORT_WIDTH(dtlb_rsp_aborted_o, 1 * lanes);
 
   // Translation context
-  port_width("ctx_i", $bits(dut.ctx_i), 201 * CORES);
+  `CHECK_PORT_WIDTH(ctx_i, 201 * CORES);
 
   // Transaction operations and abort events
-  port_width("txop_valid_i", $bits(dut.txop_valid_i), 1 * CORES);
-  port_width("txop_ready_o", $bits(dut.txop_ready_o), 1 * CORES);
-  port_width("txop_op_i", $bits(dut.txop_op_i), 3 * CORES);
-  port_width("txop_code_i", $bits(dut.txop_code_i), 8 * CORES);
-  port_width("txop_rsp_valid_o", $bits(dut.txop_rsp_valid_o), 1 * CORES);
-  port_width("txop_rsp_status_o", $bits(dut.txop_rsp_status_o), 2 * CORES);
-  port_width("txop_rsp_depth_o", $bits(dut.txop_rsp_depth_o), 3 * CORES);
-  port_width("txab_valid_o", $bits(dut.txab_valid_o), 1 * CORES);
-  port_width("txab_reason_o", $bits(dut.txab_reason_o), 4 * CORES);
-  port_width("txab_code_o", $bits(dut.txab_code_o), 8 * CORES);
-  port_width("txab_retry_o", $bits(dut.txab_retry_o), 1 * CORES);
-  port_width("txab_token_o", $bits(dut.txab_token_o), 1 * CORES);
+  `CHECK_PORT_WIDTH(txop_valid_i, 1 * CORES);
+  `CHECK_PORT_WIDTH(txop_ready_o, 1 * CORES);
+  `CHECK_PORT_WIDTH(txop_op_i, 3 * CORES);
+  `CHECK_PORT_WIDTH(txop_code_i, 8 * CORES);
+  `CHECK_PORT_WIDTH(txop_rsp_valid_o, 1 * CORES);
+  `CHECK_PORT_WIDTH(txop_rsp_status_o, 2 * CORES);
+  `CHECK_PORT_WIDTH(txop_rsp_depth_o, 3 * CORES);
+  `CHECK_PORT_WIDTH(txab_valid_o, 1 * CORES);
+  `CHECK_PORT_WIDTH(txab_reason_o, 4 * CORES);
+  `CHECK_PORT_WIDTH(txab_code_o, 8 * CORES);
+  `CHECK_PORT_WIDTH(txab_retry_o, 1 * CORES);
+  `CHECK_PORT_WIDTH(txab_token_o, 1 * CORES);
 
   // Transactional accesses, two lanes a core
-  port_width("txa_req_valid_i", $bits(dut.txa_req_valid_i), 1 * lanes);
-  port_width("txa_req_ready_o", $bits(dut.txa_req_ready_o), 1 * lanes);
-  port_width("txa_req_store_i", $bits(dut.txa_req_store_i), 1 * lanes);
-  port_width("txa_req_addr_i", $bits(dut.txa_req_addr_i), 48 * lanes);
-  port_width("txa_req_size_i", $bits(dut.txa_req_size_i), 2 * lanes);
-  port_width("txa_req_wdata_i", $bits(dut.txa_req_wdata_i), 64 * lanes);
-  port_width("txa_req_mask_i", $bits(dut.txa_req_mask_i), 8 * lanes);
-  port_width("txa_req_tag_i", $bits(dut.txa_req_tag_i), 4 * lanes);
-  port_width("txa_rsp_valid_o", $bits(dut.txa_rsp_valid_o), 1 * lanes);
-  port_width("txa_rsp_tag_o", $bits(dut.txa_rsp_tag_o), 4 * lanes);
-  port_width("txa_rsp_status_o", $bits(dut.txa_rsp_status_o), 2 * lanes);
-  port_width("txa_rsp_rdata_o", $bits(dut.txa_rsp_rdata_o), 64 * lanes);
+  `CHECK_PORT_WIDTH(txa_req_valid_i, 1 * lanes);
+  `CHECK_PORT_WIDTH(txa_req_ready_o, 1 * lanes);
+  `CHECK_PORT_WIDTH(txa_req_store_i, 1 * lanes);
+  `CHECK_PORT_WIDTH(txa_req_addr_i, 48 * lanes);
+  `CHECK_PORT_WIDTH(txa_req_size_i, 2 * lanes);
+  `CHECK_PORT_WIDTH(txa_req_wdata_i, 64 * lanes);
+  `CHECK_PORT_WIDTH(txa_req_mask_i, 8 * lanes);
+  `CHECK_PORT_WIDTH(txa_req_tag_i, 4 * lanes);
+  `CHECK_PORT_WIDTH(txa_rsp_valid_o, 1 * lanes);
+  `CHECK_PORT_WIDTH(txa_rsp_tag_o, 4 * lanes);
+  `CHECK_PORT_WIDTH(txa_rsp_status_o, 2 * lanes);
+  `CHECK_PORT_WIDTH(txa_rsp_rdata_o, 64 * lanes);
 
   // Shootdown commands
-  port_width("sd_req_valid_i", $bits(dut.sd_req_valid_i), 1 * CORES);
-  port_width("sd_req_ready_o", $bits(dut.sd_req_ready_o), 1 * CORES);
-  port_width("sd_req_type_i", $bits(dut.sd_req_type_i), 3 * CORES);
-  port_width("sd_req_virt_i", $bits(dut.sd_req_virt_i), 1 * CORES);
-  port_width("sd_req_vmid_i", $bits(dut.sd_req_vmid_i), 14 * CORES);
-  port_width("sd_req_asid_i", $bits(dut.sd_req_asid_i), 16 * CORES);
-  port_width("sd_req_addr_i", $bits(dut.sd_req_addr_i), 64 * CORES);
-  port_width("sd_ack_valid_o", $bits(dut.sd_ack_valid_o), 1 * CORES);
-  port_width("sd_ack_err_o", $bits(dut.sd_ack_err_o), 1 * CORES);
+  `CHECK_PORT_WIDTH(sd_req_valid_i, 1 * CORES);
+  `CHECK_PORT_WIDTH(sd_req_ready_o, 1 * CORES);
+  `CHECK_PORT_WIDTH(sd_req_type_i, 3 * CORES);
+  `CHECK_PORT_WIDTH(sd_req_virt_i, 1 * CORES);
+  `CHECK_PORT_WIDTH(sd_req_vmid_i, 14 * CORES);
+  `CHECK_PORT_WIDTH(sd_req_asid_i, 16 * CORES);
+  `CHECK_PORT_WIDTH(sd_req_addr_i, 64 * CORES);
+  `CHECK_PORT_WIDTH(sd_ack_valid_o, 1 * CORES);
+  `CHECK_PORT_WIDTH(sd_ack_err_o, 1 * CORES);
 
   // Cluster channels
-  port_width("req_valid_o", $bits(dut.req_valid_o), 1);
-  port_width("req_credit_i", $bits(dut.req_credit_i), 1);
-  port_width("req_op_o", $bits(dut.req_op_o), 3);
-  port_width("req_addr_o", $bits(dut.req_addr_o), 48);
-  port_width("req_src_o", $bits(dut.req_src_o), 5);
-  port_width("req_txid_o", $bits(dut.req_txid_o), 10);
-  port_width("wdat_valid_o", $bits(dut.wdat_valid_o), 1);
-  port_width("wdat_credit_i", $bits(dut.wdat_credit_i), 1);
-  port_width("wdat_data_o", $bits(dut.wdat_data_o), 256);
-  port_width("wdat_be_o", $bits(dut.wdat_be_o), 32);
-  port_width("wdat_last_o", $bits(dut.wdat_last_o), 1);
-  port_width("rsp_valid_i", $bits(dut.rsp_valid_i), 1);
-  port_width("rsp_op_i", $bits(dut.rsp_op_i), 2);
-  port_width("rsp_txid_i", $bits(dut.rsp_txid_i), 10);
-  port_width("rsp_data_i", $bits(dut.rsp_data_i), 256);
-  port_width("rsp_beat_i", $bits(dut.rsp_beat_i), 1);
-  port_width("rsp_err_i", $bits(dut.rsp_err_i), 1);
-  port_width("snp_valid_i", $bits(dut.snp_valid_i), 1);
-  port_width("snp_credit_o", $bits(dut.snp_credit_o), 1);
-  port_width("snp_op_i", $bits(dut.snp_op_i), 2);
-  port_width("snp_line_i", $bits(dut.snp_line_i), 42);
-  port_width("snp_src_i", $bits(dut.snp_src_i), 5);
-  port_width("snp_id_i", $bits(dut.snp_id_i), 6);
-  port_width("srsp_valid_o", $bits(dut.srsp_valid_o), 1);
-  port_width("srsp_id_o", $bits(dut.srsp_id_o), 6);
-  port_width("srsp_resp_o", $bits(dut.srsp_resp_o), 2);
-  port_width("srsp_data_o", $bits(dut.srsp_data_o), 256);
-  port_width("srsp_beat_o", $bits(dut.srsp_beat_o), 1);
-  port_width("link_active_o", $bits(dut.link_active_o), 1);
+  `CHECK_PORT_WIDTH(req_valid_o, 1);
+  `CHECK_PORT_WIDTH(req_credit_i, 1);
+  `CHECK_PORT_WIDTH(req_op_o, 3);
+  `CHECK_PORT_WIDTH(req_addr_o, 48);
+  `CHECK_PORT_WIDTH(req_src_o, 5);
+  `CHECK_PORT_WIDTH(req_txid_o, 10);
+  `CHECK_PORT_WIDTH(wdat_valid_o, 1);
+  `CHECK_PORT_WIDTH(wdat_credit_i, 1);
+  `CHECK_PORT_WIDTH(wdat_data_o, 256);
+  `CHECK_PORT_WIDTH(wdat_be_o, 32);
+  `CHECK_PORT_WIDTH(wdat_last_o, 1);
+  `CHECK_PORT_WIDTH(rsp_valid_i, 1);
+  `CHECK_PORT_WIDTH(rsp_op_i, 2);
+  `CHECK_PORT_WIDTH(rsp_txid_i, 10);
+  `CHECK_PORT_WIDTH(rsp_data_i, 256);
+  `CHECK_PORT_WIDTH(rsp_beat_i, 1);
+  `CHECK_PORT_WIDTH(rsp_err_i, 1);
+  `CHECK_PORT_WIDTH(snp_valid_i, 1);
+  `CHECK_PORT_WIDTH(snp_credit_o, 1);
+  `CHECK_PORT_WIDTH(snp_op_i, 2);
+  `CHECK_PORT_WIDTH(snp_line_i, 42);
+  `CHECK_PORT_WIDTH(snp_src_i, 5);
+  `CHECK_PORT_WIDTH(snp_id_i, 6);
+  `CHECK_PORT_WIDTH(srsp_valid_o, 1);
+  `CHECK_PORT_WIDTH(srsp_id_o, 6);
+  `CHECK_PORT_WIDTH(srsp_resp_o, 2);
+  `CHECK_PORT_WIDTH(srsp_data_o, 256);
+  `CHECK_PORT_WIDTH(srsp_beat_o, 1);
+  `CHECK_PORT_WIDTH(link_active_o, 1);
 
   // APB and interrupt
-  port_width("psel_i", $bits(dut.psel_i), 1);
-  port_width("penable_i", $bits(dut.penable_i), 1);
-  port_width("pwrite_i", $bits(dut.pwrite_i), 1);
-  port_width("paddr_i", $bits(dut.paddr_i), 12);
-  port_width("pwdata_i", $bits(dut.pwdata_i), 32);
-  port_width("pstrb_i", $bits(dut.pstrb_i), 4);
-  port_width("pprot_i", $bits(dut.pprot_i), 3);
-  port_width("prdata_o", $bits(dut.prdata_o), 32);
-  port_width("pready_o", $bits(dut.pready_o), 1);
-  port_width("pslverr_o", $bits(dut.pslverr_o), 1);
-  port_width("irq_o", $bits(dut.irq_o), 1);
+  `CHECK_PORT_WIDTH(psel_i, 1);
+  `CHECK_PORT_WIDTH(penable_i, 1);
+  `CHECK_PORT_WIDTH(pwrite_i, 1);
+  `CHECK_PORT_WIDTH(paddr_i, 12);
+  `CHECK_PORT_WIDTH(pwdata_i, 32);
+  `CHECK_PORT_WIDTH(pstrb_i, 4);
+  `CHECK_PORT_WIDTH(pprot_i, 3);
+  `CHECK_PORT_WIDTH(prdata_o, 32);
+  `CHECK_PORT_WIDTH(pready_o, 1);
+  `CHECK_PORT_WIDTH(pslverr_o, 1);
+  `CHECK_PORT_WIDTH(irq_o, 1);
 
   $display("port widths: %0d ports checked at %0d cores", ports_checked, CORES);
   min_checks = 0;
 endtask
+
+`undef CHECK_PORT_WIDTH
 
 // The snooping agent's requests make the home snoop the block, which answers ACK
 task automatic test_snoop_ack();
