@@ -151,7 +151,7 @@ PNR_DIR = $(BUILD)/pnr
 PNR_UNITS ?= skh_adupd skh_mport skh_fair skh_shoot skh_csr skh_txctl \
   skh_l1tlb skh_l1tlb_tlb skh_txset skh_txset_rset skh_txset_wset skh_txset_data skh_txset_snp \
   skh_l2tlb_bank skh_l2tlb_ctxtab skh_l2tlb_sparray skh_l2tlb_fill skh_l2tlb_mq skh_l2tlb_replay \
-  skh_walk_engine skh_wcache_array skh_wcache_array_s1 skh_walk_alloc skh_walk skh_l2tlb
+  skh_walk_engine skh_wcache_array skh_wcache_array_s1 skh_walk_alloc skh_walk skh_l2tlb skh_rst_sync
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC := syn/pnr/skh_unit.sdc
 PNR_THREADS ?= 4
@@ -224,6 +224,12 @@ PNR_PARAMS.skh_l2tlb := CORES=2 L2TLB_ENTRIES=1024
 # so it is left out of PNR_UNITS and runs only by name.
 PNR_PARAMS.skh_top := CORES=2 L2TLB_ENTRIES=512 WALKERS=2
 PNR_SDC.skh_top := syn/skh_top.sdc
+
+# The top holds no logic of its own beside wiring and its reset synchronizer,
+# which is laid out alone. Its two flops need a die of a fixed size, because
+# the power grid's straps do not fit into the core that the utilization gives.
+PNR_PARAMS.skh_rst_sync := -
+PNR_FLOW.skh_rst_sync := CORE_UTILIZATION= DIE_AREA="0 0 20 20" CORE_AREA="2 2 18 18"
 
 # The memory port has some 8,800 pins, which need a larger die than its cells
 PNR_FLOW.skh_mport := CORE_UTILIZATION=30
