@@ -1,7 +1,8 @@
 // APB register block
-// Every APB access takes one wait state: the setup phase registers the
-// address, the first access cycle decodes it and registers the read data and
-// the error, and the second completes the transfer and applies a write. The
+// Every APB access takes one wait state. The setup phase registers the address
+// together with its decode into one-hot selects, the first access cycle ORs
+// the selected registers into the read data and the old value of a written
+// register, and the second completes the transfer and applies a write. The
 // registers drive the configuration bundle, the counter bank counts per-core
 // events, and the error log keeps the first memory-port error until software
 // clears it.
@@ -49,6 +50,8 @@ module skh_csr #(
   localparam INDEX_W = 4;
   localparam ERR_BITS = 5;
   localparam MASK_W = PM_SP_LSB - PM_WAY_LSB;
+  localparam PLAIN_WORDS = 12;
+  localparam COUNTERS = 17;
 
   // Word offsets
   localparam [WORD_W-1:0] W_ID = 10'h000;
@@ -72,6 +75,10 @@ module skh_csr #(
   localparam [QUOTA_W-1:0] PART_MAX_LOW = 1;
   localparam [31:0] CORES_WORD = CORES;
   localparam [CORE_W:0] CORES_N = CORES_WORD[CORE_W:0];
+  localparam [31:0] L2TLB_WORD = L2TLB_ENTRIES;
+  localparam [APB_DATA_W-1:0] BUILD_VALUE = {
+    8'h00, L2TLB_WORD[15:0], WALKERS_WORD[3:0], CORES_WORD[3:0]
+  };
 
   // Error status bits
   localparam E_WRITE_BACK = 0;
@@ -80,6 +87,24 @@ module skh_csr #(
   localparam E_CAS = 3;
   localparam E_READ_UNIQUE = 4;
   localparam [ERR_BITS-1:0] ERR_LOGGED = 5'b11101;
+
+  // Register groups above the plain words
+  localparam G_CORE_QUOTA = 0;
+  localparam G_CORE_WEIGHT = 1;
+  localparam G_PART_MAP = 2;
+  localparam G_PART_MASK = 3;
+  localparam G_PART_QUOTA = 4;
+  localparam G_COUNT = 5;
+  localparam G_COUNT_SUSP = 6;
+  localparam REG_GROUPS = 7;
+
+  // Plain words that are read only, and those that a write merges into
+  localparam [PLAIN_WORDS-1:0] ONE_WORD = 1;
+  localparam [PLAIN_WORDS-1:0] PLAIN_RO = (ONE_WORD << W_ID) | (ONE_WORD << W_BUILD)
+      | (ONE_WORD << W_TOK_STATUS) | (ONE_WORD << W_ERR_ADDR_LO) | (ONE_WORD << W_ERR_ADDR_HI)
+      | (ONE_WORD << W_ERR_INFO);
+  localparam [PLAIN_WORDS-1:0] PLAIN_RW = (ONE_WORD << W_TOK_THR) | (ONE_WORD << W_SNP_LIM)
+      | (ONE_WORD << W_GRANT_TO) | (ONE_WORD << W_IRQ_ENABLE) | (ONE_WORD << W_CTRL);
 
   input wire clk;
   input wire rst_n;
@@ -123,6 +148,7 @@ module skh_csr #(
   input wire [PA_W-1:0] err_addr_i;
 
   integer i;
+  integer k;
 
   // Register state
   reg [CFG_TOK_THR_W-1:0] tok_thr_q;
@@ -142,87 +168,181 @@ module skh_csr #(
   reg [QUOTA_W-1:0] part_max_q[0:PARTS-1];
   reg [WORD_W-1:0] word_q;
 
-  // Address decode
+  // Register groups of a word address
+  function [REG_GROUPS-1:0] group_of;
+    input [WORD_W-1:0] address;
+    reg core_ok;
+    reg count_ok;
+    begin
+      core_ok = {1'b0, address[CORE_W-1:0]} < CORES_N;
+      count_ok = {1'b0, address[INDEX_W+:CORE_W]} < CORES_N;
+      group_of[G_CORE_QUOTA] = (address[WORD_W-1:3] == 7'h02) && core_ok;
+      group_of[G_CORE_WEIGHT] = (address[WORD_W-1:3] == 7'h03) && core_ok;
+      group_of[G_PART_MAP] = (address[WORD_W-1:3] == 7'h04);
+      group_of[G_PART_MASK] = (address[WORD_W-1:3] == 7'h06) && !address[0];
+      group_of[G_PART_QUOTA] = (address[WORD_W-1:3] == 7'h06) && address[0];
+      group_of[G_COUNT] = (address[WORD_W-1:7] == 3'b010) && count_ok;
+      group_of[G_COUNT_SUSP] = (address[WORD_W-1:3] == 7'h05) && core_ok;
+    end
+  endfunction
+
+  // Address decode for the write
   wire [WORD_W-1:0] word = word_q;
   wire [CORE_W-1:0] word_core = word[CORE_W-1:0];
   wire [2:0] word_entry = word[2:0];
   wire [PART_W-1:0] word_part = word[PART_W:1];
   wire [CORE_W-1:0] count_core = word[INDEX_W+:CORE_W];
   wire [INDEX_W-1:0] count_index = word[INDEX_W-1:0];
+  wire [REG_GROUPS-1:0] word_group = group_of(word);
 
-  wire sel_core_quota = (word[WORD_W-1:3] == 7'h02) && ({1'b0, word_core} < CORES_N);
-  wire sel_core_weight = (word[WORD_W-1:3] == 7'h03) && ({1'b0, word_core} < CORES_N);
-  wire sel_part_map = (word[WORD_W-1:3] == 7'h04);
-  wire sel_part_mask = (word[WORD_W-1:3] == 7'h06) && !word[0];
-  wire sel_part_quota = (word[WORD_W-1:3] == 7'h06) && word[0];
-  wire sel_count = (word[WORD_W-1:7] == 3'b010) && ({1'b0, count_core} < CORES_N);
-  wire sel_count_susp = (word[WORD_W-1:3] == 7'h05) && ({1'b0, word_core} < CORES_N);
-  wire sel_any_count = sel_count || sel_count_susp;
+  wire sel_core_quota = word_group[G_CORE_QUOTA];
+  wire sel_core_weight = word_group[G_CORE_WEIGHT];
+  wire sel_part_map = word_group[G_PART_MAP];
+  wire sel_part_mask = word_group[G_PART_MASK];
+  wire sel_part_quota = word_group[G_PART_QUOTA];
+  wire sel_count_susp = word_group[G_COUNT_SUSP];
+  wire sel_any_count = word_group[G_COUNT] || sel_count_susp;
 
-  reg mapped;
-  reg read_only;
-  reg [APB_DATA_W-1:0] rd_value;
-  wire [APB_DATA_W-1:0] count_value;
+  // Address decode in the setup phase
+  // The selects load from paddr_i in every cycle, not only in the setup
+  // phase, so that psel_i does not fan out to them. APB holds the address
+  // through the access phase, so they agree with word_q there. Reads and
+  // writes get their own selects, and the counter select is built from a core
+  // and an index decode, to keep each net to a few dozen pins.
+  wire [WORD_W-1:0] addr_word = paddr_i[APB_ADDR_W-1:2];
+  wire [CORE_W-1:0] addr_core = addr_word[CORE_W-1:0];
+  wire [REG_GROUPS-1:0] addr_group = group_of(addr_word);
+  wire addr_read = !pwrite_i;
+
+  reg [PLAIN_WORDS-1:0] plain_next;
+  reg [CORES-1:0] quota_next;
+  reg [CORES-1:0] weight_next;
+  reg [PT_ENTRIES-1:0] map_next;
+  reg [PARTS-1:0] mask_next;
+  reg [PARTS-1:0] part_next;
+  reg [CORES-1:0] count_core_next;
+  reg [CORES-1:0] susp_core_next;
+  reg [COUNTERS-2:0] count_index_next;
+  reg [CORES*COUNTERS-1:0] count_next;
 
   always @(*) begin
-    mapped = 1'b1;
-    read_only = 1'b0;
-    rd_value = {APB_DATA_W{1'b0}};
-    if (sel_core_quota) begin
-      rd_value[QUOTA_W-1:0] = core_quota_q[word_core];
-    end else if (sel_core_weight) begin
-      rd_value[WEIGHT_W-1:0] = core_weight_q[word_core];
-    end else if (sel_part_map) begin
-      rd_value[PT_W-1:0] = part_map_q[word_entry];
-    end else if (sel_part_mask) begin
-      rd_value = part_mask_q[word_part];
-    end else if (sel_part_quota) begin
-      rd_value[QUOTA_W-1:0] = part_quota_q[word_part];
-      rd_value[PART_MAX_LSB+:QUOTA_W] = part_max_q[word_part];
-    end else if (sel_any_count) begin
-      rd_value = count_value;
-    end else begin
-      case (word)
-        W_ID: begin
-          rd_value  = ID_VALUE;
-          read_only = 1'b1;
-        end
-        W_BUILD: begin
-          rd_value[3:0] = CORES[3:0];
-          rd_value[7:4] = WALKERS[3:0];
-          rd_value[23:8] = L2TLB_ENTRIES[15:0];
-          read_only = 1'b1;
-        end
-        W_TOK_THR: rd_value[CFG_TOK_THR_W-1:0] = tok_thr_q;
-        W_SNP_LIM: rd_value[CFG_SNP_LIM_W-1:0] = snp_lim_q;
-        W_GRANT_TO: rd_value[CFG_GRANT_TO_W-1:0] = grant_to_q;
-        W_TOK_STATUS: begin
-          rd_value[0] = tok_held_i;
-          rd_value[4+:CORE_W] = tok_holder_i;
-          read_only = 1'b1;
-        end
-        W_ERR_STATUS: rd_value[ERR_BITS-1:0] = err_status_q;
-        W_ERR_ADDR_LO: begin
-          rd_value  = err_addr_q[31:0];
-          read_only = 1'b1;
-        end
-        W_ERR_ADDR_HI: begin
-          rd_value[PA_W-33:0] = err_addr_q[PA_W-1:32];
-          read_only = 1'b1;
-        end
-        W_IRQ_ENABLE: rd_value[ERR_BITS-1:0] = irq_en_q;
-        W_CTRL: rd_value[0] = gpf_susp_q;
-        W_ERR_INFO: begin
-          rd_value[ERRK_W-1:0] = err_kind_q;
-          rd_value[4+:CORE_W] = err_core_q;
-          read_only = 1'b1;
-        end
-        default: mapped = 1'b0;
-      endcase
+    for (i = 0; i < PLAIN_WORDS; i = i + 1) begin
+      plain_next[i] = (addr_word == i[WORD_W-1:0]);
+    end
+    for (i = 0; i < CORES; i = i + 1) begin
+      quota_next[i] = addr_group[G_CORE_QUOTA] && addr_core == i[CORE_W-1:0];
+      weight_next[i] = addr_group[G_CORE_WEIGHT] && addr_core == i[CORE_W-1:0];
+      count_core_next[i] = addr_read && addr_group[G_COUNT]
+          && addr_word[INDEX_W+:CORE_W] == i[CORE_W-1:0];
+      susp_core_next[i] = addr_read && addr_group[G_COUNT_SUSP] && addr_core == i[CORE_W-1:0];
+    end
+    for (i = 0; i < PT_ENTRIES; i = i + 1) begin
+      map_next[i] = addr_group[G_PART_MAP] && addr_word[2:0] == i[2:0];
+    end
+    for (i = 0; i < PARTS; i = i + 1) begin
+      mask_next[i] = addr_group[G_PART_MASK] && addr_word[PART_W:1] == i[PART_W-1:0];
+      part_next[i] = addr_group[G_PART_QUOTA] && addr_word[PART_W:1] == i[PART_W-1:0];
+    end
+    for (k = 0; k < COUNTERS - 1; k = k + 1) begin
+      count_index_next[k] = addr_word[INDEX_W-1:0] == k[INDEX_W-1:0];
+    end
+    for (i = 0; i < CORES; i = i + 1) begin
+      for (k = 0; k < COUNTERS - 1; k = k + 1) begin
+        count_next[i*COUNTERS+k] = count_core_next[i] && count_index_next[k];
+      end
+      count_next[i*COUNTERS+COUNTERS-1] = susp_core_next[i];
     end
   end
 
-  // Transfer: decode in the first access cycle, complete in the second
+  wire addr_mapped = (|plain_next) || (|addr_group);
+  wire addr_read_only = |(plain_next & PLAIN_RO);
+
+  reg [PLAIN_WORDS-1:0] plain_read_q;
+  reg [CORES-1:0] quota_read_q;
+  reg [CORES-1:0] weight_read_q;
+  reg [PT_ENTRIES-1:0] map_read_q;
+  reg [PARTS-1:0] mask_read_q;
+  reg [PARTS-1:0] part_read_q;
+  reg [CORES*COUNTERS-1:0] count_read_q;
+  reg [PLAIN_WORDS-1:0] plain_merge_q;
+  reg [CORES-1:0] quota_merge_q;
+  reg [CORES-1:0] weight_merge_q;
+  reg [PT_ENTRIES-1:0] map_merge_q;
+  reg [PARTS-1:0] mask_merge_q;
+  reg [PARTS-1:0] part_merge_q;
+  reg fault_q;
+
+  always @(posedge clk) begin
+    plain_read_q   <= plain_next & {PLAIN_WORDS{addr_read}};
+    quota_read_q   <= quota_next & {CORES{addr_read}};
+    weight_read_q  <= weight_next & {CORES{addr_read}};
+    map_read_q     <= map_next & {PT_ENTRIES{addr_read}};
+    mask_read_q    <= mask_next & {PARTS{addr_read}};
+    part_read_q    <= part_next & {PARTS{addr_read}};
+    count_read_q   <= count_next;
+    plain_merge_q  <= plain_next & PLAIN_RW;
+    quota_merge_q  <= quota_next;
+    weight_merge_q <= weight_next;
+    map_merge_q    <= map_next;
+    mask_merge_q   <= mask_next;
+    part_merge_q   <= part_next;
+    fault_q        <= !addr_mapped || (pwrite_i && addr_read_only);
+  end
+
+  // Words below the register arrays, at their bit positions
+  wire [PLAIN_WORDS*APB_DATA_W-1:0] plain_value;
+
+  assign plain_value[W_ID*APB_DATA_W+:APB_DATA_W] = ID_VALUE;
+  assign plain_value[W_BUILD*APB_DATA_W+:APB_DATA_W] = BUILD_VALUE;
+  assign plain_value[W_TOK_THR*APB_DATA_W+:APB_DATA_W] = {{(APB_DATA_W - CFG_TOK_THR_W) {1'b0}}, tok_thr_q};
+  assign plain_value[W_SNP_LIM*APB_DATA_W+:APB_DATA_W] = {{(APB_DATA_W - CFG_SNP_LIM_W) {1'b0}}, snp_lim_q};
+  assign plain_value[W_GRANT_TO*APB_DATA_W+:APB_DATA_W] = {{(APB_DATA_W - CFG_GRANT_TO_W) {1'b0}}, grant_to_q};
+  assign plain_value[W_TOK_STATUS*APB_DATA_W+:APB_DATA_W] = {{(APB_DATA_W - 4 - CORE_W) {1'b0}}, tok_holder_i, 3'b000, tok_held_i};
+  assign plain_value[W_ERR_STATUS*APB_DATA_W+:APB_DATA_W] = {{(APB_DATA_W - ERR_BITS) {1'b0}}, err_status_q};
+  assign plain_value[W_ERR_ADDR_LO*APB_DATA_W+:APB_DATA_W] = err_addr_q[31:0];
+  assign plain_value[W_ERR_ADDR_HI*APB_DATA_W+:APB_DATA_W] = {{(64 - PA_W) {1'b0}}, err_addr_q[PA_W-1:32]};
+  assign plain_value[W_IRQ_ENABLE*APB_DATA_W+:APB_DATA_W] = {{(APB_DATA_W - ERR_BITS) {1'b0}}, irq_en_q};
+  assign plain_value[W_ERR_INFO*APB_DATA_W+:APB_DATA_W] = {{(APB_DATA_W - 4 - CORE_W) {1'b0}}, err_core_q, {(4 - ERRK_W) {1'b0}}, err_kind_q};
+  assign plain_value[W_CTRL*APB_DATA_W+:APB_DATA_W] = {{(APB_DATA_W - 1) {1'b0}}, gpf_susp_q};
+
+  // Read data and the old value of a written register. The selects are
+  // one-hot, so the sources are ORed.
+  wire [APB_DATA_W-1:0] count_value;
+  reg [APB_DATA_W-1:0] read_value;
+  reg [APB_DATA_W-1:0] held_value;
+
+  always @(*) begin
+    read_value = count_value;
+    held_value = {APB_DATA_W{1'b0}};
+    for (i = 0; i < PLAIN_WORDS; i = i + 1) begin
+      if (plain_read_q[i]) read_value = read_value | plain_value[i*APB_DATA_W+:APB_DATA_W];
+      if (plain_merge_q[i]) held_value = held_value | plain_value[i*APB_DATA_W+:APB_DATA_W];
+    end
+    for (i = 0; i < CORES; i = i + 1) begin
+      if (quota_read_q[i]) read_value[QUOTA_W-1:0] = read_value[QUOTA_W-1:0] | core_quota_q[i];
+      if (quota_merge_q[i]) held_value[QUOTA_W-1:0] = held_value[QUOTA_W-1:0] | core_quota_q[i];
+      if (weight_read_q[i]) read_value[WEIGHT_W-1:0] = read_value[WEIGHT_W-1:0] | core_weight_q[i];
+      if (weight_merge_q[i]) held_value[WEIGHT_W-1:0] = held_value[WEIGHT_W-1:0] | core_weight_q[i];
+    end
+    for (i = 0; i < PT_ENTRIES; i = i + 1) begin
+      if (map_read_q[i]) read_value[PT_W-1:0] = read_value[PT_W-1:0] | part_map_q[i];
+      if (map_merge_q[i]) held_value[PT_W-1:0] = held_value[PT_W-1:0] | part_map_q[i];
+    end
+    for (i = 0; i < PARTS; i = i + 1) begin
+      if (mask_read_q[i]) read_value = read_value | part_mask_q[i];
+      if (mask_merge_q[i]) held_value = held_value | part_mask_q[i];
+      if (part_read_q[i]) begin
+        read_value[QUOTA_W-1:0] = read_value[QUOTA_W-1:0] | part_quota_q[i];
+        read_value[PART_MAX_LSB+:QUOTA_W] = read_value[PART_MAX_LSB+:QUOTA_W] | part_max_q[i];
+      end
+      if (part_merge_q[i]) begin
+        held_value[QUOTA_W-1:0] = held_value[QUOTA_W-1:0] | part_quota_q[i];
+        held_value[PART_MAX_LSB+:QUOTA_W] = held_value[PART_MAX_LSB+:QUOTA_W] | part_max_q[i];
+      end
+    end
+  end
+
+  // Transfer: read in the first access cycle, complete in the second
   reg done_q;
   reg err_q;
   reg [APB_DATA_W-1:0] rdata_q;
@@ -232,13 +352,12 @@ module skh_csr #(
   reg [APB_DATA_W-1:0] merged_q;
 
   wire access = psel_i && penable_i;
-  wire decode_err = !mapped || (write_q && read_only);
 
   // The address, direction and write data are taken in the setup phase, so
-  // the decode, the read mux and the write start from registers instead of
-  // the late APB inputs. These registers have no reset, because a setup phase
-  // in the last cycle of reset must still be seen by an access phase in the
-  // first cycle after it.
+  // the write starts from registers instead of the late APB inputs. These
+  // registers and the selects have no reset, because a setup phase in the last
+  // cycle of reset must still be seen by an access phase in the first cycle
+  // after it.
   always @(posedge clk) begin
     if (psel_i && !penable_i) begin
       word_q  <= paddr_i[APB_ADDR_W-1:2];
@@ -261,17 +380,26 @@ module skh_csr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_q   <= 1'b0;
-      err_q    <= 1'b0;
-      rdata_q  <= {APB_DATA_W{1'b0}};
-      merged_q <= {APB_DATA_W{1'b0}};
+      done_q  <= 1'b0;
+      err_q   <= 1'b0;
+      rdata_q <= {APB_DATA_W{1'b0}};
     end else begin
       done_q <= access && !done_q;
       if (access && !done_q) begin
-        err_q    <= decode_err;
-        rdata_q  <= (write_q || decode_err) ? {APB_DATA_W{1'b0}} : rd_value;
-        merged_q <= (rd_value & ~strobe_mask) | write_ones;
+        err_q   <= fault_q;
+        rdata_q <= read_value;
       end
+    end
+  end
+
+  // The merged value loads in every cycle, so that psel_i and penable_i do not
+  // reach it. A write reads it only in its second access cycle, where it holds
+  // the value of the first.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merged_q <= {APB_DATA_W{1'b0}};
+    end else begin
+      merged_q <= (held_value & ~strobe_mask) | write_ones;
     end
   end
 
@@ -414,8 +542,7 @@ module skh_csr #(
       .clr_core_i(cnt_core),
       .clr_index_i(cnt_index),
       .clr_mask_i(strobe_mask),
-      .rd_core_i(cnt_core),
-      .rd_index_i(cnt_index),
+      .rd_select_i(count_read_q),
       .rd_data_o(count_value)
   );
 

@@ -24,8 +24,7 @@ module skh_csr_cnt #(
     clr_core_i,
     clr_index_i,
     clr_mask_i,
-    rd_core_i,
-    rd_index_i,
+    rd_select_i,
     rd_data_o
 );
 
@@ -64,8 +63,7 @@ module skh_csr_cnt #(
   input wire [CORE_W-1:0] clr_core_i;
   input wire [INDEX_W-1:0] clr_index_i;
   input wire [COUNT_W-1:0] clr_mask_i;
-  input wire [CORE_W-1:0] rd_core_i;
-  input wire [INDEX_W-1:0] rd_index_i;
+  input wire [CORES*COUNTERS-1:0] rd_select_i;
   output wire [COUNT_W-1:0] rd_data_o;
 
   integer w;
@@ -207,19 +205,15 @@ module skh_csr_cnt #(
     end
   endgenerate
 
-  // Read port, for cores that exist only
-  integer rd_core;
-  integer rd_index;
+  // Read port. The select is one-hot, by core and then by counter, and all
+  // zero for a read elsewhere.
+  integer slot;
   reg [COUNT_W-1:0] rd_value;
 
   always @(*) begin
     rd_value = {COUNT_W{1'b0}};
-    for (rd_core = 0; rd_core < CORES; rd_core = rd_core + 1) begin
-      for (rd_index = 0; rd_index < COUNTERS; rd_index = rd_index + 1) begin
-        if (rd_core_i == rd_core[CORE_W-1:0] && rd_index_i == rd_index[INDEX_W-1:0]) begin
-          rd_value = count_q[rd_core*COUNTERS+rd_index];
-        end
-      end
+    for (slot = 0; slot < CORES * COUNTERS; slot = slot + 1) begin
+      rd_value = rd_value | ({COUNT_W{rd_select_i[slot]}} & count_q[slot]);
     end
   end
 

@@ -15,7 +15,23 @@ module skh_csr_chk #(
     err_status_q,
     irq_en_q,
     gpf_susp_q,
-    ctrl_write
+    ctrl_write,
+    word_q,
+    write_q,
+    plain_read_q,
+    quota_read_q,
+    weight_read_q,
+    map_read_q,
+    mask_read_q,
+    part_read_q,
+    count_read_q,
+    plain_merge_q,
+    quota_merge_q,
+    weight_merge_q,
+    map_merge_q,
+    mask_merge_q,
+    part_merge_q,
+    fault_q
 );
 
   `include "skh_defs.vh"
@@ -36,6 +52,27 @@ module skh_csr_chk #(
   input logic [4:0] irq_en_q;
   input logic gpf_susp_q;
   input logic ctrl_write;
+
+  localparam COUNTERS = 17;
+  localparam [11:0] PLAIN_RO = 12'b0101_1010_0011;
+  localparam [11:0] PLAIN_RW = 12'b1010_0001_1100;
+
+  input logic [9:0] word_q;
+  input logic write_q;
+  input logic [11:0] plain_read_q;
+  input logic [CORES-1:0] quota_read_q;
+  input logic [CORES-1:0] weight_read_q;
+  input logic [PT_ENTRIES-1:0] map_read_q;
+  input logic [PARTS-1:0] mask_read_q;
+  input logic [PARTS-1:0] part_read_q;
+  input logic [CORES*COUNTERS-1:0] count_read_q;
+  input logic [11:0] plain_merge_q;
+  input logic [CORES-1:0] quota_merge_q;
+  input logic [CORES-1:0] weight_merge_q;
+  input logic [PT_ENTRIES-1:0] map_merge_q;
+  input logic [PARTS-1:0] mask_merge_q;
+  input logic [PARTS-1:0] part_merge_q;
+  input logic fault_q;
 
 
   // Reset
@@ -101,6 +138,57 @@ module skh_csr_chk #(
   assert property (gpf_susp_q != $past(gpf_susp_q) |-> $past(ctrl_write))
   else $error("CTRL changed without a write to it");
 
+  // Setup-phase selects against the address of the transfer
+  logic [2:0] low;
+  logic core_ok;
+  logic in_plain;
+  logic in_count;
+  logic in_susp;
+  logic [11:0] plain_want;
+  logic [CORES-1:0] quota_want;
+  logic [CORES-1:0] weight_want;
+  logic [PT_ENTRIES-1:0] map_want;
+  logic [PARTS-1:0] mask_want;
+  logic [PARTS-1:0] part_want;
+  logic [CORES*COUNTERS-1:0] count_want;
+  logic mapped;
+  logic read_only;
+
+  always_comb begin
+    low = word_q[2:0];
+    core_ok = 32'(low) < CORES;
+    in_plain = word_q < 10'd12;
+    in_count = word_q[9:7] == 3'b010 && 32'(word_q[6:4]) < CORES;
+    in_susp = word_q[9:3] == 7'h05 && core_ok;
+    plain_want = in_plain ? 12'(1) << word_q : '0;
+    quota_want = (word_q[9:3] == 7'h02 && core_ok) ? CORES'(1) << low : '0;
+    weight_want = (word_q[9:3] == 7'h03 && core_ok) ? CORES'(1) << low : '0;
+    map_want = (word_q[9:3] == 7'h04) ? PT_ENTRIES'(1) << low : '0;
+    mask_want = (word_q[9:3] == 7'h06 && !word_q[0]) ? PARTS'(1) << word_q[2:1] : '0;
+    part_want = (word_q[9:3] == 7'h06 && word_q[0]) ? PARTS'(1) << word_q[2:1] : '0;
+    count_want = '0;
+    if (in_count) count_want[32'(word_q[6:4])*COUNTERS+32'(word_q[3:0])] = 1'b1;
+    if (in_susp) count_want[32'(low)*COUNTERS+COUNTERS-1] = 1'b1;
+    mapped = in_plain || in_count || in_susp || (|{quota_want, weight_want, map_want, mask_want, part_want});
+    read_only = |(plain_want & PLAIN_RO);
+  end
+
+  a_read_selects :
+  assert property (psel_i && penable_i |->
+      {plain_read_q, quota_read_q, weight_read_q, map_read_q, mask_read_q, part_read_q, count_read_q}
+      == (write_q ? '0 : {plain_want, quota_want, weight_want, map_want, mask_want, part_want, count_want}))
+  else $error("read selects disagree with the address of the transfer");
+
+  a_merge_selects :
+  assert property (psel_i && penable_i |->
+      {plain_merge_q, quota_merge_q, weight_merge_q, map_merge_q, mask_merge_q, part_merge_q}
+      == {plain_want & PLAIN_RW, quota_want, weight_want, map_want, mask_want, part_want})
+  else $error("merge selects disagree with the address of the transfer");
+
+  a_fault :
+  assert property (psel_i && penable_i |-> fault_q == (!mapped || (write_q && read_only)))
+  else $error("registered error disagrees with the address of the transfer");
+
   for (genvar core = CORES; core < MAX_CORES; core++) begin : g_absent
     a_absent_core :
     assert property (cfg_o[CFG_CQ_LSB+core*QUOTA_W+:QUOTA_W] == '0
@@ -126,5 +214,21 @@ bind skh_csr skh_csr_chk #(
     .err_status_q(err_status_q),
     .irq_en_q(irq_en_q),
     .gpf_susp_q(gpf_susp_q),
-    .ctrl_write(write_go && word == W_CTRL)
+    .ctrl_write(write_go && word == W_CTRL),
+    .word_q(word_q),
+    .write_q(write_q),
+    .plain_read_q(plain_read_q),
+    .quota_read_q(quota_read_q),
+    .weight_read_q(weight_read_q),
+    .map_read_q(map_read_q),
+    .mask_read_q(mask_read_q),
+    .part_read_q(part_read_q),
+    .count_read_q(count_read_q),
+    .plain_merge_q(plain_merge_q),
+    .quota_merge_q(quota_merge_q),
+    .weight_merge_q(weight_merge_q),
+    .map_merge_q(map_merge_q),
+    .mask_merge_q(mask_merge_q),
+    .part_merge_q(part_merge_q),
+    .fault_q(fault_q)
 );
