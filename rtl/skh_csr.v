@@ -254,7 +254,6 @@ module skh_csr #(
     end
   end
 
-  wire addr_mapped = (|plain_next) || (|addr_group);
   wire addr_read_only = |(plain_next & PLAIN_RO);
 
   reg [PLAIN_WORDS-1:0] plain_read_q;
@@ -270,7 +269,9 @@ module skh_csr #(
   reg [PT_ENTRIES-1:0] map_merge_q;
   reg [PARTS-1:0] mask_merge_q;
   reg [PARTS-1:0] part_merge_q;
-  reg fault_q;
+  reg [REG_GROUPS-1:0] group_q;
+  reg plain_q;
+  reg read_only_q;
 
   always @(posedge clk) begin
     plain_read_q   <= plain_next & {PLAIN_WORDS{addr_read}};
@@ -286,7 +287,9 @@ module skh_csr #(
     map_merge_q    <= map_next;
     mask_merge_q   <= mask_next;
     part_merge_q   <= part_next;
-    fault_q        <= !addr_mapped || (pwrite_i && addr_read_only);
+    group_q        <= addr_group;
+    plain_q        <= addr_word < PLAIN_WORDS;
+    read_only_q    <= addr_read_only;
   end
 
   // Words below the register arrays, at their bit positions
@@ -353,6 +356,9 @@ module skh_csr #(
 
   wire access = psel_i && penable_i;
 
+  // Unmapped address, or a write to a read-only word
+  wire fault = !(plain_q || (|group_q)) || (write_q && read_only_q);
+
   // The address, direction and write data are taken in the setup phase, so
   // the write starts from registers instead of the late APB inputs. These
   // registers and the selects have no reset, because a setup phase in the last
@@ -380,32 +386,35 @@ module skh_csr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_q  <= 1'b0;
-      err_q   <= 1'b0;
-      rdata_q <= {APB_DATA_W{1'b0}};
+      done_q <= 1'b0;
     end else begin
       done_q <= access && !done_q;
-      if (access && !done_q) begin
-        err_q   <= fault_q;
-        rdata_q <= read_value;
-      end
     end
   end
 
-  // The merged value loads in every cycle, so that psel_i and penable_i do not
-  // reach it. A write reads it only in its second access cycle, where it holds
-  // the value of the first.
+  // The read data, the error and the merged value load in every cycle, so
+  // that psel_i and penable_i reach only done_q. Each is used only in the
+  // second access cycle, where it holds the value of the first. Between
+  // transfers the read data of the last one is shown from rdata_q.
+  reg [APB_DATA_W-1:0] read_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      err_q    <= 1'b0;
+      read_q   <= {APB_DATA_W{1'b0}};
+      rdata_q  <= {APB_DATA_W{1'b0}};
       merged_q <= {APB_DATA_W{1'b0}};
     end else begin
+      err_q    <= fault;
+      read_q   <= read_value;
+      rdata_q  <= prdata_o;
       merged_q <= (held_value & ~strobe_mask) | write_ones;
     end
   end
 
   assign pready_o  = done_q;
   assign pslverr_o = done_q && err_q;
-  assign prdata_o  = rdata_q;
+  assign prdata_o  = done_q ? read_q : rdata_q;
 
   // The second access cycle writes the value merged in the first. Only APB
   // writes change these registers, so that value is still current.

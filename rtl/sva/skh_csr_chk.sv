@@ -31,7 +31,7 @@ module skh_csr_chk #(
     map_merge_q,
     mask_merge_q,
     part_merge_q,
-    fault_q
+    fault
 );
 
   `include "skh_defs.vh"
@@ -72,7 +72,7 @@ module skh_csr_chk #(
   input logic [PT_ENTRIES-1:0] map_merge_q;
   input logic [PARTS-1:0] mask_merge_q;
   input logic [PARTS-1:0] part_merge_q;
-  input logic fault_q;
+  input logic fault;
 
 
   // Reset
@@ -116,6 +116,10 @@ module skh_csr_chk #(
   a_error_with_ready :
   assert property (pslverr_o |-> pready_o)
   else $error("error without ready");
+
+  a_read_data_held :
+  assert property (!pready_o |-> $stable(prdata_o))
+  else $error("read data changed outside the completion of a transfer");
 
   a_write_reads_zero :
   assert property (pready_o && pwrite_i |-> prdata_o == '0)
@@ -186,8 +190,8 @@ module skh_csr_chk #(
   else $error("merge selects disagree with the address of the transfer");
 
   a_fault :
-  assert property (psel_i && penable_i |-> fault_q == (!mapped || (write_q && read_only)))
-  else $error("registered error disagrees with the address of the transfer");
+  assert property (psel_i && penable_i |-> fault == (!mapped || (write_q && read_only)))
+  else $error("error decode disagrees with the address of the transfer");
 
   for (genvar core = CORES; core < MAX_CORES; core++) begin : g_absent
     a_absent_core :
@@ -230,5 +234,5 @@ bind skh_csr skh_csr_chk #(
     .map_merge_q(map_merge_q),
     .mask_merge_q(mask_merge_q),
     .part_merge_q(part_merge_q),
-    .fault_q(fault_q)
+    .fault(fault)
 );
