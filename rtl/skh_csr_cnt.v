@@ -170,10 +170,10 @@ module skh_csr_cnt #(
           endcase
         end
 
-        // Saturating add. The step enters only the low bits, and the carry
-        // ripples through the upper bits by a mask that the counter alone
-        // decides, so the event reaches the register through a few gates
-        // instead of through the whole carry chain.
+        // Saturating add. The step enters only the low bits, and their carry
+        // picks the incremented upper bits at the end. Each bit of the mask
+        // is its own reduction of the counter, because synthesis folded the
+        // carry into a rippled mask and put the step in front of it.
         wire [COUNT_W-1:0] count = count_q[SLOT];
         wire [STEP_W:0] low_sum = {1'b0, count[STEP_W-1:0]} + {1'b0, step};
         wire low_carry = low_sum[STEP_W];
@@ -183,11 +183,11 @@ module skh_csr_cnt #(
         assign ones_below[0] = 1'b1;
 
         for (bit_index = 1; bit_index < UPPER_W; bit_index = bit_index + 1) begin : g_ones
-          assign ones_below[bit_index] = ones_below[bit_index-1] & upper[bit_index-1];
+          assign ones_below[bit_index] = &upper[bit_index-1:0];
         end
 
-        wire overflow = low_carry & ones_below[UPPER_W-1] & upper[UPPER_W-1];
-        wire [UPPER_W-1:0] upper_next = upper ^ ({UPPER_W{low_carry}} & ones_below);
+        wire overflow = low_carry & (&upper);
+        wire [UPPER_W-1:0] upper_next = low_carry ? (upper ^ ones_below) : upper;
         wire clear = clr_valid_q && clr_core_q == CORE_NUM && clr_index_q == INDEX_NUM;
 
         always @(posedge clk or negedge rst_n) begin
