@@ -24,8 +24,7 @@ module skh_csr_cnt #(
     clr_core_i,
     clr_index_i,
     clr_mask_i,
-    rd_core_i,
-    rd_index_i,
+    rd_select_i,
     rd_data_o
 );
 
@@ -64,8 +63,7 @@ module skh_csr_cnt #(
   input wire [CORE_W-1:0] clr_core_i;
   input wire [INDEX_W-1:0] clr_index_i;
   input wire [COUNT_W-1:0] clr_mask_i;
-  input wire [CORE_W-1:0] rd_core_i;
-  input wire [INDEX_W-1:0] rd_index_i;
+  input wire [CORES*COUNTERS-1:0] rd_select_i;
   output wire [COUNT_W-1:0] rd_data_o;
 
   integer w;
@@ -172,10 +170,10 @@ module skh_csr_cnt #(
           endcase
         end
 
-        // Saturating add. The step enters only the low bits, and the carry
-        // ripples through the upper bits by a mask that the counter alone
-        // decides, so the event reaches the register through a few gates
-        // instead of through the whole carry chain.
+        // Saturating add. The step enters only the low bits, and their carry
+        // picks the incremented upper bits at the end. Each bit of the mask
+        // is its own reduction of the counter, because synthesis folded the
+        // carry into a rippled mask and put the step in front of it.
         wire [COUNT_W-1:0] count = count_q[SLOT];
         wire [STEP_W:0] low_sum = {1'b0, count[STEP_W-1:0]} + {1'b0, step};
         wire low_carry = low_sum[STEP_W];
@@ -185,11 +183,11 @@ module skh_csr_cnt #(
         assign ones_below[0] = 1'b1;
 
         for (bit_index = 1; bit_index < UPPER_W; bit_index = bit_index + 1) begin : g_ones
-          assign ones_below[bit_index] = ones_below[bit_index-1] & upper[bit_index-1];
+          assign ones_below[bit_index] = &upper[bit_index-1:0];
         end
 
-        wire overflow = low_carry & ones_below[UPPER_W-1] & upper[UPPER_W-1];
-        wire [UPPER_W-1:0] upper_next = upper ^ ({UPPER_W{low_carry}} & ones_below);
+        wire overflow = low_carry & (&upper);
+        wire [UPPER_W-1:0] upper_next = low_carry ? (upper ^ ones_below) : upper;
         wire clear = clr_valid_q && clr_core_q == CORE_NUM && clr_index_q == INDEX_NUM;
 
         always @(posedge clk or negedge rst_n) begin
@@ -207,19 +205,15 @@ module skh_csr_cnt #(
     end
   endgenerate
 
-  // Read port, for cores that exist only
-  integer rd_core;
-  integer rd_index;
+  // Read port. The select is one-hot, by core and then by counter, and all
+  // zero for a read elsewhere.
+  integer slot;
   reg [COUNT_W-1:0] rd_value;
 
   always @(*) begin
     rd_value = {COUNT_W{1'b0}};
-    for (rd_core = 0; rd_core < CORES; rd_core = rd_core + 1) begin
-      for (rd_index = 0; rd_index < COUNTERS; rd_index = rd_index + 1) begin
-        if (rd_core_i == rd_core[CORE_W-1:0] && rd_index_i == rd_index[INDEX_W-1:0]) begin
-          rd_value = count_q[rd_core*COUNTERS+rd_index];
-        end
-      end
+    for (slot = 0; slot < CORES * COUNTERS; slot = slot + 1) begin
+      rd_value = rd_value | ({COUNT_W{rd_select_i[slot]}} & count_q[slot]);
     end
   end
 
