@@ -226,7 +226,7 @@ module skh_txctl #(
   localparam K_SUSPEND = 5;
   localparam K_RESUME = 6;
   localparam K_RESUME_OTHER = 7;
-  localparam NEXT_W = ST_W + 2 * DEPTH_W + TXST_W + ABR_W + CODE_W + CNT_W + 10;
+  localparam NEXT_W = ST_W + 2 * DEPTH_W + TXST_W + CNT_W + 7;
 
   wire [NEXT_W-1:0] next_of_kind[0:KINDS-1];
 
@@ -248,29 +248,8 @@ module skh_txctl #(
       wire abort_go = ext_abort || own_abort;
       wire suspend_go = running && kind_suspend && !abort_go;
 
-      reg [ABR_W-1:0] abort_reason;
-      reg [CODE_W-1:0] abort_code;
-      reg abort_retry;
-
-      always @(*) begin
-        abort_code = {CODE_W{1'b0}};
-        if (ext_abort) begin
-          abort_reason = ext_reason;
-        end else if (kind_abort) begin
-          abort_reason = ABR_EXPLICIT;
-          abort_code   = txop_code_i;
-        end else if (kind_other) begin
-          abort_reason = ABR_SUSPEND;
-        end else begin
-          abort_reason = ABR_NESTING;
-        end
-
-        case (abort_reason)
-          ABR_CONFLICT, ABR_SHOOTDOWN, ABR_AD_CONFLICT, ABR_SUSPEND: abort_retry = 1'b1;
-          ABR_EXPLICIT: abort_retry = abort_code[CODE_W-1];
-          default: abort_retry = 1'b0;
-        endcase
-      end
+      // Only an abort from outside can give a conflict
+      wire [ABR_W-1:0] abort_reason = ext_abort ? ext_reason : ABR_NONE;
 
       // The holder returns its token when it aborts or suspends, so its
       // conflicts are not counted. A grant withdrawn before a BEGIN took it
@@ -443,11 +422,7 @@ module skh_txctl #(
       wire flag_set = abort_go && (rec_take || (ext_abort && (suspended || ext_reason == ABR_SUSPEND)));
       wire flag = !flag_clear && (flag_set || flag_q);
 
-      // Abort event, A/D apply, conflict count and token request
-      wire [ABR_W-1:0] event_reason = abort_go ? abort_reason : abort_reason_q;
-      wire [CODE_W-1:0] event_code = abort_go ? abort_code : abort_code_q;
-      wire event_retry = abort_go ? abort_retry : abort_retry_q;
-      wire event_token = abort_go ? token_ask : abort_token_q;
+      // A/D apply, conflict count and token request
       wire apply = running && kind_end && (depth_q == DEPTH_ONE) && !abort_go;
       reg [CNT_W-1:0] conflicts;
       reg tok_req;
@@ -487,11 +462,6 @@ module skh_txctl #(
         rsp_valid,
         rsp_status,
         rsp_depth,
-        abort_go,
-        event_reason,
-        event_code,
-        event_retry,
-        event_token,
         apply,
         conflicts,
         tok_req,
@@ -535,11 +505,6 @@ module skh_txctl #(
   wire rsp_valid_next;
   wire [TXST_W-1:0] rsp_status_next;
   wire [DEPTH_W-1:0] rsp_depth_next;
-  wire abort_next;
-  wire [ABR_W-1:0] abort_reason_next;
-  wire [CODE_W-1:0] abort_code_next;
-  wire abort_retry_next;
-  wire abort_token_next;
   wire apply_next;
   wire [CNT_W-1:0] conflicts_kept;
   wire tok_req_next;
@@ -554,11 +519,6 @@ module skh_txctl #(
     rsp_valid_next,
     rsp_status_next,
     rsp_depth_next,
-    abort_next,
-    abort_reason_next,
-    abort_code_next,
-    abort_retry_next,
-    abort_token_next,
     apply_next,
     conflicts_kept,
     tok_req_next,
@@ -567,6 +527,63 @@ module skh_txctl #(
     flag_next,
     rec_next
   } = next;
+
+  // Abort event
+  // An abort from outside the port gives the same event for every operation,
+  // and each of the three own aborts belongs to one operation code. We
+  // register the fields of an own abort from the port whether or not it is
+  // valid, and a flag that says it was taken picks them over the held event
+  // at the outputs, so txop_valid_i and the context reach one flop each.
+  wire ext_retry = (ext_reason == ABR_CONFLICT) || (ext_reason == ABR_SHOOTDOWN)
+      || (ext_reason == ABR_AD_CONFLICT) || (ext_reason == ABR_SUSPEND);
+  wire ext_token = !holder_q && (ext_reason == ABR_CONFLICT) && (cfg_tok_thr_i != {CNT_W{1'b0}})
+      && (conflicts_next >= cfg_tok_thr_i);
+  wire own_ready = !ext_abort && txop_ready_o;
+  wire own_explicit = (txop_op_i == TXOP_ABORT) && ((state_q == ST_RUN) || (state_q == ST_SUSP));
+  wire own_nest = (txop_op_i == TXOP_BEGIN) && (state_q == ST_RUN) && (depth_q == DEPTH_TOP);
+  wire own_other = (txop_op_i == TXOP_RESUME) && (state_q == ST_SUSP) && !ctx_same;
+  wire own_next = txop_valid_i && own_ready && (own_explicit || own_nest || own_other);
+
+  reg own_q;
+  reg [ABR_W-1:0] own_reason_q;
+  reg [CODE_W-1:0] own_code_q;
+  reg own_retry_q;
+
+  wire [ABR_W-1:0] event_reason = own_q ? own_reason_q : abort_reason_q;
+  wire [CODE_W-1:0] event_code = own_q ? own_code_q : abort_code_q;
+  wire event_retry = own_q ? own_retry_q : abort_retry_q;
+  wire event_token = !own_q && abort_token_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_q        <= 1'b0;
+      own_reason_q <= ABR_NONE;
+      own_code_q   <= {CODE_W{1'b0}};
+      own_retry_q  <= 1'b0;
+    end else begin
+      own_q <= own_next;
+      if (txop_op_i == TXOP_ABORT) begin
+        own_reason_q <= ABR_EXPLICIT;
+        own_code_q   <= txop_code_i;
+        own_retry_q  <= txop_code_i[CODE_W-1];
+      end else if (txop_op_i == TXOP_BEGIN) begin
+        own_reason_q <= ABR_NESTING;
+        own_code_q   <= {CODE_W{1'b0}};
+        own_retry_q  <= 1'b0;
+      end else begin
+        own_reason_q <= ABR_SUSPEND;
+        own_code_q   <= {CODE_W{1'b0}};
+        own_retry_q  <= 1'b1;
+      end
+    end
+  end
+
+  // Held event, which is the last one given
+  wire abort_next = ext_abort || own_next;
+  wire [ABR_W-1:0] abort_reason_next = ext_abort ? ext_reason : event_reason;
+  wire [CODE_W-1:0] abort_code_next = ext_abort ? {CODE_W{1'b0}} : event_code;
+  wire abort_retry_next = ext_abort ? ext_retry : event_retry;
+  wire abort_token_next = ext_abort ? ext_token : event_token;
 
   // State, answers, abort event and token registers
   always @(posedge clk or negedge rst_n) begin
@@ -662,10 +679,10 @@ module skh_txctl #(
   assign txop_rsp_depth_o = rsp_depth_q;
 
   assign txab_valid_o = abort_q;
-  assign txab_reason_o = abort_reason_q;
-  assign txab_code_o = abort_code_q;
-  assign txab_retry_o = abort_retry_q;
-  assign txab_token_o = abort_token_q;
+  assign txab_reason_o = event_reason;
+  assign txab_code_o = event_code;
+  assign txab_retry_o = event_retry;
+  assign txab_token_o = event_token;
 
   // L1 and txset controls
   wire tx_active;
