@@ -424,6 +424,8 @@ module skh_txset #(
   wire rs_empty;
   wire rs_clearing;
   wire [LINE_W-1:0] chk_line;
+  wire [LINE_W-1:0] chk_rs_line;
+  wire [LINE_W-1:0] chk_ws_line;
 
   assign snp_chk_line_o = chk_line;
 
@@ -439,7 +441,7 @@ module skh_txset #(
       .ins_go_i(rs_ins),
       .commit_i(ctl_commit_i),
       .abort_i(ctl_abort_i),
-      .snp_line_i(chk_line),
+      .snp_line_i(chk_rs_line),
       .snp_hit_o(rs_snp_hit),
       .empty_o(rs_empty),
       .clearing_o(rs_clearing)
@@ -741,7 +743,7 @@ module skh_txset #(
       .lrd_entry_i(lrd_entry),
       .lrd_beat_i(lrd_beat),
       .lrd_mask_o(lrd_mask),
-      .snp_line_i(chk_line),
+      .snp_line_i(chk_ws_line),
       .snp_spec_o(ws_snp_spec),
       .snp_commit_o(ws_snp_commit),
       .snp_unique_o(ws_snp_unique),
@@ -824,6 +826,8 @@ module skh_txset #(
       .snp_res_valid_i(snp_res_valid_i),
       .snp_res_retry_i(snp_res_retry_i),
       .chk_line_o(chk_line),
+      .chk_rs_line_o(chk_rs_line),
+      .chk_ws_line_o(chk_ws_line),
       .chk_src_o(snp_chk_src_o),
       .rs_hit_i(rs_snp_hit),
       .ws_spec_i(ws_snp_spec),

@@ -70,44 +70,54 @@ module skh_txset_rset (
   wire [SET_W-1:0] set1 = line1[SET_W-1:0];
   wire [RTAG_W-1:0] rtag0 = line0[LINE_W-1:SET_W];
   wire [RTAG_W-1:0] rtag1 = line1[LINE_W-1:SET_W];
-  wire lines_equal = line0 == line1;
-  wire same_line = look_early_i[0] & lines_equal;
 
-  // Tag compare of the next pair, registered
-  reg [2*RSET_WAYS-1:0] tag_match_q;
-  reg [2*RSET_WAYS-1:0] tag_match_next;
+  // Lane compares of the next pair, registered
+  reg lines_equal_q;
+  reg sets_equal_q;
+  wire [LINE_W-1:0] next_line0 = next_line_i[0+:LINE_W];
+  wire [LINE_W-1:0] next_line1 = next_line_i[LINE_W+:LINE_W];
 
-  // Way compare
-  reg [RSET_WAYS-1:0] match0;
-  reg [RSET_WAYS-1:0] match1;
-  reg [RSET_WAYS-1:0] free0;
-  reg [RSET_WAYS-1:0] free1;
-
-  always @(*) begin
-    for (w = 0; w < RSET_WAYS; w = w + 1) begin
-      match0[w] = valid_q[set0*RSET_WAYS+w] & tag_match_q[w];
-      match1[w] = valid_q[set1*RSET_WAYS+w] & tag_match_q[RSET_WAYS+w];
-      free0[w]  = ~valid_q[set0*RSET_WAYS+w];
-      free1[w]  = ~valid_q[set1*RSET_WAYS+w];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lines_equal_q <= 1'b0;
+      sets_equal_q  <= 1'b0;
+    end else if (next_load_i) begin
+      lines_equal_q <= next_line0 == next_line1;
+      sets_equal_q  <= next_line0[SET_W-1:0] == next_line1[SET_W-1:0];
     end
   end
+
+  wire lines_equal = lines_equal_q;
+  wire same_line = look_early_i[0] & lines_equal;
+
+  // Tag compare and valid bits of each lane's set, registered
+  reg [2*RSET_WAYS-1:0] tag_match_q;
+  reg [2*RSET_WAYS-1:0] tag_match_next;
+  reg [2*RSET_WAYS-1:0] way_valid_q;
+  reg [2*RSET_WAYS-1:0] way_valid_next;
+
+  // Way compare
+  wire [RSET_WAYS-1:0] match0 = way_valid_q[0+:RSET_WAYS] & tag_match_q[0+:RSET_WAYS];
+  wire [RSET_WAYS-1:0] match1 = way_valid_q[RSET_WAYS+:RSET_WAYS] & tag_match_q[RSET_WAYS+:RSET_WAYS];
+  wire [RSET_WAYS-1:0] free0 = ~way_valid_q[0+:RSET_WAYS];
+  wire [RSET_WAYS-1:0] free1 = ~way_valid_q[RSET_WAYS+:RSET_WAYS];
 
   // Way choice
   wire hit0 = |match0;
   wire hit1 = (|match1) | same_line;
   wire [RSET_WAYS-1:0] pick0 = free0 & (~free0 + {{(RSET_WAYS - 1) {1'b0}}, 1'b1});
   wire take0 = look_early_i[0] & ~hit0 & (|free0);
-  wire [RSET_WAYS-1:0] free1_left = (take0 && set0 == set1) ? (free1 & ~pick0) : free1;
+  wire [RSET_WAYS-1:0] free1_left = (take0 && sets_equal_q) ? (free1 & ~pick0) : free1;
   wire [RSET_WAYS-1:0] pick1 = free1_left & (~free1_left + {{(RSET_WAYS - 1) {1'b0}}, 1'b1});
   wire take1 = look_early_i[1] & ~hit1 & (|free1_left);
 
   assign look_ok_o[0] = hit0 | (|free0);
   assign look_ok_o[1] = same_line ? look_ok_o[0] : (hit1 | (|free1_left));
 
-  // Tag compare, one cycle ahead
-  // Only the inserts of the access stage change tags, so they are bypassed
-  // into the compare of the next pair in the loading cycle and into the
-  // access stage's own match bits otherwise.
+  // Tag compare and valid bits, one cycle ahead
+  // Only the inserts of the access stage change tags and set valid bits, so
+  // they are bypassed into the next pair's bits in the loading cycle and into
+  // the access stage's own bits otherwise. The clear drops every valid bit.
   wire put0 = ins_go_i[0] & take0;
   wire put1 = ins_go_i[1] & take1;
   reg [LINE_W-1:0] next_line;
@@ -122,19 +132,28 @@ module skh_txset_rset (
       next_rtag = next_line[LINE_W-1:SET_W];
       for (w = 0; w < RSET_WAYS; w = w + 1) begin
         if (next_load_i) begin
+          way_valid_next[n*RSET_WAYS+w] = valid_q[next_set*RSET_WAYS+w];
           if (put0 && pick0[w] && set0 == next_set) begin
             tag_match_next[n*RSET_WAYS+w] = rtag0 == next_rtag;
+            way_valid_next[n*RSET_WAYS+w] = 1'b1;
           end else if (put1 && pick1[w] && set1 == next_set) begin
             tag_match_next[n*RSET_WAYS+w] = rtag1 == next_rtag;
+            way_valid_next[n*RSET_WAYS+w] = 1'b1;
           end else begin
             tag_match_next[n*RSET_WAYS+w] = tag_q[next_set*RSET_WAYS+w] == next_rtag;
           end
-        end else if (put0 && pick0[w] && (n == 0 || set0 == set1)) begin
+        end else if (put0 && pick0[w] && (n == 0 || sets_equal_q)) begin
           tag_match_next[n*RSET_WAYS+w] = (n == 0) | lines_equal;
-        end else if (put1 && pick1[w] && (n == 1 || set0 == set1)) begin
+          way_valid_next[n*RSET_WAYS+w] = 1'b1;
+        end else if (put1 && pick1[w] && (n == 1 || sets_equal_q)) begin
           tag_match_next[n*RSET_WAYS+w] = (n == 1) | lines_equal;
+          way_valid_next[n*RSET_WAYS+w] = 1'b1;
         end else begin
           tag_match_next[n*RSET_WAYS+w] = tag_match_q[n*RSET_WAYS+w];
+          way_valid_next[n*RSET_WAYS+w] = way_valid_q[n*RSET_WAYS+w];
+        end
+        if (clear_q) begin
+          way_valid_next[n*RSET_WAYS+w] = 1'b0;
         end
       end
     end
@@ -143,8 +162,10 @@ module skh_txset_rset (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_match_q <= {2 * RSET_WAYS{1'b0}};
+      way_valid_q <= {2 * RSET_WAYS{1'b0}};
     end else begin
       tag_match_q <= tag_match_next;
+      way_valid_q <= way_valid_next;
     end
   end
 

@@ -22,6 +22,8 @@ module skh_txset_snp #(
     snp_res_valid_i,
     snp_res_retry_i,
     chk_line_o,
+    chk_rs_line_o,
+    chk_ws_line_o,
     chk_src_o,
     rs_hit_i,
     ws_spec_i,
@@ -65,6 +67,8 @@ module skh_txset_snp #(
 
   // Lookups of the registered snoop
   output wire [LINE_W-1:0] chk_line_o;
+  output wire [LINE_W-1:0] chk_rs_line_o;
+  output wire [LINE_W-1:0] chk_ws_line_o;
   output wire [AGENT_W-1:0] chk_src_o;
   input wire rs_hit_i;
   input wire ws_spec_i;
@@ -95,6 +99,8 @@ module skh_txset_snp #(
   reg s1_valid_q;
   reg [SNPOP_W-1:0] s1_op_q;
   reg [LINE_W-1:0] s1_line_q;
+  reg [LINE_W-1:0] s1_rs_line_q;
+  reg [LINE_W-1:0] s1_ws_line_q;
   reg [AGENT_W-1:0] s1_src_q;
   reg sk_valid_q;
   reg [SNPOP_W-1:0] sk_op_q;
@@ -114,17 +120,23 @@ module skh_txset_snp #(
       s1_valid_q <= 1'b0;
       s1_op_q <= SNP_ONCE;
       s1_line_q <= {LINE_W{1'b0}};
+      s1_rs_line_q <= {LINE_W{1'b0}};
+      s1_ws_line_q <= {LINE_W{1'b0}};
       s1_src_q <= {AGENT_W{1'b0}};
     end else if (s1_free) begin
       s1_valid_q <= sk_valid_q | snp_valid_i;
       if (sk_valid_q) begin
-        s1_op_q   <= sk_op_q;
-        s1_line_q <= sk_line_q;
-        s1_src_q  <= sk_src_q;
+        s1_op_q      <= sk_op_q;
+        s1_line_q    <= sk_line_q;
+        s1_rs_line_q <= sk_line_q;
+        s1_ws_line_q <= sk_line_q;
+        s1_src_q     <= sk_src_q;
       end else if (snp_valid_i) begin
-        s1_op_q   <= snp_op_i;
-        s1_line_q <= snp_line_i;
-        s1_src_q  <= snp_src_i;
+        s1_op_q      <= snp_op_i;
+        s1_line_q    <= snp_line_i;
+        s1_rs_line_q <= snp_line_i;
+        s1_ws_line_q <= snp_line_i;
+        s1_src_q     <= snp_src_i;
       end
     end
   end
@@ -145,7 +157,11 @@ module skh_txset_snp #(
     end
   end
 
+  // The read set and the write set each compare the line in many places, so
+  // each gets its own copy of the line register to keep the fan-out low.
   assign chk_line_o = s1_line_q;
+  assign chk_rs_line_o = s1_rs_line_q;
+  assign chk_ws_line_o = s1_ws_line_q;
   assign chk_src_o  = s1_src_q;
 
   // Verdict

@@ -60,6 +60,12 @@ module skh_txset_chk #(
     head_line,
     ws_look_match,
     rs_tag_match,
+    rs_way_valid,
+    rs_lines_equal,
+    rs_sets_equal,
+    snp_line,
+    snp_rs_line,
+    snp_ws_line,
     pair_susp,
     lane_go,
     rs_ins,
@@ -141,6 +147,12 @@ module skh_txset_chk #(
   input logic [LANES*LINE_W-1:0] head_line;
   input logic [LANES*WSET_LINES-1:0] ws_look_match;
   input logic [LANES*RSET_WAYS-1:0] rs_tag_match;
+  input logic [LANES*RSET_WAYS-1:0] rs_way_valid;
+  input logic rs_lines_equal;
+  input logic rs_sets_equal;
+  input logic [LINE_W-1:0] snp_line;
+  input logic [LINE_W-1:0] snp_rs_line;
+  input logic [LINE_W-1:0] snp_ws_line;
   input logic pair_susp;
   input logic [LANES-1:0] lane_go;
   input logic [LANES-1:0] rs_ins;
@@ -472,6 +484,34 @@ module skh_txset_chk #(
   assert property (head_valid |-> rs_look_ok)
   else $error("core %0d: read-set match bits of the access stage are stale", CORE_ID);
 
+  // Read-set bits registered ahead of the access stage agree with the table
+  logic rs_way_ok;
+
+  always_comb begin
+    rs_way_ok = 1'b1;
+    for (int l = 0; l < LANES; l++) begin
+      for (int w = 0; w < RSET_WAYS; w++) begin
+        if (rs_way_valid[l*RSET_WAYS+w] != rs_valid[ln_set[l*SET_W+:SET_W]*RSET_WAYS+w]) begin
+          rs_way_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_rs_way_valid :
+  assert property (head_valid |-> rs_way_ok)
+  else $error("core %0d: read-set valid bits of the access stage are stale", CORE_ID);
+
+  a_rs_lane_compare :
+  assert property (head_valid |-> rs_lines_equal == (head_line[0+:LINE_W] == head_line[LINE_W+:LINE_W])
+      && rs_sets_equal == (head_line[0+:SET_W] == head_line[LINE_W+:SET_W]))
+  else $error("core %0d: read-set lane compares of the access stage are stale", CORE_ID);
+
+  // Copies of the snoop line register
+  a_snp_line_copy :
+  assert property (snp_rs_line == snp_line && snp_ws_line == snp_line)
+  else $error("core %0d: a copy of the snoop line register differs from it", CORE_ID);
+
   // Accesses answered only while some are outstanding
   int txa_out;
 
@@ -552,6 +592,12 @@ bind skh_txset skh_txset_chk #(
     .head_line(ln_line),
     .ws_look_match(u_wset.look_match_q),
     .rs_tag_match(u_rset.tag_match_q),
+    .rs_way_valid(u_rset.way_valid_q),
+    .rs_lines_equal(u_rset.lines_equal_q),
+    .rs_sets_equal(u_rset.sets_equal_q),
+    .snp_line(u_snp.s1_line_q),
+    .snp_rs_line(u_snp.s1_rs_line_q),
+    .snp_ws_line(u_snp.s1_ws_line_q),
     .pair_susp(pair_susp),
     .lane_go(lane_go),
     .rs_ins(rs_ins),
