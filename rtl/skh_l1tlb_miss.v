@@ -548,7 +548,13 @@ module skh_l1tlb_miss #(
           tx_q[b]    <= start_tx;
           ctx_q[b]   <= start_ctx;
         end
-        if (new_answer[b] && !take[b]) begin
+      end
+
+      // A new answer is kept also when its lane takes it at once. Only a
+      // waiting answer is read, so this copy goes unused, and the lane's
+      // stage 1 hit stays off the enables.
+      always @(posedge clk) begin
+        if (new_answer[b]) begin
           answer_paddr_q[b] <= new_paddr[b];
           answer_fault_q[b] <= new_fault[b];
           answer_gpa_q[b]   <= new_gpa[b];
