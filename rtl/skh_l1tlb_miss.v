@@ -550,11 +550,12 @@ module skh_l1tlb_miss #(
         end
       end
 
-      // A new answer is kept also when its lane takes it at once. Only a
-      // waiting answer is read, so this copy goes unused, and the lane's
-      // stage 1 hit stays off the enables.
+      // The answer registers load in every cycle in which no answer waits.
+      // Only a waiting answer is read, and it was loaded in the cycle it
+      // came, so the refill's ids and the lane's stage 1 hit stay off the
+      // enables.
       always @(posedge clk) begin
-        if (new_answer[b]) begin
+        if (!pending_q[b]) begin
           answer_paddr_q[b] <= new_paddr[b];
           answer_fault_q[b] <= new_fault[b];
           answer_gpa_q[b]   <= new_gpa[b];
