@@ -120,6 +120,20 @@ module skh_l1tlb_cam #(
     end
   endfunction
 
+  // The same over twice the entries
+  function [2*ENTRIES-1:0] any_below_both;
+    input [2*ENTRIES-1:0] vector;
+    reg [2*ENTRIES-1:0] seen;
+    integer span;
+    begin
+      seen = vector << 1;
+      for (span = 1; span < 2 * ENTRIES; span = span * 2) begin
+        seen = seen | (seen << span);
+      end
+      any_below_both = seen;
+    end
+  endfunction
+
   // Page compare above a page size
   function page_match;
     input [VPN_W-1:0] vpn_a;
@@ -435,10 +449,11 @@ module skh_l1tlb_cam #(
 
   generate
     for (c = 0; c < COMBOS; c = c + 1) begin : g_combo
-      reg  [ENTRIES-1:0] kept;
-      wire [ENTRIES-1:0] kept_masked = kept & victim_prio_q;
-      wire               masked = |kept_masked;
-      integer            held_lane;
+      reg  [  ENTRIES-1:0] kept;
+      wire [2*ENTRIES-1:0] both = {kept, kept & victim_prio_q};
+      wire [2*ENTRIES-1:0] both_below = any_below_both(both);
+      wire [2*ENTRIES-1:0] both_first = both & ~both_below;
+      integer              held_lane;
 
       always @(*) begin
         kept = unmarked;
@@ -449,13 +464,16 @@ module skh_l1tlb_cam #(
         end
       end
 
+      // The masked requests go ahead of all requests in one prefix over
+      // both, so no flag of the masked half has to reach every entry
       assign combo_req[c] = |kept;
-      assign combo_gnt[c] = masked ? (kept_masked & ~any_below(kept_masked))
-          : (kept & ~any_below(kept));
+      assign combo_gnt[c] = both_first[ENTRIES-1:0] | both_first[2*ENTRIES-1:ENTRIES];
 
       // The entries above the grant are those above the lowest request that
-      // won, so the mask comes from the same prefix ORs as the grant
-      assign combo_prio[c] = masked ? any_below(kept_masked) : any_below(kept);
+      // won, so the mask comes from the same prefix ORs as the grant. The
+      // lowest bit of the upper half says whether a masked request won.
+      assign combo_prio[c] = both_below[ENTRIES] ? both_below[ENTRIES-1:0]
+          : both_below[2*ENTRIES-1:ENTRIES];
     end
   endgenerate
 
