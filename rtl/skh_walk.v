@@ -320,6 +320,22 @@ module skh_walk (
     end
   end
 
+  // Each walker reads a copy of its own, because one register read by every
+  // walker is too heavily loaded. The walkers compare the command with their
+  // context a cycle ahead, from inv_cmd_i.
+  reg [WALKERS-1:0] wk_inv_valid_q;
+  reg [WALKERS*SDC_W-1:0] wk_inv_cmd_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_inv_valid_q <= {WALKERS{1'b0}};
+      wk_inv_cmd_q <= {(WALKERS * SDC_W) {1'b0}};
+    end else begin
+      wk_inv_valid_q <= {WALKERS{inv_valid_i}};
+      wk_inv_cmd_q <= {WALKERS{inv_cmd_i}};
+    end
+  end
+
   // A walk loaded now was chosen two cycles ago, so an abort seen since then
   // kills it too. A miss that waited for a walker across an abort is dead already.
   reg [CORES-1:0] tx_abort_q;
@@ -459,8 +475,9 @@ module skh_walk (
           .done_fill_o(wk_done_fill[walker]),
           .done_deferred_o(wk_done_deferred[walker]),
           .done_aborted_o(wk_done_aborted[walker]),
-          .inv_valid_i(inv_valid_q),
-          .inv_cmd_i(inv_cmd_q),
+          .inv_valid_i(wk_inv_valid_q[walker]),
+          .inv_cmd_i(wk_inv_cmd_q[walker*SDC_W+:SDC_W]),
+          .inv_next_cmd_i(inv_cmd_i),
           .tx_abort_i(tx_abort_i),
           .ld_abort_i(ld_abort)
       );

@@ -95,6 +95,7 @@ module skh_walk_engine (
     done_aborted_o,
     inv_valid_i,
     inv_cmd_i,
+    inv_next_cmd_i,
     tx_abort_i,
     ld_abort_i
 );
@@ -220,7 +221,11 @@ module skh_walk_engine (
 
   // Shootdown and transaction abort
   input wire inv_valid_i;
+  // verilator lint_off UNUSEDSIGNAL
+  // The command's type is read here, and the context fields of the next one
   input wire [SDC_W-1:0] inv_cmd_i;
+  input wire [SDC_W-1:0] inv_next_cmd_i;
+  // verilator lint_on UNUSEDSIGNAL
   input wire [CORES-1:0] tx_abort_i;
   input wire [CORES-1:0] ld_abort_i;
 
@@ -450,6 +455,8 @@ module skh_walk_engine (
   wire [PTE_PPN_W-1:2] ld_groot = ld_ctx_i[CTX_HGATP_LSB+ATP_PPN_LSB+2+:ATP_PPN_W-2];
   wire ld_s1_on = (ld_s1mode == ATP_SV39) || (ld_s1mode == ATP_SV48);
   wire ld_g_on = ld_virt && ((ld_gmode == ATP_SV39) || (ld_gmode == ATP_SV48));
+  wire [ASID_W-1:0] ld_asid_kept = ld_s1_on ? ld_asid : {ASID_W{1'b0}};
+  wire [VMID_W-1:0] ld_vmid_kept = ld_virt ? ld_vmid : {VMID_W{1'b0}};
 
   // PTE fields
   wire pte_v = pte_q[PTE_V];
@@ -629,22 +636,56 @@ module skh_walk_engine (
   wire ad_answer = ad_rsp_valid_i && (state_q == ST_UPDATE);
   wire ad_ok = ad_answer && (ad_rsp_status_i == ADS_OK);
 
+  // Shootdown compares, a cycle early
+  // We compare the next command, which the pool registers into inv_cmd_i,
+  // with the context the walk will hold then, so the match that gates every
+  // walk register starts from registers. Each flag equals the compare of
+  // inv_cmd_i with the context held now.
+  wire ctx_load = (state_q == ST_LOAD) && !alloc_i && !done_i;
+  wire next_virt = ctx_load ? ld_virt : virt_q;
+  wire [VMID_W-1:0] next_vmid = ctx_load ? ld_vmid_kept : vmid_q;
+  wire [ASID_W-1:0] next_asid = ctx_load ? ld_asid_kept : asid_q;
+  wire [VPN_W-1:0] next_vpn = ctx_load ? ld_vpn_i : vpn_q;
+  wire early_virt = inv_next_cmd_i[SDC_VIRT];
+  wire [VMID_W-1:0] early_vmid = inv_next_cmd_i[SDC_VMID_LSB+:VMID_W];
+  wire [ASID_W-1:0] early_asid = inv_next_cmd_i[SDC_ASID_LSB+:ASID_W];
+  wire [19:0] early_region = inv_next_cmd_i[SDC_ADDR_LSB+30+:20];
+  wire [VPN_W-1:0] early_page = inv_next_cmd_i[SDC_ADDR_LSB+12+:VPN_W];
+  wire [VPN_W-1:0] early_differ = next_vpn ^ early_page;
+  reg inv_context_q;
+  reg inv_same_asid_q;
+  reg inv_same_region_q;
+  reg inv_same_vmid_q;
+  reg [3:0] inv_page_held_q;
+
+  // Reset values are the compares of the zero command with the zero context
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inv_context_q <= 1'b1;
+      inv_same_asid_q <= 1'b1;
+      inv_same_region_q <= 1'b1;
+      inv_same_vmid_q <= 1'b0;
+      inv_page_held_q <= 4'b1111;
+    end else begin
+      inv_context_q <= (early_virt == next_virt) && (!next_virt || (early_vmid == next_vmid));
+      inv_same_asid_q <= (early_asid == next_asid);
+      inv_same_region_q <= (early_region == next_vpn[VPN_W-1:18]);
+      inv_same_vmid_q <= next_virt && (early_vmid == next_vmid);
+      inv_page_held_q[0] <= ((early_differ & level_mask(2'd0)) == {VPN_W{1'b0}});
+      inv_page_held_q[1] <= ((early_differ & level_mask(2'd1)) == {VPN_W{1'b0}});
+      inv_page_held_q[2] <= ((early_differ & level_mask(2'd2)) == {VPN_W{1'b0}});
+      inv_page_held_q[3] <= ((early_differ & level_mask(2'd3)) == {VPN_W{1'b0}});
+    end
+  end
+
   // Shootdown match
   wire [SDT_W-1:0] inv_type = inv_cmd_i[SDC_TYPE_LSB+:SDT_W];
-  wire inv_virt = inv_cmd_i[SDC_VIRT];
-  wire [VMID_W-1:0] inv_vmid = inv_cmd_i[SDC_VMID_LSB+:VMID_W];
-  wire [ASID_W-1:0] inv_asid = inv_cmd_i[SDC_ASID_LSB+:ASID_W];
-  wire [19:0] inv_region = inv_cmd_i[SDC_ADDR_LSB+30+:20];
-  wire inv_context = (inv_virt == virt_q) && (!virt_q || (inv_vmid == vmid_q));
-  wire inv_same_asid = (inv_asid == asid_q);
-  wire inv_same_region = (inv_region == vpn_q[VPN_W-1:18]);
-  wire [VPN_W-1:0] inv_page = inv_cmd_i[SDC_ADDR_LSB+12+:VPN_W];
 
   // An address command orders only leaf PTEs, as in the privileged
   // architecture, so it reaches a walk only while the deepest stage-1 PTE
   // read or in flight could be the leaf that maps the address. A top-level
   // Sv48 PTE never can, because 512 GiB leaves fault here.
-  wire inv_page_match = (((vpn_q ^ inv_page) & level_mask(s1_level_q)) == {VPN_W{1'b0}});
+  wire inv_page_match = inv_page_held_q[s1_level_q];
   wire inv_may_map = s1_on_q && s1_issued_q && (s1_level_q != 2'd3) && inv_page_match;
   reg inv_match;
   reg inv_s1;
@@ -652,11 +693,11 @@ module skh_walk_engine (
 
   always @(*) begin
     case (inv_type)
-      SDT_ADDR_ASID: inv_match = inv_context && inv_same_asid && inv_same_region && inv_may_map;
-      SDT_ADDR: inv_match = inv_context && inv_same_region && inv_may_map;
-      SDT_ASID: inv_match = inv_context && inv_same_asid;
-      SDT_VMID: inv_match = inv_context;
-      SDT_GPA: inv_match = virt_q && (inv_vmid == vmid_q);
+      SDT_ADDR_ASID: inv_match = inv_context_q && inv_same_asid_q && inv_same_region_q && inv_may_map;
+      SDT_ADDR: inv_match = inv_context_q && inv_same_region_q && inv_may_map;
+      SDT_ASID: inv_match = inv_context_q && inv_same_asid_q;
+      SDT_VMID: inv_match = inv_context_q;
+      SDT_GPA: inv_match = inv_same_vmid_q;
       SDT_GLOBAL: inv_match = 1'b1;
       default: inv_match = 1'b0;
     endcase
@@ -1175,18 +1216,18 @@ module skh_walk_engine (
       vmxr_q <= 1'b0;
       adue_q <= 1'b0;
       hadue_q <= 1'b0;
-    end else if ((state_q == ST_LOAD) && !alloc_i && !done_i) begin
+    end else if (ctx_load) begin
       vpn_q <= ld_vpn_i;
       virt_q <= ld_virt;
       tx_q <= ld_tx_i;
       s1_on_q <= ld_s1_on;
       s1_sv48_q <= (ld_s1mode == ATP_SV48);
       s1_root_q <= ld_s1root;
-      asid_q <= ld_s1_on ? ld_asid : {ASID_W{1'b0}};
+      asid_q <= ld_asid_kept;
       g_on_q <= ld_g_on;
       g_sv48_q <= (ld_gmode == ATP_SV48);
       g_root_q <= ld_groot;
-      vmid_q <= ld_virt ? ld_vmid : {VMID_W{1'b0}};
+      vmid_q <= ld_vmid_kept;
       accmask_q <= ld_accmask_i;
       priv_q <= ld_ctx_i[CTX_PRIV_LSB+:PRIV_W];
       sum_q <= ld_ctx_i[CTX_SUM];
@@ -1542,7 +1583,10 @@ module skh_walk_engine (
   // logged one leaves memory and the trail as they were. The word and the
   // current address are written without the shootdown terms, because the
   // word is read only under chk_valid_q and the entry at count_q only after
-  // its own read is issued.
+  // its own read is issued. The current PTE is also written in a cycle that
+  // abandons the walk. This keeps the shootdown match off the enables of the
+  // trail, and is harmless because the walk that follows starts again from
+  // position 0 and overwrites each entry before count_q passes it.
   wire push_offered = issuing && slot_free_any && req_ready_i;
 
   always @(posedge clk) begin
@@ -1555,7 +1599,7 @@ module skh_walk_engine (
     if (push_offered && issue_current) begin
       trail_addr_q[count_q] <= addr_q[PA_W-1:3];
     end
-    if (chk_live && chk_current && chk_beat_q) begin
+    if (chk_valid_q && chk_current && chk_beat_q) begin
       trail_pte_q[count_q] <= chk_word_q;
     end
   end

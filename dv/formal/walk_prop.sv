@@ -7,6 +7,12 @@ module walk_prop (
     alloc_i,
     inv_valid_i,
     inv_cmd_i,
+    inv_next_cmd_i,
+    inv_context_q,
+    inv_same_asid_q,
+    inv_same_region_q,
+    inv_same_vmid_q,
+    inv_page_held_q,
     state_q,
     virt_q,
     vmid_q,
@@ -74,6 +80,12 @@ module walk_prop (
   input logic alloc_i;
   input logic inv_valid_i;
   input logic [SDC_W-1:0] inv_cmd_i;
+  input logic [SDC_W-1:0] inv_next_cmd_i;
+  input logic inv_context_q;
+  input logic inv_same_asid_q;
+  input logic inv_same_region_q;
+  input logic inv_same_vmid_q;
+  input logic [3:0] inv_page_held_q;
   input logic [3:0] state_q;
   input logic virt_q;
   input logic [VMID_W-1:0] vmid_q;
@@ -139,6 +151,16 @@ module walk_prop (
     if (done_i) assume (present_i);
     if (offered_q && done_valid_o) assume (present_i);
   end
+
+  // The pool registers the next command into inv_cmd_i
+  logic [SDC_W-1:0] next_cmd_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) next_cmd_q <= '0;
+    else next_cmd_q <= inv_next_cmd_i;
+  end
+
+  always_comb assume (inv_cmd_i == next_cmd_q);
 
   // Scope by the table of the interface specification. An address command
   // reaches a walk only while its deepest stage-1 PTE, read or in flight,
@@ -240,6 +262,13 @@ module walk_prop (
 
   always_comb begin
     if (started && rst_n) begin
+      // Compares made a cycle ahead
+      i_early_compare : assert (inv_context_q == same_context && inv_same_asid_q == own_asid &&
+          inv_same_region_q == same_region &&
+          inv_same_vmid_q == (virt_q && vmid_q == inv_cmd_i[SDC_VMID_LSB+:VMID_W]) &&
+          inv_page_held_q == {differ[VPN_W-1:27] == '0, differ[VPN_W-1:18] == '0,
+          differ[VPN_W-1:9] == '0, differ == '0});
+
       // Walker state
       i_count : assert ({1'b0, count_q} <= count_limit);
       i_final_phase : assert (!(final_q && reading && !verify_only_q && !phase_q));
@@ -332,6 +361,12 @@ bind skh_walk_engine walk_prop u_walk_prop (
     .alloc_i(alloc_i),
     .inv_valid_i(inv_valid_i),
     .inv_cmd_i(inv_cmd_i),
+    .inv_next_cmd_i(inv_next_cmd_i),
+    .inv_context_q(inv_context_q),
+    .inv_same_asid_q(inv_same_asid_q),
+    .inv_same_region_q(inv_same_region_q),
+    .inv_same_vmid_q(inv_same_vmid_q),
+    .inv_page_held_q(inv_page_held_q),
     .state_q(state_q),
     .virt_q(virt_q),
     .vmid_q(vmid_q),

@@ -71,7 +71,11 @@ module skh_walk_chk (
     wk_ad_grant,
     ad_take,
     wk_fl_valid,
-    wk_done_deferred
+    wk_done_deferred,
+    inv_valid_q,
+    inv_cmd_q,
+    wk_inv_valid_q,
+    wk_inv_cmd_q
 );
 
   parameter CORES = 8;
@@ -162,6 +166,10 @@ module skh_walk_chk (
   input logic [WALKERS-1:0] ad_take;
   input logic [WALKERS-1:0] wk_fl_valid;
   input logic [WALKERS-1:0] wk_done_deferred;
+  input logic inv_valid_q;
+  input logic [SDC_W-1:0] inv_cmd_q;
+  input logic [WALKERS-1:0] wk_inv_valid_q;
+  input logic [WALKERS*SDC_W-1:0] wk_inv_cmd_q;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -774,6 +782,11 @@ module skh_walk_chk (
   assert property (!inv_valid_i |-> ##2 !inv_done_o)
   else $error("shootdown answer without a command");
 
+  // Walker copies of the broadcast
+  a_inv_copy :
+  assert property (wk_inv_valid_q == {WALKERS{inv_valid_q}} && wk_inv_cmd_q == {WALKERS{inv_cmd_q}})
+  else $error("walker copy of the shootdown broadcast differs from the broadcast");
+
 endmodule
 
 bind skh_walk skh_walk_chk #(
@@ -851,5 +864,9 @@ bind skh_walk skh_walk_chk #(
     .wk_ad_grant(wk_ad_grant),
     .ad_take(ad_take),
     .wk_fl_valid(wk_fl_valid),
-    .wk_done_deferred(wk_done_deferred)
+    .wk_done_deferred(wk_done_deferred),
+    .inv_valid_q(inv_valid_q),
+    .inv_cmd_q(inv_cmd_q),
+    .wk_inv_valid_q(wk_inv_valid_q),
+    .wk_inv_cmd_q(wk_inv_cmd_q)
 );

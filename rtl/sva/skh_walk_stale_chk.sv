@@ -24,7 +24,12 @@ module skh_walk_stale_chk (
     done_valid_o,
     done_fill_o,
     present_i,
-    done_i
+    done_i,
+    inv_context_q,
+    inv_same_asid_q,
+    inv_same_region_q,
+    inv_same_vmid_q,
+    inv_page_held_q
 );
 
   `include "skh_defs.vh"
@@ -63,6 +68,11 @@ module skh_walk_stale_chk (
   input logic done_fill_o;
   input logic present_i;
   input logic done_i;
+  input logic inv_context_q;
+  input logic inv_same_asid_q;
+  input logic inv_same_region_q;
+  input logic inv_same_vmid_q;
+  input logic [3:0] inv_page_held_q;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -90,6 +100,15 @@ module skh_walk_stale_chk (
       default: page_held = differ[VPN_W-1:18] == '0;
     endcase
   end
+
+  // Compares the walker made a cycle ahead
+  a_early_compare :
+  assert property (inv_context_q == same_context && inv_same_asid_q == own_asid &&
+      inv_same_region_q == same_region &&
+      inv_same_vmid_q == (virt_q && vmid_q == inv_cmd_i[SDC_VMID_LSB+:VMID_W]) &&
+      inv_page_held_q == {differ[VPN_W-1:27] == '0, differ[VPN_W-1:18] == '0,
+      differ[VPN_W-1:9] == '0, differ == '0})
+  else $error("shootdown compare made a cycle ahead differs from the command's");
 
   wire may_map = s1_on_q && s1_issued_q && s1_level_q != 2'd3 && page_held &&
       !(state_q == ST_CHECK && !s1_leaf_known);
@@ -199,5 +218,10 @@ bind skh_walk_engine skh_walk_stale_chk u_skh_walk_stale_chk (
     .done_valid_o(done_valid_o),
     .done_fill_o(done_fill_o),
     .present_i(present_i),
-    .done_i(done_i)
+    .done_i(done_i),
+    .inv_context_q(inv_context_q),
+    .inv_same_asid_q(inv_same_asid_q),
+    .inv_same_region_q(inv_same_region_q),
+    .inv_same_vmid_q(inv_same_vmid_q),
+    .inv_page_held_q(inv_page_held_q)
 );
