@@ -222,6 +222,44 @@ module skh_l2tlb_ctxtab #(
     victim = victim_first[CTXT_ENTRIES-1:0];
   end
 
+  // Number of the entry that a fill evicts. An empty victim evicts nothing,
+  // so only the other two pools matter, and we pick the number of each with
+  // its own tree and choose at the end. This keeps the 64-entry search and
+  // pool choice from fanning out onto every number.
+  reg [CTXT_ENTRIES-1:0] unref_pool;
+  reg [2*CTXT_ENTRIES-1:0] unref_any;
+  reg [2*CTXT_ENTRIES-1:0] sweep_any;
+  reg [CTXN_W-1:0] unref_num[0:2*CTXT_ENTRIES-1];
+  reg [CTXN_W-1:0] sweep_num[0:2*CTXT_ENTRIES-1];
+  reg evict_valid;
+  reg [CTXN_W-1:0] evict_num;
+  integer t;
+
+  always @(*) begin
+    unref_pool = allowed & ~ent_ref_q;
+
+    // Leaves at CTXT_ENTRIES + e, node t above 2t and 2t + 1
+    for (e = 0; e < CTXT_ENTRIES; e = e + 1) begin
+      unref_any[CTXT_ENTRIES+e] = unref_pool[e];
+      sweep_any[CTXT_ENTRIES+e] = allowed[e];
+      unref_num[CTXT_ENTRIES+e] = ent_num_q[e];
+      sweep_num[CTXT_ENTRIES+e] = ent_num_q[e];
+    end
+    for (t = CTXT_ENTRIES - 1; t >= 1; t = t - 1) begin
+      unref_any[t] = unref_any[2*t] || unref_any[2*t+1];
+      sweep_any[t] = sweep_any[2*t] || sweep_any[2*t+1];
+      unref_num[t] = unref_any[2*t] ? unref_num[2*t] : unref_num[2*t+1];
+      sweep_num[t] = sweep_any[2*t] ? sweep_num[2*t] : sweep_num[2*t+1];
+    end
+    unref_any[0] = 1'b0;
+    sweep_any[0] = 1'b0;
+    unref_num[0] = {CTXN_W{1'b0}};
+    sweep_num[0] = {CTXN_W{1'b0}};
+
+    evict_valid = !(|(allowed & ~ent_valid_q));
+    evict_num = unref_any[1] ? unref_num[1] : sweep_num[1];
+  end
+
   // Free number, and the next retired number to scrub. The scrub is sent
   // from a register, so the banks compare a registered number with every
   // entry. A number stays retired until the cycle its scrub is sent, and the
@@ -304,7 +342,7 @@ module skh_l2tlb_ctxtab #(
     end
     for (n = 0; n < NUMS; n = n + 1) begin
       matched[n] = |(cmd_match & owner[n]);
-      evicted[n] = |(victim & ent_valid_q & owner[n]);
+      evicted[n] = evict_valid && (evict_num == n[CTXN_W-1:0]);
     end
     dropped = ({NUMS{cmd_retires}} & matched) | ({NUMS{fl_take}} & evicted);
     live_next = live_q & ~dropped;
