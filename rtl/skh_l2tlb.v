@@ -142,6 +142,7 @@ module skh_l2tlb #(
   input wire [CFG_W-1:0] cfg_i;
 
   integer c;
+  integer e;
   integer l;
   genvar core;
   genvar lane;
@@ -158,21 +159,14 @@ module skh_l2tlb #(
 
   // Lookup of a following miss-queue entry, shown in place of its core's
   // port ahead of the replays
-  wire fq_valid;
-  wire [CORE_W-1:0] fq_core;
   wire [MQ_W-1:0] fq_mq;
+  wire [MQ_ENTRIES-1:0] fq_mq_sel;
   wire [ACC_W-1:0] fq_acc;
   wire fq_tx;
   wire [VPN_W-1:0] fq_vpn;
   wire [CTX_W-1:0] fq_ctx;
   wire fq_dead;
-  reg [CORES-1:0] fq_sel;
-
-  always @(*) begin
-    for (c = 0; c < CORES; c = c + 1) begin
-      fq_sel[c] = fq_valid && (fq_core == c[CORE_W-1:0]);
-    end
-  end
+  wire [CORES-1:0] fq_sel;
 
   // Per-core request view
   wire [CORES-1:0] l2_req_valid;
@@ -907,7 +901,10 @@ module skh_l2tlb #(
 
   // Done path source
   wire dn_pending = fr_valid_q || dq_valid;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [MQ_W-1:0] dn_mq = fr_valid_q ? fq_mq : dq_mq;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire dn_fill_in = !fr_valid_q && dq_fill;
   wire dn_deferred = !fr_valid_q && dq_deferred;
   wire dn_aborted = !fr_valid_q && dq_aborted;
@@ -916,6 +913,50 @@ module skh_l2tlb #(
   wire [GPA_W-1:0] dn_gpa = fr_valid_q ? fr_gpa_q : dq_gpa;
   wire dn_gpa_imp = !fr_valid_q && dq_gpa_imp;
   wire [ADF_W-1:0] dn_ad_fault = fr_valid_q ? ADF_NONE : dq_ad_fault;
+
+  // Head of the done path as a registered one-hot vector, so the miss queue
+  // does not decode dn_mq behind the fr_valid_q mux. The done queue's first
+  // two numbers are kept beside it in the same form. A lookup's hit takes the
+  // shown number, which holds while its entry probes, and so until the hit
+  // has been taken.
+  reg [MQ_ENTRIES-1:0] dq_sel_q;
+  reg [MQ_ENTRIES-1:0] dq_second_q;
+  reg [MQ_ENTRIES-1:0] dn_sel_q;
+  reg [MQ_ENTRIES-1:0] done_in_sel;
+  reg [MQ_ENTRIES-1:0] dq_sel_next;
+  reg [MQ_ENTRIES-1:0] dq_second_next;
+  wire dq_push = walk_done_valid_i && l2_run_q && dq_ready;
+  wire fr_next = fq_hit || (fr_valid_q && !fr_take);
+
+  always @(*) begin
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      done_in_sel[e] = (walk_done_mq_i == e[MQ_W-1:0]);
+    end
+    dq_sel_next = dq_sel_q;
+    dq_second_next = dq_second_q;
+    if (dq_take) begin
+      dq_sel_next = (|dq_second_q) ? dq_second_q : ({MQ_ENTRIES{dq_push}} & done_in_sel);
+      dq_second_next = {MQ_ENTRIES{1'b0}};
+    end else if (dq_push) begin
+      if (|dq_sel_q) begin
+        dq_second_next = done_in_sel;
+      end else begin
+        dq_sel_next = done_in_sel;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dq_sel_q <= {MQ_ENTRIES{1'b0}};
+      dq_second_q <= {MQ_ENTRIES{1'b0}};
+      dn_sel_q <= {MQ_ENTRIES{1'b0}};
+    end else begin
+      dq_sel_q <= dq_sel_next;
+      dq_second_q <= dq_second_next;
+      dn_sel_q <= fr_next ? fq_mq_sel : dq_sel_next;
+    end
+  end
 
   skh_l2tlb_mq #(
       .CORES(CORES)
@@ -952,9 +993,8 @@ module skh_l2tlb #(
       .walk_requeue_i(walk_requeue_i),
       .offer_valid_i(walk_done_valid_i),
       .offer_mq_i(walk_done_mq_i),
-      .dn_head_i(dn_pending),
+      .dn_sel_i(dn_sel_q),
       .dn_valid_i(dn_accept),
-      .dn_mq_i(dn_mq),
       .dn_fill_i(dn_fill_in),
       .dn_deferred_i(dn_deferred),
       .dn_aborted_i(dn_aborted),
@@ -968,9 +1008,9 @@ module skh_l2tlb #(
       .inv_cmd_i(inv_cmd_i),
       .tx_abort_i(tx_abort_i),
       .fill_idle_i(!fl_busy),
-      .fq_valid_o(fq_valid),
-      .fq_core_o(fq_core),
+      .fq_cores_o(fq_sel),
       .fq_mq_o(fq_mq),
+      .fq_sel_o(fq_mq_sel),
       .fq_acc_o(fq_acc),
       .fq_tx_o(fq_tx),
       .fq_vpn_o(fq_vpn),

@@ -46,9 +46,8 @@ module skh_l2tlb_mq #(
     walk_requeue_i,
     offer_valid_i,
     offer_mq_i,
-    dn_head_i,
+    dn_sel_i,
     dn_valid_i,
-    dn_mq_i,
     dn_fill_i,
     dn_deferred_i,
     dn_aborted_i,
@@ -62,9 +61,9 @@ module skh_l2tlb_mq #(
     inv_cmd_i,
     tx_abort_i,
     fill_idle_i,
-    fq_valid_o,
-    fq_core_o,
+    fq_cores_o,
     fq_mq_o,
+    fq_sel_o,
     fq_acc_o,
     fq_tx_o,
     fq_vpn_o,
@@ -139,10 +138,10 @@ module skh_l2tlb_mq #(
   input wire offer_valid_i;
   input wire [MQ_W-1:0] offer_mq_i;
 
-  // Walk result at the head of the done path, and accepted this cycle
-  input wire dn_head_i;
+  // Walk result at the head of the done path (one-hot, zero when there is
+  // none), and accepted this cycle
+  input wire [MQ_ENTRIES-1:0] dn_sel_i;
   input wire dn_valid_i;
-  input wire [MQ_W-1:0] dn_mq_i;
   input wire dn_fill_i;
   input wire dn_deferred_i;
   input wire dn_aborted_i;
@@ -160,9 +159,9 @@ module skh_l2tlb_mq #(
 
   // Lookups of following entries
   input wire fill_idle_i;
-  output wire fq_valid_o;
-  output wire [CORE_W-1:0] fq_core_o;
+  output wire [CORES-1:0] fq_cores_o;
   output wire [MQ_W-1:0] fq_mq_o;
+  output wire [MQ_ENTRIES-1:0] fq_sel_o;
   output wire [ACC_W-1:0] fq_acc_o;
   output wire fq_tx_o;
   output wire [VPN_W-1:0] fq_vpn_o;
@@ -334,10 +333,36 @@ module skh_l2tlb_mq #(
 
   // Walk result. The entry at the head is chosen from registers, so a command
   // of this cycle is matched against its fields alone.
-  wire [CORE_W-1:0] dn_core = core_q[dn_mq_i];
-  wire [KEY_W-1:0] dn_key = key_q[dn_mq_i];
-  wire [VPN_W-REGION_LSB-1:0] dn_region = vpn_q[dn_mq_i][VPN_W-1:REGION_LSB];
+  reg [CORE_W-1:0] dn_core;
+  reg [KEY_W-1:0] dn_key;
+  reg [VPN_W-REGION_LSB-1:0] dn_region;
+  reg dn_dead_q;
+  reg dn_tx;
+  reg dn_stale_q;
+  reg [REQ_W-1:0] dn_req;
+  reg [PART_W-1:0] dn_part;
   wire dn_match;
+
+  always @(*) begin
+    dn_core = {CORE_W{1'b0}};
+    dn_key = {KEY_W{1'b0}};
+    dn_region = {(VPN_W - REGION_LSB) {1'b0}};
+    dn_dead_q = 1'b0;
+    dn_tx = 1'b0;
+    dn_stale_q = 1'b0;
+    dn_req = {REQ_W{1'b0}};
+    dn_part = {PART_W{1'b0}};
+    for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+      dn_core = dn_core | ({CORE_W{dn_sel_i[e]}} & core_q[e]);
+      dn_key = dn_key | ({KEY_W{dn_sel_i[e]}} & key_q[e]);
+      dn_region = dn_region | ({(VPN_W - REGION_LSB) {dn_sel_i[e]}} & vpn_q[e][VPN_W-1:REGION_LSB]);
+      dn_dead_q = dn_dead_q | (dn_sel_i[e] & dead_q[e]);
+      dn_tx = dn_tx | (dn_sel_i[e] & tx_q[e]);
+      dn_stale_q = dn_stale_q | (dn_sel_i[e] & (stale_q[e] | offer_hit[e]));
+      dn_req = dn_req | ({REQ_W{dn_sel_i[e]}} & req_q[e]);
+      dn_part = dn_part | ({PART_W{dn_sel_i[e]}} & part_q[e]);
+    end
+  end
 
   skh_l2tlb_sdmatch u_dn_match (
       .cmd_i(inv_cmd_i),
@@ -348,18 +373,18 @@ module skh_l2tlb_mq #(
       .match_o(dn_match)
   );
 
-  wire dn_dead_now = dead_q[dn_mq_i] || (tx_q[dn_mq_i] && abort_any[dn_core]);
-  wire dn_stale = stale_q[dn_mq_i] || offer_hit[dn_mq_i] || (inv_valid_i && dn_match);
+  wire dn_dead_now = dn_dead_q || (dn_tx && abort_any[dn_core]);
+  wire dn_stale = dn_stale_q || (inv_valid_i && dn_match);
 
   // A stale result sends its entry back to wait for a new walk, except for an
   // aborted transaction, which we answer at once. A deferred result belongs to
   // one transaction and never enters the L2.
   assign dn_answer_o = dn_valid_i && (!dn_stale || dn_dead_now);
-  assign dn_req_o = req_q[dn_mq_i];
+  assign dn_req_o = dn_req;
   assign dn_dead_o = dn_dead_now;
   wire dn_fillable = dn_fill_i && !dn_deferred_i && !dn_stale && !dn_dead_now && !dn_aborted_i;
   assign dn_fill_o = dn_valid_i && dn_fillable;
-  assign dn_part_o = part_q[dn_mq_i];
+  assign dn_part_o = dn_part;
 
   always @(*) begin
     for (c = 0; c < CORES; c = c + 1) begin
@@ -383,7 +408,7 @@ module skh_l2tlb_mq #(
 
   always @(*) begin
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-      lead_done[e] = dn_valid_i && (dn_mq_i == lead_q[e]);
+      lead_done[e] = dn_valid_i && dn_sel_i[lead_q[e]];
       lead_requeue[e] = walk_requeue_i[e] && (state_q[e] == ST_WALK);
     end
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
@@ -425,35 +450,43 @@ module skh_l2tlb_mq #(
 
   wire show_next = !sh_valid_q && !probing && fill_idle_i && (|look_ready);
 
+  // The shown entry and its core are kept in one-hot form as well, the core
+  // only while shown, so the lane grant and the intake decode neither
+  reg [MQ_ENTRIES-1:0] sh_sel_q;
+  reg [CORES-1:0] sh_cores_q;
+  reg [CORES-1:0] look_cores;
+
+  always @(*) begin
+    for (c = 0; c < CORES; c = c + 1) begin
+      look_cores[c] = (core_q[look_mq] == c[CORE_W-1:0]);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sh_valid_q <= 1'b0;
       sh_mq_q <= {MQ_W{1'b0}};
+      sh_sel_q <= {{(MQ_ENTRIES - 1) {1'b0}}, 1'b1};
+      sh_cores_q <= {CORES{1'b0}};
     end else if (show_next) begin
       sh_valid_q <= 1'b1;
       sh_mq_q <= look_mq;
+      sh_sel_q <= look_first;
+      sh_cores_q <= look_cores;
     end else if (fq_issue_i) begin
       sh_valid_q <= 1'b0;
+      sh_cores_q <= {CORES{1'b0}};
     end
   end
 
-  // The shown lookup's core, page and context are copied when it is shown,
-  // so that bank arbitration and the context search start from registers. A
-  // lookup is shown only while none is, so its issue never meets a show.
-  // The access kind is read from the entry, because a store may join it in
-  // the cycle it is shown.
-  reg [CORE_W-1:0] sh_core_q;
+  // The shown lookup's page and context are copied when it is shown, so that
+  // bank arbitration and the context search start from registers. A lookup
+  // is shown only while none is, so its issue never meets a show. The access
+  // kind is read from the entry, because a store may join it in the cycle it
+  // is shown.
   reg sh_tx_q;
   reg [VPN_W-1:0] sh_vpn_q;
   reg [CTX_W-1:0] sh_ctx_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sh_core_q <= {CORE_W{1'b0}};
-    end else if (show_next) begin
-      sh_core_q <= core_q[look_mq];
-    end
-  end
 
   always @(posedge clk) begin
     if (show_next) begin
@@ -463,9 +496,9 @@ module skh_l2tlb_mq #(
     end
   end
 
-  assign fq_valid_o = sh_valid_q;
-  assign fq_core_o = sh_core_q;
+  assign fq_cores_o = sh_cores_q;
   assign fq_mq_o = sh_mq_q;
+  assign fq_sel_o = sh_sel_q;
   assign fq_acc_o = acc_q[sh_mq_q][ACC_STORE] ? ACC_STORE : kind_q[sh_mq_q];
   assign fq_tx_o = sh_tx_q;
   assign fq_vpn_o = sh_vpn_q;
@@ -702,11 +735,11 @@ module skh_l2tlb_mq #(
     end
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       starting[e] = walk_start_valid_i && (walk_start_mq_i == e[MQ_W-1:0]);
-      at_head[e] = dn_head_i && (dn_mq_i == e[MQ_W-1:0]);
+      at_head[e] = dn_sel_i[e];
       live[e] = (state_q[e] != ST_FREE) && !at_head[e] && !dead_q[e];
       leading[e] = live[e] && ((state_q[e] == ST_WAIT) || (state_q[e] == ST_WALK));
       walk_begun[e] = (state_q[e] == ST_WALK) || (state_q[e] == ST_PROBE) ||
-          (sh_valid_q && (sh_mq_q == e[MQ_W-1:0]));
+          (sh_valid_q && sh_sel_q[e]);
     end
     taken  = {MQ_ENTRIES{1'b0}};
     allocs = {LANES{1'b0}};
@@ -866,7 +899,7 @@ module skh_l2tlb_mq #(
 
         // Lookup of a following entry. From the lookup on, a matching command
         // makes its hit stale, and a miss sends it back to waiting.
-        if (fq_issue_i && (sh_mq_q == e[MQ_W-1:0]) && (state_q[e] == ST_LOOK)) begin
+        if (fq_issue_i && sh_sel_q[e] && (state_q[e] == ST_LOOK)) begin
           state_q[e] <= ST_PROBE;
           stale_q[e] <= 1'b0;
           watch_q[e] <= 1'b1;
@@ -878,7 +911,7 @@ module skh_l2tlb_mq #(
         end
 
         // Walk result, or the hit of a following entry's lookup
-        if (dn_valid_i && (dn_mq_i == e[MQ_W-1:0])) begin
+        if (dn_valid_i && dn_sel_i[e]) begin
           watch_q[e] <= 1'b0;
           if (dn_answer_o) begin
             state_q[e] <= ST_FREE;

@@ -82,7 +82,8 @@ module skh_l2tlb_chk #(
     mq_req,
     dn_head,
     dn_valid,
-    dn_mq
+    dn_mq,
+    dn_sel
 );
 
   `include "skh_defs.vh"
@@ -194,6 +195,7 @@ module skh_l2tlb_chk #(
   input logic dn_head;
   input logic dn_valid;
   input logic [MQ_W-1:0] dn_mq;
+  input logic [MQ_ENTRIES-1:0] dn_sel;
 
   // A following entry is never offered to a walker, and its leader waits or
   // walks and follows nothing, so leaders and followers form no chain
@@ -252,6 +254,13 @@ module skh_l2tlb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       dn_head |-> mq_state[dn_mq] == MQ_WALK || mq_state[dn_mq] == MQ_PROBE)
   else $error("entry %0d at the head of the done path in state %0d", dn_mq, mq_state[dn_mq]);
+
+  // The registered one-hot head names the entry of dn_mq, and none when the
+  // done path is empty
+  a_head_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dn_sel == (dn_head ? MQ_ENTRIES'(1) << dn_mq : '0))
+  else $error("done path head %0h, expected entry %0d (pending %0b)", dn_sel, dn_mq, dn_head);
 
   a_follow_walk_start :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -789,5 +798,6 @@ bind skh_l2tlb skh_l2tlb_chk #(
     .dn_head(dn_pending),
     .dn_valid(dn_accept),
     .dn_mq(dn_mq),
+    .dn_sel(dn_sel_q),
     .dn_fill(fl_start)
 );
