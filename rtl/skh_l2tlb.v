@@ -511,7 +511,7 @@ module skh_l2tlb #(
 
   // Context table
   wire fl_ct_valid;
-  wire [GROUPS-1:0] fl_ct_mask;
+  wire [CTXT_ENTRIES-1:0] fl_ct_allowed;
   wire fl_ct_ok;
   wire [CTXN_W-1:0] fl_ct_num;
   wire [NUMS-1:0] ct_live;
@@ -540,7 +540,7 @@ module skh_l2tlb #(
       .fl_vmid_i(fl_entry[L1E_VMID_LSB+:VMID_W]),
       .fl_asid_i(fl_entry[L1E_ASID_LSB+:ASID_W]),
       .fl_global_i(fl_entry[L1E_GLOBAL]),
-      .fl_group_mask_i(fl_ct_mask),
+      .fl_allowed_i(fl_ct_allowed),
       .fl_ok_o(fl_ct_ok),
       .fl_num_o(fl_ct_num),
       .inv_valid_i(inv_valid_i),
@@ -641,7 +641,7 @@ module skh_l2tlb #(
       .cfg_i(cfg_i),
       .busy_o(fl_busy),
       .ct_valid_o(fl_ct_valid),
-      .ct_group_mask_o(fl_ct_mask),
+      .ct_allowed_o(fl_ct_allowed),
       .ct_ok_i(fl_ct_ok),
       .ct_num_i(fl_ct_num),
       .live_i(ct_live),

@@ -22,7 +22,7 @@ module skh_l2tlb_ctxtab #(
     fl_vmid_i,
     fl_asid_i,
     fl_global_i,
-    fl_group_mask_i,
+    fl_allowed_i,
     fl_ok_o,
     fl_num_o,
     inv_valid_i,
@@ -36,7 +36,6 @@ module skh_l2tlb_ctxtab #(
   `include "skh_defs.vh"
 
   localparam NUMS = 1 << CTXN_W;
-  localparam GROUP_SIZE = CTXT_ENTRIES / GROUPS;
 
   input wire clk;
   input wire rst_n;
@@ -60,7 +59,7 @@ module skh_l2tlb_ctxtab #(
   input wire [VMID_W-1:0] fl_vmid_i;
   input wire [ASID_W-1:0] fl_asid_i;
   input wire fl_global_i;
-  input wire [GROUPS-1:0] fl_group_mask_i;
+  input wire [CTXT_ENTRIES-1:0] fl_allowed_i;
   output wire fl_ok_o;
   output wire [CTXN_W-1:0] fl_num_o;
 
@@ -195,31 +194,36 @@ module skh_l2tlb_ctxtab #(
   end
 
   // Victim inside the partition's groups. We approximate LRU with reference
-  // bits: an empty entry first, then one not used since the last sweep.
+  // bits: an empty entry first, then one not used since the last sweep. The
+  // first entry of each pool is found in parallel and the pool chosen last,
+  // so the choice does not wait for the 64-entry ORs.
   reg [CTXT_ENTRIES-1:0] allowed;
-  reg [CTXT_ENTRIES-1:0] victim_pool;
   reg [CTXT_ENTRIES-1:0] victim;
+  reg has_empty;
+  reg has_unref;
   reg sweep;
-  // Padded pick, of which only the low bits are used
+  // Padded picks, of which only the low bits are used
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [FIRST_SET_W-1:0] victim_first;
+  reg [FIRST_SET_W-1:0] empty_first;
+  reg [FIRST_SET_W-1:0] unref_first;
+  reg [FIRST_SET_W-1:0] sweep_first;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(*) begin
-    for (e = 0; e < CTXT_ENTRIES; e = e + 1) begin
-      allowed[e] = fl_group_mask_i[e/GROUP_SIZE];
-    end
-    sweep = 1'b0;
-    if (|(allowed & ~ent_valid_q)) begin
-      victim_pool = allowed & ~ent_valid_q;
-    end else if (|(allowed & ~ent_ref_q)) begin
-      victim_pool = allowed & ~ent_ref_q;
+    allowed = fl_allowed_i;
+    has_empty = |(allowed & ~ent_valid_q);
+    has_unref = |(allowed & ~ent_ref_q);
+    empty_first = first_set({{(FIRST_SET_W - CTXT_ENTRIES) {1'b0}}, allowed & ~ent_valid_q});
+    unref_first = first_set({{(FIRST_SET_W - CTXT_ENTRIES) {1'b0}}, allowed & ~ent_ref_q});
+    sweep_first = first_set({{(FIRST_SET_W - CTXT_ENTRIES) {1'b0}}, allowed});
+    sweep = !has_empty && !has_unref;
+    if (has_empty) begin
+      victim = empty_first[CTXT_ENTRIES-1:0];
+    end else if (has_unref) begin
+      victim = unref_first[CTXT_ENTRIES-1:0];
     end else begin
-      victim_pool = allowed;
-      sweep = 1'b1;
+      victim = sweep_first[CTXT_ENTRIES-1:0];
     end
-    victim_first = first_set({{(FIRST_SET_W - CTXT_ENTRIES) {1'b0}}, victim_pool});
-    victim = victim_first[CTXT_ENTRIES-1:0];
   end
 
   // Number of the entry that a fill evicts. An empty victim evicts nothing,
@@ -256,7 +260,7 @@ module skh_l2tlb_ctxtab #(
     unref_num[0] = {CTXN_W{1'b0}};
     sweep_num[0] = {CTXN_W{1'b0}};
 
-    evict_valid = !(|(allowed & ~ent_valid_q));
+    evict_valid = !has_empty;
     evict_num = unref_any[1] ? unref_num[1] : sweep_num[1];
   end
 

@@ -16,7 +16,7 @@ module skh_l2tlb_fill #(
     cfg_i,
     busy_o,
     ct_valid_o,
-    ct_group_mask_o,
+    ct_allowed_o,
     ct_ok_i,
     ct_num_i,
     live_i,
@@ -52,6 +52,7 @@ module skh_l2tlb_fill #(
   localparam [ST_W-1:0] ST_WRITE = 3'd4;
   localparam WAY_IDX_W = $clog2(L2_WAYS);
   localparam NUMS = 1 << CTXN_W;
+  localparam GROUP_SIZE = CTXT_ENTRIES / GROUPS;
 
   input wire clk;
   input wire rst_n;
@@ -66,7 +67,7 @@ module skh_l2tlb_fill #(
 
   // Context table
   output wire ct_valid_o;
-  output wire [GROUPS-1:0] ct_group_mask_o;
+  output wire [CTXT_ENTRIES-1:0] ct_allowed_o;
   input wire ct_ok_i;
   input wire [CTXN_W-1:0] ct_num_i;
   input wire [NUMS-1:0] live_i;
@@ -99,7 +100,7 @@ module skh_l2tlb_fill #(
   reg [L1E_W-1:0] entry_q;
   reg [GPPN_W-1:0] gppn_q;
   reg [L2_WAYS-1:0] way_mask_q;
-  reg [GROUPS-1:0] ct_mask_q;
+  reg [CTXT_ENTRIES-1:0] ct_allowed_q;
   reg [GROUPS-1:0] sp_mask_q;
   reg stale_q;
   reg lost_q;
@@ -122,7 +123,7 @@ module skh_l2tlb_fill #(
 
   assign busy_o = (state_q != ST_IDLE);
   assign ct_valid_o = (state_q == ST_SEARCH);
-  assign ct_group_mask_o = ct_mask_q;
+  assign ct_allowed_o = ct_allowed_q;
   assign sp_group_mask_o = sp_mask_q;
   assign fl_entry_o = entry_q;
   assign fl_gppn_o = gppn_q;
@@ -212,11 +213,21 @@ module skh_l2tlb_fill #(
     end
   end
 
-  // Payload
+  // Payload. The context groups are widened to one bit per table entry
+  // here, so the victim search does not fan each group bit out itself.
+  reg [GROUPS-1:0] ct_mask;
+  integer g;
+
+  always @(*) begin
+    ct_mask = cfg_i[CFG_PM_LSB+part_i*PM_W+PM_CTX_LSB+:GROUPS];
+  end
+
   always @(posedge clk) begin
     if ((state_q == ST_IDLE) && start_i) begin
       way_mask_q <= cfg_i[CFG_PM_LSB+part_i*PM_W+PM_WAY_LSB+:L2_WAYS];
-      ct_mask_q <= cfg_i[CFG_PM_LSB+part_i*PM_W+PM_CTX_LSB+:GROUPS];
+      for (g = 0; g < CTXT_ENTRIES; g = g + 1) begin
+        ct_allowed_q[g] <= ct_mask[g/GROUP_SIZE];
+      end
       sp_mask_q <= cfg_i[CFG_PM_LSB+part_i*PM_W+PM_SP_LSB+:GROUPS];
       entry_q <= entry_i;
       gppn_q <= gppn_i;
