@@ -1111,12 +1111,17 @@ module skh_l2tlb #(
       rsp_ad_fault[c*ADF_W+:ADF_W] = (dn_answer && dn_cores[c]) ? dn_ad_fault : ADF_NONE;
       rsp_ad_gpa[c*GPA_W+:GPA_W] = dq_ad_gpa;
       for (l = 0; l < LANES; l = l + 1) begin
-        if (s4_answer[l] && (s4_core[l*CORE_W+:CORE_W] == c[CORE_W-1:0])) begin
-          rsp_valid[c] = 1'b1;
+        // The wide payload follows the lane alone, because a walk result for
+        // a core never goes out while a lane serves it. The lane's hit can
+        // turn stale by a command of this cycle and only decides the valid.
+        if (s4_lane[l] && (s4_core[l*CORE_W+:CORE_W] == c[CORE_W-1:0])) begin
           rsp_ids[c*MISS_IDS+:MISS_IDS] = {{(MISS_IDS - 1) {1'b0}}, 1'b1} << s4_id[l*MISS_ID_W+:MISS_ID_W];
           rsp_entry[c*L1E_W+:L1E_W] = s4_entry[l*L1E_W+:L1E_W];
-          rsp_fault[c*FLT_W+:FLT_W] = FLT_NONE;
           rsp_gpa[c*GPA_W+:GPA_W] = s4_gpa[l*GPA_W+:GPA_W];
+        end
+        if (s4_answer[l] && (s4_core[l*CORE_W+:CORE_W] == c[CORE_W-1:0])) begin
+          rsp_valid[c] = 1'b1;
+          rsp_fault[c*FLT_W+:FLT_W] = FLT_NONE;
           rsp_gpa_imp[c] = 1'b0;
           rsp_deferred[c] = 1'b0;
           rsp_aborted[c] = s4_dead[l];

@@ -602,22 +602,25 @@ module skh_l2tlb_mq #(
             ((cmp_acc == ACC_FETCH) ? !acc_q[e][ACC_FETCH] : !acc_q[e][ACC_LOAD]);
       end
 
+      // The miss's valid, late because a command can make the lane's hit
+      // stale, is left out here. Every use of these matches in the second
+      // cycle is gated by al_valid_q.
       for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
-        cmp_lead[l][e] = cmp_valid_i[l] && (state_q[e] != ST_FREE) && !writing[e] &&
+        cmp_lead[l][e] = (state_q[e] != ST_FREE) && !writing[e] &&
             (vpn_q[e] == cmp_vpn) && ((key_q[e] & ~PERM_MASK) == (cmp_key & ~PERM_MASK));
         cmp_merge[l][e] = cmp_lead[l][e] && ((key_q[e] & PERM_MASK) == (cmp_key & PERM_MASK)) &&
             (cmp_tx_i[l] ? (tx_q[e] && (core_q[e] == cmp_core)) : !tx_q[e]);
       end
 
       // The lane's miss that allocates now
-      cmp_pair_lead[l] = cmp_valid_i[l] && al_valid_q[l] &&
+      cmp_pair_lead[l] = al_valid_q[l] &&
           (al_vpn_i[l*VPN_W+:VPN_W] == cmp_vpn) &&
           ((prev_key & ~PERM_MASK) == (cmp_key & ~PERM_MASK));
       cmp_pair_merge[l] = cmp_pair_lead[l] && ((prev_key & PERM_MASK) == (cmp_key & PERM_MASK)) &&
           (cmp_tx_i[l] ? (al_tx_q[l] && (al_core_q[l*CORE_W+:CORE_W] == cmp_core)) : !al_tx_q[l]);
 
       // The lane's miss that allocated in the cycle before
-      cmp_written_lead[l] = cmp_valid_i[l] && (|prev_alloc_q[l]) &&
+      cmp_written_lead[l] = (|prev_alloc_q[l]) &&
           (wr_vpn_q[l*VPN_W+:VPN_W] == cmp_vpn) &&
           ((written_key & ~PERM_MASK) == (cmp_key & ~PERM_MASK));
       cmp_written_merge[l] = cmp_written_lead[l] &&
