@@ -718,14 +718,41 @@ module skh_l2tlb_mq #(
   // allocates takes the first free entry that no lower lane took, so lane l
   // takes free_pick[n] after n lower lanes needed one. A lower lane that
   // needed one and found none means that none is left for lane l either.
+  // The rank of every free entry comes from a prefix count in thermometer
+  // code, saturated at LANES (bit k set for a count of k or more), so the
+  // picks of the four lanes are formed side by side rather than in turn.
+  reg [LANES:0] free_count[0:MQ_ENTRIES-1];
+  reg [LANES:0] free_below;
+  reg [LANES:0] count_sum;
+  integer step;
+  integer k;
+  integer i;
+
   always @(*) begin
     for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
       free_left[e] = (state_q[e] == ST_FREE);
+      free_count[e] = {{(LANES - 1) {1'b0}}, free_left[e], 1'b1};
     end
+
+    // Inclusive counts, highest entry first so each step reads the last
+    for (step = 1; step < MQ_ENTRIES; step = step * 2) begin
+      for (e = MQ_ENTRIES - 1; e >= step; e = e - 1) begin
+        for (k = 0; k <= LANES; k = k + 1) begin
+          count_sum[k] = 1'b0;
+          for (i = 0; i <= k; i = i + 1) begin
+            count_sum[k] = count_sum[k] | (free_count[e-step][i] & free_count[e][k-i]);
+          end
+        end
+        free_count[e] = count_sum;
+      end
+    end
+
     for (l = 0; l < LANES; l = l + 1) begin
-      free_pick[l] = free_left & (~free_left + {{(MQ_ENTRIES - 1) {1'b0}}, 1'b1});
-      free_any[l] = |free_left;
-      free_left = free_left & ~free_pick[l];
+      for (e = 0; e < MQ_ENTRIES; e = e + 1) begin
+        free_below = (e == 0) ? {{LANES{1'b0}}, 1'b1} : free_count[e-1];
+        free_pick[l][e] = free_left[e] && free_below[l] && !free_below[l+1];
+      end
+      free_any[l] = free_count[MQ_ENTRIES-1][l+1];
     end
   end
 
