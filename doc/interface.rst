@@ -753,9 +753,11 @@ accepted in the cycle before will take, through a few gates and no input of
 the same cycle. A lookup accepted in cycle t-1 is still in its second cycle in
 cycle t and takes a miss buffer at the end of it if it misses. The first
 cycle registers, for every entry, whether the entry matches the lookup's page
-and context and whether it passes the lookup's checks (permissions, A set,
-and D set for a store), together with whether the lookup translates without
-an entry. In cycle t the lookup counts as a miss unless one of these holds:
+and context and whether it passes the lookup's checks as a load and as a
+store (permissions, A set, and D set for the store), together with the
+lookup's store bit and whether the lookup translates without an entry. In
+cycle t the store bit picks one of the two checks, and the lookup counts as a
+miss unless one of these holds:
 
 * it hit at least one entry that is still valid, and every such entry passes
   its checks,
@@ -1548,7 +1550,9 @@ checker, so every simulation checks it as well.
        never offers a covered walk's result for the first time in the apply
        cycle.
      - The done port offers a walker only its own result, takes only an
-       offered one and keeps offering it until it is taken.
+       offered one and keeps offering it until it is taken. The command on the
+       walker's shootdown input is the one on its next-command input a cycle
+       earlier, as the walker pool registers it.
      - one walker with the abort inputs of two cores, k-induction of depth 1
 
 A command covers a walk when the walk is in the command's scope by the last
