@@ -753,11 +753,9 @@ accepted in the cycle before will take, through a few gates and no input of
 the same cycle. A lookup accepted in cycle t-1 is still in its second cycle in
 cycle t and takes a miss buffer at the end of it if it misses. The first
 cycle registers, for every entry, whether the entry matches the lookup's page
-and context and whether it passes the lookup's checks as a load and as a
-store (permissions, A set, and D set for the store), together with the
-lookup's store bit and whether the lookup translates without an entry. In
-cycle t the store bit picks one of the two checks, and the lookup counts as a
-miss unless one of these holds:
+and context and whether it passes the lookup's checks (permissions, A set,
+and D set for a store), together with whether the lookup translates without
+an entry. In cycle t the lookup counts as a miss unless one of these holds:
 
 * it hit at least one entry that is still valid, and every such entry passes
   its checks,

@@ -8,8 +8,6 @@
 // One refill a cycle is written into a free entry, else into a round-robin
 // victim among the unmarked entries, and an entry of the same page and
 // context is dropped at the same edge and hands its mark to the new one.
-// The refill's data reaches the entry's flops one cycle later, from a stage
-// register that stands in for that entry in the meantime.
 // Shootdown commands and transaction commit or abort clear entries and flags
 // in place.
 module skh_l1tlb_cam #(
@@ -120,20 +118,6 @@ module skh_l1tlb_cam #(
     end
   endfunction
 
-  // The same over twice the entries
-  function [2*ENTRIES-1:0] any_below_both;
-    input [2*ENTRIES-1:0] vector;
-    reg [2*ENTRIES-1:0] seen;
-    integer span;
-    begin
-      seen = vector << 1;
-      for (span = 1; span < 2 * ENTRIES; span = span * 2) begin
-        seen = seen | (seen << span);
-      end
-      any_below_both = seen;
-    end
-  endfunction
-
   // Page compare above a page size
   function page_match;
     input [VPN_W-1:0] vpn_a;
@@ -154,19 +138,12 @@ module skh_l1tlb_cam #(
     end
   endfunction
 
-  reg  [     L1E_W-1:0] array_q       [      0:ENTRIES-1];
-  reg  [     L1E_W-1:0] stage_q;
-  // Entries as the lookups see them, read by the checkers alone
-  // verilator lint_off UNUSEDSIGNAL
-  wire [     L1E_W-1:0] entry_q       [      0:ENTRIES-1];
-  // verilator lint_on UNUSEDSIGNAL
+  reg  [     L1E_W-1:0] entry_q       [      0:ENTRIES-1];
   reg  [   ENTRIES-1:0] valid_q;
   reg  [   ENTRIES-1:0] mark_q;
   reg  [   ENTRIES-1:0] deferred_q;
   reg  [   ENTRIES-1:0] hit_s1_q      [        0:LANES-1];
-  reg  [   ENTRIES-1:0] load_ok_s1_q  [        0:LANES-1];
-  reg  [   ENTRIES-1:0] store_ok_s1_q [        0:LANES-1];
-  reg  [     LANES-1:0] store_s1_q;
+  reg  [   ENTRIES-1:0] ok_s1_q       [        0:LANES-1];
   reg  [   ENTRIES-1:0] written_q;
   wire [   ENTRIES-1:0] hit_now       [        0:LANES-1];
 
@@ -175,31 +152,18 @@ module skh_l1tlb_cam #(
   wire [   ENTRIES-1:0] hit_live      [        0:LANES-1];
   wire [   ENTRIES-1:0] inv_hit;
   wire [   ENTRIES-1:0] fill_over;
+  reg  [   ENTRIES-1:0] hold;
   reg  [   ENTRIES-1:0] mark_now;
-  wire [   ENTRIES-1:0] entry_load_ok [        0:LANES-1];
-  wire [   ENTRIES-1:0] entry_store_ok[        0:LANES-1];
+  wire [   ENTRIES-1:0] entry_ok      [        0:LANES-1];
   wire [      PA_W-1:0] entry_paddr   [0:LANES*ENTRIES-1];
-
-  // Results of every entry's own flops and, at index ENTRIES, of the stage
-  wire [     ENTRIES:0] view_look     [        0:LANES-1];
-  wire [     ENTRIES:0] view_load_ok  [        0:LANES-1];
-  wire [     ENTRIES:0] view_store_ok [        0:LANES-1];
-  wire [     ENTRIES:0] view_inv;
-  wire [     ENTRIES:0] view_over;
-  wire [LANES*PA_W-1:0] sel_paddr;
-  wire [     LANES-1:0] sel_ok;
-
-  localparam COMBOS = 1 << LANES;
+  reg  [LANES*PA_W-1:0] sel_paddr;
+  reg  [     LANES-1:0] sel_ok;
 
   wire [   ENTRIES-1:0] free_first;
-  wire [   ENTRIES-1:0] unmarked;
-  wire [    COMBOS-1:0] combo_req;
-  wire [   ENTRIES-1:0] combo_gnt     [ 0:COMBOS-1];
-  wire [   ENTRIES-1:0] combo_prio    [ 0:COMBOS-1];
-  wire                  any_victim;
+  wire [   ENTRIES-1:0] victim_req;
+  wire [   ENTRIES-1:0] victim_masked;
   wire [   ENTRIES-1:0] victim_gnt;
   reg  [   ENTRIES-1:0] victim_prio_q;
-  wire                  prio_move;
   wire [   ENTRIES-1:0] fill_target;
   wire [   ENTRIES-1:0] fill_changed;
   wire                  any_free;
@@ -216,10 +180,8 @@ module skh_l1tlb_cam #(
   wire [    PGSZ_W-1:0] fill_size;
 
   genvar k;
-  genvar v;
-  genvar b;
-  genvar c;
   genvar lane;
+  integer i;
   integer l;
 
   assign inv_type  = inv_cmd_i[SDC_TYPE_LSB+:SDT_W];
@@ -231,33 +193,29 @@ module skh_l1tlb_cam #(
   assign fill_vpn  = fill_entry_i[L1E_VPN_LSB+:VPN_W];
   assign fill_size = fill_entry_i[L1E_SIZE_LSB+:PGSZ_W];
 
-  // Compares and checks, on every entry's flops and on the stage
+  // Per-entry compares
   generate
-    for (v = 0; v <= ENTRIES; v = v + 1) begin : g_view
-      wire [ L1E_W-1:0] entry;
-      wire [ VPN_W-1:0] vpn = entry[L1E_VPN_LSB+:VPN_W];
-      wire              virt = entry[L1E_VIRT];
-      wire [VMID_W-1:0] vmid = entry[L1E_VMID_LSB+:VMID_W];
-      wire [ASID_W-1:0] asid = entry[L1E_ASID_LSB+:ASID_W];
-      wire              is_global = entry[L1E_GLOBAL];
-      wire [PGSZ_W-1:0] size = entry[L1E_SIZE_LSB+:PGSZ_W];
-      wire [PGSZ_W-1:0] s1size = entry[L1E_S1SIZE_LSB+:PGSZ_W];
-      wire              s1en = entry[L1E_S1EN];
+    for (k = 0; k < ENTRIES; k = k + 1) begin : g_entry
+      wire [ VPN_W-1:0] vpn = entry_q[k][L1E_VPN_LSB+:VPN_W];
+      wire              virt = entry_q[k][L1E_VIRT];
+      wire [VMID_W-1:0] vmid = entry_q[k][L1E_VMID_LSB+:VMID_W];
+      wire [ASID_W-1:0] asid = entry_q[k][L1E_ASID_LSB+:ASID_W];
+      wire              is_global = entry_q[k][L1E_GLOBAL];
+      wire [PGSZ_W-1:0] size = entry_q[k][L1E_SIZE_LSB+:PGSZ_W];
+      wire [PGSZ_W-1:0] s1size = entry_q[k][L1E_S1SIZE_LSB+:PGSZ_W];
+      wire              s1en = entry_q[k][L1E_S1EN];
       wire              inv_ctx;
       wire              inv_asid_hit;
       wire              inv_addr_hit;
       reg               inv_match;
 
-      if (v < ENTRIES) begin : g_array
-        assign entry = array_q[v];
-      end else begin : g_stage
-        assign entry = stage_q;
-      end
-
       // Lookup keys. The context compare runs from registers beside the page
-      // compare. The port's page and a replay's page are compared apart and
-      // picked last, so the port's late address sees no mux before its
-      // compare.
+      // compare. A plain lookup must not use a translation whose A/D update
+      // is only logged, because that update vanishes if the transaction aborts.
+      // The port's page and a replay's page are compared apart and picked
+      // last, so the port's late address sees no mux before its compare. A
+      // lane with no lookup may match anything, and every reader of the hits
+      // qualifies them with its stage 1 valid.
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         wire ctx_match = (virt == look_virt_i[lane])
             && (!virt || (vmid == look_vmid_i[lane*VMID_W+:VMID_W]))
@@ -266,30 +224,31 @@ module skh_l1tlb_cam #(
         wire port_page = page_match(vpn, look_vpn_i[lane*VPN_W+:VPN_W], size);
         wire replay_page = page_match(vpn, look_replay_vpn_i[lane*VPN_W+:VPN_W], size);
 
-        assign view_look[lane][v] = ctx_match
+        assign look_match[lane][k] = valid_q[k] && ctx_match
+            && !(deferred_q[k] && look_plain_i[lane])
             && (look_replay_i[lane] ? replay_page : port_page);
       end
 
-      // Checks for every lane. The checks take the cycle 0 keys and the
-      // address takes the cycle 1 offset, because the checks need no offset
-      // and must be registered for the lane's ready. We check the access both
-      // as a load and as a store and register both, because the store bit
-      // comes from the lookup port with most of the cycle gone.
+      // Checks of this entry for every lane. The checks take the cycle 0
+      // keys and the address takes the cycle 1 offset, because the checks
+      // need no offset and must be registered for the lane's ready. We check
+      // the access both as a load and as a store and let the store bit pick
+      // last, because it comes from the lookup port with most of the cycle
+      // gone.
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_check
-        wire [ACC_W-1:1] acc = look_acc_i[lane*ACC_W+1+:ACC_W-1];
+        wire [ACC_W-1:0] acc = look_acc_i[lane*ACC_W+:ACC_W];
         wire             load_s1_ok;
         wire             load_g_ok;
         wire             store_s1_ok;
         wire             store_g_ok;
         // verilator lint_off UNUSEDSIGNAL
-        wire [ PA_W-1:0] load_paddr;
         wire [ PA_W-1:0] store_paddr;
         // verilator lint_on UNUSEDSIGNAL
 
         skh_l1tlb_perm u_perm (
-            .entry_i(entry),
+            .entry_i(entry_q[k]),
             .offset_i(sel_offset_i[lane*OFFSET_W+:OFFSET_W]),
-            .acc_i({acc, 1'b0}),
+            .acc_i({acc[ACC_W-1:1], 1'b0}),
             .priv_i(look_priv_i[lane*PRIV_W+:PRIV_W]),
             .virt_i(look_virt_i[lane]),
             .sum_i(look_sum_i[lane]),
@@ -298,13 +257,13 @@ module skh_l1tlb_cam #(
             .vmxr_i(look_vmxr_i[lane]),
             .s1_ok_o(load_s1_ok),
             .g_ok_o(load_g_ok),
-            .paddr_o(load_paddr)
+            .paddr_o(entry_paddr[lane*ENTRIES+k])
         );
 
         skh_l1tlb_perm u_perm_store (
-            .entry_i(entry),
+            .entry_i(entry_q[k]),
             .offset_i(sel_offset_i[lane*OFFSET_W+:OFFSET_W]),
-            .acc_i({acc, 1'b1}),
+            .acc_i({acc[ACC_W-1:1], 1'b1}),
             .priv_i(look_priv_i[lane*PRIV_W+:PRIV_W]),
             .virt_i(look_virt_i[lane]),
             .sum_i(look_sum_i[lane]),
@@ -316,14 +275,7 @@ module skh_l1tlb_cam #(
             .paddr_o(store_paddr)
         );
 
-        assign view_load_ok[lane][v]  = load_s1_ok && load_g_ok;
-        assign view_store_ok[lane][v] = store_s1_ok && store_g_ok;
-
-        // The cycle 1 address comes from the flops alone, which hold the
-        // refill by then
-        if (v < ENTRIES) begin : g_paddr
-          assign entry_paddr[lane*ENTRIES+v] = load_paddr;
-        end
+        assign entry_ok[lane][k] = acc[0] ? (store_s1_ok && store_g_ok) : (load_s1_ok && load_g_ok);
       end
 
       // Shootdown scope
@@ -343,10 +295,11 @@ module skh_l1tlb_cam #(
         endcase
       end
 
-      assign view_inv[v] = inv_match;
+      assign inv_hit[k] = inv_valid_i && valid_q[k] && inv_match;
 
       // Same page and context as the refill
-      assign view_over[v] = (virt == fill_entry_i[L1E_VIRT])
+      assign fill_over[k] = valid_q[k]
+          && (virt == fill_entry_i[L1E_VIRT])
           && (vmid == fill_entry_i[L1E_VMID_LSB+:VMID_W])
           && (asid == fill_entry_i[L1E_ASID_LSB+:ASID_W])
           && (is_global == fill_entry_i[L1E_GLOBAL])
@@ -354,33 +307,6 @@ module skh_l1tlb_cam #(
           && page_match(
           vpn, fill_vpn, larger_size(size, fill_size)
       );
-    end
-  endgenerate
-
-  // Per-entry results. An entry written at the last edge still holds its old
-  // value in its flops for this cycle, so it takes the stage's results. Only
-  // one-bit results are picked this way, which keeps the refill's late
-  // placement off the wide data enables. A lane with no lookup may match
-  // anything, and every reader of the hits qualifies them with its stage 1
-  // valid. A plain lookup must not use a translation whose A/D update is only
-  // logged, because that update vanishes if the transaction aborts.
-  generate
-    for (k = 0; k < ENTRIES; k = k + 1) begin : g_entry
-      assign entry_q[k] = written_q[k] ? stage_q : array_q[k];
-
-      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-        assign look_match[lane][k] = valid_q[k]
-            && !(deferred_q[k] && look_plain_i[lane])
-            && (written_q[k] ? view_look[lane][ENTRIES] : view_look[lane][k]);
-        assign entry_load_ok[lane][k] = written_q[k] ? view_load_ok[lane][ENTRIES]
-            : view_load_ok[lane][k];
-        assign entry_store_ok[lane][k] = written_q[k] ? view_store_ok[lane][ENTRIES]
-            : view_store_ok[lane][k];
-      end
-
-      assign inv_hit[k] = inv_valid_i && valid_q[k]
-          && (written_q[k] ? view_inv[ENTRIES] : view_inv[k]);
-      assign fill_over[k] = valid_q[k] && (written_q[k] ? view_over[ENTRIES] : view_over[k]);
 
       // Entry state
       always @(posedge clk or negedge rst_n) begin
@@ -409,8 +335,8 @@ module skh_l1tlb_cam #(
       end
 
       always @(posedge clk) begin
-        if (written_q[k]) begin
-          array_q[k] <= stage_q;
+        if (fill_changed[k]) begin
+          entry_q[k] <= fill_entry_i;
         end
       end
     end
@@ -418,8 +344,12 @@ module skh_l1tlb_cam #(
 
   // Marks from cycle 1
   always @(*) begin
+    hold     = {ENTRIES{1'b0}};
     mark_now = {ENTRIES{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
+      if (sel_hold_i[l]) begin
+        hold = hold | hit_s1_q[l];
+      end
       if (mark_set_i[l]) begin
         mark_now = mark_now | hit_sel[l];
       end
@@ -438,61 +368,30 @@ module skh_l1tlb_cam #(
   // edge, so it is kept out of the victims too. We hold every entry that hit,
   // not only the one picked and also one rewritten at the last edge, so the
   // victim waits neither for the pick nor for the drop of stale hits.
-  //
+  assign victim_req = valid_q & ~mark_q & ~hold;
+
   // Round-robin victim, in the order of skh_rr_arb. We build it from
   // log-depth prefix ORs here, because the arbiter's carry chains over 48
-  // entries made a 35-level path into the priority mask. The victim is
-  // found for every set of holding lanes, from registers alone, and the
-  // lanes' hold flags pick one of them last. That keeps the stage 1 flags
-  // off the prefix ORs, which feed the state of every entry.
-  assign unmarked = valid_q & ~mark_q;
+  // entries made a 35-level path into the priority mask.
+  assign victim_masked = victim_req & victim_prio_q;
+  assign victim_gnt = (|victim_masked) ? (victim_masked & ~any_below(
+      victim_masked
+  )) : (victim_req & ~any_below(
+      victim_req
+  ));
 
-  generate
-    for (c = 0; c < COMBOS; c = c + 1) begin : g_combo
-      reg  [  ENTRIES-1:0] kept;
-      wire [2*ENTRIES-1:0] both = {kept, kept & victim_prio_q};
-      wire [2*ENTRIES-1:0] both_below = any_below_both(both);
-      wire [2*ENTRIES-1:0] both_first = both & ~both_below;
-      integer              held_lane;
-
-      always @(*) begin
-        kept = unmarked;
-        for (held_lane = 0; held_lane < LANES; held_lane = held_lane + 1) begin
-          if (((c >> held_lane) & 1) != 0) begin
-            kept = kept & ~hit_s1_q[held_lane];
-          end
-        end
-      end
-
-      // The masked requests go ahead of all requests in one prefix over
-      // both, so no flag of the masked half has to reach every entry
-      assign combo_req[c] = |kept;
-      assign combo_gnt[c] = both_first[ENTRIES-1:0] | both_first[2*ENTRIES-1:ENTRIES];
-
-      // The entries above the grant are those above the lowest request that
-      // won, so the mask comes from the same prefix ORs as the grant. The
-      // lowest bit of the upper half says whether a masked request won.
-      assign combo_prio[c] = both_below[ENTRIES] ? both_below[ENTRIES-1:0]
-          : both_below[2*ENTRIES-1:ENTRIES];
-    end
-  endgenerate
-
-  assign any_victim = combo_req[sel_hold_i];
-  assign victim_gnt = combo_gnt[sel_hold_i];
-
-  // The priority mask moves past the victim that a refill takes
-  assign prio_move = fill_write && !any_free && any_victim;
-
+  // The entries above the grant are those above the lowest request that
+  // won, so the mask comes from the same prefix ORs as the grant.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       victim_prio_q <= {ENTRIES{1'b1}};
-    end else if (prio_move) begin
-      victim_prio_q <= combo_prio[sel_hold_i];
+    end else if (fill_write && !any_free && (|victim_req)) begin
+      victim_prio_q <= (|victim_masked) ? any_below(victim_masked) : any_below(victim_req);
     end
   end
 
   assign fill_target  = any_free ? free_first : victim_gnt;
-  assign fill_full_o  = !any_free && !any_victim;
+  assign fill_full_o  = !any_free && !(|victim_req);
   assign fill_write   = fill_valid_i && !fill_full_o;
   assign fill_inherit = |(fill_over & (mark_q | mark_now));
   // With no free entry and no victim the target is empty, so the write
@@ -501,8 +400,7 @@ module skh_l1tlb_cam #(
 
   // Entries rewritten at the last edge, whose cycle 0 hits are stale. We
   // drop those hits in cycle 1 rather than at the edge, so the refill's
-  // placement does not sit in front of the compare registers. The same flags
-  // pick the stage for these entries and copy it into their flops.
+  // placement does not sit in front of the compare registers.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_q <= {ENTRIES{1'b0}};
@@ -511,31 +409,17 @@ module skh_l1tlb_cam #(
     end
   end
 
-  // Refill stage. It loads in every cycle, because it is read only for the
-  // entries written at the last edge.
-  always @(posedge clk) begin
-    stage_q <= fill_entry_i;
-  end
-
   // Cycle 0 hits. The page number comes late from the lookup port, so the
-  // pick among several hits waits for cycle 1. So does the store bit, which
-  // picks between the load and store checks only after the reductions.
+  // pick among several hits waits for cycle 1.
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_hit
-      wire sure_load;
-      wire sure_store;
-
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          hit_s1_q[lane]      <= {ENTRIES{1'b0}};
-          load_ok_s1_q[lane]  <= {ENTRIES{1'b0}};
-          store_ok_s1_q[lane] <= {ENTRIES{1'b0}};
-          store_s1_q[lane]    <= 1'b0;
+          hit_s1_q[lane] <= {ENTRIES{1'b0}};
+          ok_s1_q[lane]  <= {ENTRIES{1'b0}};
         end else begin
-          hit_s1_q[lane]      <= look_match[lane];
-          load_ok_s1_q[lane]  <= entry_load_ok[lane];
-          store_ok_s1_q[lane] <= entry_store_ok[lane];
-          store_s1_q[lane]    <= look_acc_i[lane*ACC_W];
+          hit_s1_q[lane] <= look_match[lane];
+          ok_s1_q[lane]  <= entry_ok[lane];
         end
       end
 
@@ -549,31 +433,23 @@ module skh_l1tlb_cam #(
 
       // A sure hit has every live hit passing its checks, so the pick passes
       // too. It needs no pick and serves the lane's ready.
-      assign sure_load = !(|(hit_live[lane] & ~load_ok_s1_q[lane]));
-      assign sure_store = !(|(hit_live[lane] & ~store_ok_s1_q[lane]));
-      assign sel_sure_o[lane] = (|hit_live[lane]) && (store_s1_q[lane] ? sure_store : sure_load);
+      assign sel_sure_o[lane] = (|hit_live[lane]) && !(|(hit_live[lane] & ~ok_s1_q[lane]));
     end
   endgenerate
 
-  // Cycle 1 read-out of the picked entry's results. Each bit is an OR
-  // reduction over the entries, so that it is built as a tree and not as a
-  // chain through every entry.
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_read
-      for (b = 0; b < PA_W; b = b + 1) begin : g_bit
-        wire [ENTRIES-1:0] column;
-
-        for (k = 0; k < ENTRIES; k = k + 1) begin : g_column
-          assign column[k] = entry_paddr[lane*ENTRIES+k][b];
+  // Cycle 1 read-out of the picked entry's results
+  always @(*) begin
+    sel_paddr = {(LANES * PA_W) {1'b0}};
+    sel_ok = {LANES{1'b0}};
+    for (l = 0; l < LANES; l = l + 1) begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (hit_sel[l][i]) begin
+          sel_paddr[l*PA_W+:PA_W] = sel_paddr[l*PA_W+:PA_W] | entry_paddr[l*ENTRIES+i];
+          sel_ok[l] = sel_ok[l] | ok_s1_q[l][i];
         end
-
-        assign sel_paddr[lane*PA_W+b] = |(column & hit_sel[lane]);
       end
-
-      assign sel_ok[lane] = store_s1_q[lane] ? (|(hit_sel[lane] & store_ok_s1_q[lane]))
-          : (|(hit_sel[lane] & load_ok_s1_q[lane]));
     end
-  endgenerate
+  end
 
   assign sel_paddr_o = sel_paddr;
   assign sel_ok_o = sel_ok;

@@ -548,14 +548,7 @@ module skh_l1tlb_miss #(
           tx_q[b]    <= start_tx;
           ctx_q[b]   <= start_ctx;
         end
-      end
-
-      // The answer registers load in every cycle in which no answer waits.
-      // Only a waiting answer is read, and it was loaded in the cycle it
-      // came, so the refill's ids and the lane's stage 1 hit stay off the
-      // enables.
-      always @(posedge clk) begin
-        if (!pending_q[b]) begin
+        if (new_answer[b] && !take[b]) begin
           answer_paddr_q[b] <= new_paddr[b];
           answer_fault_q[b] <= new_fault[b];
           answer_gpa_q[b]   <= new_gpa[b];

@@ -12,9 +12,7 @@ module skh_l1tlb_cam_chk #(
     mark_now,
     entry_q,
     fill_write,
-    fill_target,
-    fill_changed,
-    fill_entry_i
+    fill_target
 );
 
   `include "skh_defs.vh"
@@ -30,8 +28,6 @@ module skh_l1tlb_cam_chk #(
   input logic [L1E_W-1:0] entry_q[ENTRIES];
   input logic fill_write;
   input logic [ENTRIES-1:0] fill_target;
-  input logic [ENTRIES-1:0] fill_changed;
-  input logic [L1E_W-1:0] fill_entry_i;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -88,27 +84,6 @@ module skh_l1tlb_cam_chk #(
     end
   end
 
-  // Entries as a write at the refill's own edge leaves them. The array's
-  // flops take a refill one cycle later, and the stage stands in for them.
-  logic [L1E_W-1:0] direct_q[ENTRIES];
-  logic [ENTRIES-1:0] view_wrong;
-
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (fill_changed[e]) direct_q[e] <= fill_entry_i;
-    end
-  end
-
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      view_wrong[e] = valid_q[e] && entry_q[e] != direct_q[e];
-    end
-  end
-
-  a_entry_view :
-  assert property (view_wrong == '0)
-  else $error("entries %h differ from the refills written into them", view_wrong);
-
   // Only a refill written at the apply edge may be in scope after it, because
   // the L2 answered that refill after its own apply cycle
   a_cleared_in_apply :
@@ -134,7 +109,5 @@ bind skh_l1tlb_cam skh_l1tlb_cam_chk #(
     .mark_now(mark_now),
     .entry_q(entry_q),
     .fill_write(fill_write),
-    .fill_target(fill_target),
-    .fill_changed(fill_changed),
-    .fill_entry_i(fill_entry_i)
+    .fill_target(fill_target)
 );
