@@ -257,13 +257,13 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Lint, default build and six corners | clean | clean, Verilator and slang | `make lint` |
 | Latches, loops, drivers | none | none | `make elab` |
 | Regression | every test passes | 299 passed, 0 failed; of the three listed known failures `top_limit_wdat_two` and `top_limit_wdat_three` failed and `top_limit_wdat_one` passed (known issues) | `make test` |
-| Proofs | every listed proof passes | 15 passed, none open: token unit with two controllers (SUSPEND and RESUME included, no suspended core holds or is granted the token, a withdrawn grant clears the request and is never seen or held), shootdown unit, L1 entry array at 4 entries, L1 answer, superpage array and context table at 8 entries, walk caches at 8 entries, walker stale-walk property (no first offer of a covered result in an apply cycle included) by k-induction of depth 1 with invariants of the walker's state (among them that A/D update faults sit only on access kinds that left the walk), each with its covers; 125 s of proofs in all, two at a time, inside `make ci` | `make formal` |
+| Proofs | every listed proof passes | 15 passed, none open: token unit with two controllers (SUSPEND and RESUME included, no suspended core holds or is granted the token, a withdrawn grant clears the request and is never seen or held), shootdown unit, L1 entry array at 4 entries, L1 answer, superpage array and context table at 8 entries, walk caches at 8 entries, walker stale-walk property (no first offer of a covered result in an apply cycle included) by k-induction of depth 1 with invariants of the walker's state (among them that A/D update faults sit only on access kinds that left the walk), each with its covers; the proof times add up to 251 s on this build, two at a time inside `make ci` beside layout runs | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (two at most) | 67 rows: 63 killed, 2 proved equivalent (M007, M017), 2 waived (M038, M066), none survive | `make mutants` |
 | Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | 97.3% of lines (2,477 of 2,546) and 97.2% of branches (1,376 of 1,416), 11 of 11 cover points, over the leaf and unit tests (but `l2tlb_s2` and `l2tlb_e512`, known issues) and the 44 top-level tests of `dv/coverage/ci.list` (not the whole regression, see the known issues); by unit in the table below | `make coverage` (inside `make ci`) |
 | make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 21 min for `.ci/run` on eight cores, of which coverage took 18 min. Not measured on two cores for this build | `make ci` |
-| Setup slack of units alone, unit constraints, before placement | no negative slack | on earlier builds of each unit, not rerun on this one: skh_walk +49.7 ps (walkers +69.4, walk caches +136.9, allocator +49.7), walker allocator alone +94.4, skh_l1tlb -12.9, skh_l2tlb -269.6 (miss queue); on the earlier build skh_txset +3.9, skh_adupd +149.3, skh_mport -2.6 | `make synth SYN_TOP=unit SYN_PARAMS=... SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc"` |
-| Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -184.7 ps, 17,641 failing endpoints, no path from an input to an output; 1,901,701 cells, 346,055 registers, 317,276.2 um2 (see the known issues for the attempts) | `make synth` |
-| Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | met for 27 of 28 units and parts (table below), among them the whole transaction set and the whole L1 TLB at full size (+4.0 ps at WC), the whole L2 TLB at two cores with its sixteen macros and the whole walker pool at two cores and two walkers; the whole L2 TLB at 512 entries fails setup at WC by 5.5 ps (known issues); the top's own logic is in no unit laid out (known issues) | `make pnr`, the full-size L1 with `PNR_PARAMS.skh_l1tlb=CORE_ID=0` |
+| Setup slack of units alone, unit constraints, before placement, full size | no negative slack | skh_walk +67.2 ps, skh_csr +112.1, skh_txctl +186.1, skh_l1tlb +36.5, skh_txset -34.0 (from the input `ctl_abort_i` under the 30% port budget), skh_l2tlb -54.4 (context table victim search); on earlier builds, not rerun: skh_adupd +149.3, skh_mport -2.6 | `make synth SYN_TOP=unit SYN_PARAMS=... SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc"` |
+| Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -183.9 ps, 6,178 failing endpoints (previous build -328.8 ps, 9,414), no path from an input to an output; 1,900,672 cells, 347,906 registers, 317,197.5 um2 (see the known issues) | `make synth` |
+| Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | met for all 26 units and parts of `make pnr` on this build (table below), among them the whole transaction set at full size, the whole L2 TLB at two cores with its sixteen macros, the whole walker pool at two cores and two walkers and the reset synchronizer; met for the whole L1 TLB at full size (+4.0 ps at WC, previous build, same L1 RTL); the whole L2 TLB at 512 entries failed setup at WC by 5.5 ps on the previous build's L2 RTL and was not run again (known issues) | `make pnr`, the full-size L1 with `PNR_PARAMS.skh_l1tlb=CORE_ID=0` |
 | Reduced top netlist (2 cores, 512 entries, 2 walkers) | passes a top-level test, every control output known after reset from X | `top_random` passes (21,217 cycles), 208 of 208 reset checks | `make gates` |
 | Protocol models, with the registered snoop path, the late RETRY report, the retry table, the A/D step at END, SUSPEND and RESUME, and the walker pool with its allocation rules | no error, under 5 minutes each | cut-down three-core message model 4,494,160 states in 80 s, its walker run 2,028,756 in 47 s, its suspend run 1,672,436 in 54 s, pipeline model 747,196 in 16 s, walker pool model 326,451 in 19 s, its leader run 145,770 in 6 s, partition run 186,382 in 11 s and allocation run 577,512 in 35 s, no error; the model checker on two threads at a load of 13 to 30 | `make model MODEL_THREADS=2`, each run on its own |
 
@@ -294,38 +294,40 @@ Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed i
 | skh_mport | CORES=8 | 43,206 | 5,180.4 | 0 | 134.7 / 456.3 | 37.9 / 13.1 | 953.9 / 1158.8 | 86.8 / 40.7 | equal |
 | skh_fair | CORES=8 | 3,598 | 497.5 | 0 | 77.8 / 431.6 | 38.5 / 28.9 | 1057.4 / 1195.9 | 41.4 / 32.7 | equal |
 | skh_shoot | CORES=8 | 6,937 | 811.9 | 0 | 468.7 / 606.3 | 28.1 / 14.1 | 1077.7 / 1202.0 | 43.3 / 25.2 | equal |
-| skh_csr | CORES=8 L2TLB_ENTRIES=2048 WALKERS=6 | 34,954 | 4,705.3 | 0 | 287.6 / 529.1 | 90.2 / 42.3 | 785.8 / 1070.7 | 154.0 / 76.2 | equal |
-| skh_txctl | CORE_ID=0 | 525 | 63.5 | 0 | 211.4 / 494.1 | 17.1 / 17.8 | 1255.5 / 1286.9 | 36.1 / 29.3 | equal |
-| skh_l1tlb | CORE_ID=0 D_ENTRIES=16 I_ENTRIES=16 | 63,062 | 8,190.9 | 0 | 68.3 / 398.9 | 58.1 / 20.3 | 833.8 / 1098.6 | 111.1 / 57.0 | equal |
+| skh_csr | CORES=8 L2TLB_ENTRIES=2048 WALKERS=6 | 34,828 | 4,703.2 | 0 | 103.5 / 465.9 | 76.0 / 35.3 | 791.0 / 1083.6 | 161.8 / 75.8 | equal |
+| skh_txctl | CORE_ID=0 | 556 | 71.3 | 0 | 296.2 / 535.5 | 20.8 / 19.7 | 1174.0 / 1251.8 | 41.4 / 34.4 | equal |
+| skh_l1tlb | CORE_ID=0 D_ENTRIES=16 I_ENTRIES=16 | 63,779 | 8,289.0 | 0 | 66.1 / 397.2 | 64.8 / 25.4 | 574.1 / 961.1 | 121.7 / 57.6 | equal |
 | skh_l1tlb (full size) | CORE_ID=0 | 117,710 | 15,062.5 | 0 | 4.0 / 357.9 | 74.0 / 30.5 | 507.2 / 949.4 | 161.1 / 70.4 | equal |
 | skh_l1tlb_tlb | ENTRIES=16 LANES=2 BUFS=4 ID_BASE=0 | 38,165 | 4,880.4 | 0 | 58.3 / 406.1 | 62.0 / 24.9 | 771.9 / 1072.4 | 101.3 / 47.8 | equal |
 | skh_l1tlb_tlb (ITLB) | ENTRIES=32 LANES=1 BUFS=2 ID_BASE=4 | 38,768 | 4,995.2 | 0 | 54.3 / 418.3 | 54.0 / 24.8 | 949.6 / 1157.0 | 99.4 / 47.8 | equal |
-| skh_txset | CORE_ID=0 | 70,219 | 12,583.4 | 0 | 193.4 / 512.2 | 75.4 / 18.8 | 624.3 / 997.9 | 185.8 / 82.4 | equal |
-| skh_txset_rset |  | 28,844 | 4,216.4 | 0 | 26.3 / 383.2 | 54.3 / 19.8 | 1142.0 / 1244.3 | 101.3 / 44.1 | equal |
+| skh_txset | CORE_ID=0 | 69,322 | 12,483.2 | 0 | 228.5 / 527.2 | 78.5 / 27.4 | 814.7 / 1088.0 | 138.1 / 61.3 | equal |
+| skh_txset_rset |  | 28,969 | 4,207.5 | 0 | 54.9 / 394.4 | 67.9 / 24.4 | 1156.1 / 1254.4 | 117.7 / 51.9 | equal |
 | skh_txset_wset |  | 24,573 | 3,243.3 | 0 | 107.2 / 440.2 | 51.1 / 24.0 | 1012.7 / 1188.5 | 125.9 / 54.4 | equal |
 | skh_txset_data |  | 6,871 | 3,890.7 | 0 | 183.2 / 476.8 | 89.9 / 21.1 | 976.2 / 1169.3 | 125.1 / 51.1 | equal |
-| skh_txset_snp | CORE_ID=0 | 711 | 99.4 | 0 | 597.4 / 675.0 | 13.7 / 13.7 | 1222.7 / 1278.8 | 32.9 / 28.3 | equal |
-| skh_l2tlb | CORES=2 L2TLB_ENTRIES=1024 | 278,856 | 61,079.9 | 0 | 30.4 / 400.9 | 48.5 / 20.7 | 206.3 / 809.0 | 296.7 / 133.4 | equal |
+| skh_txset_snp | CORE_ID=0 | 1,159 | 157.0 | 0 | 588.9 / 672.1 | 24.2 / 19.7 | 1244.3 / 1283.0 | 50.6 / 36.4 | equal |
+| skh_l2tlb | CORES=2 L2TLB_ENTRIES=1024 | 268,035 | 59,966.9 | 0 | 5.1 / 407.9 | 48.7 / 20.1 | 422.7 / 916.8 | 338.4 / 146.6 | equal |
 | skh_l2tlb (512 entries) | CORES=2 L2TLB_ENTRIES=512 | 476,777 | 67,975.5 | 0 | -5.5 / 392.5 | 43.6 / 16.0 | 331.9 / 881.7 | 299.8 / 118.9 | equal |
 | skh_l2tlb_bank | CORES=8 SETS=64 | 43,751 | 11,795.2 | 0 | 58.5 / 409.9 | 47.1 / 10.6 | 739.8 / 1050.0 | 153.3 / 68.4 | equal |
-| skh_l2tlb_ctxtab | PORTS=2 | 43,063 | 5,357.5 | 0 | 36.0 / 394.0 | 59.1 / 32.7 | 598.5 / 979.8 | 163.3 / 78.9 | equal |
+| skh_l2tlb_ctxtab | PORTS=2 | 36,899 | 4,531.2 | 0 | 38.4 / 391.2 | 42.0 / 25.2 | 897.7 / 1124.5 | 134.4 / 59.3 | equal |
 | skh_l2tlb_sparray |  | 52,100 | 6,739.6 | 0 | 249.9 / 785.3 | 85.7 / 29.3 | 866.0 / 1106.7 | 89.1 / 43.3 | equal |
-| skh_l2tlb_fill | SETS=64 | 1,773 | 197.0 | 0 | 248.6 / 518.4 | 23.2 / 19.0 | 1290.9 / 1305.0 | 27.3 / 24.0 | equal |
-| skh_l2tlb_mq | CORES=8 | 66,603 | 8,666.0 | 0 | 54.5 / 406.9 | 52.7 / 25.4 | 937.5 / 1140.9 | 112.6 / 56.0 | equal |
+| skh_l2tlb_fill | SETS=64 | 1,832 | 201.9 | 0 | 245.1 / 517.2 | 22.8 / 17.8 | 1281.6 / 1300.6 | 36.0 / 28.5 | equal |
+| skh_l2tlb_mq | CORES=8 | 66,592 | 8,757.2 | 0 | 62.9 / 411.5 | 58.1 / 25.0 | 847.7 / 1116.8 | 87.2 / 41.3 | equal |
 | skh_l2tlb_replay | CORES=6 | 50,745 | 6,760.7 | 0 | 665.6 / 981.5 | 51.8 / 15.2 | 978.3 / 1166.2 | 102.0 / 52.0 | equal |
 | skh_wcache_array | G_STAGE=1 DATA_W=41 WALKER_W=3 | 47,562 | 6,313.9 | 0 | 248.7 / 816.2 | 66.6 / 30.9 | 913.2 / 1139.7 | 120.9 / 53.5 | equal |
 | skh_wcache_array_s1 | G_STAGE=0 DATA_W=39 WALKER_W=3 | 49,476 | 6,472.4 | 0 | 225.5 / 809.6 | 67.1 / 31.0 | 545.3 / 962.1 | 188.0 / 88.6 | equal |
-| skh_walk_engine | CORES=8 | 21,427 | 2,958.8 | 0 | 216.3 / 490.6 | 80.8 / 35.4 | 872.4 / 1124.2 | 122.2 / 56.5 | equal |
+| skh_walk_engine | CORES=8 | 21,245 | 2,939.0 | 0 | 385.1 / 576.1 | 49.0 / 18.0 | 874.1 / 1113.5 | 85.5 / 41.0 | equal |
 | skh_walk_alloc | CORES=8 WALKERS=6 | 8,340 | 1,070.7 | 0 | 158.0 / 494.0 | 58.9 / 26.3 | 1066.1 / 1211.6 | 66.8 / 38.1 | equal |
-| skh_walk | CORES=2 WALKERS=2 | 142,219 | 19,103.9 | 0 | 185.2 / 483.6 | 60.2 / 27.3 | 417.2 / 904.2 | 192.8 / 85.2 | equal |
+| skh_walk | CORES=2 WALKERS=2 | 141,951 | 19,135.1 | 0 | 74.4 / 435.8 | 64.0 / 28.9 | 449.1 / 919.1 | 242.2 / 108.3 | equal |
+| skh_rst_sync |  | 11 | 1.3 | 0 | 1164.4 / 1244.6 | 24.4 / 25.8 | 1302.4 / 1305.4 | 24.4 / 25.8 | equal |
 
 Every row was laid out under this build's constraints, with the reset's
 recovery and removal timed and minimum port delays of a real neighbour. The
-rows of the walker, the walker pool, the L1 TLB and its TLB part at both
-sizes and the whole L2 TLB at both sizes were laid out on this build's RTL,
-which gives each failed A/D update only to the lookups that need it. The other
-rows are of the RTL just before that change, which is the same for them (see
-[syn/pnr/README.rst](syn/pnr/README.rst)).
+rows of the units in `PNR_UNITS` were laid out on this build's RTL by `make
+pnr`, in two runs of two units at a time. The full-size L1 TLB and the ITLB rows are of the previous build, whose
+L1 TLB RTL is the same, and the 512-entry L2 TLB row is of the previous
+build's L2 RTL and was not laid out again (see
+[syn/pnr/README.rst](syn/pnr/README.rst)). The top's RTL holds no logic of
+its own but the reset synchronizer, which is laid out as `skh_rst_sync`.
 The L1 TLB, the transaction set, the L2 TLB and the walker pool are past
 40,000 cells at full size. The transaction set and the L1 TLB are laid out
 whole at full size (the L1 also at 16 entries a TLB), the L2 TLB whole at
@@ -370,8 +372,9 @@ Features and checks not complete:
   entries are samples of the full units. Several units are past 40,000
   cells after synthesis at the size laid out (the transaction set, the
   superpage array, the miss queue, both walk-cache arrays, the L1 TLB, the
-  whole L2 TLB and the whole walker pool). The logic of `skh_top` itself is
-  in no unit laid out. The whole top at the reduced sizes of `make gates` is
+  whole L2 TLB and the whole walker pool). The top's RTL holds no logic but
+  the wiring and the reset synchronizer, which is laid out alone as
+  `skh_rst_sync`. The whole top at the reduced sizes of `make gates` is
   886,038 cells after synthesis, and its floorplan alone held 5.7 GB, so a
   layout of it was estimated at some 14 GB and not run. The layouts are of
   units alone, so paths between units are timed only against the 30%
@@ -398,36 +401,47 @@ fail `make test`):
 
 Targets missed:
 
-* Timing, after two attempts at the four path families of release 1.0
-  (the L2 result check into the miss queue, the L1 miss buffers into the L2
-  context search, the L1 replay pick into the compare, the queue fields into
-  the allocator's counts). The full-size build misses 1.875 ns at the slow
-  corner before placement by 184.7 ps with 17,641 failing endpoints, its
-  best figure (`make synth`; release 1.0 gave -315.2 ps with 2,229 on a
-  clean clone and -232.3 ps with 15,093 in an earlier run). The first attempt
-  registered the four families and ended at -204.4 ps with 14,514 failing
-  endpoints before suspended transactions were merged, with none of the
-  four families among the failing paths. The second attempt picked the L1's
-  refill target a cycle ahead and ended at -313.2 ps with 5,686, so it was
-  not kept. The remaining paths, worst first, by unit: each transaction
-  controller from `txop_valid_i` into its state (-184.7 ps, 26 endpoints,
-  the operation decode that suspended transactions lengthened), the L1 TLBs
-  (-133.5 ps, about 2,200 endpoints a core, from the entry valid and mark
-  bits through the refill target into the entry registers), the register
-  block (-92.2 ps from `psel_i`), the transaction sets (down to -57.4 ps),
-  the L2 TLB (-55.9 ps, 46 endpoints) and the walker pool (-44.1 ps, 23
-  endpoints). Synthesis figures move by 100 ps and more between runs after
-  small changes elsewhere in a unit, so the per-path figures are a guide.
-  `make synth` was not run again on this build's RTL.
+* Timing at full size. `make synth` fails: the full-size build misses
+  1.875 ns at the slow corner before placement by 183.9 ps with 6,178 failing
+  endpoints, on this build's RTL (`make synth`). Its slack counts wires by
+  fan-out alone with no buffers, so a net of 40 or more loads costs 150 ps and
+  more, and the figures move by 100 to 250 ps between runs after changes
+  elsewhere in the design. This build mends, in the RTL, the families that
+  failed on the previous build (-328.8 ps, 9,414 failing endpoints): the
+  walker's shootdown compares now run a cycle ahead from the pool's input,
+  so the trail registers no longer wait for them (the walker pool went from
+  -328.8 ps to +21.5 ps); the L2 TLB's context table, fill engine and miss
+  queue keep their victim numbers, done-path head and shown lookup as
+  registered or one-hot values; the transaction controller forms its abort
+  fields from a registered flag; the read set registers its valid bits and
+  lane compares ahead of the access stage; and the register block decodes
+  the address into one-hot selects in the setup phase (the register block,
+  the controllers and the walker pool now meet timing). What
+  still fails, worst first, by unit: the L2 TLB (-183.9 ps, 1,826
+  endpoints, from the miss queue's allocation registers into its entries),
+  the L1 TLBs (about -163 ps and 330 to 490 endpoints a core, from the stage
+  1 transactional bit and the entry valid bits into the entry registers and
+  the answer registers) and the transaction sets (-62.6 ps, 152 endpoints a
+  core). The same RTL but the L1 gave -374.9 ps with 5,588 failing endpoints
+  with an L1 whose refill wrote the entries a cycle late through a stage
+  register. That L1 mended the stage 1 family at the unit level but left a
+  select of some 130 loads an entry, so it was not kept. A build with an
+  earlier miss queue gave -184.8 ps with 1,386 failing endpoints. Each unit
+  alone under the unit constraints: skh_walk +67.2 ps, skh_csr +112.1,
+  skh_txctl +186.1, skh_l1tlb +36.5, skh_txset -34.0 (from the input
+  `ctl_abort_i` under the 30% port budget) and skh_l2tlb -54.4 (the context
+  table's victim search into its entry writes).
 * Layout of the whole L2 TLB at two cores and 512 entries (banks of flops)
   fails setup at WC by 5.5 ps, on a path from `l1_req_ctx_i` into a bank's
   `s1_stale_q`, after the hold repair against the minimum input delay put 33
   buffers on that input (`make pnr.skh_l2tlb PNR_PARAMS.skh_l2tlb="CORES=2
-  L2TLB_ENTRIES=512"`). On the RTL before this build's change the same row
-  ended at -17.5 ps, and a second attempt there with no hold margin at
-  -24.4 ps. Every net is routed
+  L2TLB_ENTRIES=512"`), on the L2 RTL of the previous build. On the RTL
+  before that the same row ended at -17.5 ps, and a second attempt there
+  with no hold margin at -24.4 ps. Every net is routed
   with no DRC violation, hold, recovery and removal are met and the routed
-  netlist is proved equal to the RTL. At 1,024 entries the unit passes.
+  netlist is proved equal to the RTL. This row is outside `make pnr` and was
+  not laid out again on this build's L2 TLB, whose miss queue, context table
+  and fill engine changed. At 1,024 entries the unit passes.
 * Lookups under the shootdown latency test's command rate: with ASID and
   VMID commands every few cycles each walk is made stale many times, and the
   slowest lookup took 7,575 cycles. The commands themselves meet their
