@@ -259,8 +259,8 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Regression | every test passes | 299 passed, 0 failed; of the three listed known failures `top_limit_wdat_two` and `top_limit_wdat_three` failed and `top_limit_wdat_one` passed (known issues) | `make test` |
 | Proofs | every listed proof passes | 15 passed, none open: token unit with two controllers (SUSPEND and RESUME included, no suspended core holds or is granted the token, a withdrawn grant clears the request and is never seen or held), shootdown unit, L1 entry array at 4 entries, L1 answer, superpage array and context table at 8 entries, walk caches at 8 entries, walker stale-walk property (no first offer of a covered result in an apply cycle included) by k-induction of depth 1 with invariants of the walker's state (among them that A/D update faults sit only on access kinds that left the walk), each with its covers; the proof times add up to 251 s on this build, two at a time inside `make ci` beside layout runs | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (two at most) | 67 rows: 63 killed, 2 proved equivalent (M007, M017), 2 waived (M038, M066), none survive | `make mutants` |
-| Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | 97.3% of lines (2,477 of 2,546) and 97.2% of branches (1,376 of 1,416), 11 of 11 cover points, over the leaf and unit tests (but `l2tlb_s2` and `l2tlb_e512`, known issues) and the 44 top-level tests of `dv/coverage/ci.list` (not the whole regression, see the known issues); by unit in the table below | `make coverage` (inside `make ci`) |
-| make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 21 min for `.ci/run` on eight cores, of which coverage took 18 min. Not measured on two cores for this build | `make ci` |
+| Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | 97.3% of lines (2,553 of 2,624) and 97.3% of branches (1,444 of 1,484), 11 of 11 cover points, over the leaf and unit tests (but `l2tlb_s2` and `l2tlb_e512`, known issues) and the 44 top-level tests of `dv/coverage/ci.list` (not the whole regression, see the known issues); by unit in the table below | `make coverage` (inside `make ci`) |
+| make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 38 min for `.ci/run` on eight cores on this build, beside two layout runs that held four of the cores (coverage 34 min); 21 min alone on the previous build. Not measured on two cores | `make ci` |
 | Setup slack of units alone, unit constraints, before placement, full size | no negative slack | skh_walk +67.2 ps, skh_csr +112.1, skh_txctl +186.1, skh_l1tlb +36.5, skh_txset -34.0 (from the input `ctl_abort_i` under the 30% port budget), skh_l2tlb -54.4 (context table victim search); on earlier builds, not rerun: skh_adupd +149.3, skh_mport -2.6 | `make synth SYN_TOP=unit SYN_PARAMS=... SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc"` |
 | Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -183.9 ps, 6,178 failing endpoints (previous build -328.8 ps, 9,414), no path from an input to an output; 1,900,672 cells, 347,906 registers, 317,197.5 um2 (see the known issues) | `make synth` |
 | Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | met for all 26 units and parts of `make pnr` on this build (table below), among them the whole transaction set at full size, the whole L2 TLB at two cores with its sixteen macros, the whole walker pool at two cores and two walkers and the reset synchronizer; met for the whole L1 TLB at full size (+4.0 ps at WC, previous build, same L1 RTL); the whole L2 TLB at 512 entries failed setup at WC by 5.5 ps on the previous build's L2 RTL and was not run again (known issues) | `make pnr`, the full-size L1 with `PNR_PARAMS.skh_l1tlb=CORE_ID=0` |
@@ -273,18 +273,18 @@ Coverage by unit (`make coverage`, inside `make ci`; checkers under
 | unit | lines | branches |
 |---|---|---|
 | skh_l1tlb | 237 of 244, 97.1% | 179 of 184, 97.3% |
-| skh_txctl | 118 of 121, 97.5% | 43 of 44, 97.7% |
-| skh_txset | 314 of 320, 98.1% | 208 of 210, 99.0% |
-| skh_l2tlb | 635 of 639, 99.4% | 250 of 250, 100% |
-| skh_walk | 602 of 645, 93.3% | 261 of 290, 90.0% |
+| skh_txctl | 116 of 119, 97.5% | 53 of 54, 98.1% |
+| skh_txset | 320 of 328, 97.6% | 212 of 214, 99.1% |
+| skh_l2tlb | 695 of 699, 99.4% | 268 of 268, 100% |
+| skh_walk | 604 of 647, 93.4% | 273 of 302, 90.4% |
 | skh_wcache | 121 of 127, 95.3% | 56 of 56, 100% |
 | skh_adupd | 130 of 130, 100% | 95 of 96, 99.0% |
 | skh_shoot | 14 of 14, 100% | 20 of 20, 100% |
 | skh_fair | 37 of 37, 100% | 38 of 38, 100% |
 | skh_mport | 142 of 142, 100% | 148 of 150, 98.7% |
-| skh_csr | 114 of 114, 100% | 52 of 52, 100% |
+| skh_csr | 124 of 124, 100% | 76 of 76, 100% |
 | leaf modules (synchronizer, RAM, arbiter, FIFO) | 13 of 13, 100% | 26 of 26, 100% |
-| total | 2,477 of 2,546, 97.3% | 1,376 of 1,416, 97.2% |
+| total | 2,553 of 2,624, 97.3% | 1,444 of 1,484, 97.3% |
 
 Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed in each):
 
