@@ -55,9 +55,8 @@ runs of the new WDAT-count tests stop making progress, and whether that is a
 hang of the block is not known (see the known issues). The
 sign-off results are in the tables under Measured results. The build misses
 some of its targets, and the known issues at the end list each one with its
-best figure: the full-size timing at 533 MHz before placement, the layout of
-the whole L2 TLB at 512 entries, the layout of the top's own logic, which no
-unit covers, and the whole-regression coverage run outside CI. Three new
+best figure: the full-size timing at 533 MHz before placement and the
+whole-regression coverage run outside CI. Three new
 tests of WDAT counts fail in their random part and are listed as known
 failures.
 
@@ -262,8 +261,8 @@ Debian and PyPI packages it needs and checks that the machine's tools are on
 | Line and branch coverage of the RTL | 90% of lines and of branches, every cover point hit | 97.3% of lines (2,553 of 2,624) and 97.3% of branches (1,444 of 1,484), 11 of 11 cover points, over the leaf and unit tests (but `l2tlb_s2` and `l2tlb_e512`, known issues) and the 44 top-level tests of `dv/coverage/ci.list` (not the whole regression, see the known issues); by unit in the table below | `make coverage` (inside `make ci`) |
 | make ci on a clone | 30 minutes on eight cores, 100 minutes on two | 38 min for `.ci/run` on eight cores on this build, beside two layout runs that held four of the cores (coverage 34 min); 21 min alone on the previous build. Not measured on two cores | `make ci` |
 | Setup slack of units alone, unit constraints, before placement, full size | no negative slack | skh_walk +67.2 ps, skh_csr +112.1, skh_txctl +186.1, skh_l1tlb +36.5, skh_txset -34.0 (from the input `ctl_abort_i` under the 30% port budget), skh_l2tlb -54.4 (context table victim search); on earlier builds, not rerun: skh_adupd +149.3, skh_mport -2.6 | `make synth SYN_TOP=unit SYN_PARAMS=... SYN_SDC="syn/pnr/skh_unit.sdc syn/skh_top_synth.sdc"` |
-| Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -183.9 ps, 6,178 failing endpoints (previous build -328.8 ps, 9,414), no path from an input to an output; 1,900,672 cells, 347,906 registers, 317,197.5 um2 (see the known issues) | `make synth` |
-| Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | met for all 26 units and parts of `make pnr` on this build (table below), among them the whole transaction set at full size, the whole L2 TLB at two cores with its sixteen macros, the whole walker pool at two cores and two walkers and the reset synchronizer; met for the whole L1 TLB at full size (+4.0 ps at WC, previous build, same L1 RTL); the whole L2 TLB at 512 entries failed setup at WC by 5.5 ps on the previous build's L2 RTL and was not run again (known issues) | `make pnr`, the full-size L1 with `PNR_PARAMS.skh_l1tlb=CORE_ID=0` |
+| Setup slack, full size, 533 MHz at the slow corner, before placement | no negative slack | worst -183.9 ps, 6,178 failing endpoints, no path from an input to an output; 1,900,672 cells, 347,906 registers, 317,197.5 um2 (see the known issues) | `make synth` |
+| Layout of units, 533 MHz, ASAP7, slow and fast corners | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | met for all 26 units and parts of `make pnr` on this build (table below), among them the whole transaction set at full size, the whole L2 TLB at two cores with its sixteen macros, the whole walker pool at two cores and two walkers and the reset synchronizer; met for the whole L2 TLB at two cores and 512 entries with banks of flops on this build (+29.5 ps at WC); met for the whole L1 TLB at full size (+4.0 ps at WC, previous build, same L1 RTL) | `make pnr`, the 512-entry L2 with `PNR_PARAMS.skh_l2tlb="CORES=2 L2TLB_ENTRIES=512"`, the full-size L1 with `PNR_PARAMS.skh_l1tlb=CORE_ID=0` |
 | Reduced top netlist (2 cores, 512 entries, 2 walkers) | passes a top-level test, every control output known after reset from X | `top_random` passes (21,217 cycles), 208 of 208 reset checks | `make gates` |
 | Protocol models, with the registered snoop path, the late RETRY report, the retry table, the A/D step at END, SUSPEND and RESUME, and the walker pool with its allocation rules | no error, under 5 minutes each | cut-down three-core message model 4,494,160 states in 80 s, its walker run 2,028,756 in 47 s, its suspend run 1,672,436 in 54 s, pipeline model 747,196 in 16 s, walker pool model 326,451 in 19 s, its leader run 145,770 in 6 s, partition run 186,382 in 11 s and allocation run 577,512 in 35 s, no error; the model checker on two threads at a load of 13 to 30 | `make model MODEL_THREADS=2`, each run on its own |
 
@@ -306,7 +305,7 @@ Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed i
 | skh_txset_data |  | 6,871 | 3,890.7 | 0 | 183.2 / 476.8 | 89.9 / 21.1 | 976.2 / 1169.3 | 125.1 / 51.1 | equal |
 | skh_txset_snp | CORE_ID=0 | 1,159 | 157.0 | 0 | 588.9 / 672.1 | 24.2 / 19.7 | 1244.3 / 1283.0 | 50.6 / 36.4 | equal |
 | skh_l2tlb | CORES=2 L2TLB_ENTRIES=1024 | 268,035 | 59,966.9 | 0 | 5.1 / 407.9 | 48.7 / 20.1 | 422.7 / 916.8 | 338.4 / 146.6 | equal |
-| skh_l2tlb (512 entries) | CORES=2 L2TLB_ENTRIES=512 | 476,777 | 67,975.5 | 0 | -5.5 / 392.5 | 43.6 / 16.0 | 331.9 / 881.7 | 299.8 / 118.9 | equal |
+| skh_l2tlb (512 entries) | CORES=2 L2TLB_ENTRIES=512 | 462,978 | 66,690.9 | 0 | 29.5 / 391.6 | 46.7 / 18.5 | 398.7 / 919.0 | 305.4 / 120.3 | equal |
 | skh_l2tlb_bank | CORES=8 SETS=64 | 43,751 | 11,795.2 | 0 | 58.5 / 409.9 | 47.1 / 10.6 | 739.8 / 1050.0 | 153.3 / 68.4 | equal |
 | skh_l2tlb_ctxtab | PORTS=2 | 36,899 | 4,531.2 | 0 | 38.4 / 391.2 | 42.0 / 25.2 | 897.7 / 1124.5 | 134.4 / 59.3 | equal |
 | skh_l2tlb_sparray |  | 52,100 | 6,739.6 | 0 | 249.9 / 785.3 | 85.7 / 29.3 | 866.0 / 1106.7 | 89.1 / 43.3 | equal |
@@ -323,10 +322,10 @@ Layout per unit (`make pnr`, slack in ps, cells after layout; every net routed i
 Every row was laid out under this build's constraints, with the reset's
 recovery and removal timed and minimum port delays of a real neighbour. The
 rows of the units in `PNR_UNITS` were laid out on this build's RTL by `make
-pnr`, in two runs of two units at a time. The full-size L1 TLB and the ITLB rows are of the previous build, whose
-L1 TLB RTL is the same, and the 512-entry L2 TLB row is of the previous
-build's L2 RTL and was not laid out again (see
-[syn/pnr/README.rst](syn/pnr/README.rst)). The top's RTL holds no logic of
+pnr`, in two runs of two units at a time, and the 512-entry L2 TLB row on
+this build's RTL by `make pnr.skh_l2tlb` with the parameters of its row. The
+full-size L1 TLB and the ITLB rows are of the previous build, whose L1 TLB
+RTL is the same (see [syn/pnr/README.rst](syn/pnr/README.rst)). The top's RTL holds no logic of
 its own but the reset synchronizer, which is laid out as `skh_rst_sync`.
 The L1 TLB, the transaction set, the L2 TLB and the walker pool are past
 40,000 cells at full size. The transaction set and the L1 TLB are laid out
@@ -403,45 +402,29 @@ Targets missed:
 
 * Timing at full size. `make synth` fails: the full-size build misses
   1.875 ns at the slow corner before placement by 183.9 ps with 6,178 failing
-  endpoints, on this build's RTL (`make synth`). Its slack counts wires by
-  fan-out alone with no buffers, so a net of 40 or more loads costs 150 ps and
-  more, and the figures move by 100 to 250 ps between runs after changes
-  elsewhere in the design. This build mends, in the RTL, the families that
-  failed on the previous build (-328.8 ps, 9,414 failing endpoints): the
-  walker's shootdown compares now run a cycle ahead from the pool's input,
-  so the trail registers no longer wait for them (the walker pool went from
-  -328.8 ps to +21.5 ps); the L2 TLB's context table, fill engine and miss
-  queue keep their victim numbers, done-path head and shown lookup as
-  registered or one-hot values; the transaction controller forms its abort
-  fields from a registered flag; the read set registers its valid bits and
-  lane compares ahead of the access stage; and the register block decodes
-  the address into one-hot selects in the setup phase (the register block,
-  the controllers and the walker pool now meet timing). What
-  still fails, worst first, by unit: the L2 TLB (-183.9 ps, 1,826
-  endpoints, from the miss queue's allocation registers into its entries),
-  the L1 TLBs (about -163 ps and 330 to 490 endpoints a core, from the stage
-  1 transactional bit and the entry valid bits into the entry registers and
-  the answer registers) and the transaction sets (-62.6 ps, 152 endpoints a
-  core). The same RTL but the L1 gave -374.9 ps with 5,588 failing endpoints
-  with an L1 whose refill wrote the entries a cycle late through a stage
-  register. That L1 mended the stage 1 family at the unit level but left a
-  select of some 130 loads an entry, so it was not kept. A build with an
-  earlier miss queue gave -184.8 ps with 1,386 failing endpoints. Each unit
-  alone under the unit constraints: skh_walk +67.2 ps, skh_csr +112.1,
-  skh_txctl +186.1, skh_l1tlb +36.5, skh_txset -34.0 (from the input
-  `ctl_abort_i` under the 30% port budget) and skh_l2tlb -54.4 (the context
-  table's victim search into its entry writes).
-* Layout of the whole L2 TLB at two cores and 512 entries (banks of flops)
-  fails setup at WC by 5.5 ps, on a path from `l1_req_ctx_i` into a bank's
-  `s1_stale_q`, after the hold repair against the minimum input delay put 33
-  buffers on that input (`make pnr.skh_l2tlb PNR_PARAMS.skh_l2tlb="CORES=2
-  L2TLB_ENTRIES=512"`), on the L2 RTL of the previous build. On the RTL
-  before that the same row ended at -17.5 ps, and a second attempt there
-  with no hold margin at -24.4 ps. Every net is routed
-  with no DRC violation, hold, recovery and removal are met and the routed
-  netlist is proved equal to the RTL. This row is outside `make pnr` and was
-  not laid out again on this build's L2 TLB, whose miss queue, context table
-  and fill engine changed. At 1,024 entries the unit passes.
+  endpoints. Its slack counts wires by fan-out alone with no buffers, so a
+  net of 40 or more loads costs 150 ps and more, and the figures move by 100
+  to 250 ps between runs after changes elsewhere in the design. What fails,
+  worst first, by unit:
+  * the L2 TLB, -183.9 ps with 1,826 failing endpoints: 1,732 of them,
+    the worst among them, run from the fill engine's number register
+    `fl_num_o` into the superpage array (`entry_q`, `gppn_q`, `num_q`,
+    `next_q`, `hit_q`); 54 run from the miss queue's `prev_alloc_q` into its
+    own entries, at -54.7 ps; and 40, at -33.1 ps and better, from the fill
+    engine's entry register into the context table and from the context
+    table's scrub number into a bank's valid bits;
+  * the L1 TLBs, -162.6 to -167.7 ps with 330 to 489 failing endpoints a
+    core: from the DTLB's stage 1 transactional bit `s1_tx_q` and the ITLB's
+    `s1_dead_q` into their entry arrays, from the entry valid bits into the
+    DTLB's answer address, and, at -81.4 ps and better, from a head
+    register of the L2 replay queue into the L1s' request registers;
+  * the transaction sets, -62.6 ps with 152 failing endpoints a core from
+    the read set's way valid bits into its tags, and in core 5 six more, at
+    -28.2 ps, from the store queue's read pointer into the data RAM.
+
+  Alone under the unit constraints, skh_txset fails by 34.0 ps (from the
+  input `ctl_abort_i` under the 30% port budget) and skh_l2tlb by 54.4 ps
+  (the context table's victim search into its entry writes).
 * Lookups under the shootdown latency test's command rate: with ASID and
   VMID commands every few cycles each walk is made stale many times, and the
   slowest lookup took 7,575 cycles. The commands themselves meet their
